@@ -1,0 +1,21 @@
+rtl/common/gv_pkg.sv
+rtl/common/gv_apb_if.sv
+rtl/common/gv_axi_rd_if.sv
+rtl/common/gv_axi_wr_if.sv
+rtl/common/gv_rd_if.sv
+rtl/common/gv_wr_if.sv
+rtl/common/gv_err_if.sv
+rtl/common/gv_job_if.sv
+rtl/common/gv_cpl_if.sv
+rtl/common/gv_ctl_if.sv
+rtl/common/gv_state_if.sv
+rtl/common/gv_ring_if.sv
+rtl/common/gv_pic_if.sv
+rtl/common/gv_mb_if.sv
+rtl/common/gv_mbsyn_if.sv
+rtl/common/gv_bits_if.sv
+rtl/common/gv_commit_if.sv
+rtl/common/gv_flush_if.sv
+rtl/common/gv_ram_sp.sv
+rtl/common/gv_ram_1r1w.sv
+rtl/common/gv_fifo.sv
