@@ -16,6 +16,8 @@ rtl/common/gv_mbsyn_if.sv
 rtl/common/gv_bits_if.sv
 rtl/common/gv_commit_if.sv
 rtl/common/gv_flush_if.sv
+rtl/common/gv_win_rd_if.sv
+rtl/common/gv_src_rd_if.sv
 rtl/common/gv_ram_sp.sv
 rtl/common/gv_ram_1r1w.sv
 rtl/common/gv_fifo.sv

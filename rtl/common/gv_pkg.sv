@@ -21,6 +21,13 @@ package gv_pkg;
   localparam int unsigned FrameNumW = 16;
   localparam int unsigned JobIdW = 8;
 
+  // reference window
+  localparam int unsigned WinOffXW = 8;
+  localparam int unsigned WinOffYW = 7;
+  localparam int unsigned WinReadLatency = 2;
+  localparam int SearchRangeX = 61;
+  localparam int SearchRangeY = 37;
+
   // buses
   localparam int unsigned AddrW = 32;
   localparam int unsigned AxiDataW = 128;
@@ -255,7 +262,8 @@ package gv_pkg;
   localparam int unsigned TcW = 5;
   localparam int unsigned MbBitsW = 14;
 
-  // total_coeff of neighbor blocks for nC, and of the current MB for its successors
+  // total_coeff of neighbor blocks for nC, and of the current MB for its successors.
+  // index 0 is the leftmost block of a bottom row and the top block of a right column
   typedef struct packed {
     logic [3:0][TcW-1:0] luma_bottom;
     logic [3:0][TcW-1:0] luma_right;
