@@ -1,0 +1,1 @@
+rtl/wdma/gv_wdma.sv
