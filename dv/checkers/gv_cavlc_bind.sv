@@ -1,0 +1,21 @@
+bind gv_cavlc gv_cavlc_chk u_cavlc_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .syn_valid      (syn_in.valid),
+    .syn_ready      (syn_in.ready),
+    .syn            (syn_in.syn),
+    .bits_valid     (bits_out.valid),
+    .bits_ready     (bits_out.ready),
+    .bits           (bits_out.bits),
+    .len            (bits_out.len),
+    .align          (bits_out.align),
+    .mb_last        (bits_out.mb_last),
+    .rec            (bits_out.rec),
+    .mb_kind        (bits_out.mb_kind),
+    .mb_bits        (bits_out.mb_bits),
+    .tc             (bits_out.tc),
+    .item_push      (u_scan.push),
+    .item_count     (u_scan.item_count),
+    .chunk_we       (u_out.chunk_we),
+    .chunk_occupancy(u_out.occupancy)
+);
