@@ -1,0 +1,7 @@
+-f rtl/common/common.f
+-f rtl/cavlc/cavlc.f
+dv/checkers/gv_chk_pkg.sv
+dv/checkers/gv_cavlc_chk.sv
+dv/checkers/gv_cavlc_bind.sv
+dv/tb/cavlc/tb_cavlc.sv
+dv/model/gv_cavlc_model.c
