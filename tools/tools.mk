@@ -1,0 +1,19 @@
+# command lines of the simulator, synthesis, the router and the equivalence checker
+# fields in braces are filled in by the scripts that run them
+
+TOOLS_ON_PATH := poppy gatesyn laypnr eqcheck
+TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr --version; eqcheck --version
+
+# simulation
+SIM_RUN := poppy sim -f {filelist} --top {top} --seed {seed} +seed={seed}
+SIM_RANDOM_STATE := --two-state=random:{seed} --two-state-module {dut}
+SIM_BUILD := poppy elab -f {filelist} --top {top}
+
+# synthesis lint: no latch, loop, undriven or multiply driven net
+SYNTH_LINT = gatesyn lint --rules chip --no-latches $(if $(CLOCK_GATE),--blackbox $(CLOCK_GATE))
+
+# synthesis and timing
+SYNTH := gatesyn tools/synth.tcl
+
+# the router takes the place of openroad in the stock layout flow
+ROUTER_EXE = $(shell command -v laypnr)
