@@ -1,0 +1,2 @@
+// every warning of slang's default set fails the build
+-Werror
