@@ -1,0 +1,740 @@
+module tb_pre;
+  import gv_pkg::*;
+
+  localparam longint unsigned WatchdogCycles = 3_000_000;
+  localparam int unsigned WaitLimit = 20_000;
+  localparam logic [AddrW-1:0] RoiRegion = 32'h0001_0000;
+  localparam logic [AddrW-1:0] MapRegion = 32'h0004_0000;
+  localparam int unsigned NumPictures = 26;
+  localparam int unsigned ResetPicture = 17;
+  localparam int unsigned MaxMbs = 160 * 8;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned seed = 1;
+  int unsigned errors = 0;
+  longint unsigned cycle = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  gv_pic_if pic ();
+  gv_commit_if commit ();
+  gv_flush_if flush ();
+  gv_rd_if roi_rd ();
+  gv_wr_if mmap_wr ();
+
+  gv_stream_state_t state_in;
+  logic pic_end;
+  logic state_out_valid;
+  logic state_out_ready;
+  gv_stream_state_t state_out;
+  logic [MbAddrW-1:0] moving_count;
+  logic pic_wake;
+  logic pa_sad_valid;
+  logic [SadW-1:0] pa_sad;
+  gv_mb_rec_t pa_rec;
+  logic pa_ans_valid;
+  logic pa_ans_ready;
+  logic pa_still;
+  logic pa_moving;
+  logic pa_roi;
+  logic wake;
+  stream_e wake_stream;
+  logic idle;
+
+  gv_pre u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pic            (pic),
+      .state_in       (state_in),
+      .pic_end        (pic_end),
+      .state_out_valid(state_out_valid),
+      .state_out_ready(state_out_ready),
+      .state_out      (state_out),
+      .moving_count   (moving_count),
+      .pic_wake       (pic_wake),
+      .pa_sad_valid   (pa_sad_valid),
+      .pa_sad         (pa_sad),
+      .pa_rec         (pa_rec),
+      .pa_ans_valid   (pa_ans_valid),
+      .pa_ans_ready   (pa_ans_ready),
+      .pa_still       (pa_still),
+      .pa_moving      (pa_moving),
+      .pa_roi         (pa_roi),
+      .commit         (commit),
+      .flush          (flush),
+      .roi_rd         (roi_rd),
+      .mmap_wr        (mmap_wr),
+      .wake           (wake),
+      .wake_stream    (wake_stream),
+      .idle           (idle)
+  );
+
+  // memory model shared by both responders
+  logic [7:0] mem[logic [AddrW-1:0]];
+  logic [7:0] expect_mem[logic [AddrW-1:0]];
+
+  function automatic logic [7:0] mem_read(input logic [AddrW-1:0] addr);
+    return mem.exists(addr) ? mem[addr] : 8'h00;
+  endfunction
+
+  function automatic int unsigned rand_range(input int unsigned low, input int unsigned high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  task automatic report(input string text);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, text);
+  endtask
+
+  // current picture
+  gv_pic_t cur;
+  gv_stream_state_t cur_state;
+  logic analysed;
+  int unsigned cols;
+  int unsigned rows;
+  int unsigned total;
+
+  // roi read responder
+  typedef struct {
+    logic [AddrW-1:0] addr;
+    int unsigned beats;
+    logic [RdTagW-1:0] tag;
+    longint unsigned due;
+  } rd_job_t;
+
+  rd_job_t rd_queue[$];
+  int unsigned highest_row = 0;
+  int unsigned rd_beat = 0;
+  logic [AddrW-1:0] bad_rows_lo[$];
+  int unsigned rd_latency_max = 30;
+
+  function automatic logic addr_is_bad(input logic [AddrW-1:0] addr);
+    foreach (bad_rows_lo[i]) begin
+      if (addr == bad_rows_lo[i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  initial begin
+    roi_rd.req_ready  = 1'b0;
+    roi_rd.data_valid = 1'b0;
+    roi_rd.data       = '0;
+    roi_rd.data_bad   = 1'b0;
+    roi_rd.data_last  = 1'b0;
+    roi_rd.data_tag   = '0;
+    roi_rd.flush_done = 1'b0;
+    forever begin
+      @(negedge clk);
+      roi_rd.data_valid = 1'b0;
+      roi_rd.data_last  = 1'b0;
+      roi_rd.data_bad   = 1'b0;
+      if (!rst_n) begin
+        rd_queue.delete();
+        rd_beat = 0;
+        roi_rd.req_ready = 1'b0;
+        roi_rd.flush_done = 1'b0;
+        continue;
+      end
+      if (roi_rd.flush) begin
+        rd_queue.delete();
+        rd_beat = 0;
+        roi_rd.flush_done = 1'b1;
+        roi_rd.req_ready = 1'b0;
+        continue;
+      end
+      roi_rd.flush_done = 1'b0;
+      if (rd_queue.size() != 0 && rd_queue[0].due <= cycle) begin
+        logic [AddrW-1:0] beat_addr;
+        beat_addr = rd_queue[0].addr + AddrW'(rd_beat * 16);
+        for (int b = 0; b < 16; b++) begin
+          roi_rd.data[b*8+:8] = mem_read(beat_addr + AddrW'(b));
+        end
+        roi_rd.data_valid = 1'b1;
+        roi_rd.data_tag   = rd_queue[0].tag;
+        roi_rd.data_bad   = addr_is_bad(rd_queue[0].addr);
+        rd_beat++;
+        if (rd_beat == rd_queue[0].beats) begin
+          roi_rd.data_last = 1'b1;
+          rd_beat = 0;
+          void'(rd_queue.pop_front());
+        end
+      end
+      // ready and valid seen here meet at the next rising edge
+      roi_rd.req_ready = ($urandom % 4) != 0;
+      if (roi_rd.req_valid && roi_rd.req_ready) begin
+        rd_job_t job;
+        if (roi_rd.req.addr[3:0] != 0) report("roi read not aligned");
+        if (roi_rd.req.rows != 8'd1) report("roi read not one row");
+        if (roi_rd.req.row_beats == 0 || roi_rd.req.row_beats > 2) report("roi read beats");
+        if (roi_rd.req.addr >= cur.cfg.roi_base + AddrW'((highest_row + 2) * roi_row_bytes(cols)))
+          report("roi row requested more than one row ahead");
+        job.addr  = roi_rd.req.addr;
+        job.beats = roi_rd.req.row_beats;
+        job.tag   = roi_rd.req.tag;
+        job.due   = cycle + rand_range(2, rd_latency_max);
+        if (rd_queue.size() != 0 && rd_queue[$].due > job.due) job.due = rd_queue[$].due;
+        rd_queue.push_back(job);
+      end
+    end
+  end
+
+  // motion map write responder
+  logic [AddrW-1:0] wr_queue[$];
+  int unsigned map_beats = 0;
+
+  initial begin
+    mmap_wr.req_ready = 1'b0;
+    mmap_wr.wready    = 1'b0;
+    mmap_wr.bvalid    = 1'b0;
+    mmap_wr.berr      = 1'b0;
+    mmap_wr.idle      = 1'b1;
+    forever begin
+      @(negedge clk);
+      if (!rst_n) begin
+        wr_queue.delete();
+        mmap_wr.req_ready = 1'b0;
+        mmap_wr.wready    = 1'b0;
+        mmap_wr.idle      = 1'b1;
+        continue;
+      end
+      mmap_wr.req_ready = ($urandom % 3) != 0;
+      mmap_wr.wready = (wr_queue.size() != 0) && (($urandom % 3) != 0);
+      if (mmap_wr.wvalid && mmap_wr.wready) begin
+        if (!mmap_wr.wlast) report("motion map beat without wlast");
+        for (int b = 0; b < 16; b++) begin
+          if (mmap_wr.wstrb[b]) mem[wr_queue[0]+AddrW'(b)] = mmap_wr.wdata[b*8+:8];
+        end
+        map_beats++;
+        void'(wr_queue.pop_front());
+      end
+      if (mmap_wr.req_valid && mmap_wr.req_ready) begin
+        if (mmap_wr.req.beats != 5'd1) report("motion map burst not one beat");
+        if (mmap_wr.req.addr[3:0] != 0) report("motion map burst not aligned");
+        wr_queue.push_back(mmap_wr.req.addr);
+      end
+      mmap_wr.idle = (wr_queue.size() == 0);
+    end
+  end
+
+  // wake monitor
+  int unsigned wake_seen = 0;
+  longint unsigned wake_cycle = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && wake) begin
+      wake_seen++;
+      wake_cycle = cycle;
+    end
+  end
+
+  // picture model
+  logic [SadW-1:0] sad[MaxMbs];
+  logic filler[MbAddrW'(MaxMbs)];
+  logic dec_still[MaxMbs];
+  logic dec_moving[MaxMbs];
+  logic dec_roi[MaxMbs];
+  logic roi_bad_row[MaxMbRows];
+  longint unsigned still_thr;
+  longint unsigned motion_thr;
+  int unsigned hist[64];
+  longint unsigned sad_sum;
+  int unsigned counted;
+  int unsigned still_count;
+  int unsigned moving_roi;
+  logic wake_expected;
+  longint unsigned wake_commit_cycle;
+  int unsigned decisions = 0;
+  int unsigned clamps = 0;
+  longint unsigned end_cycle = 0;
+  longint unsigned end_latency_min = 1000;
+  longint unsigned end_latency_max = 0;
+  int unsigned wakes_expected = 0;
+  int unsigned frozen_floors = 0;
+  int unsigned boundary_hits = 0;
+  gv_stream_state_t stream_state[NumStreams];
+  logic check_picture;
+
+  function automatic int unsigned pitch_of(input int unsigned columns);
+    return (columns + 15) & ~32'd15;
+  endfunction
+
+  function automatic int unsigned roi_row_bytes(input int unsigned columns);
+    return (columns > 128) ? 32 : 16;
+  endfunction
+
+  function automatic logic expected_roi(input int unsigned x, input int unsigned y);
+    logic [7:0] mask_byte;
+    if (!cur.cfg.roi_enable) return 1'b1;
+    if (roi_bad_row[y]) return 1'b1;
+    mask_byte = mem_read(cur.cfg.roi_base + AddrW'(y * roi_row_bytes(cols) + x / 8));
+    return mask_byte[x%8];
+  endfunction
+
+  task automatic idle_inputs();
+    pic.valid = 1'b0;
+    pic.pic = '0;
+    state_in = '0;
+    pic_end = 1'b0;
+    state_out_ready = 1'b0;
+    pa_sad_valid = 1'b0;
+    pa_sad = '0;
+    pa_rec = '0;
+    pa_ans_ready = 1'b0;
+    commit.valid = 1'b0;
+    commit.commit = '0;
+    flush.flush = 1'b0;
+    flush.epoch = '0;
+  endtask
+
+  // sad choice around the thresholds
+  function automatic logic [SadW-1:0] pick_sad(input int unsigned level);
+    longint unsigned value;
+    case ($urandom % 10)
+      0: value = still_thr;
+      1: value = (still_thr == 0) ? 0 : still_thr - 1;
+      2: value = motion_thr;
+      3: value = motion_thr + 1;
+      4: value = $urandom % 65536;
+      default: value = level + ($urandom % (level / 2 + 64));
+    endcase
+    if (value > 65535) value = 65535;
+    return SadW'(value);
+  endfunction
+
+  task automatic setup_picture(input int unsigned index, input int unsigned level,
+                               input logic step);
+    stream_e stream;
+    int unsigned roi_bytes;
+    int unsigned pitch;
+    stream = stream_e'((index / 3) % 2);
+    cur = '0;
+    cur.stream = stream;
+    cur.job_id = JobIdW'(index);
+    case (index % 5)
+      0: cols = 4;
+      1: cols = 160;
+      2: cols = (index % 2) ? 128 : 129;
+      default: cols = rand_range(4, 40);
+    endcase
+    rows = (cols > 100) ? rand_range(2, 3) : rand_range(2, 6);
+    total = cols * rows;
+    cur.mb_cols = MbXW'(cols);
+    cur.mb_rows = MbYW'(rows);
+    case ($urandom % 10)
+      0: cur.pic_type = PIC_IDR;
+      1: cur.pic_type = PIC_P_SKIP;
+      default: cur.pic_type = PIC_P;
+    endcase
+    if (step) cur.pic_type = PIC_P;
+    cur_state = stream_state[stream];
+    cur_state.ref_valid = ($urandom % 5) != 0 || cur.pic_type == PIC_P;
+    cur_state.frame_num = FrameNumW'($urandom);
+    cur_state.bucket_level = $urandom;
+    if (index < 2) cur_state.noise_floor = SadW'(rand_range(0, 800));
+
+    cur.cfg.still_gain = (index % 4 == 0) ? 8'd0 : (index % 4 == 1) ? 8'd255 : 8'($urandom);
+    cur.cfg.motion_gain = (index % 3 == 0) ? 8'd255 : (index % 3 == 1) ? 8'd0 : 8'($urandom);
+    cur.cfg.still_offset = SadW'(rand_range(0, 1500));
+    cur.cfg.motion_offset = SadW'(rand_range(0, 3000));
+    case (index % 6)
+      0: cur.cfg.floor_percentile = 6'd0;
+      1: cur.cfg.floor_percentile = 6'd63;
+      2: cur.cfg.floor_percentile = 6'd32;
+      3: cur.cfg.floor_percentile = 6'd58;
+      default: cur.cfg.floor_percentile = 6'($urandom);
+    endcase
+    cur.cfg.floor_max = step ? SadW'(600) : SadW'(rand_range(64, 3000));
+    cur.cfg.wake_threshold = (($urandom % 4) == 0) ? '0 : MbAddrW'(rand_range(1, total / 2 + 1));
+    cur.cfg.roi_enable = ($urandom % 4) != 0;
+    cur.cfg.mmap_enable = ($urandom % 8) != 0;
+    cur.cfg.roi_base = RoiRegion + AddrW'(rand_range(0, 64) * 16);
+    cur.cfg.mmap_base = MapRegion + AddrW'(rand_range(0, 1024) * 16);
+
+    analysed = (cur.pic_type == PIC_P) || (cur.pic_type == PIC_IDR && cur_state.ref_valid);
+
+    still_thr = ((longint'(cur_state.noise_floor) * cur.cfg.still_gain) >> 4) + cur.cfg.still_offset;
+    motion_thr = ((longint'(cur_state.noise_floor) * cur.cfg.motion_gain) >> 4) +
+        cur.cfg.motion_offset;
+
+    // roi mask and bad rows
+    roi_bytes = roi_row_bytes(cols);
+    bad_rows_lo.delete();
+    for (int r = 0; r < rows; r++) begin
+      roi_bad_row[r] = ($urandom % 6) == 0;
+      if (roi_bad_row[r]) bad_rows_lo.push_back(cur.cfg.roi_base + AddrW'(r * roi_bytes));
+      for (int b = 0; b < roi_bytes; b++) begin
+        mem[cur.cfg.roi_base+AddrW'(r*roi_bytes+b)] = 8'($urandom);
+      end
+    end
+
+    // map region filled with old content
+    pitch = pitch_of(cols);
+    for (int a = -16; a < int'(rows * pitch) + 16; a++) begin
+      logic [7:0] old;
+      old = 8'($urandom);
+      mem[cur.cfg.mmap_base+AddrW'(a)] = old;
+      expect_mem[cur.cfg.mmap_base+AddrW'(a)] = old;
+    end
+
+    if (index % 8 == 7) begin
+      cur.cfg.still_offset = SadW'(rand_range(1000, 1500));
+      still_thr = ((longint'(cur_state.noise_floor) * cur.cfg.still_gain) >> 4) +
+          cur.cfg.still_offset;
+    end
+    for (int m = 0; m < total; m++) begin
+      sad[m] = (index % 8 == 7) ? SadW'($urandom % still_thr) : pick_sad(level);
+      filler[m] = ($urandom % 20) == 0;
+      dec_still[m] = 1'b0;
+      dec_moving[m] = 1'b0;
+      dec_roi[m] = 1'b0;
+    end
+
+    highest_row = 0;
+    foreach (hist[b]) hist[b] = 0;
+    sad_sum = 0;
+    counted = 0;
+    still_count = 0;
+    moving_roi = 0;
+    wake_expected = 1'b0;
+    wake_commit_cycle = 0;
+    wake_seen = 0;
+  endtask
+
+  task automatic send_picture();
+    int unsigned waited = 0;
+    @(negedge clk);
+    pic.valid = 1'b1;
+    pic.pic   = cur;
+    state_in  = cur_state;
+    while (!pic.ready) begin
+      @(negedge clk);
+      if (++waited > WaitLimit) begin
+        report("picture setup not accepted");
+        break;
+      end
+    end
+    @(negedge clk);
+    pic.valid = 1'b0;
+  endtask
+
+  task automatic decide(input int unsigned m);
+    int unsigned waited;
+    longint unsigned pulse_cycle;
+    logic exp_still;
+    logic exp_moving;
+    logic exp_roi;
+    if (!analysed || filler[m]) return;
+
+    // a flush while the answer is pending drops it
+    if (($urandom % 20) == 0) begin
+      @(negedge clk);
+      pa_sad_valid = 1'b1;
+      pa_sad = sad[m];
+      pa_rec = gv_mb_rec_t'({$urandom, $urandom, $urandom});
+      pa_rec.mb_x = MbXW'(m % cols);
+      pa_rec.mb_y = MbYW'(m / cols);
+      if (m / cols > highest_row) highest_row = m / cols;
+      @(negedge clk);
+      pa_sad_valid = 1'b0;
+      repeat (rand_range(0, 5)) @(negedge clk);
+      flush.flush = 1'b1;
+      @(negedge clk);
+      flush.flush = 1'b0;
+      if (pa_ans_valid) report("answer valid in the cycle after a flush");
+    end
+
+    @(negedge clk);
+    pa_sad_valid = 1'b1;
+    pa_sad = sad[m];
+    pa_rec = gv_mb_rec_t'({$urandom, $urandom, $urandom});
+    pa_rec.mb_x = MbXW'(m % cols);
+    pa_rec.mb_y = MbYW'(m / cols);
+    pulse_cycle = cycle;
+    if (m / cols > highest_row) highest_row = m / cols;
+    @(negedge clk);
+    pa_sad_valid = 1'b0;
+    waited = 0;
+    forever begin
+      pa_ans_ready = ($urandom % 4) != 0;
+      if (pa_ans_valid && cycle - pulse_cycle < 3) report("answer earlier than 3 cycles");
+      if (pa_ans_valid && pa_ans_ready) break;
+      @(negedge clk);
+      if (++waited > WaitLimit) begin
+        report($sformatf("no answer for MB %0d", m));
+        return;
+      end
+    end
+    exp_still = longint'(sad[m]) < still_thr;
+    exp_moving = longint'(sad[m]) > motion_thr;
+    exp_roi = expected_roi(m % cols, m / cols);
+    if (longint'(sad[m]) == still_thr || longint'(sad[m]) == motion_thr) boundary_hits++;
+    if ({pa_still, pa_moving, pa_roi} != {exp_still, exp_moving, exp_roi}) begin
+      report($sformatf(
+             "MB %0d sad %0d thresholds %0d %0d: got %b%b%b expected %b%b%b",
+             m,
+             sad[m],
+             still_thr,
+             motion_thr,
+             pa_still,
+             pa_moving,
+             pa_roi,
+             exp_still,
+             exp_moving,
+             exp_roi
+             ));
+    end
+    dec_still[m] = pa_still;
+    dec_moving[m] = pa_moving;
+    dec_roi[m] = pa_roi;
+    decisions++;
+    @(negedge clk);
+    pa_ans_ready = 1'b0;
+  endtask
+
+  task automatic send_commit(input int unsigned m, input commit_kind_e kind);
+    gv_commit_t c;
+    logic [7:0] map_byte;
+    int unsigned level;
+    repeat (rand_range(0, 2)) @(negedge clk);
+    @(negedge clk);
+    c = '0;
+    c.rec = gv_mb_rec_t'({$urandom, $urandom, $urandom});
+    c.rec.mb_x = MbXW'(m % cols);
+    c.rec.mb_y = MbYW'(m / cols);
+    c.rec.mb_addr = MbAddrW'(m);
+    c.rec.filler = filler[m];
+    c.kind = kind;
+    c.mb_kind = ($urandom % 2) ? MB_P_SKIP : mb_kind_e'(rand_range(1, 4));
+    if (kind == COMMIT_OK) begin
+      c.rec.zero_sad = (analysed && !filler[m]) ? sad[m] : SadW'($urandom);
+      c.rec.still = dec_still[m];
+      c.rec.moving = dec_moving[m];
+      c.rec.roi = dec_roi[m];
+      if (analysed && !filler[m]) begin
+        hist[(sad[m]>>6)>63?63 : (sad[m]>>6)]++;
+        sad_sum += sad[m];
+        counted++;
+        if (dec_still[m]) still_count++;
+        if (dec_moving[m] && dec_roi[m]) begin
+          moving_roi++;
+          if (cur.cfg.wake_threshold != 0 && moving_roi == cur.cfg.wake_threshold) begin
+            wake_expected = 1'b1;
+            wake_commit_cycle = cycle;
+          end
+        end
+        if (cur.cfg.mmap_enable) begin
+          level = (sad[m] >> 8) > 31 ? 31 : (sad[m] >> 8);
+          map_byte = {5'(level), c.mb_kind == MB_P_SKIP, dec_roi[m], dec_moving[m]};
+          expect_mem[cur.cfg.mmap_base+AddrW'((m/cols)*pitch_of(cols)+(m%cols))] = map_byte;
+        end
+      end
+    end
+    commit.valid  = 1'b1;
+    commit.commit = c;
+    @(negedge clk);
+    commit.valid = 1'b0;
+  endtask
+
+  // decisions lead commits by a few MBs, replays restart from the first uncommitted MB
+  task automatic run_picture(input int unsigned close_at, input int unsigned reset_at);
+    int unsigned next_dec = 0;
+    int unsigned next_com = 0;
+    int unsigned lag_max;
+    lag_max = rand_range(1, 4);
+    while (next_com < close_at) begin
+      if (next_com == reset_at) return;
+      if (next_dec < total && next_dec - next_com < lag_max && ($urandom % 2)) begin
+        decide(next_dec);
+        next_dec++;
+      end else if (next_com < next_dec) begin
+        if (($urandom % 25) == 0) begin
+          for (int m = next_com; m < next_dec; m++) begin
+            send_commit(m, ($urandom % 2) ? COMMIT_REPLAY_CAP : COMMIT_REPLAY_PCM);
+          end
+          @(negedge clk);
+          flush.flush = 1'b1;
+          @(negedge clk);
+          flush.flush = 1'b0;
+          next_dec = next_com;
+        end else begin
+          send_commit(next_com, COMMIT_OK);
+          next_com++;
+        end
+      end
+    end
+    for (int m = next_com; m < next_dec; m++) begin
+      send_commit(m, COMMIT_CLOSED);
+    end
+  endtask
+
+  function automatic logic [SadW-1:0] model_floor();
+    longint unsigned cum = 0;
+    int unsigned edge_value = 64 * 64;
+    if (counted == 0 || still_count == counted) begin
+      frozen_floors++;
+      return cur_state.noise_floor;
+    end
+    for (int b = 0; b < 64; b++) begin
+      cum += hist[b];
+      if (cum * 64 >= longint'(counted) * cur.cfg.floor_percentile) begin
+        edge_value = (b + 1) * 64;
+        break;
+      end
+    end
+    if (edge_value > cur.cfg.floor_max) clamps++;
+    return (edge_value < cur.cfg.floor_max) ? SadW'(edge_value) : cur.cfg.floor_max;
+  endfunction
+
+  task automatic finish_picture();
+    int unsigned waited = 0;
+    gv_stream_state_t expected;
+    int unsigned pitch;
+    repeat (rand_range(0, 3)) @(negedge clk);
+    pic_end   = 1'b1;
+    end_cycle = cycle;
+    @(negedge clk);
+    pic_end = 1'b0;
+    while (!state_out_valid) begin
+      @(negedge clk);
+      if (++waited > WaitLimit) begin
+        report("no end of picture results");
+        return;
+      end
+    end
+    if (cycle - end_cycle < end_latency_min) end_latency_min = cycle - end_cycle;
+    if (cycle - end_cycle > end_latency_max) end_latency_max = cycle - end_cycle;
+    repeat (rand_range(
+        0, 3
+    )) begin
+      @(negedge clk);
+      if (!state_out_valid) report("state_out_valid fell before the handshake");
+    end
+    expected = cur_state;
+    if (analysed) begin
+      expected.noise_floor  = model_floor();
+      expected.prev_sad_sum = 32'(sad_sum);
+    end
+    if (state_out != expected) begin
+      report($sformatf(
+             "picture state: floor %0d sum %0d, expected floor %0d sum %0d",
+             state_out.noise_floor,
+             state_out.prev_sad_sum,
+             expected.noise_floor,
+             expected.prev_sad_sum
+             ));
+    end
+    if (moving_count != MbAddrW'(moving_roi)) begin
+      report($sformatf("moving count %0d expected %0d", moving_count, moving_roi));
+    end
+    if (pic_wake != wake_expected) report("pic_wake differs");
+    if (wake_expected) wakes_expected++;
+    if (wake_seen != (wake_expected ? 1 : 0)) report($sformatf("%0d wake pulses", wake_seen));
+    if (wake_expected && wake_seen == 1 && wake_cycle != wake_commit_cycle + 3) begin
+      report($sformatf("wake %0d cycles after the commit", wake_cycle - wake_commit_cycle));
+    end
+    if (wake_expected && wake_stream != cur.stream) report("wake stream");
+    state_out_ready = 1'b1;
+    @(negedge clk);
+    state_out_ready = 1'b0;
+    stream_state[cur.stream] = state_out;
+
+    // motion map once every beat is written
+    waited = 0;
+    while (!idle || wr_queue.size() != 0) begin
+      @(negedge clk);
+      if (++waited > WaitLimit) begin
+        report("motion map not drained");
+        break;
+      end
+    end
+    pitch = pitch_of(cols);
+    for (int a = -16; a < int'(rows * pitch) + 16; a++) begin
+      logic [AddrW-1:0] addr;
+      addr = cur.cfg.mmap_base + AddrW'(a);
+      if (mem[addr] !== expect_mem[addr]) begin
+        report($sformatf(
+               "map byte %0d (row %0d col %0d): %h expected %h",
+               a,
+               a / int'(pitch),
+               a % int'(pitch),
+               mem[addr],
+               expect_mem[addr]
+               ));
+      end
+    end
+  endtask
+
+  task automatic reset_dut(input int unsigned cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    idle_inputs();
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    int unsigned level;
+    int unsigned close_at;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_pre: seed %0d", seed);
+    idle_inputs();
+    foreach (stream_state[s]) stream_state[s] = '0;
+    rd_latency_max = rand_range(2, 60);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    for (int p = 0; p < NumPictures; p++) begin
+      // two illumination steps in a row, then dark again
+      case (p % 8)
+        4: level = 2500;
+        5: level = 6000;
+        default: level = rand_range(20, 400);
+      endcase
+      setup_picture(p, level, (p % 8 == 4) || (p % 8 == 5));
+      close_at = (($urandom % 6) == 0 && level < 1000) ? rand_range(1, total - 1) : total;
+      send_picture();
+
+      if (p == ResetPicture) begin
+        run_picture(close_at, rand_range(1, total - 1));
+        reset_dut(rand_range(1, 4));
+        #1;
+        if (!pic.ready) report("picture setup refused in the first cycle after reset");
+        if (state_out_valid || pa_ans_valid || wake) report("outputs active after reset");
+        foreach (expect_mem[a]) expect_mem[a] = mem_read(a);
+        continue;
+      end
+
+      run_picture(close_at, total + 1);
+      finish_picture();
+    end
+
+    repeat (20) @(negedge clk);
+    $display("tb_pre: %0d decisions, %0d on a threshold, %0d map beats", decisions, boundary_hits,
+             map_beats);
+    $display("tb_pre: results %0d to %0d cycles after pic_end", end_latency_min, end_latency_max);
+    $display("tb_pre: %0d floors clamped, %0d kept, %0d wake events", clamps, frozen_floors,
+             wakes_expected);
+    errors += gv_chk_pkg::failures;
+    if (errors == 0) begin
+      $display("TB_RESULT: PASS");
+      $finish;
+    end else begin
+      $display("TB_RESULT: FAIL %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+  initial begin
+    wait (cycle > WatchdogCycles);
+    $display("ERROR: watchdog after %0d cycles", cycle);
+    $display("TB_RESULT: FAIL %0d errors", errors + gv_chk_pkg::failures + 1);
+    $fatal(1);
+  end
+
+endmodule

@@ -1,0 +1,423 @@
+module gv_pre
+  import gv_pkg::*;
+  import gv_pre_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+           gv_pic_if.dst                   pic,
+    input  gv_stream_state_t               state_in,
+    input  logic                           pic_end,
+    output logic                           state_out_valid,
+    input  logic                           state_out_ready,
+    output gv_stream_state_t               state_out,
+    output logic             [MbAddrW-1:0] moving_count,
+    output logic                           pic_wake,
+    input  logic                           pa_sad_valid,
+    input  logic             [   SadW-1:0] pa_sad,
+    // only the MB position of the record is used
+    // verilator lint_off UNUSEDSIGNAL
+    input  gv_mb_rec_t                     pa_rec,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                           pa_ans_valid,
+    input  logic                           pa_ans_ready,
+    output logic                           pa_still,
+    output logic                           pa_moving,
+    output logic                           pa_roi,
+           gv_commit_if.dst                commit,
+           gv_flush_if.dst                 flush,
+           gv_rd_if.client                 roi_rd,
+           gv_wr_if.client                 mmap_wr,
+    output logic                           wake,
+    output stream_e                        wake_stream,
+    output logic                           idle
+);
+
+  localparam int unsigned DrainCycles = 4;
+  localparam int unsigned DrainW = $clog2(DrainCycles + 1);
+  localparam int unsigned ThresholdDelay = 3;
+  localparam int unsigned EdgeW = BinW + BinShift + 1;
+
+  pre_phase_e                                       phase_q;
+  // the picture setup is kept whole, only some of its fields are used here
+  // verilator lint_off UNUSEDSIGNAL
+  gv_pic_t                                          pic_q;
+  // verilator lint_on UNUSEDSIGNAL
+  gv_stream_state_t                                 state_q;
+  logic                                             analysed_q;
+  logic             [      DrainW-1:0]              drain_count_q;
+  logic                                             pic_fire;
+  logic                                             out_fire;
+
+  logic             [    ProductW-1:0]              still_product_q;
+  logic             [    ProductW-1:0]              motion_product_q;
+  logic             [    ProductW-1:0]              still_product_d_q;
+  logic             [    ProductW-1:0]              motion_product_d_q;
+  logic             [  ThresholdW-1:0]              still_threshold_q;
+  logic             [  ThresholdW-1:0]              motion_threshold_q;
+  logic             [ThresholdDelay:0]              threshold_pipe_q;
+
+  logic                                             wait_q;
+  logic                                             looked_q;
+  logic             [        SadW-1:0]              sad_q;
+  logic             [        MbXW-1:0]              x_q;
+  logic             [        MbYW-1:0]              y_q;
+  logic                                             ans_valid_q;
+  logic                                             ans_still_q;
+  logic                                             ans_moving_q;
+  logic                                             ans_roi_q;
+  logic                                             ans_fire;
+  logic                                             look_hit;
+  logic                                             look_bit;
+  logic                                             roi_stop;
+  logic                                             roi_look_hit;
+  logic                                             roi_look_bit;
+  logic                                             roi_stopped;
+
+  logic                                             commit_ok;
+  logic                                             c_valid_q;
+  logic                                             c_counted_q;
+  logic             [        SadW-1:0]              c_sad_q;
+  logic                                             c_still_q;
+  logic                                             c_moving_roi_q;
+  logic             [        BinW-1:0]              c_bin_q;
+  logic             [    HistBins-1:0][MbAddrW-1:0] hist_q;
+  logic             [            31:0]              sad_sum_q;
+  logic             [     MbAddrW-1:0]              committed_q;
+  logic             [     MbAddrW-1:0]              still_count_q;
+  logic             [     MbAddrW-1:0]              moving_count_q;
+  logic                                             wake_armed_q;
+  logic                                             woke_q;
+  logic                                             wake_q;
+
+  logic                                             mmap_valid;
+  logic                                             commit_rec_moving_q;
+  logic                                             commit_rec_roi_q;
+  logic                                             commit_skip_q;
+  logic             [        MbXW-1:0]              commit_x_q;
+  logic             [        MbYW-1:0]              commit_y_q;
+  gv_pre_map_t                                      mmap_byte;
+  logic                                             mmap_idle;
+  logic                                             mmap_drain;
+
+  logic             [     TargetW-1:0]              target_product_q;
+  logic             [     TargetW-1:0]              target_q;
+  logic             [          BinW:0]              scan_index_q;
+  logic                                             scan_sel_valid_q;
+  logic             [        BinW-1:0]              scan_sel_bin_q;
+  logic             [     MbAddrW-1:0]              scan_sel_count_q;
+  logic                                             scan_cum_valid_q;
+  logic             [        BinW-1:0]              scan_cum_bin_q;
+  logic             [     MbAddrW-1:0]              scan_cum_q;
+  logic                                             found_q;
+  logic             [        BinW-1:0]              found_bin_q;
+  logic                                             scan_done_q;
+  logic             [       EdgeW-1:0]              edge_value;
+  logic             [        SadW-1:0]              new_floor;
+
+  assign pic.ready = rst_n && (phase_q == PH_IDLE);
+  assign pic_fire  = pic.valid && pic.ready;
+  assign out_fire  = state_out_valid && state_out_ready;
+
+  // picture phases
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_q       <= PH_IDLE;
+      drain_count_q <= '0;
+    end else begin
+      case (phase_q)
+        PH_IDLE: begin
+          if (pic_fire) begin
+            phase_q <= PH_RUN;
+          end
+        end
+        PH_RUN: begin
+          if (pic_end) begin
+            phase_q       <= PH_DRAIN;
+            drain_count_q <= '0;
+          end
+        end
+        PH_DRAIN: begin
+          drain_count_q <= drain_count_q + DrainW'(1);
+          if (drain_count_q == DrainW'(DrainCycles)) begin
+            phase_q <= PH_FLUSH;
+          end
+        end
+        PH_FLUSH: begin
+          if (roi_stopped) begin
+            phase_q <= analysed_q ? PH_SCAN : PH_OUT;
+          end
+        end
+        PH_SCAN: begin
+          if (scan_done_q) begin
+            phase_q <= PH_OUT;
+          end
+        end
+        PH_OUT: begin
+          if (out_fire) begin
+            phase_q <= PH_IDLE;
+          end
+        end
+        default: phase_q <= PH_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pic_q      <= '0;
+      state_q    <= '0;
+      analysed_q <= 1'b0;
+    end else if (pic_fire) begin
+      pic_q <= pic.pic;
+      state_q <= state_in;
+      analysed_q <= (pic.pic.pic_type == PIC_P) ||
+          ((pic.pic.pic_type == PIC_IDR) && state_in.ref_valid);
+    end else if (phase_q == PH_SCAN && scan_done_q) begin
+      state_q.noise_floor  <= new_floor;
+      state_q.prev_sad_sum <= sad_sum_q;
+    end
+  end
+
+  // thresholds, the multiply has two register stages
+  always_ff @(posedge clk) begin
+    still_product_q <= state_q.noise_floor * pic_q.cfg.still_gain;
+    motion_product_q <= state_q.noise_floor * pic_q.cfg.motion_gain;
+    still_product_d_q <= still_product_q;
+    motion_product_d_q <= motion_product_q;
+    still_threshold_q  <= ThresholdW'(still_product_d_q >> GainFracW) +
+        ThresholdW'(pic_q.cfg.still_offset);
+    motion_threshold_q <= ThresholdW'(motion_product_d_q >> GainFracW) +
+        ThresholdW'(pic_q.cfg.motion_offset);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || pic_fire) begin
+      threshold_pipe_q <= '0;
+    end else begin
+      threshold_pipe_q <= {threshold_pipe_q[ThresholdDelay-1:0], 1'b1};
+    end
+  end
+
+  // decision request
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush.flush) begin
+      wait_q   <= 1'b0;
+      looked_q <= 1'b0;
+    end else if (pa_sad_valid) begin
+      wait_q   <= 1'b1;
+      looked_q <= 1'b0;
+    end else if (ans_fire) begin
+      wait_q   <= 1'b0;
+      looked_q <= 1'b0;
+    end else begin
+      looked_q <= wait_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pa_sad_valid) begin
+      sad_q <= pa_sad;
+      x_q   <= pa_rec.mb_x;
+      y_q   <= pa_rec.mb_y;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush.flush || ans_fire) begin
+      ans_valid_q <= 1'b0;
+    end else if (wait_q && looked_q && !ans_valid_q && (phase_q == PH_RUN) && analysed_q &&
+                 threshold_pipe_q[ThresholdDelay] && look_hit) begin
+      ans_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!ans_valid_q) begin
+      ans_still_q  <= ThresholdW'(sad_q) < still_threshold_q;
+      ans_moving_q <= ThresholdW'(sad_q) > motion_threshold_q;
+      ans_roi_q    <= look_bit;
+    end
+  end
+
+  assign pa_ans_valid = rst_n && ans_valid_q && !flush.flush;
+  assign pa_still = ans_still_q;
+  assign pa_moving = ans_moving_q;
+  assign pa_roi = ans_roi_q;
+  assign ans_fire = pa_ans_valid && pa_ans_ready;
+
+  // roi rows
+
+  assign roi_stop = (phase_q == PH_FLUSH);
+  assign look_hit = !pic_q.cfg.roi_enable || roi_look_hit;
+  assign look_bit = !pic_q.cfg.roi_enable || roi_look_bit;
+
+  gv_pre_roi u_roi (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(pic_fire),
+      .enable    (pic.pic.cfg.roi_enable && ((pic.pic.pic_type == PIC_P) ||
+                  ((pic.pic.pic_type == PIC_IDR) && state_in.ref_valid))),
+      .base(pic.pic.cfg.roi_base),
+      .mb_cols(pic.pic.mb_cols),
+      .mb_rows(pic.pic.mb_rows),
+      .seen_valid(pa_sad_valid),
+      .seen_row(pa_rec.mb_y),
+      .stop(roi_stop),
+      .stopped(roi_stopped),
+      .look_x(x_q),
+      .look_y(y_q),
+      .look_hit(roi_look_hit),
+      .look_bit(roi_look_bit),
+      .roi_rd(roi_rd)
+  );
+
+  // commit statistics
+  assign commit_ok = commit.valid && (commit.commit.kind == COMMIT_OK) && (phase_q == PH_RUN) &&
+      analysed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      c_valid_q   <= 1'b0;
+      c_counted_q <= 1'b0;
+    end else begin
+      c_valid_q   <= commit_ok;
+      c_counted_q <= commit_ok && !commit.commit.rec.filler;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    c_sad_q <= commit.commit.rec.zero_sad;
+    c_still_q <= commit.commit.rec.still;
+    c_moving_roi_q <= commit.commit.rec.moving && commit.commit.rec.roi;
+    c_bin_q        <= (commit.commit.rec.zero_sad[SadW-1:BinShift] >= (SadW - BinShift)'(HistBins - 1)) ?
+        BinW'(HistBins - 1) : BinW'(commit.commit.rec.zero_sad >> BinShift);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || pic_fire) begin
+      hist_q         <= '0;
+      sad_sum_q      <= '0;
+      committed_q    <= '0;
+      still_count_q  <= '0;
+      moving_count_q <= '0;
+    end else if (c_counted_q) begin
+      hist_q[c_bin_q] <= hist_q[c_bin_q] + MbAddrW'(1);
+      sad_sum_q       <= sad_sum_q + 32'(c_sad_q);
+      committed_q     <= committed_q + MbAddrW'(1);
+      still_count_q   <= still_count_q + MbAddrW'(c_still_q);
+      moving_count_q  <= moving_count_q + MbAddrW'(c_moving_roi_q);
+    end
+  end
+
+  // wake event
+  always_ff @(posedge clk) begin
+    if (!rst_n || pic_fire) begin
+      wake_armed_q <= 1'b0;
+      woke_q       <= 1'b0;
+      wake_q       <= 1'b0;
+    end else begin
+      wake_armed_q <= c_counted_q && c_moving_roi_q;
+      wake_q       <= 1'b0;
+      if (wake_armed_q && !woke_q && (pic_q.cfg.wake_threshold != '0) &&
+          (moving_count_q == pic_q.cfg.wake_threshold)) begin
+        wake_q <= 1'b1;
+        woke_q <= 1'b1;
+      end
+    end
+  end
+
+  assign wake = rst_n && wake_q;
+  assign wake_stream = pic_q.stream;
+
+  // motion map
+  assign mmap_valid = c_valid_q && pic_q.cfg.mmap_enable;
+  assign mmap_byte.moving = commit_rec_moving_q;
+  assign mmap_drain = (phase_q == PH_DRAIN) && (drain_count_q == DrainW'(DrainCycles));
+
+  always_ff @(posedge clk) begin
+    commit_rec_moving_q <= commit.commit.rec.moving;
+    commit_rec_roi_q    <= commit.commit.rec.roi;
+    commit_skip_q       <= (commit.commit.mb_kind == MB_P_SKIP);
+    commit_x_q          <= commit.commit.rec.mb_x;
+    commit_y_q          <= commit.commit.rec.mb_y;
+  end
+
+  assign mmap_byte.roi = commit_rec_roi_q;
+  assign mmap_byte.skip = commit_skip_q;
+  assign mmap_byte.level = (c_sad_q[SadW-1:LevelShift] >= (SadW - LevelShift)'(LevelMax)) ?
+      5'(LevelMax) : 5'(c_sad_q >> LevelShift);
+
+  gv_pre_mmap u_mmap (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (pic_fire),
+      .base      (pic.pic.cfg.mmap_base),
+      .mb_cols   (pic.pic.mb_cols),
+      .in_valid  (mmap_valid),
+      .in_counted(c_counted_q),
+      .in_x      (commit_x_q),
+      .in_y      (commit_y_q),
+      .in_byte   (mmap_byte),
+      .drain     (mmap_drain),
+      .idle      (mmap_idle),
+      .mmap_wr   (mmap_wr)
+  );
+
+  // floor target, count times percentile
+  always_ff @(posedge clk) begin
+    target_product_q <= committed_q * pic_q.cfg.floor_percentile;
+    target_q         <= target_product_q;
+  end
+
+  // histogram scan
+  always_ff @(posedge clk) begin
+    if (!rst_n || (phase_q != PH_SCAN)) begin
+      scan_index_q     <= '0;
+      scan_sel_valid_q <= 1'b0;
+      scan_cum_valid_q <= 1'b0;
+      scan_cum_q       <= '0;
+      found_q          <= 1'b0;
+      found_bin_q      <= '0;
+      scan_done_q      <= 1'b0;
+    end else begin
+      scan_sel_valid_q <= !scan_index_q[BinW];
+      if (!scan_index_q[BinW]) begin
+        scan_index_q <= scan_index_q + (BinW + 1)'(1);
+      end
+      scan_cum_valid_q <= scan_sel_valid_q;
+      if (scan_sel_valid_q) begin
+        scan_cum_q <= scan_cum_q + scan_sel_count_q;
+      end
+      if (scan_cum_valid_q && !found_q && ((TargetW'(scan_cum_q) << BinShift) >= target_q)) begin
+        found_q     <= 1'b1;
+        found_bin_q <= scan_cum_bin_q;
+      end
+      scan_done_q <= scan_cum_valid_q && (scan_cum_bin_q == BinW'(HistBins - 1));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    scan_sel_bin_q   <= scan_index_q[BinW-1:0];
+    scan_sel_count_q <= hist_q[scan_index_q[BinW-1:0]];
+    scan_cum_bin_q   <= scan_sel_bin_q;
+  end
+
+  assign edge_value = (EdgeW'(found_bin_q) + EdgeW'(1)) << BinShift;
+
+  always_comb begin
+    new_floor = state_q.noise_floor;
+    if ((committed_q != '0) && (still_count_q != committed_q)) begin
+      new_floor = (SadW'(edge_value) < pic_q.cfg.floor_max) ? SadW'(edge_value) :
+          pic_q.cfg.floor_max;
+    end
+  end
+
+  // results
+  assign state_out_valid = rst_n && (phase_q == PH_OUT);
+  assign state_out = state_q;
+  assign moving_count = moving_count_q;
+  assign pic_wake = woke_q;
+
+  assign idle = (phase_q == PH_IDLE) && mmap_idle && !wait_q;
+
+endmodule

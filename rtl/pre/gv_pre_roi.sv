@@ -1,0 +1,177 @@
+module gv_pre_roi
+  import gv_pkg::*;
+  import gv_pre_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       start,
+    input  logic                       enable,
+    input  logic           [AddrW-1:0] base,
+    input  logic           [ MbXW-1:0] mb_cols,
+    input  logic           [ MbYW-1:0] mb_rows,
+    input  logic                       seen_valid,
+    input  logic           [ MbYW-1:0] seen_row,
+    input  logic                       stop,
+    output logic                       stopped,
+    input  logic           [ MbXW-1:0] look_x,
+    input  logic           [ MbYW-1:0] look_y,
+    output logic                       look_hit,
+    output logic                       look_bit,
+           gv_rd_if.client             roi_rd
+);
+
+  localparam int unsigned RowW = MbYW + 1;
+  localparam int unsigned BeatIdxW = $clog2(RoiBeatsMax);
+
+  logic                                 active_q;
+  logic                                 flushing_q;
+  logic      [      RowW-1:0]           req_row_q;
+  logic      [     AddrW-1:0]           req_addr_q;
+  logic      [  RoiSlotW-1:0]           req_slot_q;
+  logic      [      MbYW-1:0]           high_row_q;
+  logic                                 wide_q;
+  logic      [      MbYW-1:0]           rows_q;
+  logic      [  BeatIdxW-1:0]           rx_beat_q;
+  roi_slot_e [  RoiSlots-1:0]           slot_state_q;
+  logic      [  RoiSlots-1:0]           slot_bad_q;
+  logic      [  RoiSlots-1:0][MbYW-1:0] slot_row_q;
+  logic      [RoiRowBits-1:0]           slot_bits_q  [RoiSlots];
+
+  logic                                 req_fire;
+  logic                                 req_allowed;
+  logic      [  RoiSlotW-1:0]           rx_slot;
+  logic      [     AddrW-1:0]           row_bytes;
+  logic      [  RoiSlots-1:0]           match;
+  logic      [RoiRowBits-1:0]           match_bits;
+  logic                                 match_bad;
+
+  assign row_bytes = wide_q ? AddrW'(RoiRowBits / 8) : AddrW'(AxiDataW / 8);
+
+  // request one row ahead of the highest row seen
+  always_comb begin
+    req_allowed = active_q && !flushing_q;
+    if (req_row_q >= RowW'(rows_q)) begin
+      req_allowed = 1'b0;
+    end
+    if (req_row_q > RowW'(high_row_q) + RowW'(1)) begin
+      req_allowed = 1'b0;
+    end
+    if (slot_state_q[req_slot_q] == SLOT_FILLING) begin
+      req_allowed = 1'b0;
+    end
+  end
+
+  assign roi_rd.req_valid = rst_n && req_allowed;
+  assign roi_rd.req.addr = req_addr_q;
+  assign roi_rd.req.stride = StrideW'(row_bytes);
+  assign roi_rd.req.row_beats = wide_q ? 5'(RoiBeatsMax) : 5'd1;
+  assign roi_rd.req.rows = 8'd1;
+  assign roi_rd.req.tag = RdTagW'(req_slot_q);
+  assign req_fire = roi_rd.req_valid && roi_rd.req_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_q   <= 1'b0;
+      req_row_q  <= '0;
+      req_addr_q <= '0;
+      req_slot_q <= '0;
+      high_row_q <= '0;
+      wide_q     <= 1'b0;
+      rows_q     <= '0;
+    end else if (start) begin
+      active_q   <= enable;
+      req_row_q  <= '0;
+      req_addr_q <= base;
+      req_slot_q <= '0;
+      high_row_q <= '0;
+      wide_q     <= (mb_cols > MbXW'(RoiColsPerBeat));
+      rows_q     <= mb_rows;
+    end else begin
+      if (stopped) begin
+        active_q <= 1'b0;
+      end
+      if (req_fire) begin
+        req_row_q  <= req_row_q + RowW'(1);
+        req_addr_q <= req_addr_q + row_bytes;
+        req_slot_q <= (req_slot_q == RoiSlotW'(RoiSlots - 1)) ? '0 : req_slot_q + RoiSlotW'(1);
+      end
+      if (seen_valid && (seen_row > high_row_q)) begin
+        high_row_q <= seen_row;
+      end
+    end
+  end
+
+  // withdraw reads at picture end
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      flushing_q <= 1'b0;
+    end else if (stop && active_q && !flushing_q) begin
+      flushing_q <= 1'b1;
+    end else if (flushing_q && roi_rd.flush_done) begin
+      flushing_q <= 1'b0;
+    end
+  end
+
+  assign roi_rd.flush = rst_n && flushing_q;
+  assign stopped = stop && (!active_q || (flushing_q && roi_rd.flush_done));
+
+  // row buffers
+  assign rx_slot = RoiSlotW'(roi_rd.data_tag);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      slot_state_q <= {RoiSlots{SLOT_EMPTY}};
+      slot_bad_q   <= '0;
+      slot_row_q   <= '0;
+      rx_beat_q    <= '0;
+    end else begin
+      if (req_fire) begin
+        slot_state_q[req_slot_q] <= SLOT_FILLING;
+        slot_bad_q[req_slot_q]   <= 1'b0;
+        slot_row_q[req_slot_q]   <= req_row_q[MbYW-1:0];
+      end
+      if (roi_rd.data_valid && !flushing_q) begin
+        if (roi_rd.data_bad) begin
+          slot_bad_q[rx_slot] <= 1'b1;
+        end
+        if (roi_rd.data_last) begin
+          slot_state_q[rx_slot] <= SLOT_READY;
+          rx_beat_q <= '0;
+        end else begin
+          rx_beat_q <= rx_beat_q + BeatIdxW'(1);
+        end
+      end
+    end
+  end
+
+  // mask bits need no reset, a slot is read only when ready
+  always_ff @(posedge clk) begin
+    if (roi_rd.data_valid && !flushing_q) begin
+      slot_bits_q[rx_slot][rx_beat_q*AxiDataW+:AxiDataW] <= roi_rd.data;
+    end
+  end
+
+  // lookup
+  always_comb begin
+    match_bits = '0;
+    match_bad  = 1'b0;
+    for (int s = 0; s < RoiSlots; s++) begin
+      match[s] = (slot_state_q[s] == SLOT_READY) && (slot_row_q[s] == look_y);
+      if (match[s]) begin
+        match_bits = match_bits | slot_bits_q[s];
+        match_bad  = match_bad | slot_bad_q[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      look_hit <= 1'b0;
+      look_bit <= 1'b0;
+    end else begin
+      look_hit <= (match != '0);
+      look_bit <= match_bad || match_bits[look_x];
+    end
+  end
+
+endmodule
