@@ -2,22 +2,22 @@ module gv_pre_roi
   import gv_pkg::*;
   import gv_pre_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       start,
-    input  logic                       enable,
-    input  logic           [AddrW-1:0] base,
-    input  logic           [ MbXW-1:0] mb_cols,
-    input  logic           [ MbYW-1:0] mb_rows,
-    input  logic                       seen_valid,
-    input  logic           [ MbYW-1:0] seen_row,
-    input  logic                       stop,
-    output logic                       stopped,
-    input  logic           [ MbXW-1:0] look_x,
-    input  logic           [ MbYW-1:0] look_y,
-    output logic                       look_hit,
-    output logic                       look_bit,
-           gv_rd_if.client             roi_rd
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         start,
+    input  logic                         enable,
+    input  logic           [  AddrW-1:0] base,
+    input  logic           [   MbXW-1:0] mb_cols,
+    input  logic           [MbRowsW-1:0] mb_rows,
+    input  logic                         seen_valid,
+    input  logic           [   MbYW-1:0] seen_row,
+    input  logic                         stop,
+    output logic                         stopped,
+    input  logic           [   MbXW-1:0] look_x,
+    input  logic           [   MbYW-1:0] look_y,
+    output logic                         look_hit,
+    output logic                         look_bit,
+           gv_rd_if.client               roi_rd
 );
 
   localparam int unsigned RowW = MbYW + 1;
@@ -30,7 +30,7 @@ module gv_pre_roi
   logic      [  RoiSlotW-1:0]           req_slot_q;
   logic      [      MbYW-1:0]           high_row_q;
   logic                                 wide_q;
-  logic      [      MbYW-1:0]           rows_q;
+  logic      [   MbRowsW-1:0]           rows_q;
   logic      [  BeatIdxW-1:0]           rx_beat_q;
   roi_slot_e [  RoiSlots-1:0]           slot_state_q;
   logic      [  RoiSlots-1:0]           slot_bad_q;
