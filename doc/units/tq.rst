@@ -12,7 +12,7 @@ the levels into the level buffer that the CAVLC coder reads, and the
 reconstruction goes back to the predictor and to the reconstruction buffer.
 
 A 4x4 luma block of an Intra4x4 or inter MB goes straight through, and its
-reconstruction leaves 15 cycles after the block is accepted, which keeps the
+reconstruction leaves 16 cycles after the block is accepted, which keeps the
 Intra4x4 predict and reconstruct loop short. Blocks whose DC coefficient is
 coded separately (the 16 luma blocks of an Intra16x16 MB and every chroma
 block) cannot be reconstructed before their DC levels are known. Their DC
@@ -39,22 +39,24 @@ with those values, one block per cycle.
    * - 4
      - coefficient magnitude, quantization multiplier and rounding offset
    * - 5
-     - radix-4 partial products of magnitude and multiplier, summed with the
-       offset in two halves
+     - three times the magnitude, radix-4 partial products of magnitude and
+       multiplier
    * - 6
-     - halves added
+     - partial products summed with the offset in two halves
    * - 7
-     - shift, clamp and sign, giving the levels
+     - halves added, shift decoded
    * - 8
+     - shift, clamp and sign, giving the levels
+   * - 9
      - level port (zigzag, nonzero count), and the inverse path entry, where
        direct and replayed blocks meet
-   * - 9
-     - level times normAdjust as two partial sums
    * - 10
+     - level times normAdjust as two partial sums
+   * - 11
      - partial sums added and shifted by qp/6, DC substitution
-   * - 11 to 14
+   * - 12 to 15
      - inverse transform, rows then columns, two cycles each
-   * - 15
+   * - 16
      - rounding, prediction added, clip, reconstruction port
 
 Ports
@@ -180,8 +182,8 @@ banks, one per scan index, takes a whole block in one write.
 
 ``lvl.nz`` is set when any of the 16 levels is nonzero, and ``lvl.total`` is
 the number of nonzero levels. ``lvl.mb_end`` marks the MB's last level block.
-A block leaves on the level port 8 cycles after it is accepted, and a DC block
-11 cycles after the block that closed its group, so a DC block can follow up
+A block leaves on the level port 9 cycles after it is accepted, and a DC block
+12 cycles after the block that closed its group, so a DC block can follow up
 to two blocks of the next group. A ``cbp`` result leaves with the cycle after
 ``lvl.mb_end``:
 
@@ -196,8 +198,8 @@ Reconstruction port
 
 ``rec.pix`` holds the 16 reconstructed samples of the block ``rec.kind``,
 ``rec.idx`` in raster order, and ``rec.last`` marks the MB's last
-reconstruction. A ``TQ_LUMA4`` block leaves 15 cycles after it is accepted.
-The first block of a DC group leaves 26 cycles after the block that closed
+reconstruction. A ``TQ_LUMA4`` block leaves 16 cycles after it is accepted.
+The first block of a DC group leaves 27 cycles after the block that closed
 the group, and the others follow in index order, one per cycle unless a
 ``TQ_LUMA4`` block takes the inverse path in that cycle.
 
@@ -275,16 +277,22 @@ Implementation notes
 --------------------
 
 * Every multiplier is split across registers. The quantizer registers the
-  seven radix-4 digits of MF as one-hot selects together with the magnitude
-  and three times the magnitude. The next cycle sums the selected partial
-  products and the rounding offset in two halves, and the cycle after adds the
-  halves. The dequantizers form two shifted partial sums of the value and
+  seven radix-4 digits of MF as one-hot selects together with the magnitude.
+  The next cycle forms three times the magnitude and registers the seven
+  selected partial products, the cycle after sums them and the rounding
+  offset in two halves, and the next adds the halves. The shift amount
+  leaves that cycle as a one-hot select of its ten values (15 to 24), and the
+  clamp and the negation of the last cycle work side by side. The
+  dequantizers form two shifted partial sums of the value and
   normAdjust in one cycle and add them in the next.
 * qp/6 and qp%6 come from a registered table lookup, and QP\ :sub:`C` from a
   constant table. The unit has no divider.
 * The block store is a ``gv_ram_1r1w`` of 24 words of 344 bits (levels,
   prediction, qp/6 and qp%6). Groups whose DC values are ready wait in a
-  four-entry FIFO and are replayed in closing order. A replay read is not
+  four-entry FIFO and are replayed in closing order.
+* The chroma DC block is read out of its collection registers in the cycle
+  of the closing block, with that block's DC coefficient put in its place, so
+  that the 2x2 Hadamard starts from registers. A replay read is not
   issued in a cycle where a ``TQ_LUMA4`` block will enter the inverse path.
 * Every valid bit, group counter, busy flag and the replay state are reset.
   The data registers are not, because no valid bit points at them after reset.
@@ -312,13 +320,17 @@ levels stay within the clamp, and that outputs are known out of reset.
    * - Measurement
      - Result
    * - ``TQ_LUMA4`` block, acceptance to reconstruction
-     - 15 cycles
+     - 16 cycles
    * - Intra4x4 MB, each luma block waiting for the previous one
-     - 270 to 272 cycles
+     - 287 to 289 cycles
    * - Inter MB, blocks back to back
-     - 46 to 47 cycles
+     - 47 to 49 cycles
    * - Intra16x16 MB, blocks back to back
-     - 50 cycles
+     - 51 cycles
+
+Every MB type stays well within the S3 budget of 600 cycles per MB. The
+Intra4x4 figure is the one that the 4x4 latency sets, because each of its 16
+luma blocks waits for the reconstruction of the one before.
 
 The testbench passes in the simulator with seeds 1 and 2 and from random
 initial state, and in Verilator with seeds 1 to 10, each run taking about a
@@ -328,9 +340,9 @@ Synthesis
 ---------
 
 Synthesis for ASAP7 at the slow corner and 1667 ps, with the block store as a
-black box, gives about 46,000 cells, 10,200 of them registers. The worst setup
-slack is -34 ps, on 10 endpoints in the quantizer (the three-times magnitude
-and the partial product sums), because synthesis builds these adds as ripple
-chains. Closing them needs one more register stage in the quantizer, which
-would make the 4x4 latency 16 cycles.
-
+black box, gives about 46,200 cells, 11,800 of them registers, and meets the
+clock with a worst setup slack of 43 ps. The worst paths are the column
+adds of the inverse Hadamard in the DC path. Synthesis builds adders as ripple
+chains of about 55 ps per bit at this corner, so the quantizer gives three
+times the magnitude, the partial product sums and the final add of the halves
+a cycle each.

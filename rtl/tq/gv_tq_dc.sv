@@ -36,6 +36,8 @@ module gv_tq_dc
   logic signed [   HadW-1:0] first_next    [Lanes];
   logic                      closed_valid;
   gv_tq_meta_t               closed_meta;
+  logic                      closed_luma;
+  logic signed [  CoefW-1:0] closed_quad   [    4];
   logic                      first_valid;
   gv_tq_meta_t               first_meta;
   logic signed [   HadW-1:0] first_value   [Lanes];
@@ -78,18 +80,19 @@ module gv_tq_dc
   end
 
   // forward transform, rows of the luma matrix or the whole chroma block,
-  // one cycle after the group closed so that it reads registers only
+  // one cycle after the group closed so that it reads registers only. the
+  // chroma block is picked and completed with the closing dc a cycle early.
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       matrix[lane] = HadW'(collect_luma[lane]);
     end
     for (int lane = 0; lane < 4; lane++) begin
-      quad[lane] = HadW'(collect_chroma[closed_meta.kind==TQ_CR][lane]);
+      quad[lane] = HadW'(closed_quad[lane]);
     end
     for (int lane = 0; lane < Lanes; lane++) begin
       first_next[lane] = '0;
     end
-    if (closed_meta.kind == TQ_LUMA16) begin
+    if (closed_luma) begin
       for (int row = 0; row < 4; row++) begin
         first_next[row*4+0] = matrix[row*4+0] + matrix[row*4+1] + matrix[row*4+2] + matrix[row*4+3];
         first_next[row*4+1] = matrix[row*4+0] + matrix[row*4+1] - matrix[row*4+2] - matrix[row*4+3];
@@ -119,7 +122,12 @@ module gv_tq_dc
   always_ff @(posedge clk) begin
     closed_meta <= coef_meta;
     closed_meta.dc <= 1'b1;
-    first_meta <= closed_meta;
+    closed_luma <= is_luma;
+    for (int lane = 0; lane < 4; lane++) begin
+      closed_quad[lane] <= (coef_valid && position[1:0] == 2'(lane)) ? coef_dc :
+          collect_chroma[chroma_sel][lane];
+    end
+    first_meta  <= closed_meta;
     first_value <= first_next;
   end
 

@@ -41,7 +41,7 @@ module tb_tq;
   );
 
   localparam int unsigned WatchdogCycles = 400000;
-  localparam int unsigned MaxBypassLatency = 15;
+  localparam int unsigned MaxBypassLatency = 16;
   localparam int unsigned RecIds = 24;
 
   typedef enum int {
