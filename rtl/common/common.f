@@ -18,6 +18,9 @@ rtl/common/gv_commit_if.sv
 rtl/common/gv_flush_if.sv
 rtl/common/gv_win_rd_if.sv
 rtl/common/gv_src_rd_if.sv
+rtl/common/gv_acct_if.sv
+rtl/common/gv_picdone_if.sv
+rtl/common/gv_rowqp_if.sv
 rtl/common/gv_ram_sp.sv
 rtl/common/gv_ram_1r1w.sv
 rtl/common/gv_fifo.sv
