@@ -1,0 +1,452 @@
+Bitstream writer
+================
+
+The bitstream writer (``gv_bsw``) turns the macroblock (MB) chunks of the CAVLC
+coder into an Annex B byte stream in the stream's output ring. It writes the
+parameter sets, slice headers, ``mb_skip_run`` and the RBSP trailing bits, applies
+emulation prevention, decides for every MB whether it joins the current slice,
+and publishes the ring write pointer once every write of a picture has its
+response. One picture is processed at a time.
+
+The data path has five parts, each in its own module.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``gv_bsw_hdr``
+     - Syntax tables of the SPS, PPS, slice header, ``mb_skip_run`` and trailing
+       bits, encoded as u(n), ue(v) and se(v) chunks
+   * - ``gv_bsw_pack``
+     - 64-bit bit accumulator, byte alignment, emulation prevention and the
+       byte and bit counts since the last commit point
+   * - ``gv_bsw_stage``
+     - 1,024-byte staging buffer with a commit mark and rollback
+   * - ``gv_bsw_ring``
+     - Beat assembly, bursts, responses, retry and the write pointer
+   * - ``gv_bsw_check``
+     - Slice cap and ring space arithmetic, pipelined over six cycles
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Description
+   * - ``clk``, ``rst_n``
+     - input
+     - Clock and synchronous active-low reset
+   * - ``pic_in``
+     - ``gv_pic_if.dst``
+     - Picture setup. Taken only in the idle state, never in the first cycle
+       after reset
+   * - ``bits_in``
+     - ``gv_bits_if.dst``
+     - MB chunks from the CAVLC coder
+   * - ``commit_out``
+     - ``gv_commit_if.src``
+     - One report per MB that the writer decided on
+   * - ``ring_wr``
+     - ``gv_wr_if.client``
+     - Ring writes towards the write arbiter
+   * - ``ring``
+     - ``gv_ring_if.writer``
+     - Ring pointers of both streams, and the publish port
+   * - ``acct``
+     - ``gv_acct_if.src``
+     - Bit accounting, one event per commit point
+   * - ``done``
+     - ``gv_picdone_if.src``
+     - Picture end report, valid until ``ready``
+   * - ``close_req``
+     - input
+     - Early close of the running picture (abort). Sampled while a picture
+       runs and acted on at the next MB boundary
+
+The accounting interface ``gv_acct_if`` carries no backpressure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``valid``
+     - 1
+     - A commit point: an MB, the parameter sets, or a slice close
+   * - ``stream``
+     - 1
+     - Stream of the picture
+   * - ``mb_valid``
+     - 1
+     - The event commits the MB ``mb_addr``
+   * - ``mb_addr``, ``mb_y``
+     - 15, 7
+     - MB address and row
+   * - ``row_end``
+     - 1
+     - The MB is the last of its row
+   * - ``pic_end``
+     - 1
+     - The event closes the picture
+   * - ``bytes``
+     - 16
+     - Bytes written since the previous event, emulation prevention included
+   * - ``bits``
+     - 19
+     - Bits written since the previous event, which is 8 times ``bytes`` plus the
+       change in bits left in the accumulator
+
+Over a picture the sum of ``bits`` equals 8 times the picture's byte count.
+Header, skip run and trailer bits are counted in the event that commits them, so
+a skipped MB usually reports zero bits and the coded MB after it carries the
+skip run.
+
+The picture end interface ``gv_picdone_if`` has ``valid`` and ``ready`` and these
+fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``job_id``, ``stream``, ``pic_type``
+     - Copied from the picture setup
+   * - ``status``
+     - ``STATUS_OK``, ``STATUS_ABORTED``, ``STATUS_RING_FULL``,
+       ``STATUS_RING_ERROR`` or ``STATUS_RING_NO_ROOM``
+   * - ``bytes``
+     - Bytes published for the picture (0 for a ring error or no room)
+   * - ``ring_start``
+     - Write pointer at picture start, wrap bit included
+   * - ``slices``
+     - Slice NAL units written
+   * - ``fillers``
+     - MBs coded by the closing skip run of an early close
+   * - ``committed_mbs``
+     - MBs committed before the close
+   * - ``idr_next``
+     - The next picture of the stream must be IDR (abort, ring full, ring error)
+
+Parameter sets
+--------------
+
+An IDR picture, or any picture with ``new_sps``, starts with an SPS and a PPS.
+Both streams use id 0 because each has its own ring and byte stream. Every NAL
+unit starts with the start code ``00 00 00 01``, has ``nal_ref_idc`` 3 and ends
+with ``rbsp_trailing_bits``.
+
+.. list-table:: SPS (NAL unit type 7)
+   :header-rows: 1
+
+   * - Syntax element
+     - Value
+   * - ``profile_idc``
+     - 66
+   * - ``constraint_set0_flag``, ``constraint_set1_flag``
+     - 1, 1 (other constraint flags and reserved bits 0)
+   * - ``level_idc``
+     - From the coded size, see below
+   * - ``seq_parameter_set_id``
+     - 0
+   * - ``log2_max_frame_num_minus4``
+     - 12
+   * - ``pic_order_cnt_type``
+     - 2
+   * - ``max_num_ref_frames``
+     - 1
+   * - ``gaps_in_frame_num_value_allowed_flag``
+     - 0
+   * - ``pic_width_in_mbs_minus1``, ``pic_height_in_map_units_minus1``
+     - ``mb_cols - 1``, ``mb_rows - 1``
+   * - ``frame_mbs_only_flag``, ``direct_8x8_inference_flag``
+     - 1, 1
+   * - ``frame_cropping_flag``
+     - 1 when ``crop_right`` or ``crop_bottom`` is nonzero
+   * - ``frame_crop_left/right/top/bottom_offset``
+     - 0, ``crop_right / 2``, 0, ``crop_bottom / 2`` (crop unit 2 for 4:2:0)
+   * - ``vui_parameters_present_flag``
+     - 0
+
+The level is the first entry of this table for which the frame size in MBs is at
+most the size limit and both the width and the height in MBs are at most the
+side limit. The size limit is the smaller of MaxFS and MaxMBPS / 30, and the side
+limit is the square root of 8 times MaxFS (H.264 Table A-1 and clause A.3.1), so
+2560x1920 gives level 5.0 and 640x480 gives level 3.0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``level_idc``
+     - Size limit (MBs)
+     - Side limit (MBs)
+   * - 10
+     - 49
+     - 28
+   * - 11
+     - 100
+     - 56
+   * - 12
+     - 200
+     - 56
+   * - 13
+     - 396
+     - 56
+   * - 21
+     - 660
+     - 79
+   * - 22
+     - 675
+     - 113
+   * - 30
+     - 1,350
+     - 113
+   * - 31
+     - 3,600
+     - 169
+   * - 32
+     - 5,120
+     - 202
+   * - 40
+     - 8,192
+     - 256
+   * - 42
+     - 8,704
+     - 263
+   * - 50
+     - 19,660
+     - 420
+   * - 51
+     - any
+     - any
+
+.. list-table:: PPS (NAL unit type 8)
+   :header-rows: 1
+
+   * - Syntax element
+     - Value
+   * - ``pic_parameter_set_id``, ``seq_parameter_set_id``
+     - 0, 0
+   * - ``entropy_coding_mode_flag``, ``bottom_field_pic_order_in_frame_present_flag``
+     - 0, 0
+   * - ``num_slice_groups_minus1``
+     - 0
+   * - ``num_ref_idx_l0/l1_default_active_minus1``
+     - 0, 0
+   * - ``weighted_pred_flag``, ``weighted_bipred_idc``
+     - 0, 0
+   * - ``pic_init_qp_minus26``, ``pic_init_qs_minus26``, ``chroma_qp_index_offset``
+     - 0, 0, 0
+   * - ``deblocking_filter_control_present_flag``
+     - 0, so ``disable_deblocking_filter_idc`` is 0 with zero offsets
+   * - ``constrained_intra_pred_flag``, ``redundant_pic_cnt_present_flag``
+     - 0, 0
+
+Slice header
+------------
+
+IDR slices are NAL unit type 5 and P slices type 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Syntax element
+     - Value
+   * - ``first_mb_in_slice``
+     - Address of the slice's first MB
+   * - ``slice_type``
+     - 2 in an IDR picture, 0 in a P picture (also a skip-only picture)
+   * - ``pic_parameter_set_id``
+     - 0
+   * - ``frame_num``
+     - u(16), from the picture setup
+   * - ``idr_pic_id``
+     - IDR only, from the picture setup
+   * - ``num_ref_idx_active_override_flag``, ``ref_pic_list_modification_flag_l0``
+     - P only, 0 and 0
+   * - ``dec_ref_pic_marking()``
+     - IDR: ``no_output_of_prior_pics_flag`` 0 and ``long_term_reference_flag`` 0.
+       P: ``adaptive_ref_pic_marking_mode_flag`` 0
+   * - ``slice_qp_delta``
+     - QP of the slice's first MB record minus 26. A slice opened by an early
+       close uses the picture QP
+
+The slice QP is therefore the QP of the first MB, and that MB codes an
+``mb_qp_delta`` relative to it.
+
+Emulation prevention
+--------------------
+
+Every byte of a NAL unit after its header byte passes emulation prevention
+(H.264 clause 7.4.1). When the two bytes before it are ``00 00`` and the byte is
+``00`` to ``03``, an ``03`` byte is written first. The start code and the NAL
+header byte bypass it and reset the zero count. Inside a NAL unit the output
+therefore never contains ``00 00 00``, ``00 00 01`` or ``00 00 02``, and ``00 00 03``
+is always followed by a byte of at most ``03``. Byte counts include the inserted
+bytes.
+
+The accumulator takes one chunk per cycle while it holds at most 32 bits, and
+emulation prevention sends one byte per cycle, stalling one cycle for each
+inserted byte. An ``align`` chunk pads the accumulator with zero bits to the next
+byte boundary before its own bits.
+
+MB commit
+---------
+
+Each MB is written tentatively. In a P slice a coded MB is preceded by
+``ue(mb_skip_run)`` when skipped MBs are pending, and a skipped MB writes nothing
+and increments the pending run. A slice header is written before the first MB of
+a slice. When the MB's last chunk has left the accumulator, the writer knows the
+bytes of the NAL unit so far (start code, header byte and emulation prevention
+bytes included) and the bits left over, and it decides in this order.
+
+#. The MB layer exceeds 3,200 bits (H.264 Annex A.3.1). The MB is not written and
+   is reported ``COMMIT_REPLAY_PCM``. Bytes past that limit are not staged.
+#. The ring would fall below its reserve (see below). The MB is reported
+   ``COMMIT_CLOSED`` and the picture closes early with ``STATUS_RING_FULL``.
+#. The slice already holds an MB, a cap is set, and the NAL unit with this MB
+   plus the closing cost would exceed the cap. The slice closes before the MB,
+   which is reported ``COMMIT_REPLAY_CAP``.
+#. Otherwise the MB commits and is reported ``COMMIT_OK``.
+
+The closing cost is computed from ``n``, the number of bytes that the closing
+bits fill: the bits left in the accumulator, plus ``ue(r)`` when ``r`` is nonzero,
+plus the stop bit, rounded up to bytes. In a P slice ``r`` is the skip run to the
+end of the picture (the pending run after this MB plus every MB after it), so an
+abort always fits. In an IDR slice ``r`` is 0. The cost is
+``n + 1 + floor((n - 1) / 3)``, which covers the worst-case emulation prevention
+of those bytes after two zero bytes. The first MB of a slice always commits,
+because the cap minimum makes the largest MB fit in an empty slice. A skipped MB
+is checked in the same way, because it lengthens the run.
+
+After a replay the writer drops every chunk whose record carries the epoch of
+the replayed MB, until a record with another epoch arrives. The sequencer
+replays the MB with a new epoch and, after a cap replay, with
+``first_in_slice`` set. A new slice starts with the first MB that arrives while
+no slice is open.
+
+The last MB of the picture closes the slice: the pending ``mb_skip_run`` if
+nonzero, then the trailing bits.
+
+Output ring
+-----------
+
+Committed bytes are written at ``ring_base`` plus the byte offset, wrapping at
+``ring_size``, which must be a multiple of 16. Beats are assembled at their byte
+lanes, so a picture that starts or ends inside a beat writes a partial beat with
+strobes. Bursts have up to 16 beats and cross neither a 4 KB boundary nor the
+ring end. Eight bursts of up to 16 beats are kept in a beat buffer until their
+responses return.
+
+A failed burst is sent again once. After an error the writer stops issuing,
+waits for the outstanding responses, and re-sends every unacknowledged burst in
+order. A second failure of the same burst ends the picture with
+``STATUS_RING_ERROR``. Nothing of the picture is then published, the write
+pointer stays at its value before the picture, and ``idr_next`` is set.
+
+The write pointer is published at the end of a picture, once every burst of the
+picture has its response.
+
+At picture start the free space (``ring_size`` less the unread bytes between
+``rd_ptr`` and ``wr_ptr``, wrap bits included) must hold the picture's closing
+cost plus one cap (640 bytes when no cap is set). The closing cost is 64 bytes
+for a P picture and 96 bytes plus 4 bytes per MB for an IDR picture. Otherwise
+the picture ends at once with ``STATUS_RING_NO_ROOM`` and no bytes. During the
+picture the read pointer is followed live, and the reserve after each MB is the
+closing cost of the slice for a P picture, or 96 bytes plus 4 bytes per
+remaining MB for an IDR picture.
+
+Early close
+-----------
+
+``close_req`` and ring exhaustion close the picture at an MB boundary. In a P
+picture the rest of the picture becomes one ``mb_skip_run`` in the open slice,
+or in a new slice when none is open. The status is ``STATUS_ABORTED`` or
+``STATUS_RING_FULL``, ``fillers`` counts the skipped MBs and ``committed_mbs`` the
+MBs before them, so the picture can be reproduced from the committed count.
+
+In an IDR picture the I16x16 filler MBs are not yet built. The open slice is
+closed with its trailing bits, and the remaining MBs are missing from the
+picture.
+
+Reset
+-----
+
+Reset clears every state machine, counter and queue. No ring request is issued,
+nothing is published and no picture is taken while ``rst_n`` is low and in the
+first cycle after it. The staging buffer and beat buffer contents are not reset
+because they are read only after a write.
+
+Verification
+------------
+
+The unit testbench ``tb_bsw`` drives the writer as the sequencer would, with up
+to two MBs in flight, and answers ring writes with a memory model that has
+random ready, response latency and error injection. A model in the testbench
+builds the expected bytes and the expected commit reports of each picture from
+the rules above, and the testbench compares them with the ring contents and the
+reports. It parses the SPS, PPS and slice headers back from the ring.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Check
+   * - Payloads with long zero runs, ``00 00 0x`` bytes, and zero bytes at the
+       end of an MB, on IDR and P pictures of both streams
+     - Bytes equal to the model, headers parsed back
+   * - Slice cap swept from 3 bytes below to 2 above the fitting point, 8 coded
+       then 40 skipped MBs
+     - Every slice NAL unit within the cap, bytes equal to the model
+   * - Random caps with replays
+     - Commit reports and bytes equal to the model
+   * - MBs over 3,200 bits, one of them first in the picture
+     - PCM replay reported, I_PCM MB written
+   * - Eight pictures on a 1 KB ring
+     - Wrap bit and pointer, bytes across the wrap
+   * - One failed burst
+     - Picture complete and correct
+   * - Repeated failure
+     - ``STATUS_RING_ERROR``, pointer unchanged, ``idr_next``, next IDR correct
+   * - Abort after 7 and after 13 MBs (with a cap)
+     - Closing skip run, bytes equal to the model from ``committed_mbs``
+   * - Ring without room, ring exhausted mid-picture
+     - ``STATUS_RING_NO_ROOM`` without bytes, ``STATUS_RING_FULL`` with a
+       decodable prefix
+   * - Reset in mid-picture, next picture offered during reset
+     - No output in reset, next pictures correct
+
+The bound checker ``gv_bsw_chk`` holds the same properties as concurrent
+assertions in simulation: no forbidden three-byte pattern, accounted bits equal
+to emitted bits at every commit point, slice NAL units within the cap, chunk,
+burst and response handshakes, and publication only with no write outstanding.
+
+Two properties are proved with SymbiYosys on ``gv_bsw_pack`` with free inputs,
+commit points only when the packer is quiet, and restores at any commit point.
+Both are bounded proofs from reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Depth
+   * - ``ep_pattern``
+     - No ``00 00 00``, ``00 00 01`` or ``00 00 02`` among non-raw output bytes,
+       and a byte of at most ``03`` after each ``00 00 03``
+     - Bounded, 32 cycles
+   * - ``acct_bits``
+     - At every commit point the accounted bits equal 8 times the committed bytes
+       plus the bits left in the accumulator, and the packer's byte count equals
+       the bytes seen since the commit point
+     - Bounded, 32 cycles
+
+Known limitations
+-----------------
+
+* The I16x16 filler MBs of an early close in an IDR picture are not built.
+* A ring size that is not a multiple of 16 bytes is not supported.

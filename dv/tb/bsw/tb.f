@@ -1,0 +1,5 @@
+-f rtl/common/common.f
+-f rtl/bsw/bsw.f
+dv/checkers/gv_bsw_chk.sv
+dv/checkers/gv_bsw_bind.sv
+dv/tb/bsw/tb_bsw.sv

@@ -1,0 +1,653 @@
+module gv_bsw
+  import gv_pkg::*;
+  import gv_bsw_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+          gv_pic_if.dst     pic_in,
+          gv_bits_if.dst    bits_in,
+          gv_commit_if.src  commit_out,
+          gv_wr_if.client   ring_wr,
+          gv_ring_if.writer ring,
+          gv_acct_if.src    acct,
+          gv_picdone_if.src done,
+    input logic             close_req
+);
+
+  localparam int unsigned SetupCycles = 12;
+  localparam int unsigned CheckCycles = 8;
+  localparam int unsigned WaitW = 4;
+  localparam int unsigned MbLayerW = 16;
+
+  typedef enum logic [4:0] {
+    ST_IDLE,
+    ST_SETUP,
+    ST_SPS,
+    ST_PPS,
+    ST_PS_END,
+    ST_MB_WAIT,
+    ST_SLICE_HDR,
+    ST_SLICE_WAIT,
+    ST_RUN,
+    ST_RUN_WAIT,
+    ST_MB_BITS,
+    ST_DRAIN,
+    ST_CHECK,
+    ST_DECIDE,
+    ST_ABORT,
+    ST_ABORT_HDR,
+    ST_ABORT_WAIT,
+    ST_CLOSE_RUN,
+    ST_CLOSE_TRAIL,
+    ST_CLOSE_WAIT,
+    ST_FLUSH,
+    ST_FLUSH_WAIT,
+    ST_DONE,
+    ST_DROP
+  } state_e;
+
+  state_e state;
+  logic running;
+  logic [WaitW-1:0] wait_count;
+
+  // picture
+  gv_pic_t pic;
+  logic p_pic;
+  logic [MbAddrW-1:0] total_mbs;
+  logic [MbAddrW-1:0] product_low;
+  logic [MbAddrW-1:0] product_high;
+  logic [7:0] level_idc;
+  logic [31:0] ring_start;
+  status_e status;
+  logic abort_pending;
+  logic closing_picture;
+  logic [31:0] pic_bytes;
+  logic [15:0] slices;
+  logic [MbAddrW-1:0] committed_mbs;
+  logic [MbAddrW-1:0] fillers;
+  logic [MbAddrW-1:0] next_mb;
+
+  // slice
+  logic in_slice;
+  logic [31:0] slice_bytes;
+  logic [MbAddrW:0] pending_run;
+
+  // current macroblock
+  gv_mb_rec_t cur_rec;
+  mb_kind_e cur_kind;
+  gv_tc_edge_t cur_tc;
+  logic cur_skip;
+  logic [MbLayerW-1:0] mb_layer_bits;
+  logic over_limit;
+  logic drop_valid;
+  logic [EpochW-1:0] drop_epoch;
+
+  // header generator
+  logic hdr_start;
+  hdr_cmd_e hdr_cmd;
+  logic [MbAddrW-1:0] hdr_first_mb;
+  logic [QpW-1:0] hdr_qp;
+  logic hdr_busy;
+  logic hdr_valid;
+  logic hdr_ready;
+  gv_chunk_t hdr_chunk;
+
+  // packer, staging and ring
+  logic pack_in_valid;
+  logic pack_in_ready;
+  gv_chunk_t pack_in_chunk;
+  logic pack_mb_bits_valid;
+  logic [5:0] pack_mb_bits;
+  logic pack_out_valid;
+  logic pack_out_ready;
+  logic [7:0] pack_out_byte;
+  logic pack_quiet;
+  logic [2:0] carry_bits;
+  logic [ByteCountW-1:0] mark_bytes;
+  logic [AcctBitsW-1:0] mark_bits;
+  logic mark;
+  logic restore;
+  logic stage_out_valid;
+  logic stage_out_ready;
+  logic [7:0] stage_out_byte;
+  logic stage_empty;
+  logic ring_start_pulse;
+  logic ring_flush;
+  logic ring_flushed;
+  logic [31:0] ring_write_ptr;
+  logic ring_fatal;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the bound checker only
+  logic pack_out_raw;
+  logic ring_outstanding_none;
+  // verilator lint_on UNUSEDSIGNAL
+  logic cap_fail;
+  logic ring_fail;
+  logic room_fail;
+
+  logic mb_fire;
+  logic bits_taken;
+  logic stale_mb;
+  logic commit_now;
+  logic last_mb;
+  logic row_end;
+
+  assign p_pic = (pic.pic_type != PIC_IDR);
+  assign last_mb = (cur_rec.mb_addr == total_mbs - 1'b1);
+  assign row_end = (cur_rec.mb_x == pic.mb_cols - 1'b1);
+  assign stale_mb = drop_valid && (bits_in.rec.epoch == drop_epoch);
+
+  // macroblock chunks reach the packer only in ST_MB_BITS
+  always_comb begin
+    pack_in_valid = hdr_valid;
+    pack_in_chunk = hdr_chunk;
+    hdr_ready = pack_in_ready;
+    bits_in.ready = 1'b0;
+    if (state == ST_MB_BITS) begin
+      if (cur_skip) begin
+        bits_in.ready = 1'b1;
+      end else if (!hdr_busy) begin
+        pack_in_valid = bits_in.valid;
+        pack_in_chunk.bits = bits_in.bits;
+        pack_in_chunk.len = bits_in.len;
+        pack_in_chunk.align = bits_in.align;
+        pack_in_chunk.raw = 1'b0;
+        pack_in_chunk.mb = 1'b1;
+        bits_in.ready = pack_in_ready;
+        hdr_ready = 1'b0;
+      end
+    end else if (state == ST_DROP) begin
+      bits_in.ready = 1'b1;
+    end
+  end
+
+  assign bits_taken = bits_in.valid && bits_in.ready;
+  assign mb_fire = bits_taken && bits_in.mb_last && (state == ST_MB_BITS);
+  assign commit_now = (state == ST_DECIDE) && !over_limit && !ring_fail && !(cap_fail && in_slice);
+
+  // no picture is taken in the first cycle out of reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+    end else begin
+      running <= 1'b1;
+    end
+  end
+
+  assign pic_in.ready = running && (state == ST_IDLE);
+
+  // picture sequencing
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+      wait_count <= '0;
+      pic <= '0;
+      total_mbs <= '0;
+      product_low <= '0;
+      product_high <= '0;
+      level_idc <= '0;
+      ring_start <= '0;
+      status <= STATUS_OK;
+      abort_pending <= 1'b0;
+      closing_picture <= 1'b0;
+      pic_bytes <= '0;
+      slices <= '0;
+      committed_mbs <= '0;
+      fillers <= '0;
+      next_mb <= '0;
+      in_slice <= 1'b0;
+      slice_bytes <= '0;
+      pending_run <= '0;
+      cur_rec <= '0;
+      cur_kind <= MB_P_SKIP;
+      cur_tc <= '0;
+      cur_skip <= 1'b0;
+      mb_layer_bits <= '0;
+      over_limit <= 1'b0;
+      drop_valid <= 1'b0;
+      drop_epoch <= '0;
+    end else begin
+      if (state != ST_IDLE && state != ST_DONE && close_req) begin
+        abort_pending <= 1'b1;
+      end
+      if (pack_mb_bits_valid) begin
+        mb_layer_bits <= mb_layer_bits + MbLayerW'(pack_mb_bits);
+      end
+      if (mb_layer_bits > MbLayerW'(MbLayerMaxBits)) begin
+        over_limit <= 1'b1;
+      end
+      if (bits_taken && state == ST_MB_BITS) begin
+        cur_tc <= bits_in.tc;
+      end
+
+      case (state)
+        ST_IDLE: begin
+          if (pic_in.valid && pic_in.ready) begin
+            pic <= pic_in.pic;
+            state <= ST_SETUP;
+            wait_count <= '0;
+            status <= STATUS_OK;
+            abort_pending <= 1'b0;
+            closing_picture <= 1'b0;
+            pic_bytes <= '0;
+            slices <= '0;
+            committed_mbs <= '0;
+            fillers <= '0;
+            next_mb <= '0;
+            in_slice <= 1'b0;
+            slice_bytes <= '0;
+            pending_run <= '0;
+            drop_valid <= 1'b0;
+          end
+        end
+
+        ST_SETUP: begin
+          product_low <= MbAddrW'(pic.mb_cols * pic.mb_rows[3:0]);
+          product_high <= MbAddrW'(pic.mb_cols * pic.mb_rows[MbYW-1:4]);
+          total_mbs <= product_low + (product_high << 4);
+          level_idc <= level_for(total_mbs, MbXW'(pic.mb_cols), MbYW'(pic.mb_rows));
+          ring_start <= ring.wr_ptr[pic.stream];
+          wait_count <= wait_count + 1'b1;
+          if (wait_count == WaitW'(SetupCycles - 1)) begin
+            if (room_fail) begin
+              status <= STATUS_RING_NO_ROOM;
+              state  <= ST_DONE;
+            end else if (pic.pic_type == PIC_IDR || pic.new_sps) begin
+              state <= ST_SPS;
+            end else begin
+              state <= ST_MB_WAIT;
+            end
+          end
+        end
+
+        ST_SPS: begin
+          if (!hdr_busy) begin
+            state <= ST_PPS;
+          end
+        end
+
+        ST_PPS: begin
+          if (!hdr_busy) begin
+            state <= ST_PS_END;
+          end
+        end
+
+        ST_PS_END: begin
+          if (!hdr_busy && pack_quiet) begin
+            pic_bytes <= pic_bytes + 32'(mark_bytes);
+            state <= ST_MB_WAIT;
+          end
+        end
+
+        ST_MB_WAIT: begin
+          if (abort_pending) begin
+            status <= STATUS_ABORTED;
+            state  <= ST_ABORT;
+          end else if (ring_fatal) begin
+            status <= STATUS_RING_ERROR;
+            state  <= ST_FLUSH;
+          end else if (bits_in.valid) begin
+            if (stale_mb) begin
+              state <= ST_DROP;
+            end else begin
+              drop_valid <= 1'b0;
+              cur_rec <= bits_in.rec;
+              cur_kind <= bits_in.mb_kind;
+              cur_skip <= (bits_in.mb_kind == MB_P_SKIP);
+              mb_layer_bits <= '0;
+              over_limit <= 1'b0;
+              if (!in_slice) begin
+                state <= ST_SLICE_HDR;
+              end else if (p_pic && bits_in.mb_kind != MB_P_SKIP && pending_run != '0) begin
+                state <= ST_RUN;
+              end else begin
+                state <= ST_MB_BITS;
+              end
+            end
+          end
+        end
+
+        ST_SLICE_HDR: begin
+          if (!hdr_busy) begin
+            state <= ST_SLICE_WAIT;
+          end
+        end
+
+        ST_SLICE_WAIT: begin
+          if (!hdr_busy) begin
+            state <= ST_MB_BITS;
+          end
+        end
+
+        ST_RUN: begin
+          if (!hdr_busy) begin
+            state <= ST_RUN_WAIT;
+          end
+        end
+
+        ST_RUN_WAIT: begin
+          if (!hdr_busy) begin
+            state <= ST_MB_BITS;
+          end
+        end
+
+        ST_MB_BITS: begin
+          if (mb_fire) begin
+            state <= ST_DRAIN;
+          end
+        end
+
+        ST_DRAIN: begin
+          if (!hdr_busy && pack_quiet) begin
+            state <= ST_CHECK;
+            wait_count <= '0;
+          end
+        end
+
+        ST_CHECK: begin
+          wait_count <= wait_count + 1'b1;
+          if (wait_count == WaitW'(CheckCycles - 1)) begin
+            state <= ST_DECIDE;
+          end
+        end
+
+        ST_DECIDE: begin
+          if (over_limit) begin
+            drop_valid <= 1'b1;
+            drop_epoch <= cur_rec.epoch;
+            state <= ST_MB_WAIT;
+          end else if (ring_fail) begin
+            status <= STATUS_RING_FULL;
+            state  <= ST_ABORT;
+          end else if (cap_fail && in_slice) begin
+            drop_valid <= 1'b1;
+            drop_epoch <= cur_rec.epoch;
+            state <= ST_CLOSE_RUN;
+          end else begin
+            pic_bytes <= pic_bytes + 32'(mark_bytes);
+            slice_bytes <= (in_slice ? slice_bytes : 32'd0) + 32'(mark_bytes);
+            in_slice <= 1'b1;
+            if (!in_slice) begin
+              slices <= slices + 1'b1;
+            end
+            pending_run <= cur_skip ? pending_run + 1'b1 : '0;
+            committed_mbs <= committed_mbs + 1'b1;
+            next_mb <= cur_rec.mb_addr + 1'b1;
+            if (last_mb) begin
+              closing_picture <= 1'b1;
+              state <= ST_CLOSE_RUN;
+            end else begin
+              state <= ST_MB_WAIT;
+            end
+          end
+        end
+
+        // early close: the rest of a P picture becomes one skip run
+        ST_ABORT: begin
+          closing_picture <= 1'b1;
+          if (p_pic) begin
+            fillers <= total_mbs - next_mb;
+            pending_run <= pending_run + (MbAddrW + 1)'(total_mbs - next_mb);
+            state <= in_slice ? ST_CLOSE_RUN : ST_ABORT_HDR;
+          end else begin
+            state <= in_slice ? ST_CLOSE_TRAIL : ST_FLUSH;
+          end
+        end
+
+        ST_ABORT_HDR: begin
+          if (!hdr_busy) begin
+            state <= ST_ABORT_WAIT;
+          end
+        end
+
+        ST_ABORT_WAIT: begin
+          if (!hdr_busy) begin
+            slices <= slices + 1'b1;
+            state  <= ST_CLOSE_RUN;
+          end
+        end
+
+        ST_CLOSE_RUN: begin
+          if (!hdr_busy) begin
+            state <= ST_CLOSE_TRAIL;
+          end
+        end
+
+        ST_CLOSE_TRAIL: begin
+          if (!hdr_busy) begin
+            state <= ST_CLOSE_WAIT;
+          end
+        end
+
+        ST_CLOSE_WAIT: begin
+          if (!hdr_busy && pack_quiet) begin
+            pic_bytes <= pic_bytes + 32'(mark_bytes);
+            in_slice <= 1'b0;
+            pending_run <= '0;
+            state <= closing_picture ? ST_FLUSH : ST_MB_WAIT;
+          end
+        end
+
+        ST_FLUSH: begin
+          if (stage_empty) begin
+            state <= ST_FLUSH_WAIT;
+          end
+        end
+
+        ST_FLUSH_WAIT: begin
+          if (ring_flushed) begin
+            if (ring_fatal) begin
+              status <= STATUS_RING_ERROR;
+            end
+            state <= ST_DONE;
+          end
+        end
+
+        ST_DONE: begin
+          if (done.ready) begin
+            state <= ST_IDLE;
+          end
+        end
+
+        default: begin
+          if (bits_taken && bits_in.mb_last) begin
+            state <= ST_MB_WAIT;
+          end
+        end
+      endcase
+    end
+  end
+
+  // header requests
+  always_comb begin
+    hdr_start = 1'b0;
+    hdr_cmd = HDR_TRAIL;
+    hdr_first_mb = cur_rec.mb_addr;
+    hdr_qp = cur_rec.qp;
+    case (state)
+      ST_SPS: begin
+        hdr_start = 1'b1;
+        hdr_cmd   = HDR_SPS;
+      end
+      ST_PPS: begin
+        hdr_start = 1'b1;
+        hdr_cmd   = HDR_PPS;
+      end
+      ST_SLICE_HDR: begin
+        hdr_start = 1'b1;
+        hdr_cmd   = HDR_SLICE;
+      end
+      ST_ABORT_HDR: begin
+        hdr_start = 1'b1;
+        hdr_cmd = HDR_SLICE;
+        hdr_first_mb = next_mb;
+        hdr_qp = pic.qp;
+      end
+      ST_RUN: begin
+        hdr_start = 1'b1;
+        hdr_cmd   = HDR_RUN;
+      end
+      ST_CLOSE_RUN: begin
+        hdr_start = p_pic && (pending_run != '0);
+        hdr_cmd   = HDR_RUN;
+      end
+      ST_CLOSE_TRAIL: begin
+        hdr_start = 1'b1;
+        hdr_cmd   = HDR_TRAIL;
+      end
+      default: ;
+    endcase
+  end
+
+  // commit points
+  assign mark = (state == ST_PS_END && !hdr_busy && pack_quiet) || commit_now ||
+      (state == ST_CLOSE_WAIT && !hdr_busy && pack_quiet);
+  assign restore = (state == ST_DECIDE) && !commit_now;
+
+  gv_bsw_hdr u_hdr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (hdr_start),
+      .cmd      (hdr_cmd),
+      .pic      (pic),
+      .level_idc(level_idc),
+      .first_mb (hdr_first_mb),
+      .slice_qp (hdr_qp),
+      .run      (pending_run),
+      .busy     (hdr_busy),
+      .out_valid(hdr_valid),
+      .out_ready(hdr_ready),
+      .out_chunk(hdr_chunk)
+  );
+
+  gv_bsw_pack u_pack (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (ring_start_pulse),
+      .in_valid     (pack_in_valid),
+      .in_ready     (pack_in_ready),
+      .in_chunk     (pack_in_chunk),
+      .mb_bits_valid(pack_mb_bits_valid),
+      .mb_bits      (pack_mb_bits),
+      .out_valid    (pack_out_valid),
+      .out_ready    (pack_out_ready),
+      .out_byte     (pack_out_byte),
+      .out_raw      (pack_out_raw),
+      .mark         (mark),
+      .restore      (restore),
+      .quiet        (pack_quiet),
+      .carry_bits   (carry_bits),
+      .mark_bytes   (mark_bytes),
+      .mark_bits    (mark_bits)
+  );
+
+  gv_bsw_stage #(
+      .Depth(StageBytes)
+  ) u_stage (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pack_out_valid),
+      .in_ready (pack_out_ready),
+      .in_byte  (pack_out_byte),
+      .discard  (over_limit),
+      .commit   (mark),
+      .rollback (restore),
+      .out_valid(stage_out_valid),
+      .out_ready(stage_out_ready),
+      .out_byte (stage_out_byte),
+      .empty    (stage_empty)
+  );
+
+  assign ring_start_pulse = (state == ST_SETUP) && (wait_count == '0);
+  assign ring_flush = (state == ST_FLUSH) && stage_empty;
+
+  gv_bsw_ring u_ring (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (ring_start_pulse),
+      .start_ptr(ring.wr_ptr[pic.stream]),
+      .ring_base(pic.cfg.ring_base),
+      .ring_size(pic.cfg.ring_size),
+      .in_valid (stage_out_valid),
+      .in_ready (stage_out_ready),
+      .in_byte  (stage_out_byte),
+      .flush    (ring_flush),
+      .flushed  (ring_flushed),
+      .write_ptr(ring_write_ptr),
+      .fatal    (ring_fatal),
+      .idle     (ring_outstanding_none),
+      .wr       (ring_wr)
+  );
+
+  gv_bsw_check u_check (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .p_slice    (p_pic),
+      .total_mbs  (total_mbs),
+      .mb_addr    (cur_rec.mb_addr),
+      .skip       (cur_skip),
+      .pending_run(pending_run),
+      .in_slice   (in_slice),
+      .slice_bytes(slice_bytes),
+      .mb_bytes   (mark_bytes),
+      .carry_bits (carry_bits),
+      .slice_cap  (pic.cfg.slice_cap),
+      .rd_ptr     (ring.rd_ptr[pic.stream]),
+      .wr_ptr     (ring.wr_ptr[pic.stream]),
+      .ring_size  (pic.cfg.ring_size),
+      .pic_bytes  (pic_bytes),
+      .cap_fail   (cap_fail),
+      .ring_fail  (ring_fail),
+      .room_fail  (room_fail)
+  );
+
+  // publish once every write of the picture has its response
+  assign ring.publish = (state == ST_FLUSH_WAIT) && ring_flushed && !ring_fatal;
+  assign ring.publish_stream = pic.stream;
+  assign ring.publish_ptr = ring_write_ptr;
+
+  // commit report
+  always_comb begin
+    commit_out.valid = (state == ST_DECIDE);
+    commit_out.commit.rec = cur_rec;
+    commit_out.commit.mb_kind = cur_kind;
+    commit_out.commit.mb_bits = (mb_layer_bits > MbLayerW'({MbBitsW{1'b1}})) ? '1 :
+        MbBitsW'(mb_layer_bits);
+    commit_out.commit.tc = cur_tc;
+    if (over_limit) begin
+      commit_out.commit.kind = COMMIT_REPLAY_PCM;
+    end else if (ring_fail) begin
+      commit_out.commit.kind = COMMIT_CLOSED;
+    end else if (cap_fail && in_slice) begin
+      commit_out.commit.kind = COMMIT_REPLAY_CAP;
+    end else begin
+      commit_out.commit.kind = COMMIT_OK;
+    end
+  end
+
+  // accounting, one event per commit point
+  assign acct.valid = mark;
+  assign acct.stream = pic.stream;
+  assign acct.mb_valid = commit_now;
+  assign acct.mb_addr = cur_rec.mb_addr;
+  assign acct.mb_y = cur_rec.mb_y;
+  assign acct.row_end = commit_now && row_end;
+  assign acct.pic_end = (state == ST_CLOSE_WAIT) && closing_picture;
+  assign acct.bytes = mark_bytes;
+  assign acct.bits = mark_bits;
+
+  // picture end report
+  assign done.valid = (state == ST_DONE);
+  assign done.job_id = pic.job_id;
+  assign done.stream = pic.stream;
+  assign done.status = status;
+  assign done.pic_type = pic.pic_type;
+  assign done.bytes = (status == STATUS_RING_NO_ROOM || status == STATUS_RING_ERROR) ? '0 : pic_bytes;
+  assign done.ring_start = ring_start;
+  assign done.slices = slices;
+  assign done.fillers = fillers;
+  assign done.committed_mbs = committed_mbs;
+  assign done.idr_next = (status != STATUS_OK) && (status != STATUS_RING_NO_ROOM);
+
+endmodule
