@@ -1,0 +1,1 @@
+rtl/rc/gv_rc.sv
