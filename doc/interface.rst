@@ -1,0 +1,846 @@
+Interface
+=========
+
+Geranium-VENC encodes NV12 pictures held in memory into H.264 Constrained
+Baseline Annex B byte streams, one stream for the main picture and one for
+the preview. The host programs two stream contexts over APB4 and submits
+pictures as jobs. Each job is checked when it is submitted, waits in a
+four-entry queue and runs to completion on the encoder, which reads and
+writes memory through one 128-bit AXI4 manager. Every job that was accepted
+ends with exactly one entry in an eight-entry completion FIFO, and one level
+interrupt reports completions, rejections, wake events and bus errors. The
+block has one clock (``clk``) and one synchronous active-low reset
+(``rst_n``).
+
+Ports
+-----
+
+The top level ``gv_venc_top`` has the ports below. Every port is sampled or
+driven on the rising edge of ``clk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Width
+     - Dir
+     - Description
+   * - ``clk``
+     - 1
+     - in
+     - Clock, 600 MHz target
+   * - ``rst_n``
+     - 1
+     - in
+     - Synchronous reset, active low
+   * - ``psel``
+     - 1
+     - in
+     - APB select
+   * - ``penable``
+     - 1
+     - in
+     - APB enable (access phase)
+   * - ``pwrite``
+     - 1
+     - in
+     - APB write
+   * - ``paddr``
+     - 12
+     - in
+     - APB byte address; bits 1:0 are ignored
+   * - ``pwdata``
+     - 32
+     - in
+     - APB write data
+   * - ``pstrb``
+     - 4
+     - in
+     - APB write strobes, one per byte lane
+   * - ``pprot``
+     - 3
+     - in
+     - APB protection, ignored
+   * - ``prdata``
+     - 32
+     - out
+     - APB read data
+   * - ``pready``
+     - 1
+     - out
+     - APB ready
+   * - ``pslverr``
+     - 1
+     - out
+     - APB error response
+   * - ``m_axi_awid``
+     - 4
+     - out
+     - Write address ID, always 0
+   * - ``m_axi_awaddr``
+     - 32
+     - out
+     - Write address
+   * - ``m_axi_awlen``
+     - 8
+     - out
+     - Write burst length minus one, at most 15
+   * - ``m_axi_awsize``
+     - 3
+     - out
+     - Write beat size, always 4 (16 bytes)
+   * - ``m_axi_awburst``
+     - 2
+     - out
+     - Write burst type, always INCR
+   * - ``m_axi_awlock``
+     - 1
+     - out
+     - Always 0
+   * - ``m_axi_awcache``
+     - 4
+     - out
+     - Always 4'b0011
+   * - ``m_axi_awprot``
+     - 3
+     - out
+     - Always 3'b000
+   * - ``m_axi_awqos``
+     - 4
+     - out
+     - Always 0
+   * - ``m_axi_awvalid``
+     - 1
+     - out
+     - Write address valid
+   * - ``m_axi_awready``
+     - 1
+     - in
+     - Write address ready
+   * - ``m_axi_wdata``
+     - 128
+     - out
+     - Write data
+   * - ``m_axi_wstrb``
+     - 16
+     - out
+     - Write strobes
+   * - ``m_axi_wlast``
+     - 1
+     - out
+     - Last beat of a write burst
+   * - ``m_axi_wvalid``
+     - 1
+     - out
+     - Write data valid
+   * - ``m_axi_wready``
+     - 1
+     - in
+     - Write data ready
+   * - ``m_axi_bid``
+     - 4
+     - in
+     - Write response ID
+   * - ``m_axi_bresp``
+     - 2
+     - in
+     - Write response
+   * - ``m_axi_bvalid``
+     - 1
+     - in
+     - Write response valid
+   * - ``m_axi_bready``
+     - 1
+     - out
+     - Write response ready
+   * - ``m_axi_arid``
+     - 4
+     - out
+     - Read address ID, always 0
+   * - ``m_axi_araddr``
+     - 32
+     - out
+     - Read address
+   * - ``m_axi_arlen``
+     - 8
+     - out
+     - Read burst length minus one, at most 3
+   * - ``m_axi_arsize``
+     - 3
+     - out
+     - Read beat size, always 4 (16 bytes)
+   * - ``m_axi_arburst``
+     - 2
+     - out
+     - Read burst type, always INCR
+   * - ``m_axi_arlock``
+     - 1
+     - out
+     - Always 0
+   * - ``m_axi_arcache``
+     - 4
+     - out
+     - Always 4'b0011
+   * - ``m_axi_arprot``
+     - 3
+     - out
+     - Always 3'b000
+   * - ``m_axi_arqos``
+     - 4
+     - out
+     - Always 0
+   * - ``m_axi_arvalid``
+     - 1
+     - out
+     - Read address valid
+   * - ``m_axi_arready``
+     - 1
+     - in
+     - Read address ready
+   * - ``m_axi_rid``
+     - 4
+     - in
+     - Read data ID
+   * - ``m_axi_rdata``
+     - 128
+     - in
+     - Read data
+   * - ``m_axi_rresp``
+     - 2
+     - in
+     - Read response
+   * - ``m_axi_rlast``
+     - 1
+     - in
+     - Last beat of a read burst
+   * - ``m_axi_rvalid``
+     - 1
+     - in
+     - Read data valid
+   * - ``m_axi_rready``
+     - 1
+     - out
+     - Read data ready, held high outside reset
+   * - ``irq``
+     - 1
+     - out
+     - Interrupt, level, active high
+
+APB4
+~~~~
+
+Registers are 32 bits wide at word-aligned addresses. A transfer to an
+unmapped address completes with PSLVERR asserted, and a read of it returns 0.
+Writes to read-only registers are ignored without an error, and reads of
+write-only registers return 0. A write updates only the byte lanes whose
+strobe is set. A command bit takes effect only when the byte lane that holds
+it is strobed. PSTRB must be 0 for reads.
+
+Every transfer completes without a wait state except a write to JOB_SUBMIT
+with bit 0 set, for which PREADY is held low while the job is checked. The
+check takes 7 wait states, and PREADY is never low for more than 16 cycles.
+Read data is taken from the register in the setup phase, and a write takes
+effect at the clock edge that ends the access phase. The next transfer
+therefore reads the written value.
+
+AXI4
+~~~~
+
+Every burst is INCR with 16-byte beats and never crosses a 4 KB boundary.
+Reads are split into bursts of at most 4 beats and writes into bursts of at
+most 16 beats. At most 16 read bursts and 16 write bursts are outstanding.
+Both IDs are always 0, so responses are expected in order. RREADY is held
+high outside reset.
+
+Register map
+------------
+
+Fields not listed read as 0 and ignore writes. Every RW field resets to 0.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 66
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4756_0100
+   * - 0x004
+     - CTRL
+     - RW
+     - [0] ENABLE: jobs are handed to the encoder only while it is set
+   * - 0x008
+     - STATUS
+     - RO
+     - [0] BUSY (a job is running), [3:1] QUEUE_COUNT (0 to 4 queued jobs),
+       [7:4] CPL_COUNT (0 to 8 completion entries), [8] QUEUE_FULL,
+       [9] CPL_VALID
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - [0] DONE (a completion entry was pushed), [1] ERROR (a completion with
+       a status other than OK was pushed), [2] WAKE_MAIN, [3] WAKE_PREVIEW,
+       [4] REJECT (a submission was rejected), [5] BUS_ERROR (an AXI error
+       response was reported)
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - Same bits as IRQ_STATUS
+   * - 0x018
+     - BUS_ERR_ADDR
+     - RO
+     - Address of the first AXI error captured since IRQ_STATUS.BUS_ERROR was
+       last cleared
+   * - 0x01C
+     - BUS_ERR_INFO
+     - RO
+     - [1:0] RESP, [3:2] CLIENT, [4] IS_WRITE, [31] VALID
+
+``irq`` is the OR of IRQ_STATUS and IRQ_ENABLE, bit by bit, with no delay
+after either register changes. A bit that is set by an event in the same
+cycle as a write clears it stays set, so no event is lost.
+
+BUS_ERR_ADDR and BUS_ERR_INFO hold the first error reported while VALID is
+clear. Clearing IRQ_STATUS.BUS_ERROR clears both registers, and an error
+reported in the cycle of that clear is captured. When a read error and a
+write error are reported in the same cycle, the read error is captured.
+CLIENT names the read client (0 source, 1 reference, 2 ROI mask) or, when
+IS_WRITE is set, the write client (0 reconstruction, 1 ring, 2 motion map).
+
+Stream contexts
+~~~~~~~~~~~~~~~
+
+The main context is at 0x100 and the preview context at 0x200 (stream 0 and
+stream 1). Both have this layout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 62
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - +0x00
+     - SIZE
+     - RW
+     - [11:0] WIDTH, [27:16] HEIGHT (displayed size in pixels; the coded size
+       is rounded up to 16 and cropped in the SPS)
+   * - +0x04
+     - SRC_STRIDE
+     - RW
+     - [15:0] bytes, for both NV12 planes
+   * - +0x08
+     - RECON_STRIDE
+     - RW
+     - [15:0] bytes
+   * - +0x0C
+     - RECON_BASE0
+     - RW
+     - Reconstruction buffer 0
+   * - +0x10
+     - RECON_BASE1
+     - RW
+     - Reconstruction buffer 1
+   * - +0x14
+     - MMAP_BASE
+     - RW
+     - Motion map base
+   * - +0x18
+     - ROI_BASE
+     - RW
+     - ROI mask base
+   * - +0x1C
+     - RING_BASE
+     - RW
+     - Output ring base
+   * - +0x20
+     - RING_SIZE
+     - RW
+     - Output ring size in bytes
+   * - +0x24
+     - SLICE_CAP
+     - RW
+     - [15:0] slice byte cap for the whole NAL unit, 0 for no cap
+   * - +0x28
+     - IDR_PERIOD
+     - RW
+     - [15:0] pictures between IDR pictures, 0 for the first picture and
+       forced ones only
+   * - +0x2C
+     - MODE
+     - RW
+     - [0] MMAP_EN, [1] ROI_EN, [2] RC_EN
+   * - +0x30
+     - QP_LIMITS
+     - RW
+     - [5:0] QP_MIN, [13:8] QP_MAX, [18:16] ROW_STEP
+   * - +0x34
+     - RC_TARGET
+     - RW
+     - [23:0] target bytes per picture
+   * - +0x38
+     - RC_BUCKET
+     - RW
+     - [27:0] leaky bucket size in bytes
+   * - +0x3C
+     - RC_CTRL
+     - RW
+     - [6:0] BUCKET_HIGH (percent of the bucket), [31:16] SCENE_THRESHOLD
+   * - +0x40
+     - PRE_GAIN
+     - RW
+     - [7:0] STILL_GAIN, [15:8] MOTION_GAIN (unsigned 4.4 fixed point)
+   * - +0x44
+     - PRE_STILL_OFFSET
+     - RW
+     - [15:0]
+   * - +0x48
+     - PRE_MOTION_OFFSET
+     - RW
+     - [15:0]
+   * - +0x4C
+     - PRE_FLOOR
+     - RW
+     - [5:0] PERCENTILE (bin rank out of 64), [31:16] FLOOR_MAX (noise floor
+       clamp)
+   * - +0x50
+     - WAKE_THRESHOLD
+     - RW
+     - [14:0] moving MBs inside the ROI that fire the wake event
+   * - +0x60
+     - RING_RDPTR
+     - RW
+     - Host read pointer: [30:0] byte offset in the ring, [31] wrap bit
+   * - +0x64
+     - RING_WRPTR
+     - RO
+     - Published write pointer, same format
+   * - +0x68
+     - STATE
+     - RO
+     - [0] REF_VALID, [1] REF_BUF, [2] REF_DAMAGED, [3] SKIP_NEXT,
+       [13:8] PREV_QP, [31:16] FRAME_NUM
+   * - +0x6C
+     - NOISE_FLOOR
+     - RO
+     - [15:0] current noise floor
+   * - +0x70
+     - BUCKET_LEVEL
+     - RO
+     - Leaky bucket level in bytes
+   * - +0x74
+     - STREAM_CMD
+     - WO
+     - [0] RESET_STATE: clears the stream state (so the next picture is IDR)
+       and both ring pointers
+
+Offsets +0x54 to +0x5C and from +0x78 up are unmapped. STATE, NOISE_FLOOR and
+BUCKET_LEVEL show the stream state that the encoder keeps between pictures.
+It resets to 0 and is written by the encoder at the end of every job of the
+stream that was not aborted in the queue.
+
+RESET_STATE is refused with PSLVERR, and has no effect, while a job of the
+stream is queued or running. A job counts as running from its hand-over to
+the encoder until its completion entry is pushed.
+
+Job submission window
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 64
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x300
+     - JOB_SRC_LUMA
+     - RW
+     - Source luma plane address
+   * - 0x304
+     - JOB_SRC_CHROMA
+     - RW
+     - Source interleaved CbCr plane address
+   * - 0x308
+     - JOB_CTRL
+     - RW
+     - [0] STREAM, [1] FORCE_IDR, [13:8] QP (picture QP when RC_EN is clear,
+       and the QP of the first picture)
+   * - 0x30C
+     - JOB_SUBMIT
+     - WO
+     - Writing 1 to bit 0 checks the job and submits it. PREADY stays low
+       until the check ends
+   * - 0x310
+     - SUBMIT_STATUS
+     - RO
+     - [3:0] STATUS of the last submission (0 accepted, else the rejection
+       code), [15:8] JOB_ID assigned (valid when accepted), [16] ACCEPTED
+   * - 0x314
+     - JOB_ABORT
+     - WO
+     - [7:0] JOB_ID to abort
+   * - 0x318
+     - ABORT_STATUS
+     - RO
+     - [1:0] result of the last abort: 0 no such job queued or running,
+       1 queued job marked, 2 running job aborted
+
+Job IDs are assigned by the hardware. The first job accepted after reset
+gets 0, and every accepted job gets the next value, wrapping after 255.
+SUBMIT_STATUS.JOB_ID keeps its previous value after a rejection.
+
+Completion FIFO
+~~~~~~~~~~~~~~~
+
+The registers show the oldest entry. They read as 0 when the FIFO is empty.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 64
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x380
+     - CPL_INFO
+     - RO
+     - [7:0] JOB_ID, [8] STREAM, [15:12] STATUS, [17:16] PIC_TYPE,
+       [18] REF_BUF, [19] WAKE, [31] VALID
+   * - 0x384
+     - CPL_BYTES
+     - RO
+     - Bytes written to the ring for the picture
+   * - 0x388
+     - CPL_RING_START
+     - RO
+     - Ring offset of the picture's first byte
+   * - 0x38C
+     - CPL_SLICES
+     - RO
+     - [15:0] slices
+   * - 0x390
+     - CPL_FILLERS
+     - RO
+     - [14:0] filler MBs
+   * - 0x394
+     - CPL_MBS
+     - RO
+     - [14:0] committed MBs (of interest after an abort or ring exhaustion)
+   * - 0x398
+     - CPL_POP
+     - WO
+     - Writing 1 to bit 0 removes the oldest entry, with no effect when the
+       FIFO is empty
+
+PIC_TYPE is 0 for IDR, 1 for P, 2 for a skip-only P picture and 3 when no
+picture was coded. REF_BUF names the reconstruction buffer that holds the
+stream's reference after the job.
+
+Memory formats
+--------------
+
+Every address and stride below is a byte value and must be a multiple of 16.
+
+Source
+   NV12. The luma plane is at JOB_SRC_LUMA, width by height bytes with rows
+   SRC_STRIDE apart. The chroma plane is at JOB_SRC_CHROMA and holds
+   interleaved Cb,Cr byte pairs, width bytes by height/2 rows, also
+   SRC_STRIDE apart. When the size is not a multiple of 16, the encoder
+   extends the picture by repeating its last column and last row. It never
+   reads outside width by height.
+
+Reconstruction buffers
+   Each buffer holds the coded (MB-aligned) picture after deblocking. Luma is
+   at RECON_BASEn with rows RECON_STRIDE apart, and interleaved CbCr follows
+   at RECON_BASEn + RECON_STRIDE x coded height, coded height/2 rows.
+   STATE.REF_BUF and the completion's REF_BUF name the buffer that holds the
+   reference.
+
+ROI mask
+   One bit per MB, read only when ROI_EN is set. MB row r starts at
+   ROI_BASE + r x 16 x ceil(mb_cols/128) bytes, and MB x is bit (x mod 8) of
+   byte x/8 of its row, least significant bit first. With ROI_EN clear every
+   MB is inside the ROI.
+
+Motion map
+   One byte per MB, written row by row when MMAP_EN is set. MB row r starts
+   at MMAP_BASE + r x (mb_cols rounded up to 16). Bit 0 is set for a moving
+   MB, bit 1 for an MB inside the ROI and bit 2 for an MB coded as P_Skip.
+   Bits 7:3 hold the saturated SAD level min(31, zero-vector SAD / 256).
+
+Output ring
+   The stream's Annex B byte stream is written at RING_BASE + write offset
+   and wraps at RING_SIZE. Every NAL unit starts with the 4-byte start code
+   00 00 00 01. The pointers hold a byte offset in bits 30:0 and a wrap bit
+   in bit 31, which toggles each time the offset wraps. The free space is
+   RING_SIZE minus (WRPTR - RDPTR), taking the wrap bit into account.
+   RING_WRPTR only ever points at the end of a complete picture. The host
+   consumes bytes up to RING_WRPTR and then writes RING_RDPTR.
+
+Job life cycle
+--------------
+
+The host writes the stream context and the job window, then writes
+JOB_SUBMIT. The checks below run in the order given, and the first one that
+fails gives the rejection code. A rejected job is never queued, raises
+IRQ_STATUS.REJECT and consumes no job ID.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 62 38
+
+   * - Check
+     - Code
+   * - The queue holds 4 jobs
+     - REJ_QUEUE_FULL (8)
+   * - Width or height odd, or outside 64 to 2560 by 32 to 2048
+     - REJ_SIZE (9)
+   * - JOB_CTRL.QP, QP_MIN or QP_MAX above 51, or QP_MIN above QP_MAX
+     - REJ_QP (10)
+   * - JOB_SRC_LUMA, JOB_SRC_CHROMA, RECON_BASE0, RECON_BASE1, MMAP_BASE
+       (when MMAP_EN), ROI_BASE (when ROI_EN), RING_BASE, SRC_STRIDE,
+       RECON_STRIDE or RING_SIZE not a multiple of 16
+     - REJ_ALIGN (11)
+   * - SRC_STRIDE below the width, or RECON_STRIDE below the coded width
+     - REJ_STRIDE (12)
+   * - Two written buffers overlap, or a written buffer overlaps a source
+     - REJ_OVERLAP (13)
+   * - RING_SIZE below 2 x coded MBs + 1024 + the effective cap (SLICE_CAP,
+       or 65536 when it is 0), or SLICE_CAP not 0 and below 800
+     - REJ_RING (14)
+   * - BUCKET_HIGH above 100
+     - REJ_PARAM (15)
+
+The written buffers are both reconstruction buffers, the motion map when
+MMAP_EN is set, and the ring. The two source planes may overlap each other.
+Buffers are byte ranges of these sizes, and a range of size 0 overlaps
+nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Buffer
+     - Size in bytes
+   * - Source luma
+     - SRC_STRIDE x height
+   * - Source chroma
+     - SRC_STRIDE x height / 2
+   * - Each reconstruction buffer
+     - RECON_STRIDE x coded height x 3 / 2
+   * - Motion map
+     - (MB columns rounded up to 16) x MB rows
+   * - Ring
+     - RING_SIZE
+
+Ranges are compared with 33-bit ends, so a buffer that runs past the top of
+the 32-bit address space does not wrap onto low addresses. PERCENTILE is six
+bits wide and can never exceed 63.
+
+An accepted job is queued with a copy of its job window and of the whole
+stream context. Register writes made after the submission never change a
+queued or running job. Jobs leave the queue in submission order, whichever
+stream they belong to, and only while CTRL.ENABLE is set. Clearing ENABLE
+does not stop a running job.
+
+A job ends with exactly one completion entry, pushed in job order. The
+completion FIFO holds 8 entries. When it is full the encoder waits before it
+retires the next job, so an entry is never lost. Every push sets
+IRQ_STATUS.DONE, and a push with a status other than OK also sets
+IRQ_STATUS.ERROR.
+
+Status codes
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 66
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - OK
+     - Picture coded and published
+   * - 1
+     - ABORTED_QUEUED
+     - Aborted while queued, never started, no bytes
+   * - 2
+     - ABORTED
+     - Aborted while running, picture closed with filler MBs
+   * - 3
+     - READ_ERROR
+     - An AXI read error hit the picture
+   * - 4
+     - WRITE_ERROR
+     - An AXI write error hit the reconstruction or the motion map
+   * - 5
+     - RING_ERROR
+     - A ring write failed twice and the picture was dropped
+   * - 6
+     - RING_FULL
+     - The ring ran out of room during the picture, which was closed early
+   * - 7
+     - RING_NO_ROOM
+     - The ring lacked room at job start, no bytes written
+   * - 8 to 15
+     - REJ_QUEUE_FULL to REJ_PARAM
+     - Submission rejections, reported in SUBMIT_STATUS only
+
+Errors and aborts
+~~~~~~~~~~~~~~~~~
+
+Every job that meets one of these events still completes with a status code,
+and the stream stays decodable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Event
+     - Behaviour
+     - Next picture of the stream
+   * - AXI read error (SLVERR or DECERR)
+     - The error is captured in BUS_ERR_ADDR and BUS_ERR_INFO and every
+       outstanding beat is drained. The first MB that needs the failed data
+       and the rest of its MB row are filler MBs. Status READ_ERROR
+     - IDR if reference data was lost
+   * - AXI write error on the reconstruction or the motion map
+     - The error is captured and the picture finishes. Status WRITE_ERROR
+     - IDR
+   * - AXI write error on the ring
+     - The burst is retried once. A second failure drops the whole picture,
+       RING_WRPTR stays where it was before the picture. Status RING_ERROR
+     - IDR
+   * - Abort of a queued job
+     - The job retires in order without running. Status ABORTED_QUEUED, no
+       bytes
+     - Unchanged
+   * - Abort of the running job
+     - No new MBs start, MBs after the last commit are flushed and the
+       picture is closed with filler MBs. All AXI traffic drains. Status
+       ABORTED, CPL_MBS gives the committed MBs
+     - IDR
+   * - Ring exhaustion during the picture
+     - The picture is closed as for an abort when the free space falls below
+       the closing reserve. Status RING_FULL
+     - IDR
+   * - Too little ring space at job start
+     - The job completes at once with no bytes and the stream state
+       unchanged. Status RING_NO_ROOM
+     - Unchanged
+   * - Illegal job parameters
+     - Rejected at submission
+     - Unchanged
+
+Encoding rules
+~~~~~~~~~~~~~~
+
+These rules fix results that a test compares with the reference model.
+
+* The noise floor is the programmed percentile of the previous picture's
+  zero-vector SAD histogram, clamped to FLOOR_MAX.
+* At job start the free ring space is compared with the closing cost of the
+  picture type plus one slice cap. When it is short, the job completes with
+  RING_NO_ROOM as described above.
+* RING_WRPTR advances only when every ring write of a picture has been
+  acknowledged.
+* An I_PCM MB is deblocked with a QP of 0, while the QP prediction for the
+  next MB keeps the previous QP.
+* In P slices, the closing cost checked at every MB includes an
+  ``mb_skip_run`` to the end of the picture and its possible emulation
+  prevention byte.
+* The reference window replicates the left and right edge columns of the
+  reference picture when it is read, so padding takes no window slots.
+* A picture whose size, crop, strides or buffer addresses differ from those
+  of the stream's reference picture is coded as IDR with new parameter sets.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Requests
+     - Outcome
+   * - Write to a context or the job window while a job that used it is
+       queued or running
+     - The job is unaffected, because its parameters were copied at
+       submission
+   * - JOB_ABORT while the queue hands the same job to the encoder
+     - The job is treated as running. ABORT_STATUS is 2 and the abort reaches
+       the encoder in the next cycle, so the job is never lost and never runs
+       unaborted
+   * - JOB_ABORT in the cycle in which the job's completion is pushed
+     - ABORT_STATUS is 0 and the completion keeps its own status
+   * - JOB_ABORT of a running job whose completion is already waiting for
+       room in the FIFO, or is pushed in the cycle after the abort
+     - ABORT_STATUS is 2 and the completion keeps the status the encoder
+       had already decided. The job still retires exactly once
+   * - JOB_ABORT while the completion FIFO is full
+     - A queued job is marked at once without a wait state and retires
+       through the FIFO in order when there is room
+   * - RING_RDPTR write while the encoder publishes RING_WRPTR
+     - The two registers are independent and both take effect. The encoder
+       reads the latest RING_RDPTR every cycle
+   * - STREAM_CMD.RESET_STATE while a job of the stream is queued or running
+     - Refused with PSLVERR
+   * - Completion push in the cycle of a CPL_POP
+     - Both take effect
+   * - IRQ_STATUS clear in the cycle of a new event of the same bit
+     - The bit stays set
+   * - IRQ_STATUS.BUS_ERROR clear in the cycle of a new bus error
+     - The new error is captured and BUS_ERROR stays set
+   * - Reference read while the reference is written
+     - Never happens. A picture reads its reference only after the previous
+       picture of the stream has every write acknowledged
+
+Reset
+-----
+
+While ``rst_n`` is low, PREADY and every AXI valid and ready output are low,
+so no port accepts a transfer. Reset clears every register, the job queue,
+the completion FIFO, both stream contexts and both stream states, and the job
+ID counter restarts at 0. Jobs that were queued or running are dropped
+without a completion entry, and AXI transactions in flight are abandoned, so
+the memory system must be reset with the block. An APB transfer may start
+in the first cycle after ``rst_n`` rises.
+
+Limits
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Item
+     - Limit
+   * - Picture width
+     - 64 to 2560 pixels, even
+   * - Picture height
+     - 32 to 2048 lines, even
+   * - QP, QP_MIN, QP_MAX
+     - 0 to 51
+   * - Slice byte cap
+     - 0 (no cap) or 800 to 65535 bytes
+   * - Queued jobs
+     - 4
+   * - Completion entries
+     - 8
+   * - Jobs held by the encoder
+     - At most 15 between hand-over and completion
+   * - Job IDs
+     - 8 bits, wrapping
