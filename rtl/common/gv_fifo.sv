@@ -22,8 +22,9 @@ module gv_fifo #(
   logic push;
   logic pop;
 
-  assign in_ready = (count != CountW'(Depth));
-  assign out_valid = (count != '0);
+  // gated with the reset itself, because count clears only at the first edge
+  assign in_ready = rst_n && (count != CountW'(Depth));
+  assign out_valid = rst_n && (count != '0);
   assign out_data = entries[rd_ptr];
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
