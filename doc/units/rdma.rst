@@ -101,8 +101,9 @@ Splitting and arbitration
 
 The splitter of a client works on one request at a time and produces one
 burst per grant. A burst holds the smaller of four beats, the beats left in
-the row, and the beats left before the next 4 KB boundary. The next row
-address is computed one row ahead, so moving to a new row costs no cycle.
+the row, and the beats left before the next 4 KB boundary. The start of the
+next row is added to the start of the current row in the cycle of the row's
+last burst, so moving to a new row costs no cycle.
 
 The arbiter grants one burst per cycle among the clients that have a burst
 ready, starting with the client after the one granted last (source, reference,
@@ -199,6 +200,34 @@ All state is in flip-flops. The tag queue holds 16 entries of 45 bits
 request queues hold 2 entries of 69 bits per client, and the address queue
 holds 2 entries of 34 bits. The data register is 128 bits wide.
 
+Synthesis
+---------
+
+The figures below are for the slow corner of the ASAP7 library (RVT cells) at
+a clock period of 1,667 ps, with 500 ps input and output delays on every port.
+The slack is taken from ideal clocks and fan-out wire loads, before any buffer
+is inserted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Measure
+     - Result
+   * - cells
+     - 6,906
+   * - registers
+     - 1,741
+   * - area
+     - 971 um\ :sup:`2`
+   * - worst setup slack
+     - +32 ps
+
+The arbiter forms its grants one-hot, so a flush input passes only a few
+gates before the splitters, and each splitter field chooses between two
+successors that are formed from registers alone. The data register loads in
+every cycle, so its 128 enables are not driven by the beat strobe.
+
 Verification
 ------------
 
@@ -232,6 +261,9 @@ the tag queue.
      - ARVALID and RREADY low from the first reset edge
    * - ``rready_high``
      - RREADY high out of reset
+   * - ``quiet_in_reset``
+     - no ready, ``data_valid``, ``flush_done``, error report, ARVALID or RREADY
+       while ``rst_n`` is low
    * - ``r_tagged``
      - every R beat finds a tag entry
    * - ``r_last_aligned``

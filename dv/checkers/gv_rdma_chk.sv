@@ -179,6 +179,10 @@ module gv_rdma_chk
   rready_high :
   assert property (@(posedge clk) rst_n && $past(rst_n) |-> rready);
 
+  quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> req_ready == '0 && data_valid == '0 &&
+    flush_done == '0 && !err_valid && !arvalid && !rready);
+
   r_tagged :
   assert property (@(posedge clk) rst_n && r_fire |-> tag_valid);
 

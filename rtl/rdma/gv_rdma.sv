@@ -52,6 +52,7 @@ module gv_rdma
 
   logic [ClientW-1:0] last_grant_q;
   logic [ClientW-1:0] grant_client;
+  logic [NumRdClients-1:0][NumRdClients-1:0] ahead;
   logic issue_ready;
   logic issue;
   burst_tag_t issue_tag;
@@ -83,6 +84,7 @@ module gv_rdma
   logic data_bad_q;
   logic data_last_q;
   logic [RdTagW-1:0] data_tag_q;
+  logic err_valid_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -128,35 +130,43 @@ module gv_rdma
   end
 
   // round-robin per burst, starting after the last client served
+  function automatic int unsigned turn(input int unsigned client, input int unsigned last);
+    return (client > last) ? client - last - 1 : client + NumRdClients - 1 - last;
+  endfunction
+
   always_comb begin
-    grant_client = last_grant_q;
-    case (last_grant_q)
-      ClientW'(RD_CLIENT_SRC): begin
-        if (burst_valid[RD_CLIENT_REF]) grant_client = ClientW'(RD_CLIENT_REF);
-        else if (burst_valid[RD_CLIENT_ROI]) grant_client = ClientW'(RD_CLIENT_ROI);
-        else grant_client = ClientW'(RD_CLIENT_SRC);
+    for (int c = 0; c < NumRdClients; c++) begin
+      for (int o = 0; o < NumRdClients; o++) begin
+        ahead[c][o] = turn(o, int'(last_grant_q)) < turn(c, int'(last_grant_q));
       end
-      ClientW'(RD_CLIENT_REF): begin
-        if (burst_valid[RD_CLIENT_ROI]) grant_client = ClientW'(RD_CLIENT_ROI);
-        else if (burst_valid[RD_CLIENT_SRC]) grant_client = ClientW'(RD_CLIENT_SRC);
-        else grant_client = ClientW'(RD_CLIENT_REF);
-      end
-      default: begin
-        if (burst_valid[RD_CLIENT_SRC]) grant_client = ClientW'(RD_CLIENT_SRC);
-        else if (burst_valid[RD_CLIENT_REF]) grant_client = ClientW'(RD_CLIENT_REF);
-        else grant_client = ClientW'(RD_CLIENT_ROI);
-      end
-    endcase
+    end
   end
 
+  // The grants are formed one-hot, so a flush input passes two gates before it
+  // reaches the splitters and queues.
   assign issue_ready = tag_ready && addr_ready;
-  assign issue = issue_ready && (burst_valid != '0);
 
   always_comb begin
-    grant = '0;
-    if (issue) begin
-      grant[grant_client] = 1'b1;
+    for (int c = 0; c < NumRdClients; c++) begin
+      grant[c] = issue_ready && burst_valid[c] && ((ahead[c] & burst_valid) == '0);
     end
+  end
+
+  assign issue = (grant != '0);
+
+  always_comb begin
+    grant_client = '0;
+    issue_tag = '0;
+    for (int c = 0; c < NumRdClients; c++) begin
+      grant_client = grant_client | ({ClientW{grant[c]}} & ClientW'(c));
+      issue_tag.tag = issue_tag.tag | ({RdTagW{grant[c]}} & burst_tag[c]);
+      issue_tag.beats = issue_tag.beats | ({BeatIdxW{grant[c]}} & burst_beats[c]);
+      issue_tag.req_last = issue_tag.req_last | (grant[c] && burst_req_last[c]);
+      issue_tag.addr = issue_tag.addr | ({AddrW{grant[c]}} & burst_addr[c]);
+    end
+    issue_tag.client = grant_client;
+    issue_addr.addr  = issue_tag.addr;
+    issue_addr.beats = issue_tag.beats;
   end
 
   always_ff @(posedge clk) begin
@@ -165,16 +175,6 @@ module gv_rdma
     end else if (issue) begin
       last_grant_q <= grant_client;
     end
-  end
-
-  always_comb begin
-    issue_tag.client = grant_client;
-    issue_tag.tag = burst_tag[grant_client];
-    issue_tag.beats = burst_beats[grant_client];
-    issue_tag.req_last = burst_req_last[grant_client];
-    issue_tag.addr = burst_addr[grant_client];
-    issue_addr.addr = burst_addr[grant_client];
-    issue_addr.beats = burst_beats[grant_client];
   end
 
   // one entry per burst from issue to its last beat
@@ -289,16 +289,16 @@ module gv_rdma
     end
   end
 
+  // the data register loads in every cycle, so the beat strobe does not fan out
+  // to its 128 enables
   always_ff @(posedge clk) begin
-    if (beat) begin
-      data_q <= axi.rdata;
-    end
+    data_q <= axi.rdata;
   end
 
   // beats of a flushing client are dropped here, also the one registered as flush rises
-  assign src_rd.data_valid = data_valid_q[RD_CLIENT_SRC] && !flush[RD_CLIENT_SRC];
-  assign ref_rd.data_valid = data_valid_q[RD_CLIENT_REF] && !flush[RD_CLIENT_REF];
-  assign roi_rd.data_valid = data_valid_q[RD_CLIENT_ROI] && !flush[RD_CLIENT_ROI];
+  assign src_rd.data_valid = data_valid_q[RD_CLIENT_SRC] && !flush[RD_CLIENT_SRC] && rst_n;
+  assign ref_rd.data_valid = data_valid_q[RD_CLIENT_REF] && !flush[RD_CLIENT_REF] && rst_n;
+  assign roi_rd.data_valid = data_valid_q[RD_CLIENT_ROI] && !flush[RD_CLIENT_ROI] && rst_n;
   assign src_rd.data = data_q;
   assign ref_rd.data = data_q;
   assign roi_rd.data = data_q;
@@ -311,17 +311,17 @@ module gv_rdma
   assign src_rd.data_tag = data_tag_q;
   assign ref_rd.data_tag = data_tag_q;
   assign roi_rd.data_tag = data_tag_q;
-  assign src_rd.flush_done = flush_done_q[RD_CLIENT_SRC] && flush[RD_CLIENT_SRC];
-  assign ref_rd.flush_done = flush_done_q[RD_CLIENT_REF] && flush[RD_CLIENT_REF];
-  assign roi_rd.flush_done = flush_done_q[RD_CLIENT_ROI] && flush[RD_CLIENT_ROI];
+  assign src_rd.flush_done = flush_done_q[RD_CLIENT_SRC] && flush[RD_CLIENT_SRC] && rst_n;
+  assign ref_rd.flush_done = flush_done_q[RD_CLIENT_REF] && flush[RD_CLIENT_REF] && rst_n;
+  assign roi_rd.flush_done = flush_done_q[RD_CLIENT_ROI] && flush[RD_CLIENT_ROI] && rst_n;
 
   // error capture, one report per failing burst
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err.valid <= 1'b0;
-      err.err   <= '0;
+      err_valid_q <= 1'b0;
+      err.err     <= '0;
     end else begin
-      err.valid <= beat && beat_error && !burst_bad_q;
+      err_valid_q <= beat && beat_error && !burst_bad_q;
       if (beat && beat_error && !burst_bad_q) begin
         err.err.is_write <= 1'b0;
         err.err.client <= tag_head.client;
@@ -330,6 +330,8 @@ module gv_rdma
       end
     end
   end
+
+  assign err.valid = err_valid_q && rst_n;
 
   assign idle = (busy == '0) && (tag_count == '0) && (data_valid_q == '0);
 

@@ -24,24 +24,45 @@ module gv_rdma_client
   localparam int unsigned RowsW = $bits(req.rows);
   localparam int unsigned QueueCountW = $clog2(RequestDepth + 1);
   localparam int unsigned BeatShift = $clog2(BeatBytes);
-  localparam int unsigned PageBeatW = 12 - BeatShift;
+  localparam int unsigned PageShift = 12;
+  localparam int unsigned PageBeatW = PageShift - BeatShift;
+  localparam int unsigned PageW = AddrW - PageShift;
 
   logic queue_ready;
   logic queue_valid;
   logic queue_pop;
+  logic load_idle;
   gv_rd_req_t queue_head;
   logic [QueueCountW-1:0] queue_count;
 
   logic active;
   logic [AddrW-1:0] addr_q;
-  logic [AddrW-1:0] next_row_q;
+  logic [AddrW-1:0] row_q;
   logic [StrideW-1:0] stride_q;
   logic [RowBeatsW-1:0] row_beats_q;
   logic [RowBeatsW-1:0] beats_left_q;
   logic [RowsW-1:0] rows_left_q;
   logic [RdTagW-1:0] tag_q;
 
+  logic [AddrW-1:0] idle_addr;
+  logic [AddrW-1:0] idle_row;
+  logic [StrideW-1:0] idle_stride;
+  logic [RowBeatsW-1:0] idle_row_beats;
+  logic [RowBeatsW-1:0] idle_beats_left;
+  logic [RowsW-1:0] idle_rows_left;
+  logic [RdTagW-1:0] idle_tag;
+  logic [AddrW-1:0] granted_addr;
+  logic [AddrW-1:0] granted_row;
+  logic [StrideW-1:0] granted_stride;
+  logic [RowBeatsW-1:0] granted_row_beats;
+  logic [RowBeatsW-1:0] granted_beats_left;
+  logic [RowsW-1:0] granted_rows_left;
+  logic [RdTagW-1:0] granted_tag;
+
   logic [PageBeatW-1:0] page_beat;
+  logic [PageBeatW:0] page_beat_sum;
+  logic [PageW-1:0] next_page;
+  logic [AddrW-1:0] burst_next_addr;
   logic near_page_end;
   logic [2:0] beats;
   logic row_done;
@@ -80,6 +101,16 @@ module gv_rdma_client
     end
   end
 
+  // A burst ends at the latest on the 4 KB boundary, so the page number above it
+  // grows by one at most. Its increment is formed apart from the beat count.
+  assign page_beat_sum = {1'b0, page_beat} + (PageBeatW + 1)'(beats);
+  assign next_page = addr_q[AddrW-1:PageShift] + PageW'(1);
+  assign burst_next_addr = {
+    page_beat_sum[PageBeatW] ? next_page : addr_q[AddrW-1:PageShift],
+    page_beat_sum[PageBeatW-1:0],
+    addr_q[BeatShift-1:0]
+  };
+
   assign row_done = (RowBeatsW'(beats) == beats_left_q);
   assign request_done = row_done && (rows_left_q == RowsW'(1));
 
@@ -89,43 +120,83 @@ module gv_rdma_client
   assign burst_req_last = request_done;
   assign burst_tag = tag_q;
 
-  assign queue_pop = queue_valid && (!active || (grant && request_done));
+  // the grant is the latest input, so it selects last
+  assign load_idle = queue_valid && !active;
+  assign queue_pop = grant ? (queue_valid && request_done) : load_idle;
   assign busy = active || (queue_count != '0);
 
   // splitter state
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush) begin
       active <= 1'b0;
+    end else if (grant) begin
+      active <= !request_done || queue_valid;
+    end else if (load_idle) begin
+      active <= 1'b1;
+    end
+  end
+
+  // Both successors of the fields are formed from registers, and the grant, which
+  // arrives late, only selects between them. The fields ignore flush, because a
+  // flushing client takes no grant and is reloaded before it is active again.
+  always_comb begin
+    idle_addr = addr_q;
+    idle_row = row_q;
+    idle_stride = stride_q;
+    idle_row_beats = row_beats_q;
+    idle_beats_left = beats_left_q;
+    idle_rows_left = rows_left_q;
+    idle_tag = tag_q;
+    if (load_idle) begin
+      idle_addr = queue_head.addr;
+      idle_row = queue_head.addr;
+      idle_stride = queue_head.stride;
+      idle_row_beats = queue_head.row_beats;
+      idle_beats_left = queue_head.row_beats;
+      idle_rows_left = queue_head.rows;
+      idle_tag = queue_head.tag;
+    end
+
+    granted_addr = burst_next_addr;
+    granted_row = row_q;
+    granted_stride = stride_q;
+    granted_row_beats = row_beats_q;
+    granted_beats_left = beats_left_q - RowBeatsW'(beats);
+    granted_rows_left = rows_left_q;
+    granted_tag = tag_q;
+    if (request_done) begin
+      granted_addr = queue_head.addr;
+      granted_row = queue_head.addr;
+      granted_stride = queue_head.stride;
+      granted_row_beats = queue_head.row_beats;
+      granted_beats_left = queue_head.row_beats;
+      granted_rows_left = queue_head.rows;
+      granted_tag = queue_head.tag;
+    end else if (row_done) begin
+      granted_addr = row_q + AddrW'(stride_q);
+      granted_row = row_q + AddrW'(stride_q);
+      granted_beats_left = row_beats_q;
+      granted_rows_left = rows_left_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       addr_q <= '0;
-      next_row_q <= '0;
+      row_q <= '0;
       stride_q <= '0;
       row_beats_q <= '0;
       beats_left_q <= '0;
       rows_left_q <= '0;
       tag_q <= '0;
-    end else if (flush) begin
-      active <= 1'b0;
-    end else if (queue_pop) begin
-      active <= 1'b1;
-      addr_q <= queue_head.addr;
-      next_row_q <= queue_head.addr + AddrW'(queue_head.stride);
-      stride_q <= queue_head.stride;
-      row_beats_q <= queue_head.row_beats;
-      beats_left_q <= queue_head.row_beats;
-      rows_left_q <= queue_head.rows;
-      tag_q <= queue_head.tag;
-    end else if (grant) begin
-      if (request_done) begin
-        active <= 1'b0;
-      end else if (row_done) begin
-        addr_q <= next_row_q;
-        next_row_q <= next_row_q + AddrW'(stride_q);
-        beats_left_q <= row_beats_q;
-        rows_left_q <= rows_left_q - 1'b1;
-      end else begin
-        addr_q <= addr_q + (AddrW'(beats) << BeatShift);
-        beats_left_q <= beats_left_q - RowBeatsW'(beats);
-      end
+    end else begin
+      addr_q <= grant ? granted_addr : idle_addr;
+      row_q <= grant ? granted_row : idle_row;
+      stride_q <= grant ? granted_stride : idle_stride;
+      row_beats_q <= grant ? granted_row_beats : idle_row_beats;
+      beats_left_q <= grant ? granted_beats_left : idle_beats_left;
+      rows_left_q <= grant ? granted_rows_left : idle_rows_left;
+      tag_q <= grant ? granted_tag : idle_tag;
     end
   end
 
