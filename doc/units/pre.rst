@@ -163,7 +163,8 @@ The mask has one bit per MB. MB row r starts at byte address
 aligned. Each row is one read request of ``RowBytes / 16`` beats, one row, with
 the buffer index in the tag.
 
-Three row buffers are kept. At setup rows 0 and 1 are requested. After that,
+Three row buffers are kept. Rows 0 and 1 are requested from the second cycle
+after the ``pic`` handshake. After that,
 row k is requested once a decision request for row k - 1 has been seen, so
 with h the highest row requested for a decision so far, rows up to h + 1 are
 read, and the buffer of row k is reused for row k + 3. A decision request for
@@ -265,6 +266,35 @@ All state is in flip-flops, and no array exceeds 4,096 bits.
      - 3 rows of 256 bits, with row number, state and bad flag
    * - motion map beat queue
      - 8 beats of 144 bits (data and strobes) and 8 addresses of 32 bits
+
+Synthesis
+---------
+
+The figures below are for the slow corner of the ASAP7 library (RVT cells) at
+a clock period of 1,667 ps, with 500 ps input and output delays on every port.
+The slack is taken from ideal clocks and fan-out wire loads, before any buffer
+is inserted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Measure
+     - Result
+   * - cells
+     - 17,288
+   * - registers
+     - 4,436
+   * - area
+     - 2,532 um\ :sup:`2`
+   * - worst setup slack
+     - +33 ps
+
+Each threshold product is formed from two 16 by 4 bit partial products in one
+cycle and summed in the next, and the floor target is split the same way over
+the percentile, so neither multiply needs retiming. The ROI reader and the
+histogram start from the registered picture setup, one cycle after the
+``pic`` handshake, to keep that input off their wide enables and resets.
 
 Reset
 -----

@@ -36,6 +36,8 @@ module gv_pre
   localparam int unsigned DrainW = $clog2(DrainCycles + 1);
   localparam int unsigned ThresholdDelay = 3;
   localparam int unsigned EdgeW = BinW + BinShift + 1;
+  localparam int unsigned GainHalfW = GainW / 2;
+  localparam int unsigned PartialW = SadW + GainHalfW;
 
   pre_phase_e                                       phase_q;
   // the picture setup is kept whole, only some of its fields are used here
@@ -46,12 +48,15 @@ module gv_pre
   logic                                             analysed_q;
   logic             [      DrainW-1:0]              drain_count_q;
   logic                                             pic_fire;
+  logic                                             start_q;
   logic                                             out_fire;
 
+  logic             [    PartialW-1:0]              still_low_q;
+  logic             [    PartialW-1:0]              still_high_q;
+  logic             [    PartialW-1:0]              motion_low_q;
+  logic             [    PartialW-1:0]              motion_high_q;
   logic             [    ProductW-1:0]              still_product_q;
   logic             [    ProductW-1:0]              motion_product_q;
-  logic             [    ProductW-1:0]              still_product_d_q;
-  logic             [    ProductW-1:0]              motion_product_d_q;
   logic             [  ThresholdW-1:0]              still_threshold_q;
   logic             [  ThresholdW-1:0]              motion_threshold_q;
   logic             [ThresholdDelay:0]              threshold_pipe_q;
@@ -99,20 +104,25 @@ module gv_pre
   logic                                             mmap_idle;
   logic                                             mmap_drain;
 
-  logic             [     TargetW-1:0]              target_product_q;
-  logic             [     TargetW-1:0]              target_q;
-  logic             [          BinW:0]              scan_index_q;
-  logic                                             scan_sel_valid_q;
-  logic             [        BinW-1:0]              scan_sel_bin_q;
-  logic             [     MbAddrW-1:0]              scan_sel_count_q;
-  logic                                             scan_cum_valid_q;
-  logic             [        BinW-1:0]              scan_cum_bin_q;
-  logic             [     MbAddrW-1:0]              scan_cum_q;
-  logic                                             found_q;
-  logic             [        BinW-1:0]              found_bin_q;
-  logic                                             scan_done_q;
-  logic             [       EdgeW-1:0]              edge_value;
-  logic             [        SadW-1:0]              new_floor;
+  localparam int unsigned PercentW = $bits(pic_q.cfg.floor_percentile);
+  localparam int unsigned PercentHalfW = PercentW / 2;
+  localparam int unsigned TargetPartW = MbAddrW + PercentHalfW;
+
+  logic [TargetPartW-1:0] target_low_q;
+  logic [TargetPartW-1:0] target_high_q;
+  logic [    TargetW-1:0] target_q;
+  logic [         BinW:0] scan_index_q;
+  logic                   scan_sel_valid_q;
+  logic [       BinW-1:0] scan_sel_bin_q;
+  logic [    MbAddrW-1:0] scan_sel_count_q;
+  logic                   scan_cum_valid_q;
+  logic [       BinW-1:0] scan_cum_bin_q;
+  logic [    MbAddrW-1:0] scan_cum_q;
+  logic                   found_q;
+  logic [       BinW-1:0] found_bin_q;
+  logic                   scan_done_q;
+  logic [      EdgeW-1:0] edge_value;
+  logic [       SadW-1:0] new_floor;
 
   assign pic.ready = rst_n && (phase_q == PH_IDLE);
   assign pic_fire  = pic.valid && pic.ready;
@@ -178,15 +188,20 @@ module gv_pre
     end
   end
 
-  // thresholds, the multiply has two register stages
+  // thresholds, gain halves multiplied and then summed
   always_ff @(posedge clk) begin
-    still_product_q <= state_q.noise_floor * pic_q.cfg.still_gain;
-    motion_product_q <= state_q.noise_floor * pic_q.cfg.motion_gain;
-    still_product_d_q <= still_product_q;
-    motion_product_d_q <= motion_product_q;
-    still_threshold_q  <= ThresholdW'(still_product_d_q >> GainFracW) +
+    still_low_q <= PartialW'(state_q.noise_floor) * PartialW'(pic_q.cfg.still_gain[GainHalfW-1:0]);
+    still_high_q <= PartialW'(state_q.noise_floor) *
+        PartialW'(pic_q.cfg.still_gain[GainW-1:GainHalfW]);
+    motion_low_q <= PartialW'(state_q.noise_floor) *
+        PartialW'(pic_q.cfg.motion_gain[GainHalfW-1:0]);
+    motion_high_q <= PartialW'(state_q.noise_floor) *
+        PartialW'(pic_q.cfg.motion_gain[GainW-1:GainHalfW]);
+    still_product_q <= ProductW'(still_low_q) + (ProductW'(still_high_q) << GainHalfW);
+    motion_product_q <= ProductW'(motion_low_q) + (ProductW'(motion_high_q) << GainHalfW);
+    still_threshold_q  <= ThresholdW'(still_product_q >> GainFracW) +
         ThresholdW'(pic_q.cfg.still_offset);
-    motion_threshold_q <= ThresholdW'(motion_product_d_q >> GainFracW) +
+    motion_threshold_q <= ThresholdW'(motion_product_q >> GainFracW) +
         ThresholdW'(pic_q.cfg.motion_offset);
   end
 
@@ -245,7 +260,15 @@ module gv_pre
   assign pa_roi = ans_roi_q;
   assign ans_fire = pa_ans_valid && pa_ans_ready;
 
-  // roi rows
+  // roi rows and histogram, started from the registered picture setup
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_q <= 1'b0;
+    end else begin
+      start_q <= pic_fire;
+    end
+  end
+
 
   assign roi_stop = (phase_q == PH_FLUSH);
   assign look_hit = !pic_q.cfg.roi_enable || roi_look_hit;
@@ -254,12 +277,11 @@ module gv_pre
   gv_pre_roi u_roi (
       .clk(clk),
       .rst_n(rst_n),
-      .start(pic_fire),
-      .enable    (pic.pic.cfg.roi_enable && ((pic.pic.pic_type == PIC_P) ||
-                  ((pic.pic.pic_type == PIC_IDR) && state_in.ref_valid))),
-      .base(pic.pic.cfg.roi_base),
-      .mb_cols(pic.pic.mb_cols),
-      .mb_rows(pic.pic.mb_rows),
+      .start(start_q),
+      .enable(pic_q.cfg.roi_enable && analysed_q),
+      .base(pic_q.cfg.roi_base),
+      .mb_cols(pic_q.mb_cols),
+      .mb_rows(pic_q.mb_rows),
       .seen_valid(pa_sad_valid),
       .seen_row(pa_rec.mb_y),
       .stop(roi_stop),
@@ -293,19 +315,27 @@ module gv_pre
         BinW'(HistBins - 1) : BinW'(commit.commit.rec.zero_sad >> BinShift);
   end
 
+  // The histogram clears a cycle after the picture handshake, to keep that input
+  // off its 960 resets. No MB is counted before the second cycle of a picture.
+  always_ff @(posedge clk) begin
+    if (!rst_n || start_q) begin
+      hist_q      <= '0;
+      committed_q <= '0;
+    end else if (c_counted_q) begin
+      hist_q[c_bin_q] <= hist_q[c_bin_q] + MbAddrW'(1);
+      committed_q     <= committed_q + MbAddrW'(1);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || pic_fire) begin
-      hist_q         <= '0;
       sad_sum_q      <= '0;
-      committed_q    <= '0;
       still_count_q  <= '0;
       moving_count_q <= '0;
     end else if (c_counted_q) begin
-      hist_q[c_bin_q] <= hist_q[c_bin_q] + MbAddrW'(1);
-      sad_sum_q       <= sad_sum_q + 32'(c_sad_q);
-      committed_q     <= committed_q + MbAddrW'(1);
-      still_count_q   <= still_count_q + MbAddrW'(c_still_q);
-      moving_count_q  <= moving_count_q + MbAddrW'(c_moving_roi_q);
+      sad_sum_q      <= sad_sum_q + 32'(c_sad_q);
+      still_count_q  <= still_count_q + MbAddrW'(c_still_q);
+      moving_count_q <= moving_count_q + MbAddrW'(c_moving_roi_q);
     end
   end
 
@@ -363,10 +393,13 @@ module gv_pre
       .mmap_wr   (mmap_wr)
   );
 
-  // floor target, count times percentile
+  // floor target, count times percentile in two halves
   always_ff @(posedge clk) begin
-    target_product_q <= committed_q * pic_q.cfg.floor_percentile;
-    target_q         <= target_product_q;
+    target_low_q <= TargetPartW'(committed_q) *
+        TargetPartW'(pic_q.cfg.floor_percentile[PercentHalfW-1:0]);
+    target_high_q <= TargetPartW'(committed_q) *
+        TargetPartW'(pic_q.cfg.floor_percentile[PercentW-1:PercentHalfW]);
+    target_q <= TargetW'(target_low_q) + (TargetW'(target_high_q) << PercentHalfW);
   end
 
   // histogram scan

@@ -27,25 +27,35 @@ module gv_pre_roi
   logic                                 flushing_q;
   logic      [      RowW-1:0]           req_row_q;
   logic      [     AddrW-1:0]           req_addr_q;
+  logic      [     AddrW-1:0]           req_addr_next_q;
   logic      [  RoiSlotW-1:0]           req_slot_q;
-  logic      [      MbYW-1:0]           high_row_q;
+  logic      [      RowW-1:0]           row_limit_q;
   logic                                 wide_q;
   logic      [   MbRowsW-1:0]           rows_q;
   logic      [  BeatIdxW-1:0]           rx_beat_q;
   roi_slot_e [  RoiSlots-1:0]           slot_state_q;
   logic      [  RoiSlots-1:0]           slot_bad_q;
   logic      [  RoiSlots-1:0][MbYW-1:0] slot_row_q;
-  logic      [RoiRowBits-1:0]           slot_bits_q  [RoiSlots];
+  logic      [RoiRowBits-1:0]           slot_bits_q     [RoiSlots];
 
   logic                                 req_fire;
   logic                                 req_allowed;
   logic      [  RoiSlotW-1:0]           rx_slot;
   logic      [     AddrW-1:0]           row_bytes;
+  logic      [     AddrW-1:0]           start_row_bytes;
+  logic      [     AddrW-1:0]           req_addr_after;
   logic      [  RoiSlots-1:0]           match;
   logic      [RoiRowBits-1:0]           match_bits;
   logic                                 match_bad;
 
   assign row_bytes = wide_q ? AddrW'(RoiRowBits / 8) : AddrW'(AxiDataW / 8);
+
+  // The address of the following row is kept in a register of its own, and the
+  // one after it is added from the current address, so the request handshake
+  // only selects between registers and stays out of the carry chain.
+  assign start_row_bytes = (mb_cols > MbXW'(RoiColsPerBeat)) ? AddrW'(RoiRowBits / 8) :
+      AddrW'(AxiDataW / 8);
+  assign req_addr_after = req_addr_q + (row_bytes << 1);
 
   // request one row ahead of the highest row seen
   always_comb begin
@@ -53,7 +63,7 @@ module gv_pre_roi
     if (req_row_q >= RowW'(rows_q)) begin
       req_allowed = 1'b0;
     end
-    if (req_row_q > RowW'(high_row_q) + RowW'(1)) begin
+    if (req_row_q > row_limit_q) begin
       req_allowed = 1'b0;
     end
     if (slot_state_q[req_slot_q] == SLOT_FILLING) begin
@@ -71,32 +81,35 @@ module gv_pre_roi
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active_q   <= 1'b0;
-      req_row_q  <= '0;
-      req_addr_q <= '0;
-      req_slot_q <= '0;
-      high_row_q <= '0;
-      wide_q     <= 1'b0;
-      rows_q     <= '0;
+      active_q        <= 1'b0;
+      req_row_q       <= '0;
+      req_addr_q      <= '0;
+      req_addr_next_q <= '0;
+      req_slot_q      <= '0;
+      row_limit_q     <= RowW'(1);
+      wide_q          <= 1'b0;
+      rows_q          <= '0;
     end else if (start) begin
-      active_q   <= enable;
-      req_row_q  <= '0;
-      req_addr_q <= base;
-      req_slot_q <= '0;
-      high_row_q <= '0;
-      wide_q     <= (mb_cols > MbXW'(RoiColsPerBeat));
-      rows_q     <= mb_rows;
+      active_q        <= enable;
+      req_row_q       <= '0;
+      req_addr_q      <= base;
+      req_addr_next_q <= base + start_row_bytes;
+      req_slot_q      <= '0;
+      row_limit_q     <= RowW'(1);
+      wide_q          <= (mb_cols > MbXW'(RoiColsPerBeat));
+      rows_q          <= mb_rows;
     end else begin
       if (stopped) begin
         active_q <= 1'b0;
       end
       if (req_fire) begin
-        req_row_q  <= req_row_q + RowW'(1);
-        req_addr_q <= req_addr_q + row_bytes;
+        req_row_q <= req_row_q + RowW'(1);
+        req_addr_q <= req_addr_next_q;
+        req_addr_next_q <= req_addr_after;
         req_slot_q <= (req_slot_q == RoiSlotW'(RoiSlots - 1)) ? '0 : req_slot_q + RoiSlotW'(1);
       end
-      if (seen_valid && (seen_row > high_row_q)) begin
-        high_row_q <= seen_row;
+      if (seen_valid && (RowW'(seen_row) >= row_limit_q)) begin
+        row_limit_q <= RowW'(seen_row) + RowW'(1);
       end
     end
   end
