@@ -142,8 +142,11 @@ edge. Offsets outside the table are not allowed.
 The luma store serves one read per cycle, shared by S1 and S2. When both stages
 present a read in the same cycle, the stage that was not served last goes
 first, so each stage waits at most one cycle per read. ``req_ready`` is also
-low while the stage has no current MB and while the fill is flushing. The
-chroma store is read by S2 alone and never stalls a read of a current MB.
+low while the stage has no current MB, while the fill is flushing and in the
+cycle of ``start``. The luma ``req_ready`` of each stage depends
+combinationally on ``req_valid`` of the other stage and on ``start``, so
+neither stage may derive its ``req_valid`` from its ``req_ready``. The chroma
+store is read by S2 alone and never stalls a read of a current MB.
 
 Storage and banking
 -------------------

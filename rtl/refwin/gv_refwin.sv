@@ -148,8 +148,8 @@ module gv_refwin
   logic s2_grant;
   logic luma_read;
 
-  assign s1_can_read = running && !start && s1_active;
-  assign s2_can_read = running && !start && s2_active;
+  assign s1_can_read = rst_n && running && !start && s1_active;
+  assign s2_can_read = rst_n && running && !start && s2_active;
   assign s2_grant = s2_can_read && s2_win.req_valid && (s2_turn || !s1_win.req_valid);
   assign s1_grant = s1_can_read && s1_win.req_valid && !s2_grant;
   assign s1_win.req_ready = s1_can_read && !(s2_can_read && s2_win.req_valid && s2_turn);
@@ -222,8 +222,8 @@ module gv_refwin
     end
   end
 
-  assign s1_win.rsp_valid  = luma_rsp_valid && luma_owner_qq[0];
-  assign s2_win.rsp_valid  = luma_rsp_valid && luma_owner_qq[1];
+  assign s1_win.rsp_valid  = rst_n && luma_rsp_valid && luma_owner_qq[0];
+  assign s2_win.rsp_valid  = rst_n && luma_rsp_valid && luma_owner_qq[1];
   assign s1_win.rsp_pixels = luma_rsp;
   assign s2_win.rsp_pixels = luma_rsp;
 

@@ -101,7 +101,7 @@ module gv_refwin_fill
   end
 
   assign running  = (state == FILL_RUN);
-  assign rd.flush = (state == FILL_FLUSH);
+  assign rd.flush = rst_n && (state == FILL_FLUSH);
 
   // group of columns
   logic [MbXW-1:0] cols_to_end;
@@ -221,7 +221,7 @@ module gv_refwin_fill
     end
   end
 
-  assign rd.req_valid = (running && (build == BUILD_REQUEST)) || hold_request;
+  assign rd.req_valid = rst_n && ((running && (build == BUILD_REQUEST)) || hold_request);
   assign rd.req = request;
 
   // outstanding requests in order

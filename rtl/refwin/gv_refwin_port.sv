@@ -101,9 +101,9 @@ module gv_refwin_port
     end
   end
 
-  // The bad flags are sampled in the same cycle as the residency, so a bad
-  // last beat is never missed.
-  assign adv_ready = running && !start && resident && (next_y < mb_rows) &&
+  // the bad flags are sampled in the same cycle as the residency, so a bad
+  // last beat is never missed
+  assign adv_ready = rst_n && running && !start && resident && (next_y < mb_rows) &&
       (!limit_on || next_seq < limit_seq);
   assign advance = adv_valid && adv_ready;
 

@@ -135,6 +135,7 @@ module gv_refwin_store
 
   // select stage
   logic read_q;
+  logic rsp_valid_q;
   logic first_odd_q;
   logic [3:0][1:0] row_bank_q;
   logic [SlotElems-1:0][IndexW-1:0] elem_index_q;
@@ -173,11 +174,13 @@ module gv_refwin_store
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rsp_valid <= 1'b0;
+      rsp_valid_q <= 1'b0;
     end else begin
-      rsp_valid <= read_q;
+      rsp_valid_q <= read_q;
     end
   end
+
+  assign rsp_valid = rst_n && rsp_valid_q;
 
   always_ff @(posedge clk) begin
     if (read_q) begin
