@@ -47,28 +47,32 @@ module gv_axi_wr_chk
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({awvalid, wvalid, bready}))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !$isunknown(
+      {awvalid, wvalid, bready}
+  ))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_aw_known :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && awvalid |-> !$isunknown(
       {awid, awaddr, awlen, awsize, awburst}
   ))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_w_known :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> !$isunknown({wstrb, wlast}))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && wvalid |-> !$isunknown(
+      {wstrb, wlast}
+  ))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   // stable until accepted
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && awvalid && !awready |=> awvalid && $stable(
       {awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos}
   ))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && wvalid && !wready |=> wvalid && $stable(
       {wdata, wstrb, wlast}
   ))
   else gv_chk_pkg::fail($sformatf("%m"));
@@ -76,16 +80,18 @@ module gv_axi_wr_chk
   // burst shape
   a_aw_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-      awvalid |-> awsize == SizeBeat && awburst == BurstIncr &&
+      rst_n && awvalid |-> awsize == SizeBeat && awburst == BurstIncr &&
       awaddr[OffsetW-1:0] == '0 && int'(awlen) < MaxWriteBurstBeats && awid == AxiWriteId)
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_aw_4k :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> aw_last_beat < PageBeats)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && awvalid |-> aw_last_beat < PageBeats)
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_b_known :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> !$isunknown({bid, bresp}))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && bvalid |-> !$isunknown(
+      {bid, bresp}
+  ))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_bready :
@@ -135,7 +141,7 @@ module gv_axi_wr_chk
   end
 
   a_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= MaxWritesOutstanding)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> outstanding <= MaxWritesOutstanding)
   else gv_chk_pkg::fail($sformatf("%m"));
 
 endmodule

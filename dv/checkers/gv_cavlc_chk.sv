@@ -92,10 +92,10 @@ module gv_cavlc_chk
   ));
 
   a_ready_with_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) syn_ready |-> syn_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && syn_ready |-> syn_valid);
 
   a_ready_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) syn_ready |=> !syn_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && syn_ready |=> !syn_ready);
 
   // bit chunk handshake
   a_bits_stable :
@@ -120,45 +120,45 @@ module gv_cavlc_chk
 
   a_len_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bits_valid && (mb_kind != MB_P_SKIP) |-> (len >= 6'd1) && (len <= 6'd32));
+    rst_n && bits_valid && (mb_kind != MB_P_SKIP) |-> (len >= 6'd1) && (len <= 6'd32));
 
   a_skip_chunk :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bits_valid && (mb_kind == MB_P_SKIP) |-> (len == '0) && mb_last && (mb_bits == '0)
+    rst_n && bits_valid && (mb_kind == MB_P_SKIP) |-> (len == '0) && mb_last && (mb_bits == '0)
         && (tc == '0) && !in_mb);
 
   a_bits_right_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bits_valid && (len < 6'd32) |-> (bits >> len) == '0);
+    rst_n && bits_valid && (len < 6'd32) |-> (bits >> len) == '0);
 
   // one mb_last per MB taken from the level buffer
   a_mb_last_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-    accept && mb_last |-> (pending != '0) || (syn_valid && syn_ready));
+    rst_n && accept && mb_last |-> (pending != '0) || (syn_valid && syn_ready));
 
   a_pending_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) pending < PendingW'(MaxPending));
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> pending < PendingW'(MaxPending));
 
   // MB fields hold over every chunk of the MB
   a_mb_fields_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bits_valid && in_mb |-> (mb_bits == first_mb_bits) && (rec == first_rec)
+    rst_n && bits_valid && in_mb |-> (mb_bits == first_mb_bits) && (rec == first_rec)
         && (mb_kind == first_kind) && (tc == first_tc));
 
   a_mb_bits_sum :
   assert property (@(posedge clk) disable iff (!rst_n)
-    accept && mb_last |-> (bit_sum + MbBitsW'(len)) == mb_bits);
+    rst_n && accept && mb_last |-> (bit_sum + MbBitsW'(len)) == mb_bits);
 
   a_align_pcm_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bits_valid && align |-> (mb_kind == MB_I_PCM) && !aligned_seen);
+    rst_n && bits_valid && align |-> (mb_kind == MB_I_PCM) && !aligned_seen);
 
   // internal buffers
   a_item_room :
-  assert property (@(posedge clk) disable iff (!rst_n) item_push |-> item_count < 2'(ItemDepth));
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && item_push |-> item_count < 2'(ItemDepth));
 
   a_chunk_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    chunk_we |-> chunk_occupancy < 10'(ChunkDepth));
+    rst_n && chunk_we |-> chunk_occupancy < 10'(ChunkDepth));
 
 endmodule

@@ -51,36 +51,38 @@ module gv_fifo_chk #(
 
   // occupancy
   a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= CountW'(Depth))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> count <= CountW'(Depth))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_count_model :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(count) == int'(model_count))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> int'(count) == int'(model_count))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_full_refuses :
-  assert property (@(posedge clk) disable iff (!rst_n) (count == CountW'(Depth)) |-> !in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (count == CountW'(Depth)) |-> !in_ready)
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_ready_when_room :
-  assert property (@(posedge clk) disable iff (!rst_n) (count < CountW'(Depth)) |-> in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (count < CountW'(Depth)) |-> in_ready)
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_empty_no_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) (count == '0) |-> !out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (count == '0) |-> !out_valid)
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_valid_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) (count != '0) |-> out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (count != '0) |-> out_valid)
   else gv_chk_pkg::fail($sformatf("%m"));
 
   // data leaves in the order it arrived
   a_data_order :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_data == model[model_head])
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && out_valid |-> out_data == model[model_head])
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({in_ready, out_valid, count}))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !$isunknown(
+      {in_ready, out_valid, count}
+  ))
   else gv_chk_pkg::fail($sformatf("%m"));
 
 endmodule

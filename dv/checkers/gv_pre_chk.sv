@@ -98,14 +98,14 @@ module gv_pre_chk
   // handshakes
   a_ans_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pa_ans_valid && !pa_ans_ready && !flush |=> flush || (pa_ans_valid && $stable(
+      rst_n && pa_ans_valid && !pa_ans_ready && !flush |=> flush || (pa_ans_valid && $stable(
       pa_flags
   )))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_roi_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      roi_req_valid && !roi_req_ready && !roi_flush |=> roi_flush ||
+      rst_n && roi_req_valid && !roi_req_ready && !roi_flush |=> roi_flush ||
       (roi_req_valid && $stable(
       roi_req
   )))
@@ -113,21 +113,21 @@ module gv_pre_chk
 
   a_mmap_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mmap_req_valid && !mmap_req_ready |=> mmap_req_valid && $stable(
+      rst_n && mmap_req_valid && !mmap_req_ready |=> mmap_req_valid && $stable(
       mmap_req
   ))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_mmap_beat_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mmap_wvalid && !mmap_wready |=> mmap_wvalid && $stable(
+      rst_n && mmap_wvalid && !mmap_wready |=> mmap_wvalid && $stable(
       {mmap_wdata, mmap_wstrb, mmap_wlast}
   ))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_state_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_out_valid && !state_out_ready |=> state_out_valid &&
+      rst_n && state_out_valid && !state_out_ready |=> state_out_valid &&
       $stable(
       {state_out, moving_count, pic_wake}
   ))
@@ -135,41 +135,41 @@ module gv_pre_chk
 
   // one decision per sad
   a_no_pulse_while_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) pa_sad_valid |-> !pending)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && pa_sad_valid |-> !pending)
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_answer_needs_request :
-  assert property (@(posedge clk) disable iff (!rst_n) pa_ans_valid |-> pending)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && pa_ans_valid |-> pending)
   else gv_chk_pkg::fail($sformatf("%m"));
 
   // wake
   a_wake_once :
-  assert property (@(posedge clk) disable iff (!rst_n) wake |-> wakes == 0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && wake |-> wakes == 0)
   else gv_chk_pkg::fail($sformatf("%m"));
 
   // histogram
   a_hist_total :
-  assert property (@(posedge clk) disable iff (!rst_n) hist_total == int'(committed))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> hist_total == int'(committed))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   // motion map
   a_map_byte_per_mb :
-  assert property (@(posedge clk) disable iff (!rst_n) idle |-> bytes_counted == bytes_written)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && idle |-> bytes_counted == bytes_written)
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_map_bounds :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mmap_push |-> mmap_push_addr[3:0] == '0 && mmap_push_addr >= pic_q.cfg.mmap_base &&
+      rst_n && mmap_push |-> mmap_push_addr[3:0] == '0 && mmap_push_addr >= pic_q.cfg.mmap_base &&
       mmap_push_addr < map_end)
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_map_one_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) mmap_req_valid |-> mmap_req.beats == 5'd1)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && mmap_req_valid |-> mmap_req.beats == 5'd1)
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_map_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mmap_push |-> mmap_addr_ready && mmap_data_ready)
+      rst_n && mmap_push |-> mmap_addr_ready && mmap_data_ready)
   else gv_chk_pkg::fail($sformatf("%m"));
 
 endmodule

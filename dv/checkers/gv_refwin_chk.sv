@@ -84,121 +84,121 @@ module gv_refwin_chk
 
   // reads hit resident slots of the right column
   a_luma_tag :
-  assert property ((s1_grant || s2_grant) |-> tag_ok(
+  assert property (rst_n && (s1_grant || s2_grant) |-> tag_ok(
       tags[luma_slot], luma_mb_x, luma_mb_y, luma_col
   ))
   else note("a_luma_tag");
   a_luma_tag_next :
-  assert property ((s1_grant || s2_grant) && (luma_col < $signed(
+  assert property (rst_n && (s1_grant || s2_grant) && (luma_col < $signed(
       {1'b0, luma_ctx.cols_right}
   )) |-> tag_ok(
       tags[luma_next_slot], luma_mb_x, luma_mb_y, luma_col + 1'b1
   ))
   else note("a_luma_tag_next");
   a_chroma_tag :
-  assert property (chroma_read |-> tag_ok(tags[chroma_slot], s2_mb_x, s2_mb_y, chroma_col))
+  assert property (rst_n && chroma_read |-> tag_ok(tags[chroma_slot], s2_mb_x, s2_mb_y, chroma_col))
   else note("a_chroma_tag");
   a_chroma_tag_next :
-  assert property (chroma_read && (chroma_col < $signed(
+  assert property (rst_n && chroma_read && (chroma_col < $signed(
       {1'b0, s2_ctx.cols_right}
   )) |-> tag_ok(
       tags[chroma_next_slot], s2_mb_x, s2_mb_y, chroma_col + 1'b1
   ))
   else note("a_chroma_tag_next");
   a_one_grant :
-  assert property (!(s1_grant && s2_grant))
+  assert property (rst_n |-> !(s1_grant && s2_grant))
   else note("a_one_grant");
   a_grant_s1 :
-  assert property (s1_grant |-> s1_req_valid && s1_req_ready)
+  assert property (rst_n && s1_grant |-> s1_req_valid && s1_req_ready)
   else note("a_grant_s1");
   a_grant_s2 :
-  assert property (s2_grant |-> s2_req_valid && s2_req_ready)
+  assert property (rst_n && s2_grant |-> s2_req_valid && s2_req_ready)
   else note("a_grant_s2");
 
   // no slot is refilled under an unreleased MB, and room is reserved first
   a_refill_s2 :
-  assert property (group_issue |-> (SeqW'(fill_seq + SeqW'(group_cols) - s2_low_seq) <=
+  assert property (rst_n && group_issue |-> (SeqW'(fill_seq + SeqW'(group_cols) - s2_low_seq) <=
                                     SeqW'(NumSlots)))
   else note("a_refill_s2");
   a_refill_s1 :
-  assert property (group_issue && s1_active |->
+  assert property (rst_n && group_issue && s1_active |->
                    (SeqW'(fill_seq + SeqW'(group_cols) - s1_low_seq) <= SeqW'(NumSlots)))
   else note("a_refill_s1");
   a_room :
-  assert property (running |-> SeqW'(fill_seq - s2_low_seq) <= SeqW'(NumSlots))
+  assert property (rst_n && running |-> SeqW'(fill_seq - s2_low_seq) <= SeqW'(NumSlots))
   else note("a_room");
   a_desc_room :
-  assert property (rd_req_valid && rd_req_ready |-> desc_count < DescDepth)
+  assert property (rst_n && rd_req_valid && rd_req_ready |-> desc_count < DescDepth)
   else note("a_desc_room");
   a_flush_request :
-  assert property (rd_flush && rd_req_valid |-> $stable(rd_req) && $past(rd_req_valid))
+  assert property (rst_n && rd_flush && rd_req_valid |-> $stable(rd_req) && $past(rd_req_valid))
   else note("a_flush_request");
 
   // request shape
   a_request_shape :
-  assert property (rd_req_valid |-> rd_req.addr[3:0] == '0 && rd_req.row_beats >= 1 &&
+  assert property (rst_n && rd_req_valid |-> rd_req.addr[3:0] == '0 && rd_req.row_beats >= 1 &&
                    rd_req.row_beats <= GroupCols && rd_req.rows >= 1 &&
                    rd_req.rows <= LumaRows)
   else note("a_request_shape");
 
   // handshakes hold still while they wait
   a_rd_stable :
-  assert property (rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(rd_req))
+  assert property (rst_n && rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(rd_req))
   else note("a_rd_stable");
   a_s1_stable :
-  assert property (s1_req_valid && !s1_req_ready |=> s1_req_valid && $stable(
+  assert property (rst_n && s1_req_valid && !s1_req_ready |=> s1_req_valid && $stable(
       s1_req_x
   ) && $stable(
       s1_req_y
   ))
   else note("a_s1_stable");
   a_s2_stable :
-  assert property (s2_req_valid && !s2_req_ready |=> s2_req_valid && $stable(
+  assert property (rst_n && s2_req_valid && !s2_req_ready |=> s2_req_valid && $stable(
       s2_req_x
   ) && $stable(
       s2_req_y
   ))
   else note("a_s2_stable");
   a_c_stable :
-  assert property (c_req_valid && !c_req_ready |=> c_req_valid && $stable(
+  assert property (rst_n && c_req_valid && !c_req_ready |=> c_req_valid && $stable(
       c_req_x
   ) && $stable(
       c_req_y
   ))
   else note("a_c_stable");
   a_s1_adv_stable :
-  assert property (s1_adv_valid && !s1_adv_ready |=> s1_adv_valid)
+  assert property (rst_n && s1_adv_valid && !s1_adv_ready |=> s1_adv_valid)
   else note("a_s1_adv_stable");
   a_s2_adv_stable :
-  assert property (s2_adv_valid && !s2_adv_ready |=> s2_adv_valid)
+  assert property (rst_n && s2_adv_valid && !s2_adv_ready |=> s2_adv_valid)
   else note("a_s2_adv_stable");
 
   // fixed read latency
   a_s1_latency :
-  assert property (s1_req_valid && s1_req_ready |-> ##WinReadLatency s1_rsp_valid)
+  assert property (rst_n && s1_req_valid && s1_req_ready |-> ##WinReadLatency s1_rsp_valid)
   else note("a_s1_latency");
   a_s2_latency :
-  assert property (s2_req_valid && s2_req_ready |-> ##WinReadLatency s2_rsp_valid)
+  assert property (rst_n && s2_req_valid && s2_req_ready |-> ##WinReadLatency s2_rsp_valid)
   else note("a_s2_latency");
   a_c_latency :
-  assert property (c_req_valid && c_req_ready |-> ##WinReadLatency c_rsp_valid)
+  assert property (rst_n && c_req_valid && c_req_ready |-> ##WinReadLatency c_rsp_valid)
   else note("a_c_latency");
   a_s1_rsp_cause :
-  assert property (s1_rsp_valid |-> $past(s1_req_valid && s1_req_ready, WinReadLatency))
+  assert property (rst_n && s1_rsp_valid |-> $past(s1_req_valid && s1_req_ready, WinReadLatency))
   else note("a_s1_rsp_cause");
   a_s2_rsp_cause :
-  assert property (s2_rsp_valid |-> $past(s2_req_valid && s2_req_ready, WinReadLatency))
+  assert property (rst_n && s2_rsp_valid |-> $past(s2_req_valid && s2_req_ready, WinReadLatency))
   else note("a_s2_rsp_cause");
   a_c_rsp_cause :
-  assert property (c_rsp_valid |-> $past(c_req_valid && c_req_ready, WinReadLatency))
+  assert property (rst_n && c_rsp_valid |-> $past(c_req_valid && c_req_ready, WinReadLatency))
   else note("a_c_rsp_cause");
 
   // nothing is accepted before the first run
   a_idle_reads :
-  assert property (!running |-> !s1_req_ready && !s2_req_ready && !c_req_ready)
+  assert property (rst_n && !running |-> !s1_req_ready && !s2_req_ready && !c_req_ready)
   else note("a_idle_reads");
   a_idle_adv :
-  assert property (!running |-> !s1_adv_ready && !s2_adv_ready)
+  assert property (rst_n && !running |-> !s1_adv_ready && !s2_adv_ready)
   else note("a_idle_adv");
 
   c_both_read :

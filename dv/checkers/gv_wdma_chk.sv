@@ -86,14 +86,14 @@ module gv_wdma_chk
   for (genvar c = 0; c < NumWrClients; c++) begin : g_client
     a_req_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        req_valid[c] && !req_ready[c] |=> req_valid[c] && $stable(
+        rst_n && req_valid[c] && !req_ready[c] |=> req_valid[c] && $stable(
         req[c]
     ))
     else gv_chk_pkg::fail($sformatf("%m"));
 
     a_w_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        wvalid[c] && !wready[c] |=> wvalid[c] && $stable(
+        rst_n && wvalid[c] && !wready[c] |=> wvalid[c] && $stable(
         {wdata[c], wstrb[c], wlast[c]}
     ))
     else gv_chk_pkg::fail($sformatf("%m"));
@@ -106,39 +106,41 @@ module gv_wdma_chk
         int'(req[c].addr[11:0]) + int'(req[c].beats) * BeatBytes <= PageBytes;
 
     a_req_legal :
-    assert property (@(posedge clk) disable iff (!rst_n) req_valid[c] |-> req_legal)
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n && req_valid[c] |-> req_legal)
     else gv_chk_pkg::fail($sformatf("%m"));
 
     a_bvalid_owned :
-    assert property (@(posedge clk) disable iff (!rst_n) bvalid[c] |-> pending[c] != 0)
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n && bvalid[c] |-> pending[c] != 0)
     else gv_chk_pkg::fail($sformatf("%m"));
 
     a_idle_matches_client :
     assert property (@(posedge clk) disable iff (!rst_n)
-        client_idle[c] == (pending[c] == (bvalid[c] ? 1 : 0)))
+        rst_n |-> client_idle[c] == (pending[c] == (bvalid[c] ? 1 : 0)))
     else gv_chk_pkg::fail($sformatf("%m"));
 
     a_idle_matches_counts :
     assert property (@(posedge clk) disable iff (!rst_n)
-        client_idle[c] == (queue_count[c] == '0 && outstanding[c] == '0))
+        rst_n |-> client_idle[c] == (queue_count[c] == '0 && outstanding[c] == '0))
     else gv_chk_pkg::fail($sformatf("%m"));
   end
 
   a_berr_known :
-  assert property (@(posedge clk) disable iff (!rst_n) |bvalid |-> !$isunknown(berr & bvalid))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && |bvalid |-> !$isunknown(
+      berr & bvalid
+  ))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_one_response :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bvalid))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> $onehot0(bvalid))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_outstanding_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      outstanding_sum <= MaxWritesOutstanding && outstanding_sum == int'(b_order_count))
+      rst_n |-> outstanding_sum <= MaxWritesOutstanding && outstanding_sum == int'(b_order_count))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_idle_all :
-  assert property (@(posedge clk) disable iff (!rst_n) idle == &client_idle)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> idle == &client_idle)
   else gv_chk_pkg::fail($sformatf("%m"));
 
 endmodule
