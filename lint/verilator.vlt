@@ -25,3 +25,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gv_axi_rd_if.sv" -match "*'rlast'
 // write error from the interface that reports it
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gv_ctl_if.sv" -match "*'running_job_id'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gv_err_if.sv" -match "*'err'*"
+
+// unit packages are imported by the units that consume their types, which
+// use only some of their constants
+lint_off -rule UNUSEDPARAM -file "*rtl/*/gv_*_pkg.sv"

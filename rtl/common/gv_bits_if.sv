@@ -1,8 +1,8 @@
 interface gv_bits_if;
   import gv_pkg::*;
 
-  // one MB is a run of chunks ending with mb_last; a P_Skip MB is one empty chunk.
-  // align asks the writer for zero bits up to the next byte boundary ahead of the chunk
+  // a P_Skip MB is one empty chunk. The writer pads with zero bits to the next
+  // byte boundary ahead of a chunk that has align set
   logic                      valid;
   logic                      ready;
   logic        [       31:0] bits;

@@ -263,8 +263,7 @@ package gv_pkg;
   localparam int unsigned TcW = 5;
   localparam int unsigned MbBitsW = 14;
 
-  // total_coeff of neighbor blocks for nC, and of the current MB for its successors.
-  // index 0 is the leftmost block of a bottom row and the top block of a right column
+  // total_coeff per edge block, index 0 leftmost of a row or top of a column
   typedef struct packed {
     logic [3:0][TcW-1:0] luma_bottom;
     logic [3:0][TcW-1:0] luma_right;
