@@ -90,5 +90,8 @@ The full controller keeps these ports and adds the following behaviour.
 Verification
 ------------
 
-The unit has no testbench of its own yet. It is exercised through the top-level
-tests once it is connected.
+The unit testbench (``make test-rc``) drives random pictures of 4 to 160 MBs
+by 2 to 128 rows for both streams, committed MB bits in raster order with
+gaps, and row QP requests as a stage makes them under the interlock. A bound
+checker compares the row and picture totals, the two-row lag, the QP limits
+and the quiet outputs in reset with its own model of this document.

@@ -26,7 +26,11 @@ module gv_rc
 
   // the full controller replaces the flat picture QP here
   assign row_qp.qp = pic_qp;
-  assign row_qp.req_ready = active && ({1'b0, row_qp.row} < rows_ended + (MbYW + 1)'(RowLead));
+  logic state_valid_q;
+
+  // gated with the reset itself, so nothing is offered in the first reset cycle
+  assign state_valid = rst_n && state_valid_q;
+  assign row_qp.req_ready = rst_n && active && ({1'b0, row_qp.row} < rows_ended + (MbYW + 1)'(RowLead));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -38,11 +42,11 @@ module gv_rc
       pic_bits <= '0;
       last_row_bits <= '0;
       carried <= '0;
-      state_valid <= 1'b0;
+      state_valid_q <= 1'b0;
       state_stream <= STREAM_MAIN;
       state_out <= '0;
     end else begin
-      state_valid <= 1'b0;
+      state_valid_q <= 1'b0;
 
       if (pic_in.valid && pic_in.ready) begin
         active <= 1'b1;
@@ -65,7 +69,7 @@ module gv_rc
         // picture end: the new state goes back to the stream context
         if (acct.pic_end) begin
           active <= 1'b0;
-          state_valid <= 1'b1;
+          state_valid_q <= 1'b1;
           state_stream <= stream;
           state_out <= carried;
           state_out.prev_qp <= pic_qp;

@@ -1,0 +1,6 @@
+-f rtl/common/common.f
+-f rtl/rc/rc.f
+dv/checkers/gv_chk_pkg.sv
+dv/checkers/gv_rc_chk.sv
+dv/checkers/gv_rc_bind.sv
+dv/tb/rc/tb_rc.sv
