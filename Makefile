@@ -42,7 +42,7 @@ DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 SV_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
-.PHONY: help ci lint elab test formal mutants synth pnr format format-check check-tools versions clean
+.PHONY: help ci lint elab test formal mutants mutants-equiv synth pnr format format-check check-tools versions clean
 
 help:
 	@echo "make ci            lint, test, elab and mutants, stopping at the first failure"
@@ -51,6 +51,7 @@ help:
 	@echo "make test-NAME     one testbench"
 	@echo "make elab          synthesis reads every shipped build, no latch, loop or bad net"
 	@echo "make mutants       the mutant rows enabled in CI"
+	@echo "make mutants-equiv the equivalence proofs of surviving mutants"
 	@echo "make formal        every proof under dv/formal"
 	@echo "make synth         the whole design for ASAP7 at 1667 ps, reports in $(BUILD)/synth"
 	@echo "make pnr           synthesis, then the layout flow at both corners, in $(BUILD)/pnr"
@@ -117,6 +118,11 @@ formal:
 mutants:
 	@$(PYTHON) scripts/mutant_run.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 	  --sim-run '$(SIM_RUN)' --sim-build '$(SIM_BUILD)' --out $(BUILD)/mutants
+
+# surviving mutants proved equivalent, outside CI because each proof takes minutes
+
+mutants-equiv:
+	@$(PYTHON) scripts/mutant_equiv.py --jobs $(JOBS) --out $(BUILD)/mutants-equiv
 
 # synthesis
 

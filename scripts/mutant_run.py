@@ -124,6 +124,9 @@ def main():
     else:
         chosen = [row for row in rows if row["state"] == mutants.ENABLED]
     print(f"{len(rows)} mutants in {args.table}, {len(chosen)} to run")
+    equivalent = [row["id"] for row in rows if row["state"] == "equivalent"]
+    if equivalent:
+        print(f"proved equivalent by make mutants-equiv, not run here: {' '.join(equivalent)}")
     if not chosen:
         return 0
     Path(args.out).mkdir(parents=True, exist_ok=True)

@@ -95,6 +95,11 @@ module gv_axi_rd_chk
     if (!rst_n) reset_seen <= 1'b1;
   end
 
+  // fixed attributes of every read burst
+  ar_attributes :
+  assert property (@(posedge clk) rst_n && arvalid |-> arid == AxiReadId && arsize == 3'd4 &&
+      arburst == 2'b01 && !arlock && arcache == 4'b0011 && arprot == '0 && arqos == '0);
+
   reset_quiet :
   assert property (@(posedge clk) reset_seen && $past(!rst_n) |-> !arvalid && !rready);
 

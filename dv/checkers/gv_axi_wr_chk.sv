@@ -81,7 +81,8 @@ module gv_axi_wr_chk
   a_aw_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && awvalid |-> awsize == SizeBeat && awburst == BurstIncr &&
-      awaddr[OffsetW-1:0] == '0 && int'(awlen) < MaxWriteBurstBeats && awid == AxiWriteId)
+      awaddr[OffsetW-1:0] == '0 && int'(awlen) < MaxWriteBurstBeats && awid == AxiWriteId &&
+      !awlock && awcache == 4'b0011 && awprot == '0 && awqos == '0)
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_aw_4k :
