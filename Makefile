@@ -25,6 +25,7 @@ VERILATOR_BUILD := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wn
   --top-module {top} -f {filelist} -Mdir {dir} -o sim
 VERILATOR_RUN := {dir}/sim +seed={seed} +verilator+seed+{seed} +verilator+rand+reset+2
 TEST_TIMEOUT ?= 300
+FORMAL_TIMEOUT ?= 900
 BUILD_TIMEOUT ?= 600
 TEST_ARGS = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) \
   --sim-run '$(SIM_RUN)' --sim-random-state '$(SIM_RANDOM_STATE)' \
@@ -45,7 +46,7 @@ SV_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 .PHONY: help ci lint elab test formal mutants mutants-equiv synth pnr format format-check check-tools versions clean
 
 help:
-	@echo "make ci            lint, test, elab and mutants, stopping at the first failure"
+	@echo "make ci            lint, test, elab, mutants and formal, stopping at the first failure"
 	@echo "make lint          Verilator and slang on every shipped build"
 	@echo "make test          every testbench in the simulator and Verilator"
 	@echo "make test-NAME     one testbench"
@@ -65,6 +66,7 @@ ci:
 	$(MAKE) --no-print-directory test
 	$(MAKE) --no-print-directory -k elab
 	$(MAKE) --no-print-directory mutants
+	$(MAKE) --no-print-directory formal
 
 # lint
 
@@ -103,13 +105,18 @@ test-%:
 # proofs
 
 formal:
-	@shopt -s nullglob; tasks=(dv/formal/*/*.sby); failed=0; \
+	@shopt -s nullglob; tasks=(dv/formal/*/*.sby); \
 	if [ $${#tasks[@]} -eq 0 ]; then echo "formal: no proof found"; exit 1; fi; \
 	for task in "$${tasks[@]}"; do \
 	  unit=$$(basename $$(dirname $$task)); name=$$(basename $$task .sby); \
 	  mkdir -p $(BUILD)/formal/$$unit; \
-	  if sby -f --prefix $(BUILD)/formal/$$unit/$$name $$task > $(BUILD)/formal/$$unit/$$name.log 2>&1; \
-	  then echo "PASS $$task"; else echo "FAIL $$task (log $(BUILD)/formal/$$unit/$$name.log)"; failed=$$((failed + 1)); fi; \
+	  ( timeout $(FORMAL_TIMEOUT) sby -f --prefix $(BUILD)/formal/$$unit/$$name $$task \
+	      > $(BUILD)/formal/$$unit/$$name.log 2>&1; echo $$? > $(BUILD)/formal/$$unit/$$name.status ) & \
+	done; wait; failed=0; \
+	for task in "$${tasks[@]}"; do \
+	  unit=$$(basename $$(dirname $$task)); name=$$(basename $$task .sby); \
+	  if [ "$$(cat $(BUILD)/formal/$$unit/$$name.status)" = 0 ]; then echo "PASS $$task"; \
+	  else echo "FAIL $$task (log $(BUILD)/formal/$$unit/$$name.log)"; failed=$$((failed + 1)); fi; \
 	done; \
 	echo "formal: $${#tasks[@]} tasks, $$failed failed"; [ $$failed -eq 0 ]
 
