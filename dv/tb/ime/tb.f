@@ -5,6 +5,8 @@ dv/checkers/gv_fifo_chk.sv
 dv/checkers/gv_fifo_bind.sv
 dv/checkers/gv_ime_chk.sv
 dv/checkers/gv_ime_bind.sv
+dv/checkers/gv_ime_bound_chk.sv
+dv/checkers/gv_ime_bound_bind.sv
 dv/tb/ime/tb_ime_win.sv
 dv/tb/ime/tb_ime_src.sv
 dv/tb/ime/tb_ime.sv
