@@ -297,12 +297,16 @@ byte boundary before its own bits.
 MB commit
 ---------
 
-Each MB is written tentatively. In a P slice a coded MB is preceded by
-``ue(mb_skip_run)`` when skipped MBs are pending, and a skipped MB writes nothing
-and increments the pending run. A slice header is written before the first MB of
-a slice. When the MB's last chunk has left the accumulator, the writer knows the
-bytes of the NAL unit so far (start code, header byte and emulation prevention
-bytes included) and the bits left over, and it decides in this order.
+Each MB is written tentatively. In a P slice every coded MB is preceded by
+``ue(mb_skip_run)`` with the number of skipped MBs pending before it (H.264 clause
+7.3.4). With none pending this is ``ue(0)``, the single bit 1, which also precedes
+the first coded MB of every P slice. A skipped MB writes nothing and increments the
+pending run. These bits belong to the MB that follows them, so the commit check and
+the closing cost count them with the bits of that MB. A slice header is written
+before the first MB of a slice. When the MB's last chunk has left the accumulator,
+the writer knows the bytes of the NAL unit so far (start code, header byte and
+emulation prevention bytes included) and the bits left over, and it decides in this
+order.
 
 #. The MB layer exceeds 3,200 bits (H.264 Annex A.3.1). The MB is not written and
    is reported ``COMMIT_REPLAY_PCM``. Bytes past that limit are not staged.

@@ -299,7 +299,7 @@ module gv_bsw
               over_limit <= 1'b0;
               if (!in_slice) begin
                 state <= ST_SLICE_HDR;
-              end else if (p_pic && bits_in.mb_kind != MB_P_SKIP && pending_run != '0) begin
+              end else if (p_pic && bits_in.mb_kind != MB_P_SKIP) begin
                 state <= ST_RUN;
               end else begin
                 state <= ST_MB_BITS;
@@ -314,9 +314,10 @@ module gv_bsw
           end
         end
 
+        // every coded MB of a P slice carries a run, ue(0) when none is pending
         ST_SLICE_WAIT: begin
           if (!hdr_busy) begin
-            state <= ST_MB_BITS;
+            state <= (p_pic && !cur_skip) ? ST_RUN : ST_MB_BITS;
           end
         end
 

@@ -252,7 +252,7 @@ module tb_bsw;
       d = pcm_now.exists(m) ? pcm_mbs[m] : mbs[m];
       t = rbsp;
       if (!in_slice) slice_header(t, m, mb_qp[m]);
-      if (p && !d.skip && pending > 0) put_ue(t, pending);
+      if (p && !d.skip) put_ue(t, pending);
       if (!d.skip) begin
         foreach (d.len[i]) begin
           if (d.align[i]) begin
