@@ -76,7 +76,7 @@ module gv_fifo_chk #(
 
   // data leaves in the order it arrived
   a_data_order :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && out_valid |-> out_data == model[model_head])
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && out_valid |-> out_data === model[model_head])
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_known :
