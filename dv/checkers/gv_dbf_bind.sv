@@ -21,5 +21,5 @@ bind gv_dbf gv_dbf_chk u_dbf_chk (
     .idle       (idle),
     .mb_start   (mb_start),
     .mb_busy    ((state == ST_LOAD) || (state == ST_FILTER) || (state == ST_OUT)),
-    .write_stall(out_beat && !push_ready)
+    .write_stall(stage_valid && !push_ready)
 );

@@ -29,7 +29,6 @@ module gv_dbf_chk
 
   localparam int unsigned PageBytes = 4096;
   localparam int unsigned BytesPerMb = 384;
-  localparam int unsigned MbBudget = 400;
 
   // open picture
   logic open;
@@ -63,8 +62,10 @@ module gv_dbf_chk
         open <= 1'b1;
         base <= longint'(pic.recon_base);
         cols <= int'(pic.mb_cols);
-        rows <= int'(pic.mb_rows);
-        limit <= longint'(pic.recon_base) + longint'(pic.recon_stride) * 24 * longint'(pic.mb_rows);
+        // height from the low bits, as the unit takes it
+        rows <= int'(MbYW'(pic.mb_rows - 1'b1)) + 1;
+        limit <= longint'(pic.recon_base)
+            + longint'(pic.recon_stride) * 24 * (longint'(MbYW'(pic.mb_rows - 1'b1)) + 1);
         x = 0;
         y = 0;
         written = 0;
@@ -95,7 +96,7 @@ module gv_dbf_chk
 
       // write range and burst shape
       if (req_valid && req_ready) begin
-        if (!open || longint'(req.addr) < base || longint'(req.addr) + BeatBytes > limit) begin
+        if (!open || longint'(req.addr) < base || longint'(req.addr) + longint'(BeatBytes) > limit) begin
           gv_chk_pkg::fail($sformatf("%m: write at %h outside the picture", req.addr));
         end
         outstanding <= outstanding + 1 - (bvalid ? 1 : 0);
