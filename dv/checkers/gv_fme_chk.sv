@@ -95,19 +95,31 @@ module gv_fme_chk
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && !out_ready && !flush |=>
-      flush || (out_valid && $stable(out_rec) && $stable(out_res)))
+      flush || (out_valid && $stable(
+      out_rec
+  ) && $stable(
+      out_res
+  )))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_win_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       win_req_valid && !win_req_ready && !flush |=>
-      flush || (win_req_valid && $stable(win_req_x) && $stable(win_req_y)))
+      flush || (win_req_valid && $stable(
+      win_req_x
+  ) && $stable(
+      win_req_y
+  )))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_cwin_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       cwin_req_valid && !cwin_req_ready && !flush |=>
-      flush || (cwin_req_valid && $stable(cwin_req_x) && $stable(cwin_req_y)))
+      flush || (cwin_req_valid && $stable(
+      cwin_req_x
+  ) && $stable(
+      cwin_req_y
+  )))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_flush_not_ready :
@@ -129,23 +141,33 @@ module gv_fme_chk
 
   // result range
   a_result_range :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_res.inter |->
-      (abs_int(int'(out_res.mv_x)) <= MvLimitX) && (abs_int(int'(out_res.mv_y)) <= MvLimitY)
-      && (abs_int(int'(out_res.skip_mv_x)) <= MvLimitX)
-      && (abs_int(int'(out_res.skip_mv_y)) <= MvLimitY))
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_res.inter |-> (abs_int(
+      int'(out_res.mv_x)
+  ) <= MvLimitX) && (abs_int(
+      int'(out_res.mv_y)
+  ) <= MvLimitY) && (abs_int(
+      int'(out_res.skip_mv_x)
+  ) <= MvLimitX) && (abs_int(
+      int'(out_res.skip_mv_y)
+  ) <= MvLimitY))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_refine_near :
   assert property (@(posedge clk) disable iff (!rst_n || flush) result_push && refine |=> !out_res.inter ||
-      ((abs_int(int'(out_res.mv_x) - int'($past(ime_x))) <= 3)
-      && (abs_int(int'(out_res.mv_y) - int'($past(ime_y))) <= 3)))
+      ((abs_int(
+      int'(out_res.mv_x) - int'($past(ime_x))
+  ) <= 3) && (abs_int(
+      int'(out_res.mv_y) - int'($past(ime_y))
+  ) <= 3)))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_forced_vector :
   assert property (@(posedge clk) disable iff (!rst_n || flush) result_push && !refine |=>
       !out_res.inter || (out_res.forced && ((out_res.forced_kind == MB_P_SKIP)
       ? ((out_res.mv_x == out_res.skip_mv_x) && (out_res.mv_y == out_res.skip_mv_y))
-      : ((out_res.mv_x == '0) && (out_res.mv_y == '0) && !$past(forced_skip)))))
+      : ((out_res.mv_x == '0) && (out_res.mv_y == '0) && !$past(
+      forced_skip
+  )))))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   // cycle bound

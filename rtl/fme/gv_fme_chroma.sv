@@ -1,0 +1,206 @@
+module gv_fme_chroma
+  import gv_pkg::*;
+  import gv_refwin_pkg::*;
+  import gv_fme_pkg::*;
+(
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          clear,
+    input  logic                          start,
+    input  logic signed         [MvW-1:0] mv_x,
+    input  logic signed         [MvW-1:0] mv_y,
+           gv_win_crd_if.client           cwin,
+    output logic                          wr_valid,
+    output logic                [    2:0] wr_row,
+    output pel_row_t                      wr_pels,
+    output logic                          done
+);
+
+  localparam int unsigned WeightW = 7;
+  localparam int unsigned ProductW = 8 + WeightW;
+  localparam int unsigned SumW = ProductW + 2;
+  localparam int unsigned ReqW = 3;
+  localparam int unsigned Requests = 2 * ChromaGroups;
+
+  typedef enum logic [1:0] {
+    C_IDLE,
+    C_READ,
+    C_WAIT,
+    C_CALC
+  } chroma_state_e;
+
+  chroma_state_e state;
+  logic signed [ChromaOffXW-1:0] base_x;
+  logic signed [ChromaOffYW-1:0] base_y;
+  logic [2:0] frac_x;
+  logic [2:0] frac_y;
+  logic [ReqW-1:0] req_count;
+  logic [ReqW-1:0] rsp_count;
+  logic [2:0] calc_row;
+  logic req_fire;
+  logic [1:0] req_group;
+
+  assign req_group = 2'(req_count >> 1);
+  assign cwin.req_valid = rst_n && (state == C_READ);
+  assign cwin.req_x = base_x + ChromaOffXW'(req_count[0]);
+  assign cwin.req_y = base_y
+      + ((req_group == 2'd2) ? ChromaOffYW'(ChromaLastRow) : ChromaOffYW'({req_group, 2'b00}));
+  assign req_fire = cwin.req_valid && cwin.req_ready;
+
+  // responses
+  logic [WinReadLatency-1:0] rsp_valid_q;
+  logic rsp_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      rsp_valid_q <= '0;
+    end else begin
+      rsp_valid_q <= {rsp_valid_q[WinReadLatency-2:0], req_fire};
+    end
+  end
+
+  assign rsp_take = rsp_valid_q[WinReadLatency-1];
+
+  // 9 rows of 9 pairs, byte 2p is Cb and 2p+1 is Cr
+  logic [ChromaSpan-1:0][ChromaSpan-1:0][1:0][7:0] area;
+  logic [1:0] rsp_group;
+
+  assign rsp_group = 2'(rsp_count >> 1);
+
+  always_ff @(posedge clk) begin
+    if (rsp_take) begin
+      for (int r = 0; r < 4; r++) begin
+        logic [3:0] row;
+        row = (rsp_group == 2'd2) ? 4'(ChromaLastRow + r) : 4'({rsp_group, 2'b00} + r);
+        if (row < 4'(ChromaSpan) && !((rsp_group == 2'd2) && (r != 3))) begin
+          if (!rsp_count[0]) begin
+            for (int p = 0; p < 8; p++) begin
+              area[row][p][0] <= cwin.rsp_bytes[r][2*p];
+              area[row][p][1] <= cwin.rsp_bytes[r][2*p+1];
+            end
+          end else begin
+            area[row][8][0] <= cwin.rsp_bytes[r][14];
+            area[row][8][1] <= cwin.rsp_bytes[r][15];
+          end
+        end
+      end
+    end
+  end
+
+  // control
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      state     <= C_IDLE;
+      req_count <= '0;
+      rsp_count <= '0;
+      calc_row  <= '0;
+    end else begin
+      unique case (state)
+        C_IDLE: begin
+          if (start) begin
+            state     <= C_READ;
+            req_count <= '0;
+            rsp_count <= '0;
+          end
+        end
+        C_READ: begin
+          if (req_fire) begin
+            req_count <= req_count + 1'b1;
+            if (req_count == ReqW'(Requests - 1)) begin
+              state <= C_WAIT;
+            end
+          end
+        end
+        C_WAIT: begin
+          if (rsp_count == ReqW'(Requests)) begin
+            state    <= C_CALC;
+            calc_row <= '0;
+          end
+        end
+        default: begin
+          calc_row <= calc_row + 1'b1;
+          if (calc_row == 3'd7) begin
+            state <= C_IDLE;
+          end
+        end
+      endcase
+      if (rsp_take) begin
+        rsp_count <= rsp_count + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start && (state == C_IDLE)) begin
+      base_x <= ChromaOffXW'(mv_x >>> 3);
+      base_y <= ChromaOffYW'(mv_y >>> 3);
+      frac_x <= mv_x[2:0];
+      frac_y <= mv_y[2:0];
+    end
+  end
+
+  // weights, clause 8.4.2.2.2
+  logic [3:0] inv_x;
+  logic [3:0] inv_y;
+  logic [WeightW-1:0] weight_a;
+  logic [WeightW-1:0] weight_b;
+  logic [WeightW-1:0] weight_c;
+  logic [WeightW-1:0] weight_d;
+
+  assign inv_x = 4'd8 - 4'(frac_x);
+  assign inv_y = 4'd8 - 4'(frac_y);
+
+  always_ff @(posedge clk) begin
+    weight_a <= WeightW'(inv_x) * WeightW'(inv_y);
+    weight_b <= WeightW'(frac_x) * WeightW'(inv_y);
+    weight_c <= WeightW'(inv_x) * WeightW'(frac_y);
+    weight_d <= WeightW'(frac_x) * WeightW'(frac_y);
+  end
+
+  // products, one output row per cycle
+  logic p_valid;
+  logic [2:0] p_row;
+  logic [15:0][3:0][ProductW-1:0] products;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      p_valid <= 1'b0;
+    end else begin
+      p_valid <= (state == C_CALC);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p_row <= calc_row;
+    for (int plane = 0; plane < 2; plane++) begin
+      for (int i = 0; i < 8; i++) begin
+        products[8*plane+i][0] <= ProductW'(area[calc_row][i][plane]) * ProductW'(weight_a);
+        products[8*plane+i][1] <= ProductW'(area[calc_row][i+1][plane]) * ProductW'(weight_b);
+        products[8*plane+i][2] <= ProductW'(area[4'(calc_row)+4'd1][i][plane]) * ProductW'(weight_c);
+        products[8*plane+i][3] <= ProductW'(area[4'(calc_row)+4'd1][i+1][plane]) * ProductW'(weight_d);
+      end
+    end
+  end
+
+  // rounding
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      wr_valid <= 1'b0;
+    end else begin
+      wr_valid <= p_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wr_row <= p_row;
+    for (int k = 0; k < 16; k++) begin
+      logic [SumW-1:0] sum;
+      sum = SumW'(products[k][0]) + SumW'(products[k][1]) + SumW'(products[k][2])
+          + SumW'(products[k][3]) + SumW'(32);
+      wr_pels[k] <= 8'(sum >> 6);
+    end
+  end
+
+  assign done = wr_valid && (wr_row == 3'd7);
+
+endmodule
