@@ -1,0 +1,233 @@
+Architecture
+============
+
+Geranium-VENC encodes NV12 pictures from memory into H.264 Constrained
+Baseline Annex B byte streams, one stream for the 2560x1920 main picture and
+one for the 640x480 preview. The whole block runs on one clock (``clk``) with
+one synchronous active-low reset (``rst_n``). The host programs it through
+APB4, every memory access goes through one AXI4 manager with 128-bit data,
+and one level interrupt reports events. The target is 600 MHz on ASAP7 at the
+slow corner. The two streams need 612,000 macroblocks (MBs) a second, which
+leaves 980 cycles per MB. The design goal is 700 cycles per MB on P pictures,
+against a requirement of 900.
+
+Units
+-----
+
+Each unit is a directory under ``rtl/`` with one module per file, and units
+connect through the SystemVerilog interfaces of ``rtl/common``. The top level
+``gv_venc_top`` has flat ports only. The last column gives the state of each
+unit in this release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 12 40 12
+
+   * - Unit
+     - Module
+     - Place
+     - Job
+     - State
+   * - Register file and job queue
+     - ``gv_regs``
+     - control
+     - APB4 registers, two stream contexts, submission checks, 4-entry job
+       queue, 8-entry completion FIFO, interrupt
+     - in the top
+   * - Read DMA
+     - ``gv_rdma``
+     - memory
+     - All AXI reads: source, reference window, ROI mask
+     - in the top
+   * - Write DMA
+     - ``gv_wdma``
+     - memory
+     - All AXI writes: reconstruction, byte stream, motion map
+     - in the top
+   * - CAVLC MB coder
+     - ``gv_cavlc``
+     - S4
+     - MB layer syntax
+     - unit only
+   * - Bitstream writer
+     - ``gv_bsw``
+     - S4
+     - Parameter sets, slice headers, emulation prevention, NAL framing,
+       output ring, commit decision, bit accounting
+     - unit only
+   * - Rate control
+     - ``gv_rc``
+     - control
+     - Picture and row QP, leaky bucket, scene change, skip-only pictures
+     - unit only, first form
+   * - Transform and quantization
+     - ``gv_tq``
+     - S3
+     - Forward and inverse transforms, Hadamard DC, quantization,
+       reconstruction
+     - unit only
+   * - Picture sequencer
+     - ``gv_seq``
+     - control
+     - Runs jobs, issues MBs, slice starts, replay, fillers, error policy
+     - not built
+   * - Pre-analysis
+     - ``gv_pre``
+     - S1
+     - Still and moving decision, noise floor, ROI, motion map, wake event
+     - unit only
+   * - Reference window cache
+     - ``gv_refwin``
+     - S1, S2
+     - Sliding luma and chroma window with edge replication
+     - unit only
+   * - Integer motion estimation
+     - ``gv_ime``
+     - S1
+     - Diamond search
+     - unit only
+   * - Sub-pel refinement and MC
+     - ``gv_fme``
+     - S2
+     - Half and quarter-pel search on SATD, luma and chroma prediction
+     - unit only
+   * - Intra prediction and mode decision
+     - ``gv_intra``
+     - S2, S3
+     - Intra cost estimates and the MB decision, exact intra predictors
+     - not built
+   * - Neighbor context
+     - ``gv_nbr``
+     - shared
+     - Per-column store of committed neighbor data
+     - not built
+   * - Deblocking filter
+     - ``gv_dbf``
+     - after commit
+     - Boundary strength, edge filters, line buffers, reconstruction
+       write-back
+     - unit only
+   * - Interface
+     - Between
+     - Carries
+   * - ``gv_apb_if``
+     - top and register file
+     - APB4
+   * - ``gv_axi_rd_if``, ``gv_axi_wr_if``
+     - DMAs and top
+     - the AXI4 read and write channels
+   * - ``gv_rd_if``
+     - read DMA and each read client
+     - 2D requests, returned beats with a bad flag, flush
+   * - ``gv_wr_if``
+     - write DMA and each write client
+     - bursts, W beats, per-burst response, idle
+   * - ``gv_err_if``
+     - DMAs and register file
+     - captured AXI error responses
+   * - ``gv_job_if``, ``gv_cpl_if``
+     - register file and sequencer
+     - queued jobs out, completions in
+   * - ``gv_ctl_if``
+     - register file and sequencer
+     - enable, abort of the running job, busy, wake events
+   * - ``gv_state_if``
+     - register file and sequencer
+     - per-stream state, read and written whole
+   * - ``gv_ring_if``
+     - register file and writer
+     - host read pointers and published write pointers
+   * - ``gv_pic_if``
+     - sequencer and units
+     - picture setup
+   * - ``gv_mb_if``
+     - pipeline stages
+     - MB records with valid and ready
+   * - ``gv_mbsyn_if``
+     - S3 and CAVLC coder
+     - MB decisions and the level buffer read port
+   * - ``gv_bits_if``
+     - CAVLC coder and writer
+     - bit chunks of the MB layer
+   * - ``gv_commit_if``
+     - writer and listeners
+     - commit, replay and close decisions per MB
+   * - ``gv_flush_if``
+     - sequencer and stages
+     - flush with a new epoch
+
+Macroblock pipeline
+-------------------
+
+Four stages each hold one MB and hand it on through a two-entry buffer with
+valid and ready, so stages stall independently. Pixel data travels in
+double-buffered RAMs that the producer fills and the consumer releases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 60 28
+
+   * - Stage
+     - Work
+     - Budget (cycles per MB)
+   * - Fetch
+     - The read DMA fills the window and source buffer four MB columns ahead
+     - overlapped
+   * - S1
+     - Zero-vector SAD, still decision, diamond search from the median and
+       zero predictors
+     - 600 worst
+   * - S2
+     - P_Skip vector and prediction, half and quarter-pel refinement on
+       SATD, final motion compensation, intra cost estimates, MB type
+       decision
+     - 700 worst
+   * - S3
+     - Exact intra prediction, residual, transform, quantization, inverse
+       path, reconstruction, with the Intra4x4 loop block by block
+     - 600 worst for Intra4x4
+   * - S4
+     - CAVLC, then the writer's commit or replay decision
+     - about one coefficient per cycle
+   * - Deblock
+     - Filters committed MBs and writes final pixels
+     - 400, overlapped with S4
+
+A stage starts MB j only when every MB whose committed state it reads has
+committed: MB j-W+1 for the neighbor context (W is the width in MBs) and the
+last MB of row r for the QP of row r+2. Everything later MBs or pictures read
+from committed state is written at commit or after it, so statistics never
+count an MB twice when a slice cap forces a replay.
+
+Coding choices
+--------------
+
+Pictures are IDR (I slices) or P (P slices with one reference, the previous
+reconstructed picture of the same stream). Inter MBs are P_L0_16x16 or
+P_Skip, intra MBs are I16x16, I4x4 or I_PCM. The streams use POC type 2, one
+reference frame, CAVLC and deblocking with zero offsets across slice edges.
+Every picture is a reference picture, and an IDR picture is preceded by its
+SPS and PPS. Quantized levels are clamped to plus or minus 2063, which CAVLC
+codes without ``level_prefix`` above 15. An MB whose MB layer exceeds 3,200
+bits (H.264 Annex A.3.1) is replayed as I_PCM.
+
+Memory traffic
+--------------
+
+The read DMA splits 2D requests into single-row bursts of at most four beats
+that never cross a 4 KB boundary, keeps up to 16 bursts outstanding on one
+ARID and routes the in-order data through a tag FIFO. A client reserves room
+for its data before it requests, so RREADY stays high. The write DMA
+arbitrates the reconstruction, ring and motion-map clients per burst, keeps
+up to 16 bursts outstanding on one AWID and returns each response to its
+client. The writer publishes a picture in the ring only after all of its ring
+writes are acknowledged, and a picture reads its reference only after the
+previous picture of the stream has every write acknowledged.
+
+Unit documents
+--------------
+
+.. toctree::
+   :glob:
+
+   units/*

@@ -1,0 +1,11 @@
+Geranium-VENC
+=============
+
+.. toctree::
+   :maxdepth: 2
+
+   interface
+   architecture
+   verification
+   design_review
+   known_issues
