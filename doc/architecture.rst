@@ -107,6 +107,26 @@ unit in this release.
      - Boundary strength, edge filters, line buffers, reconstruction
        write-back
      - unit only
+
+Shared definitions
+------------------
+
+``gv_pkg`` holds the widths, the status codes, the stream parameters
+(``gv_stream_cfg_t``) captured into every job, the per-stream state that
+outlives a picture (``gv_stream_state_t``), the job and completion records,
+the DMA request formats, the picture setup (``gv_pic_t``) and the MB record
+(``gv_mb_rec_t``). The MB record travels with every MB from issue to commit.
+It holds the MB address and position, the first MB of its slice, the QP, the
+picture type and stream, the flags (first in slice, filler, forced I_PCM,
+still, moving, inside the ROI), the zero-vector SAD and a flush epoch.
+
+The interfaces between units are listed below. Each has modports for its two
+ends and a monitor modport for checkers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
    * - Interface
      - Between
      - Carries
@@ -155,6 +175,15 @@ unit in this release.
    * - ``gv_flush_if``
      - sequencer and stages
      - flush with a new epoch
+   * - ``gv_win_rd_if``, ``gv_src_rd_if``
+     - window or source buffer and S1, S2
+     - 16x4 luma blocks of the reference window, rows of the source MB
+   * - ``gv_acct_if``, ``gv_rowqp_if``
+     - writer, rate control and stages
+     - committed bits per MB and row, row QP requests
+   * - ``gv_picdone_if``
+     - writer and sequencer
+     - the end-of-picture report
 
 Macroblock pipeline
 -------------------
