@@ -105,6 +105,18 @@ do not fail the target.
      - reads over the whole search range past every edge and corner at 4 and
        160 MBs wide, 150-cycle reads with bad beats, replay from mid-row and
        reset in mid-fill, against an edge-replicated reference picture
+   * - ``fme``
+     - random, smooth and flat pictures and a source shifted by a known
+       quarter-pel vector, neighbours with random availability, vectors at
+       the search range edges and past the picture corners, still MBs, QP 0,
+       26 and 51, flushes and resets in mid-MB, every candidate cost and all
+       prediction words against the C model
+   * - ``dbf``
+     - random pictures up to the full 2560-pixel width and 128 MB rows, every
+       MB kind, vector differences of 3, 4 and 5 quarter samples, QP 0 to 51
+       with mixed QPs across edges, an intra row above inter and skip MBs,
+       write errors and resets in mid-picture, every byte written exactly
+       once and equal to the C model
    * - ``ime``
      - about 2,900 MBs a seed of noise, gradients, flat pictures and shifted
        copies at the range limits and past the picture corners, the iteration
