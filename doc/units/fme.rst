@@ -430,3 +430,21 @@ Verification
    * - buffers
      - no more than two buffers handed over and not released, and no
        release without one
+
+Synthesis
+---------
+
+Synthesis for ASAP7 at the slow corner and 1667 ps gives about 60,700 cells,
+16,400 of them registers, and meets the clock with a worst setup slack of
+21 ps. The worst paths run from the flush input to the sequencer state and
+through the chroma multipliers.
+
+Three datapaths are split to meet the clock, and none of them changes the
+timing at the ports. The predictor registers the neighbours A, B and C after
+substitution when an MB starts and takes the medians in the next cycle. The
+predictor and the P_Skip vector are therefore ready two cycles after the
+start, while the source rows are still being read. The SATD pipeline keeps a
+negative Hadamard coefficient in one's complement and adds the missing one in
+the adder tree of the next stage, which keeps an incrementer out of the
+vertical transform. The chroma datapath selects the two reference rows of each
+output row one cycle ahead of the multipliers.

@@ -153,6 +153,7 @@ module gv_fme
 
   gv_fme_mvp u_mvp (
       .clk        (clk),
+      .rst_n      (rst_n),
       .start      (start),
       .left       (left_nbr),
       .above      (ctx.above),

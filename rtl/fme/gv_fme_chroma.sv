@@ -157,6 +157,18 @@ module gv_fme_chroma
     weight_d <= WeightW'(frac_x) * WeightW'(frac_y);
   end
 
+  // rows of the next output row, selected a cycle ahead
+  logic [2:0] next_row;
+  logic [ChromaSpan-1:0][1:0][7:0] top_row;
+  logic [ChromaSpan-1:0][1:0][7:0] bottom_row;
+
+  assign next_row = (state == C_CALC) ? calc_row + 3'd1 : 3'd0;
+
+  always_ff @(posedge clk) begin
+    top_row    <= area[next_row];
+    bottom_row <= area[4'(next_row)+4'd1];
+  end
+
   // products, one output row per cycle
   logic p_valid;
   logic [2:0] p_row;
@@ -174,10 +186,10 @@ module gv_fme_chroma
     p_row <= calc_row;
     for (int plane = 0; plane < 2; plane++) begin
       for (int i = 0; i < 8; i++) begin
-        products[8*plane+i][0] <= ProductW'(area[calc_row][i][plane]) * ProductW'(weight_a);
-        products[8*plane+i][1] <= ProductW'(area[calc_row][i+1][plane]) * ProductW'(weight_b);
-        products[8*plane+i][2] <= ProductW'(area[4'(calc_row)+4'd1][i][plane]) * ProductW'(weight_c);
-        products[8*plane+i][3] <= ProductW'(area[4'(calc_row)+4'd1][i+1][plane]) * ProductW'(weight_d);
+        products[8*plane+i][0] <= ProductW'(top_row[i][plane]) * ProductW'(weight_a);
+        products[8*plane+i][1] <= ProductW'(top_row[i+1][plane]) * ProductW'(weight_b);
+        products[8*plane+i][2] <= ProductW'(bottom_row[i][plane]) * ProductW'(weight_c);
+        products[8*plane+i][3] <= ProductW'(bottom_row[i+1][plane]) * ProductW'(weight_d);
       end
     end
   end

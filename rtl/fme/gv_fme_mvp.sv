@@ -3,6 +3,7 @@ module gv_fme_mvp
   import gv_ime_pkg::*;
 (
     input  logic                  clk,
+    input  logic                  rst_n,
     input  logic                  start,
     input  gv_ime_nbr_t           left,
     input  gv_ime_nbr_t           above,
@@ -39,8 +40,6 @@ module gv_fme_mvp
   logic signed [MvW-1:0] by;
   logic signed [MvW-1:0] cx;
   logic signed [MvW-1:0] cy;
-  logic signed [MvW-1:0] pred_x;
-  logic signed [MvW-1:0] pred_y;
   logic skip_zero;
 
   always_comb begin
@@ -54,39 +53,82 @@ module gv_fme_mvp
     ok_a = nbr_a.avail && nbr_a.inter;
     ok_b = nbr_b.avail && nbr_b.inter;
     ok_c = nbr_c.avail && nbr_c.inter;
-    ax   = ok_a ? nbr_a.mv_x : '0;
-    ay   = ok_a ? nbr_a.mv_y : '0;
-    bx   = ok_b ? nbr_b.mv_x : '0;
-    by   = ok_b ? nbr_b.mv_y : '0;
-    cx   = ok_c ? nbr_c.mv_x : '0;
-    cy   = ok_c ? nbr_c.mv_y : '0;
-
-    // single available reference
-    if (ok_a && !ok_b && !ok_c) begin
-      pred_x = ax;
-      pred_y = ay;
-    end else if (!ok_a && ok_b && !ok_c) begin
-      pred_x = bx;
-      pred_y = by;
-    end else if (!ok_a && !ok_b && ok_c) begin
-      pred_x = cx;
-      pred_y = cy;
-    end else begin
-      pred_x = median3(ax, bx, cx);
-      pred_y = median3(ay, by, cy);
-    end
+    ax = ok_a ? nbr_a.mv_x : '0;
+    ay = ok_a ? nbr_a.mv_y : '0;
+    bx = ok_b ? nbr_b.mv_x : '0;
+    by = ok_b ? nbr_b.mv_y : '0;
+    cx = ok_c ? nbr_c.mv_x : '0;
+    cy = ok_c ? nbr_c.mv_y : '0;
 
     skip_zero = !left.avail || !above.avail
         || (left.inter && (left.mv_x == '0) && (left.mv_y == '0))
         || (above.inter && (above.mv_x == '0) && (above.mv_y == '0));
   end
 
+  // substituted neighbours
+  logic ok_a_q;
+  logic ok_b_q;
+  logic ok_c_q;
+  logic signed [MvW-1:0] ax_q;
+  logic signed [MvW-1:0] ay_q;
+  logic signed [MvW-1:0] bx_q;
+  logic signed [MvW-1:0] by_q;
+  logic signed [MvW-1:0] cx_q;
+  logic signed [MvW-1:0] cy_q;
+  logic skip_zero_q;
+  logic start_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_q <= 1'b0;
+    end else begin
+      start_q <= start;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (start) begin
+      ok_a_q      <= ok_a;
+      ok_b_q      <= ok_b;
+      ok_c_q      <= ok_c;
+      ax_q        <= ax;
+      ay_q        <= ay;
+      bx_q        <= bx;
+      by_q        <= by;
+      cx_q        <= cx;
+      cy_q        <= cy;
+      skip_zero_q <= skip_zero;
+    end
+  end
+
+  // median and single reference
+  logic signed [MvW-1:0] pred_x;
+  logic signed [MvW-1:0] pred_y;
+
+  always_comb begin
+    if (ok_a_q && !ok_b_q && !ok_c_q) begin
+      pred_x = ax_q;
+      pred_y = ay_q;
+    end else if (!ok_a_q && ok_b_q && !ok_c_q) begin
+      pred_x = bx_q;
+      pred_y = by_q;
+    end else if (!ok_a_q && !ok_b_q && ok_c_q) begin
+      pred_x = cx_q;
+      pred_y = cy_q;
+    end else begin
+      pred_x = median3(ax_q, bx_q, cx_q);
+      pred_y = median3(ay_q, by_q, cy_q);
+    end
+  end
+
+  // the vectors are ready two cycles after start, and the source fetch that
+  // follows start keeps the first pass from reading them sooner
+  always_ff @(posedge clk) begin
+    if (start_q) begin
       mvp_x  <= pred_x;
       mvp_y  <= pred_y;
-      skip_x <= skip_zero ? '0 : pred_x;
-      skip_y <= skip_zero ? '0 : pred_y;
+      skip_x <= skip_zero_q ? '0 : pred_x;
+      skip_y <= skip_zero_q ? '0 : pred_y;
     end
   end
 

@@ -88,6 +88,7 @@ module gv_fme_satd
   logic a_last;
   gv_fme_pass_t a_pass;
   logic [3:0][15:0][CoefW-1:0] a_mag;
+  logic [3:0][15:0] a_neg;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -114,8 +115,11 @@ module gv_fme_satd
       coef[1] = s01 - s23;
       coef[2] = d01 - d23;
       coef[3] = d01 + d23;
+      // a negative coefficient is kept inverted, and its missing one is added
+      // in the adder tree below, to keep an incrementer out of this stage
       for (int k = 0; k < 4; k++) begin
-        a_mag[k][x] <= (coef[k] < 0) ? CoefW'(-coef[k]) : CoefW'(coef[k]);
+        a_neg[k][x] <= coef[k][CoefW-1];
+        a_mag[k][x] <= coef[k][CoefW-1] ? CoefW'(~coef[k]) : CoefW'(coef[k]);
       end
     end
   end
@@ -141,7 +145,7 @@ module gv_fme_satd
       logic [QuarterW-1:0] sum;
       sum = '0;
       for (int x = 0; x < 16; x++) begin
-        sum = sum + QuarterW'(a_mag[k][x]);
+        sum = sum + QuarterW'(a_mag[k][x]) + QuarterW'(a_neg[k][x]);
       end
       q_sum[k] <= sum;
     end
