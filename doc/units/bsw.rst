@@ -449,6 +449,33 @@ Both are bounded proofs from reset.
        the bytes seen since the commit point
      - Bounded, 32 cycles
 
+Synthesis
+---------
+
+Synthesis for ASAP7 at the slow corner and 1667 ps, with the staging and beat
+buffers as black boxes, gives about 9,900 cells, 2,100 of them registers, and
+meets the clock with a worst setup slack of 11 ps. The worst paths run through
+the ring offset counter and the start address of the first beat.
+
+Synthesis builds adders as ripple chains of about 55 ps per bit at this corner,
+so the wide differences of the ring space check are taken in 16-bit halves, the
+low half with its borrow one cycle ahead of the high half. The pointers are
+taken from the ports straight into the low half. The free space still follows
+``rd_ptr`` and ``wr_ptr`` four cycles late, as before the split, while the
+picture's byte count now enters it one cycle earlier. No decision changes,
+because the byte count is steady during the eight check cycles before each
+decision and the twelve setup cycles of a picture.
+
+The other changes keep every port cycle-exact. The staging buffer keeps its full
+flag in a register, because its ready signal decides whether the packer pops a
+byte. The packer places a chunk from the fill level before the pop and selects
+the window 8 bits lower when a byte leaves in the same cycle, so the pop only
+drives the last multiplexer. The header builder keeps the code word (value plus
+one) of each ``ue(v)`` field in its syntax tables, and registers the coded
+``slice_qp_delta`` and ``first_mb_in_slice``, which are steady while a slice
+header is sent. The ring adds the start pointer to ``ring_base`` in two halves,
+with the upper half formed for both carries.
+
 Known limitations
 -----------------
 

@@ -367,7 +367,7 @@ module gv_bsw
             state <= ST_CLOSE_RUN;
           end else begin
             pic_bytes <= pic_bytes + 32'(mark_bytes);
-            slice_bytes <= (in_slice ? slice_bytes : 32'd0) + 32'(mark_bytes);
+            slice_bytes <= in_slice ? slice_bytes + 32'(mark_bytes) : 32'(mark_bytes);
             in_slice <= 1'b1;
             if (!in_slice) begin
               slices <= slices + 1'b1;

@@ -25,6 +25,9 @@ module gv_bsw_check
 
   localparam int unsigned WideW = 34;
   localparam int unsigned RunW = MbAddrW + 1;
+  localparam int unsigned HalfW = 16;
+  localparam int unsigned PtrHighW = 31 - HalfW;
+  localparam int unsigned UpperW = WideW - HalfW;
 
   // commit cost
   logic [MbAddrW-1:0] remaining;
@@ -37,14 +40,24 @@ module gv_bsw_check
   logic [WideW-1:0] slice_total;
   logic [WideW-1:0] ring_need;
 
-  // ring space
+  // ring space, each wide difference split into halves with the borrow on top
   logic wrap_equal;
-  logic [WideW-1:0] pointer_diff;
-  logic [WideW-1:0] used;
-  logic [WideW-1:0] available;
+  logic wrap_late;
+  logic [HalfW:0] diff_low;
+  logic [PtrHighW-1:0] wr_high;
+  logic [PtrHighW-1:0] rd_high;
+  logic [UpperW-1:0] diff_high;
+  logic [HalfW:0] available_low;
+  logic [UpperW-1:0] available_high;
+  logic [HalfW:0] free_low;
+  logic [HalfW-1:0] pic_high;
+  logic [UpperW:0] room_high;
   logic [WideW-1:0] free_bytes;
   logic [WideW-1:0] picture_reserve;
   logic [WideW-1:0] cap_or_default;
+
+  assign room_high = {1'b0, available_high} - (UpperW + 1)'(pic_high) -
+      (UpperW + 1)'(free_low[HalfW]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -60,9 +73,15 @@ module gv_bsw_check
       cap_fail <= 1'b0;
       ring_fail <= 1'b0;
       wrap_equal <= 1'b0;
-      pointer_diff <= '0;
-      used <= '0;
-      available <= '0;
+      wrap_late <= 1'b0;
+      diff_low <= '0;
+      wr_high <= '0;
+      rd_high <= '0;
+      diff_high <= '0;
+      available_low <= '0;
+      available_high <= '0;
+      free_low <= '0;
+      pic_high <= '0;
       free_bytes <= '0;
       picture_reserve <= '0;
       cap_or_default <= '0;
@@ -71,7 +90,7 @@ module gv_bsw_check
       // stage 1
       remaining <= total_mbs - mb_addr - 1'b1;
       pending_after <= skip ? pending_run + 1'b1 : '0;
-      base_bytes <= (in_slice ? slice_bytes : 32'd0) + 32'(mb_bytes);
+      base_bytes <= in_slice ? slice_bytes + 32'(mb_bytes) : 32'(mb_bytes);
 
       // stage 2: the P reserve is a skip run to the end of the picture
       run_to_end <= p_slice ? pending_after + RunW'(remaining) : '0;
@@ -95,10 +114,23 @@ module gv_bsw_check
 
       // ring space from the live read pointer, with this picture's bytes taken off
       wrap_equal <= (rd_ptr[31] == wr_ptr[31]);
-      pointer_diff <= WideW'(wr_ptr[30:0]) - WideW'(rd_ptr[30:0]);
-      used <= wrap_equal ? pointer_diff : pointer_diff + WideW'(ring_size);
-      available <= WideW'(ring_size) - used;
-      free_bytes <= (available > WideW'(pic_bytes)) ? available - WideW'(pic_bytes) : '0;
+      diff_low <= {1'b0, wr_ptr[HalfW-1:0]} - {1'b0, rd_ptr[HalfW-1:0]};
+      wr_high <= wr_ptr[30:HalfW];
+      rd_high <= rd_ptr[30:HalfW];
+
+      // available is ring_size less the difference, or the negated difference across a wrap
+      wrap_late <= wrap_equal;
+      diff_high <= UpperW'(wr_high) - UpperW'(rd_high) - UpperW'(diff_low[HalfW]);
+      available_low <= {1'b0, wrap_equal ? ring_size[HalfW-1:0] : HalfW'(0)} -
+          {1'b0, diff_low[HalfW-1:0]};
+
+      available_high <= (wrap_late ? UpperW'(ring_size[AddrW-1:HalfW]) : UpperW'(0)) - diff_high -
+          UpperW'(available_low[HalfW]);
+      free_low <= {1'b0, available_low[HalfW-1:0]} - {1'b0, pic_bytes[HalfW-1:0]};
+      pic_high <= pic_bytes[31:HalfW];
+
+      // a borrow out of the top clamps the free space at zero
+      free_bytes <= room_high[UpperW] ? '0 : {room_high[UpperW-1:0], free_low[HalfW-1:0]};
 
       // picture start: closing cost of the picture type plus one cap
       cap_or_default <= (slice_cap != '0) ? WideW'(slice_cap) : WideW'(UncappedSlice);

@@ -23,7 +23,6 @@ module gv_bsw_hdr
   typedef enum logic [2:0] {
     FIELD_U,
     FIELD_UE,
-    FIELD_SE,
     FIELD_RAW,
     FIELD_TRAIL
   } field_kind_e;
@@ -46,6 +45,10 @@ module gv_bsw_hdr
   logic crop;
   logic [7:0] nal_byte;
   logic signed [7:0] qp_delta;
+  logic [7:0] qp_code;
+  logic [3:0] crop_right_code;
+  logic [3:0] crop_bottom_code;
+  logic [MbAddrW:0] first_mb_code;
 
   logic [UeValueW-1:0] code;
   logic [4:0] prefix;
@@ -56,6 +59,8 @@ module gv_bsw_hdr
   assign is_idr = (pic.pic_type == PIC_IDR);
   assign crop = (pic.crop_right != '0) || (pic.crop_bottom != '0);
   assign qp_delta = $signed({2'b00, slice_qp}) - 8'sd26;
+  assign crop_right_code = 4'(pic.crop_right[3:1]) + 4'd1;
+  assign crop_bottom_code = 4'(pic.crop_bottom[3:1]) + 4'd1;
 
   always_comb begin
     case (cmd_q)
@@ -65,7 +70,7 @@ module gv_bsw_hdr
     endcase
   end
 
-  // syntax tables
+  // syntax tables, a ue field holds its value plus one, the code word to send
   function automatic field_t make(field_kind_e kind, logic [31:0] value, logic [5:0] len,
                                   logic last);
     field_t f;
@@ -88,52 +93,52 @@ module gv_bsw_hdr
             5'd2: field = make(FIELD_U, 32'd66, 6'd8, 1'b0);
             5'd3: field = make(FIELD_U, 32'hc0, 6'd8, 1'b0);
             5'd4: field = make(FIELD_U, {24'd0, level_idc}, 6'd8, 1'b0);
-            5'd5: field = make(FIELD_UE, 32'd0, 6'd0, 1'b0);
-            5'd6: field = make(FIELD_UE, 32'd12, 6'd0, 1'b0);
-            5'd7: field = make(FIELD_UE, 32'd2, 6'd0, 1'b0);
-            5'd8: field = make(FIELD_UE, 32'd1, 6'd0, 1'b0);
+            5'd5: field = make(FIELD_UE, 32'd1, 6'd0, 1'b0);
+            5'd6: field = make(FIELD_UE, 32'd13, 6'd0, 1'b0);
+            5'd7: field = make(FIELD_UE, 32'd3, 6'd0, 1'b0);
+            5'd8: field = make(FIELD_UE, 32'd2, 6'd0, 1'b0);
             5'd9: field = make(FIELD_U, 32'd0, 6'd1, 1'b0);
-            5'd10: field = make(FIELD_UE, 32'(pic.mb_cols - 1'b1), 6'd0, 1'b0);
-            5'd11: field = make(FIELD_UE, 32'(pic.mb_rows - 1'b1), 6'd0, 1'b0);
+            5'd10: field = make(FIELD_UE, 32'(pic.mb_cols), 6'd0, 1'b0);
+            5'd11: field = make(FIELD_UE, 32'(pic.mb_rows), 6'd0, 1'b0);
             5'd12: field = make(FIELD_U, 32'd3, 6'd2, 1'b0);
             5'd13: field = make(FIELD_U, 32'(crop), 6'd1, 1'b0);
-            5'd14: field = make(FIELD_UE, 32'd0, crop ? 6'd0 : 6'd63, 1'b0);
-            5'd15: field = make(FIELD_UE, 32'(pic.crop_right[3:1]), crop ? 6'd0 : 6'd63, 1'b0);
-            5'd16: field = make(FIELD_UE, 32'd0, crop ? 6'd0 : 6'd63, 1'b0);
-            5'd17: field = make(FIELD_UE, 32'(pic.crop_bottom[3:1]), crop ? 6'd0 : 6'd63, 1'b0);
+            5'd14: field = make(FIELD_UE, 32'd1, crop ? 6'd0 : 6'd63, 1'b0);
+            5'd15: field = make(FIELD_UE, 32'(crop_right_code), crop ? 6'd0 : 6'd63, 1'b0);
+            5'd16: field = make(FIELD_UE, 32'd1, crop ? 6'd0 : 6'd63, 1'b0);
+            5'd17: field = make(FIELD_UE, 32'(crop_bottom_code), crop ? 6'd0 : 6'd63, 1'b0);
             5'd18: field = make(FIELD_U, 32'd0, 6'd1, 1'b0);
             default: field = make(FIELD_TRAIL, 32'd0, 6'd0, 1'b1);
           endcase
         end
         HDR_PPS: begin
           case (step)
-            5'd2: field = make(FIELD_UE, 32'd0, 6'd0, 1'b0);
-            5'd3: field = make(FIELD_UE, 32'd0, 6'd0, 1'b0);
+            5'd2: field = make(FIELD_UE, 32'd1, 6'd0, 1'b0);
+            5'd3: field = make(FIELD_UE, 32'd1, 6'd0, 1'b0);
             5'd4: field = make(FIELD_U, 32'd0, 6'd2, 1'b0);
-            5'd5: field = make(FIELD_UE, 32'd0, 6'd0, 1'b0);
-            5'd6: field = make(FIELD_UE, 32'd0, 6'd0, 1'b0);
-            5'd7: field = make(FIELD_UE, 32'd0, 6'd0, 1'b0);
+            5'd5: field = make(FIELD_UE, 32'd1, 6'd0, 1'b0);
+            5'd6: field = make(FIELD_UE, 32'd1, 6'd0, 1'b0);
+            5'd7: field = make(FIELD_UE, 32'd1, 6'd0, 1'b0);
             5'd8: field = make(FIELD_U, 32'd0, 6'd3, 1'b0);
-            5'd9: field = make(FIELD_SE, 32'd0, 6'd0, 1'b0);
-            5'd10: field = make(FIELD_SE, 32'd0, 6'd0, 1'b0);
-            5'd11: field = make(FIELD_SE, 32'd0, 6'd0, 1'b0);
+            5'd9: field = make(FIELD_UE, 32'd1, 6'd0, 1'b0);
+            5'd10: field = make(FIELD_UE, 32'd1, 6'd0, 1'b0);
+            5'd11: field = make(FIELD_UE, 32'd1, 6'd0, 1'b0);
             5'd12: field = make(FIELD_U, 32'd0, 6'd3, 1'b0);
             default: field = make(FIELD_TRAIL, 32'd0, 6'd0, 1'b1);
           endcase
         end
         HDR_SLICE: begin
           case (step)
-            5'd2: field = make(FIELD_UE, 32'(first_mb), 6'd0, 1'b0);
-            5'd3: field = make(FIELD_UE, is_idr ? 32'd2 : 32'd0, 6'd0, 1'b0);
-            5'd4: field = make(FIELD_UE, 32'd0, 6'd0, 1'b0);
+            5'd2: field = make(FIELD_UE, 32'(first_mb_code), 6'd0, 1'b0);
+            5'd3: field = make(FIELD_UE, is_idr ? 32'd3 : 32'd1, 6'd0, 1'b0);
+            5'd4: field = make(FIELD_UE, 32'd1, 6'd0, 1'b0);
             5'd5: field = make(FIELD_U, 32'(pic.frame_num), 6'(FrameNumW), 1'b0);
-            5'd6: field = make(FIELD_UE, 32'(pic.idr_pic_id), is_idr ? 6'd0 : 6'd63, 1'b0);
+            5'd6: field = make(FIELD_UE, 32'(pic.idr_pic_id) + 32'd1, is_idr ? 6'd0 : 6'd63, 1'b0);
             // IDR: both marking flags, P: override, list modification and adaptive flags
             5'd7: field = make(FIELD_U, 32'd0, is_idr ? 6'd2 : 6'd3, 1'b0);
-            default: field = make(FIELD_SE, 32'(qp_delta), 6'd0, 1'b1);
+            default: field = make(FIELD_UE, 32'(qp_code), 6'd0, 1'b1);
           endcase
         end
-        HDR_RUN: field = make(FIELD_UE, 32'(run), 6'd0, 1'b1);
+        HDR_RUN: field = make(FIELD_UE, 32'(run) + 32'd1, 6'd0, 1'b1);
         default: field = make(FIELD_TRAIL, 32'd0, 6'd0, 1'b1);
       endcase
     end
@@ -141,18 +146,10 @@ module gv_bsw_hdr
 
   // a len of 63 on a ue field marks an absent field, sent as an empty chunk
   always_comb begin
-    // verilator lint_off UNUSEDSIGNAL
     // ue values stay below 2^16
-    logic [31:0] mapped;
-    // verilator lint_on UNUSEDSIGNAL
-    mapped = field.value;
-    if (field.kind == FIELD_SE) begin
-      mapped = $signed(field.value) > 0 ? (field.value << 1) - 1'b1 : (-field.value) << 1;
-    end
-    code = UeValueW'(mapped) + 1'b1;
+    code = UeValueW'(field.value);
     prefix = ue_prefix(code);
-    two_part = (field.kind == FIELD_UE || field.kind == FIELD_SE || field.kind == FIELD_TRAIL) &&
-        (field.len != 6'd63);
+    two_part = (field.kind == FIELD_UE || field.kind == FIELD_TRAIL) && (field.len != 6'd63);
 
     chunk = '0;
     case (field.kind)
@@ -194,7 +191,14 @@ module gv_bsw_hdr
       active <= 1'b0;
       out_valid <= 1'b0;
       out_chunk <= '0;
+      qp_code <= '0;
+      first_mb_code <= '0;
     end else begin
+      // slice_qp and first_mb hold steady while a slice header is sent, so both
+      // are registered to keep them off the long path through the field mux
+      qp_code <= (qp_delta > 8'sd0) ? 8'({qp_delta, 1'b0}) : 8'(-{qp_delta, 1'b0}) + 8'd1;
+      first_mb_code <= first_mb + 1'b1;
+
       if (out_valid && out_ready) begin
         out_valid <= 1'b0;
       end

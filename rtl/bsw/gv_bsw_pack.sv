@@ -48,7 +48,7 @@ module gv_bsw_pack
   // input register, bits above len cleared
   logic q_valid;
   gv_chunk_t q_chunk;
-  logic [FillW-1:0] q_shift_base;
+  logic [5:0] q_lead;
 
   logic out_fire;
   logic hold_free;
@@ -57,9 +57,11 @@ module gv_bsw_pack
   logic [7:0] pop_byte;
   logic accept;
   logic [FillW-1:0] base;
+  logic [FillW-1:0] fill_aligned;
   logic [FillW-1:0] base_aligned;
-  logic [FillW-1:0] shift;
-  logic [AccW+31:0] placed_wide;
+  logic [31:0] chunk_top;
+  logic [AccW+7:0] placed_wide;
+  logic [AccW-1:0] placed;
   logic [AccW-1:0] acc_shifted;
   logic insert;
   zero_run_t zero_run_next;
@@ -83,26 +85,28 @@ module gv_bsw_pack
     if (!rst_n || clear || restore) begin
       q_valid <= 1'b0;
       q_chunk <= '0;
-      q_shift_base <= '0;
+      q_lead  <= '0;
     end else if (in_ready) begin
       q_valid <= in_valid;
       q_chunk <= in_chunk;
       q_chunk.bits <= in_chunk.bits & 32'((33'd1 << in_chunk.len) - 1'b1);
-      q_shift_base <= FillW'(96) - FillW'(in_chunk.len);
+      q_lead <= 6'd32 - in_chunk.len;
     end
   end
 
   assign base = pop ? fill - FillW'(8) : fill;
-  assign base_aligned = q_chunk.align ? ((base + FillW'(7)) & ~FillW'(7)) : base;
+  assign fill_aligned = q_chunk.align ? ((fill + FillW'(7)) & ~FillW'(7)) : fill;
+  assign base_aligned = pop ? fill_aligned - FillW'(8) : fill_aligned;
   assign mb_bits_valid = accept && q_chunk.mb;
-  assign mb_bits = q_chunk.len + 6'(base_aligned - base);
+  assign mb_bits = q_chunk.len + 6'(q_chunk.align ? 3'(-fill[2:0]) : 3'd0);
 
   // the chunk lands with its top bit at base_aligned
-  assign shift = q_shift_base - base_aligned;
-  assign placed_wide = {{AccW{1'b0}}, q_chunk.bits} << shift;
-  logic unused_placed;
-  assign unused_placed = ^placed_wide[31:0];
-  assign acc_shifted   = pop ? {acc[AccW-9:0], 8'h00} : acc;
+  // the shifter works from fill and a pop only picks the window 8 bits lower,
+  // because pop arrives late from the staging buffer
+  assign chunk_top = q_chunk.bits << q_lead;
+  assign placed_wide = {chunk_top, (AccW - 24)'(0)} >> fill_aligned;
+  assign placed = pop ? placed_wide[AccW-1:0] : placed_wide[AccW+7-:AccW];
+  assign acc_shifted = pop ? {acc[AccW-9:0], 8'h00} : acc;
 
   // 00 00 followed by 00..03 gets an 03 inserted ahead of the third byte
   always_comb begin
@@ -165,7 +169,7 @@ module gv_bsw_pack
       end
 
       if (accept) begin
-        acc  <= acc_shifted | placed_wide[AccW+31-:AccW];
+        acc  <= acc_shifted | placed;
         fill <= base_aligned + FillW'(q_chunk.len);
         if (q_chunk.raw) begin
           raw_bytes <= (pop && pop_raw ? raw_bytes - 1'b1 : raw_bytes) + 3'(q_chunk.len[5:3]);

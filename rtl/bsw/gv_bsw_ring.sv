@@ -28,6 +28,7 @@ module gv_bsw_ring
   localparam int unsigned RamDepth = Bursts * MaxWriteBurstBeats;
   localparam int unsigned OffsetW = 31;
   localparam int unsigned PageW = 12;
+  localparam int unsigned HalfW = AddrW / 2;
 
   typedef enum logic [1:0] {
     ISSUE_IDLE,
@@ -47,6 +48,11 @@ module gv_bsw_ring
   logic wrap;
   logic [OffsetW-1:0] last_offset;
   logic [AddrW-1:0] beat_addr;
+  logic [AddrW-1:0] start_offset;
+  logic [HalfW:0] start_low;
+  logic [AddrW-HalfW-1:0] start_high;
+  logic [AddrW-HalfW-1:0] start_high_carry;
+  logic [AddrW-1:0] start_addr;
 
   // beat being assembled
   logic [AxiStrbW-1:0][7:0] beat_data;
@@ -114,6 +120,13 @@ module gv_bsw_ring
     end
   end
 
+  // the start pointer arrives late, so its sum is split into two carry-select halves
+  assign start_offset = AddrW'({start_ptr[OffsetW-1:4], 4'h0});
+  assign start_low = {1'b0, ring_base[HalfW-1:0]} + {1'b0, start_offset[HalfW-1:0]};
+  assign start_high = ring_base[AddrW-1:HalfW] + start_offset[AddrW-1:HalfW];
+  assign start_high_carry = ring_base[AddrW-1:HalfW] + start_offset[AddrW-1:HalfW] + 1'b1;
+  assign start_addr = {start_low[HalfW] ? start_high_carry : start_high, start_low[HalfW-1:0]};
+
   assign next_beat_addr = (offset == last_offset) ? ring_base : beat_addr + AddrW'(AxiStrbW);
   assign push_index = open ? desc_beats[fill_slot] : '0;
   assign push_close = (flush_state == FLUSH_BEAT) || (push_index == BeatsW'(MaxWriteBurstBeats - 1)) ||
@@ -131,7 +144,7 @@ module gv_bsw_ring
       offset <= start_ptr[OffsetW-1:0];
       wrap <= start_ptr[31];
       last_offset <= OffsetW'(ring_size - 1'b1);
-      beat_addr <= ring_base + AddrW'({start_ptr[OffsetW-1:4], 4'h0});
+      beat_addr <= start_addr;
       beat_strb <= '0;
     end else begin
       if (byte_fire) begin

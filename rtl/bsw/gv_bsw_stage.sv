@@ -23,6 +23,9 @@ module gv_bsw_stage #(
   logic [PtrW-1:0] tail;
   logic [PtrW-1:0] mark;
   logic [PtrW-1:0] head;
+  logic [PtrW-1:0] tail_next;
+  logic [PtrW-1:0] head_next;
+  logic full;
   logic write;
   logic read;
   logic read_pending;
@@ -30,30 +33,38 @@ module gv_bsw_stage #(
   logic [SkidCountW-1:0] skid_count;
   logic skid_in_ready;
 
-  assign in_ready = discard || ((tail - head) != PtrW'(Depth));
-  assign write = in_valid && !discard && ((tail - head) != PtrW'(Depth));
+  // full is kept as a register because in_ready feeds the packer's pop decision
+  assign in_ready = discard || !full;
+  assign write = in_valid && !discard && !full;
 
   // reads stop at the committed mark, and the skid buffer gives them credit
   assign read = (head != mark) && ((32'(skid_count) + 32'(read_pending)) < SkidDepth);
+
+  always_comb begin
+    tail_next = tail;
+    if (rollback) begin
+      tail_next = mark;
+    end else if (write) begin
+      tail_next = tail + 1'b1;
+    end
+  end
+
+  assign head_next = read ? head + 1'b1 : head;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tail <= '0;
       mark <= '0;
       head <= '0;
+      full <= 1'b0;
       read_pending <= 1'b0;
     end else begin
-      if (rollback) begin
-        tail <= mark;
-      end else if (write) begin
-        tail <= tail + 1'b1;
-      end
+      tail <= tail_next;
       if (commit) begin
         mark <= tail;
       end
-      if (read) begin
-        head <= head + 1'b1;
-      end
+      head <= head_next;
+      full <= ((tail_next - head_next) == PtrW'(Depth));
       read_pending <= read;
     end
   end
