@@ -77,13 +77,14 @@ Tests and checks not yet in place
    * - Mutants
      - Rows M006 and M012 survive and are waived: each changes the reset
        value of a register whose value is never observed before it is
-       loaded. Rows M002, M013 and M023 survive and are proved equivalent
-       by eqy under ``make mutants-equiv``, which runs outside CI. The table
-       has 24 rows of the 30 that the whole design will have.
+       loaded. Rows M002, M013, M023 and M027 survive and are proved
+       equivalent by eqy under ``make mutants-equiv``, which runs outside CI
+       because each proof takes minutes. The table has 24 rows, and the
+       units still to be built bring it to 30.
    * - Timing of the units outside the top
-     - Each was synthesized alone while it was designed. ``gv_bsw`` and
-       ``gv_fme`` were not synthesized, and no make target times the units
-       outside the top yet.
+     - Each was synthesized alone, at the slow corner with ideal clocks, and
+       meets 1667 ps with between 11 and 144 ps to spare. These runs are not
+       a make target yet, so their figures are not in the README.
    * - Release checks
      - Layout of the whole design at full size, equivalence of the routed
        netlist, and the gate-level test from unknown state have not been
@@ -124,9 +125,12 @@ Weaknesses
      - A bad read beat marks a whole slot, so MBs up to four columns from
        the failed beat can be reported bad.
    * - ``gv_bsw``
-     - The packer's accept path (three 7-bit adds and a 96-bit shift) is
-       over the logic depth budget and has not been timed. A close request
-       takes effect at the next MB boundary.
+     - A close request takes effect at the next MB boundary. The slice
+       header of an early close takes its first MB and QP from the current
+       record rather than from the next MB and the picture QP, which the
+       close logic appears to intend. It is untested, because the IDR filler
+       path is not built and no test closes a P picture in mid-slice.
+       Synthesis meets 1667 ps by 11.5 ps.
    * - ``gv_tq``
      - The inverse path's widths rely on levels from its own quantizer. The
        unit has about 46,000 cells and 11,800 registers, because the
@@ -140,8 +144,8 @@ Weaknesses
    * - ``gv_fme``
      - Flush and the dropping of old-epoch MBs are exercised only a few
        times per seed. The window read order is checked only through the
-       range property. The SATD adder tree and the six-tap sum have not been
-       timed.
+       range property. Synthesis meets 1667 ps by 21.7 ps, but its own layout
+       estimate leaves 3 ps.
    * - ``gv_regs``
      - The overlap check's 29-bit address add is the top's worst path. A
        reset drops queued and running jobs without a completion entry, as

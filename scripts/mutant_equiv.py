@@ -15,6 +15,8 @@ from pathlib import Path
 import mutants
 
 EQUIVALENT = "equivalent"
+# per-row additions to the proof, such as signals left unmatched
+EXTRA = "dv/mutants/equiv/{}.eqy"
 
 
 def file_list(root, unit):
@@ -48,12 +50,15 @@ def prove(row, args):
     (folder / "gold.f").write_text("\n".join(file_list(Path("."), unit)) + "\n")
     (folder / "gate.f").write_text("\n".join(file_list(gate_root, unit)) + "\n")
     read = "read_slang -f {} --top {} --allow-toplevel-iface-ports"
+    extra = Path(EXTRA.format(row["id"]))
     (folder / "proof.eqy").write_text(
         "[gold]\n"
-        f"{read.format('gold.f', top)}\nprep -top {top}\n\n"
+        f"{read.format('gold.f', top)}\nprep -top {top}\nmemory_map\n\n"
         "[gate]\n"
-        f"{read.format('gate.f', top)}\nprep -top {top}\n\n"
-        "[strategy sat]\nuse sat\ndepth 5\n"
+        f"{read.format('gate.f', top)}\nprep -top {top}\nmemory_map\n\n"
+        + (extra.read_text() + "\n" if extra.is_file() else "")
+        + "[strategy sat]\nuse sat\ndepth 5\n\n"
+        "[strategy sby]\nuse sby\ndepth 8\nengine smtbmc bitwuzla\n"
     )
     log_path = folder / "eqy.log"
     try:
