@@ -559,7 +559,9 @@ Source
    interleaved Cb,Cr byte pairs, width bytes by height/2 rows, also
    SRC_STRIDE apart. When the size is not a multiple of 16, the encoder
    extends the picture by repeating its last column and last row. It never
-   reads outside width by height.
+   reads a row below the picture, nor a 16-byte beat that starts at or right
+   of the width. A beat that straddles the width lies inside SRC_STRIDE and
+   is read whole.
 
 Reconstruction buffers
    Each buffer holds the coded (MB-aligned) picture after deblocking. Luma is

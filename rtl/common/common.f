@@ -21,6 +21,10 @@ rtl/common/gv_src_rd_if.sv
 rtl/common/gv_acct_if.sv
 rtl/common/gv_picdone_if.sv
 rtl/common/gv_rowqp_if.sv
+rtl/common/gv_srcbuf_rd_if.sv
+rtl/common/gv_rowbuf_rd_if.sv
+rtl/common/gv_s2dec_if.sv
+rtl/common/gv_nbr_rd_if.sv
 rtl/common/gv_ram_sp.sv
 rtl/common/gv_ram_1r1w.sv
 rtl/common/gv_fifo.sv

@@ -21,6 +21,7 @@ package gv_pkg;
   localparam int unsigned StrideW = 16;
   localparam int unsigned FrameNumW = 16;
   localparam int unsigned JobIdW = 8;
+  localparam int unsigned MvW = 12;
 
   // reference window
   localparam int unsigned WinOffXW = 8;
@@ -232,21 +233,24 @@ package gv_pkg;
 
   // macroblock record, carried by every MB from issue to commit
   typedef struct packed {
-    logic [MbAddrW-1:0] mb_addr;
-    logic [MbXW-1:0]    mb_x;
-    logic [MbYW-1:0]    mb_y;
-    logic [MbAddrW-1:0] slice_first_mb;
-    logic [QpW-1:0]     qp;
-    pic_type_e          pic_type;
-    stream_e            stream;
-    logic               first_in_slice;
-    logic               filler;
-    logic               force_pcm;
-    logic               still;
-    logic               moving;
-    logic               roi;
-    logic [SadW-1:0]    zero_sad;
-    logic [EpochW-1:0]  epoch;
+    logic [MbAddrW-1:0]    mb_addr;
+    logic [MbXW-1:0]       mb_x;
+    logic [MbYW-1:0]       mb_y;
+    logic [MbAddrW-1:0]    slice_first_mb;
+    logic [QpW-1:0]        qp;
+    pic_type_e             pic_type;
+    stream_e               stream;
+    logic                  first_in_slice;
+    logic                  filler;
+    logic                  force_pcm;
+    logic                  still;
+    logic                  moving;
+    logic                  roi;
+    logic [SadW-1:0]       zero_sad;
+    logic [EpochW-1:0]     epoch;
+    // final vector, set by S3 (the P_Skip vector for a P_Skip MB, 0 for intra)
+    logic signed [MvW-1:0] mv_x;
+    logic signed [MvW-1:0] mv_y;
   } gv_mb_rec_t;
 
   typedef enum logic [2:0] {
@@ -257,7 +261,6 @@ package gv_pkg;
     MB_I_PCM  = 3'd4
   } mb_kind_e;
 
-  localparam int unsigned MvW = 12;
   localparam int unsigned LevelW = 16;
   localparam int signed LevelClamp = 2063;
   localparam int unsigned TcW = 5;
@@ -308,6 +311,36 @@ package gv_pkg;
     COMMIT_REPLAY_PCM = 2'd2,
     COMMIT_CLOSED     = 2'd3
   } commit_kind_e;
+
+  // S2 decision handed to S3 with the MB record
+  typedef struct packed {
+    mb_kind_e              kind;
+    logic [1:0]            i16_mode;
+    logic [1:0]            chroma_mode;
+    logic                  pred_valid;
+    logic                  buf_id;
+    logic signed [MvW-1:0] mv_x;
+    logic signed [MvW-1:0] mv_y;
+    logic signed [MvW-1:0] mvp_x;
+    logic signed [MvW-1:0] mvp_y;
+    logic signed [MvW-1:0] skip_mv_x;
+    logic signed [MvW-1:0] skip_mv_y;
+  } gv_s2_dec_t;
+
+  // committed neighbour data, one entry per MB column
+  typedef struct packed {
+    logic                  inter;
+    logic                  intra;
+    logic                  pcm;
+    logic                  i4;
+    logic signed [MvW-1:0] mv_x;
+    logic signed [MvW-1:0] mv_y;
+    logic [QpW-1:0]        qp;
+    logic [3:0][TcW-1:0]   luma_bottom;
+    logic [1:0][TcW-1:0]   cb_bottom;
+    logic [1:0][TcW-1:0]   cr_bottom;
+    logic [3:0][3:0]       i4_bottom;
+  } gv_nbr_t;
 
   typedef struct packed {
     gv_mb_rec_t         rec;

@@ -1,0 +1,189 @@
+Picture and macroblock rules
+============================
+
+This document gives the rules that span several units: how a job becomes a
+picture, the order and contents of the MB records, the neighbour data each
+stage sees, the MB type decision of S2 and the coding rules of S3. The unit
+documents describe how each unit carries them out. The reference model
+repeats every rule here exactly.
+
+Picture setup
+-------------
+
+A job of stream ``s`` is set up from the job's parameters and the state of
+``s`` (``gv_stream_state_t``) as they are when the job leaves the queue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Value
+   * - ``mb_cols``, ``mb_rows``
+     - width and height divided by 16, rounded up
+   * - ``crop_right``, ``crop_bottom``
+     - ``16 * mb_cols - width`` and ``16 * mb_rows - height``, in pixels
+   * - ``pic_type``
+     - ``PIC_IDR`` when any rule of the next table holds, otherwise
+       ``PIC_P_SKIP`` when ``skip_next`` is set, otherwise ``PIC_P``
+   * - ``new_sps``
+     - set for an IDR picture
+   * - ``qp``
+     - the job's QP
+   * - ``frame_num``
+     - 0 for an IDR picture, otherwise the state's ``frame_num`` plus 1,
+       modulo 65536
+   * - ``idr_pic_id``
+     - the state's ``idr_pic_id`` (used by IDR pictures only)
+   * - reconstruction buffer
+     - buffer 0 when the state has no valid reference, otherwise the buffer
+       that is not ``ref_buf``
+   * - ``ref_base``
+     - ``recon_base0`` or ``recon_base1`` as named by ``ref_buf``
+
+.. list-table:: IDR rules
+   :header-rows: 1
+   :widths: 100
+
+   * - Rule
+   * - The state has no valid reference (``ref_valid`` clear)
+   * - The job has ``FORCE_IDR`` set
+   * - The reference is damaged (``ref_damaged`` set)
+   * - ``idr_period`` is not 0 and ``pics_since_idr + 1`` is at least
+       ``idr_period``
+   * - The width, height, ``recon_stride``, ``recon_base0`` or
+       ``recon_base1`` differ from those stored with the reference
+
+When the job completes, the state of its stream is written back with
+``ref_valid`` set, ``ref_buf`` naming the buffer just written, the
+reference geometry and buffer addresses of this job, ``frame_num`` of this
+picture, ``idr_pic_id`` plus 1 after an IDR picture, ``pics_since_idr`` 0
+after an IDR picture and plus 1 otherwise, ``prev_qp`` and ``prev_bytes`` of
+this picture, and ``ref_damaged`` set when the writer reported
+``idr_next`` or a write error hit the reconstruction. A job that ends with
+``STATUS_RING_NO_ROOM`` or ``STATUS_ABORTED_QUEUED`` leaves the state
+unchanged.
+
+MB records
+----------
+
+The sequencer issues the MBs of a picture in raster order, from address 0
+to ``mb_cols * mb_rows - 1``. Each record (``gv_mb_rec_t``) holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Value
+   * - ``mb_addr``, ``mb_x``, ``mb_y``
+     - address and position
+   * - ``slice_first_mb``
+     - first MB of the current slice: 0, or the MB replayed after a slice cap
+   * - ``first_in_slice``
+     - set for MB 0 and for an MB replayed after a slice cap
+   * - ``qp``
+     - the row QP from rate control
+   * - ``force_pcm``
+     - set for an MB replayed after ``COMMIT_REPLAY_PCM``
+   * - ``still``, ``moving``, ``roi``, ``zero_sad``
+     - set in S1 from pre-analysis
+   * - ``mv_x``, ``mv_y``
+     - set in S3: the final vector, the P_Skip vector for a P_Skip MB, and 0
+       for an intra MB
+   * - ``epoch``
+     - the sequencer's current flush epoch
+
+A neighbour N of the MB at (x, y) is available when it lies inside the
+picture and its address is at least ``slice_first_mb``. The neighbours are A
+(x-1, y), B (x, y-1), C (x+1, y-1) and D (x-1, y-1).
+
+The sequencer issues an MB only after the MB at address ``mb_addr -
+mb_cols + 1`` has committed (or when that address is below the slice's first
+MB), so B, C and D are committed and final when any stage works on the MB.
+
+Search mode
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Record
+     - Integer search mode
+   * - ``PIC_P``, not ``force_pcm``
+     - ``IME_SEARCH``
+   * - ``PIC_IDR`` with a valid reference of the same geometry, not
+       ``force_pcm``
+     - ``IME_ZERO_ONLY``, so pre-analysis still runs
+   * - any other
+     - ``IME_BYPASS``
+
+Neighbour data
+--------------
+
+The neighbour store holds one ``gv_nbr_t`` per MB column, written when an MB
+commits with ``COMMIT_OK``. ``inter`` is set for P_L0_16x16 and P_Skip,
+``intra`` for I16x16, I4x4 and I_PCM, and the vector is the record's final
+vector. The total coefficient counts of the bottom blocks come from the
+commit report. The sequencer reads B, C and D for the integer search and
+sub-pel refinement (``gv_ime_nbr_t``, with ``avail`` from the rule above),
+and S3 reads B for the CAVLC coder's ``above_tc``.
+
+MB type decision (S2)
+---------------------
+
+The decision is made on each MB after sub-pel refinement, in this order:
+
+#. ``force_pcm``: I_PCM.
+#. An IDR picture: I16x16.
+#. A P picture with ``forced`` in the refinement result (still, filler or
+   skip-only MB): ``forced_kind`` with the refinement's vector.
+#. Otherwise P_L0_16x16 with the refined vector when its ``cost`` is at
+   most the intra cost, and I16x16 otherwise.
+
+The intra cost is ``satd16 + lambda(qp) * 8``, with ``lambda`` the table of
+the integer search. ``satd16`` is the smallest SATD of the available
+Intra16x16 modes, taken over the 16 luma 4x4 blocks as the sub-pel unit
+defines SATD.
+
+The Intra16x16 and chroma modes are chosen in S2 on estimated neighbour
+samples, because the left MB is not reconstructed yet:
+
+* The above samples are the unfiltered reconstructed bottom row of B, and
+  the above-left sample is the last sample of D's bottom row.
+* The left samples are the source samples of the right column of A.
+
+Availability follows the neighbour rule above. Vertical needs the above
+samples, horizontal the left samples and plane all three, and DC is always
+available. Prediction follows H.264 clause 8.3.3 on these samples. The mode
+with the smallest SATD is chosen, and a tie goes to the lower mode number
+(vertical 0, horizontal 1, DC 2, plane 3). The chroma mode is chosen the same
+way from H.264 clause 8.3.4, with the SATD summed over the eight chroma 4x4
+blocks of both components, and a tie goes to the lower mode number (DC 0,
+horizontal 1, vertical 2, plane 3). A chroma mode is chosen for every intra
+MB.
+
+The decision returns ``inter`` set for P_L0_16x16 and P_Skip to the sub-pel
+unit, with the vector, so that the next MB's neighbour A is known there.
+
+Coding rules (S3)
+-----------------
+
+S3 predicts from true reconstructed samples with the chosen modes: the
+unfiltered reconstruction of A for the left samples, and the committed bottom
+rows of B and D for the above and above-left samples. Inter MBs use the
+prediction of the chosen vector, and P_Skip MBs the prediction of the P_Skip
+vector, both from the sub-pel unit.
+
+* A P_Skip MB has no residual, and its reconstruction is its prediction.
+* A P_L0_16x16 MB whose vector equals the P_Skip vector and whose coded block
+  pattern is 0 is coded as P_Skip.
+* An I_PCM MB codes its source samples, which are its reconstruction.
+* ``mvd`` is the vector minus the predictor of the sub-pel unit.
+* The QP predictor is the slice QP for the first MB of a slice and otherwise
+  the QP of the previous MB of the slice. ``mb_qp_delta`` is coded for
+  I16x16 MBs and for MBs with a nonzero coded block pattern, and it is the
+  record's QP minus the predictor. Every other MB takes the predictor as its
+  QP. The QP given to the deblocking filter is the MB's QP, and 0 for I_PCM,
+  whose own QP for the predictor is the predictor.
