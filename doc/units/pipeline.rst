@@ -60,8 +60,8 @@ reference geometry and buffer addresses of this job, ``frame_num`` of this
 picture, ``idr_pic_id`` plus 1 after an IDR picture, ``pics_since_idr`` 0
 after an IDR picture and plus 1 otherwise, ``prev_qp`` and ``prev_bytes`` of
 this picture, and ``ref_damaged`` set when the writer reported
-``idr_next`` or a write error hit the reconstruction. A job that ends with
-``STATUS_RING_NO_ROOM`` or ``STATUS_ABORTED_QUEUED`` leaves the state
+``idr_next`` or a write error hit the reconstruction or the motion map. A
+job that ends with ``STATUS_RING_NO_ROOM`` or ``STATUS_ABORTED_QUEUED`` leaves the state
 unchanged.
 
 MB records

@@ -1,0 +1,398 @@
+Picture sequencer
+=================
+
+The picture sequencer (``gv_seq``) runs the jobs that the register file hands
+over, one at a time and in order. For each job it sets up the picture from the
+job and the state of its stream, offers the setup to pre-analysis, the
+bitstream writer and the deblocking filter, and starts the MB pipeline at
+MB 0. While the picture runs it restarts the pipeline after every replay that
+the writer reports, stops it when the picture is closed early, and manages the
+flush epoch that every MB record carries. When the writer reports the end of
+the picture, the sequencer collects the results of pre-analysis and rate
+control, waits until every unit has left the picture, writes the stream state
+back and pushes the completion entry.
+
+The rules for the picture setup and the state write-back are those of the
+section Picture setup of the document Picture and macroblock rules. This
+document gives the port behaviour and the choices that those rules leave
+open.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 24 54
+
+   * - Port
+     - Type
+     - Description
+   * - ``clk``, ``rst_n``
+     - input
+     - Clock and synchronous active-low reset
+   * - ``job``
+     - ``gv_job_if.dst``
+     - Jobs from the register file, in order
+   * - ``cpl``
+     - ``gv_cpl_if.src``
+     - Completion entries, one per job taken
+   * - ``ctl``
+     - ``gv_ctl_if.seq``
+     - ``enable`` and running aborts in, ``busy``, ``running``,
+       ``running_job_id``, ``running_stream``, ``wake`` and ``wake_stream``
+       out
+   * - ``state``
+     - ``gv_state_if.seq``
+     - Stream states in, write-back out
+   * - ``pic_pre``, ``pic_bsw``, ``pic_dbf``
+     - ``gv_pic_if.src``
+     - Picture setup for pre-analysis, the writer (and rate control, which
+       watches this port) and the deblocking filter. Each is held until its
+       own ``ready``
+   * - ``pre_state_in``, ``rc_state_in``
+     - output ``gv_stream_state_t``
+     - State of the picture's stream, stable from the job hand-over to its
+       completion
+   * - ``run_start``
+     - output
+     - One-cycle pulse that starts the pipeline at ``run_mb_addr``
+   * - ``run_pic``
+     - output ``gv_pic_t``
+     - The picture setup, held until the next job's setup
+   * - ``run_mb_addr``, ``run_mb_x``, ``run_mb_y``
+     - output
+     - First MB of the run, held until the next ``run_start``
+   * - ``run_first_in_slice``, ``run_force_pcm``
+     - output
+     - Flags of the first MB of the run, held with the address
+   * - ``run_window``
+     - output
+     - The picture reads a reference window
+   * - ``run_stop``
+     - output
+     - One-cycle pulse, no further MB is issued in this picture
+   * - ``flush``
+     - ``gv_flush_if.src``
+     - Flush pulse and the current epoch
+   * - ``commit``
+     - ``gv_commit_if.dst``
+     - Commit reports of the writer
+   * - ``done``
+     - ``gv_picdone_if.dst``
+     - Picture end report of the writer
+   * - ``close_req``
+     - output
+     - Early close request to the writer, held until the report
+   * - ``recq_close_fill``
+     - output
+     - One-cycle pulse, the rest of a picture closed early goes to the
+       deblocking filter as filler records
+   * - ``pre_pic_end``
+     - output
+     - One-cycle pulse, the picture has no further commit
+   * - ``pre_state_valid``, ``pre_state_ready``, ``pre_state_out``
+     - handshake
+     - End-of-picture results of pre-analysis
+   * - ``pre_moving_count``
+     - input
+     - Not used
+   * - ``pre_pic_wake``
+     - input
+     - The picture raised the wake event, valid with ``pre_state_valid``
+   * - ``pre_wake``, ``pre_wake_stream``
+     - input
+     - Wake event of pre-analysis
+   * - ``rc_state_valid``, ``rc_state_stream``, ``rc_state_out``
+     - input
+     - Rate state at the picture end, one cycle
+   * - ``dbf_pic_done``, ``dbf_pic_err``
+     - input
+     - The deblocking filter finished the picture, with a write error
+   * - ``rd_err_valid``, ``rd_err``
+     - input
+     - Read error report of the read DMA
+   * - ``wr_err_valid``, ``wr_err``
+     - input
+     - Write error report of the write DMA
+   * - ``pipe_idle``, ``rdma_idle``, ``wdma_idle``
+     - input
+     - The pipeline units, the read DMA and the write DMA are idle
+
+Job intake
+----------
+
+``job.ready`` is high while no job is held and ``ctl.enable`` is set. The
+handshake captures the job and the state of its stream from ``state.state``.
+A job handed over with its ``abort`` mark set completes two cycles later with
+``STATUS_ABORTED_QUEUED``, ``PIC_NONE``, the stream's current ``ref_buf`` and
+zero counts. No picture is set up for it and the stream state is not written.
+
+``ctl.busy`` and ``ctl.running`` are high from the cycle after the hand-over
+up to the cycle of the completion handshake, and ``running_job_id`` and
+``running_stream`` name the job held. The next job is taken only after the
+completion handshake.
+
+Picture setup
+-------------
+
+The setup takes two cycles after the hand-over, so all three picture ports
+raise ``valid`` three cycles after the job handshake, with the same
+``gv_pic_t``. Every field is set as the picture setup rules give it, and
+``cfg`` is the job's copy of the stream configuration. The reconstruction
+buffer chosen is kept for the write-back and the completion.
+
+``run_window`` is set for a picture that is not IDR (``PIC_P`` and
+``PIC_P_SKIP``) and for an IDR picture whose stream has a valid reference of
+the same geometry (width, height, ``recon_stride`` and both buffer addresses
+equal to those stored with the reference).
+
+Running a picture
+-----------------
+
+``run_start`` is pulsed in the cycle after the last of the three picture
+ports completes its handshake, with MB 0, ``run_first_in_slice`` set and
+``run_force_pcm`` clear. The picture then runs until the writer's report.
+
+Every flush pulse increments the 4-bit epoch, and ``flush.epoch`` shows the
+new value in the pulse cycle and after it. Reset sets the epoch to 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Event
+     - Action
+   * - ``COMMIT_REPLAY_CAP`` at MB m
+     - Flush in the next cycle, ``run_start`` at m in the cycle after that,
+       with ``run_first_in_slice`` set
+   * - ``COMMIT_REPLAY_PCM`` at MB m
+     - Flush in the next cycle, ``run_start`` at m in the cycle after that,
+       with ``run_force_pcm`` set and ``run_first_in_slice`` copied from the
+       record of m, so an MB that opened its slice still opens it
+   * - ``COMMIT_CLOSED``
+     - ``run_stop`` in the next cycle and a flush in the cycle after that.
+       The writer closes the picture by itself
+   * - ``ctl.abort`` naming the job held
+     - ``close_req`` and ``run_stop`` rise two cycles later, once the
+       picture has started. The flush follows the writer's report
+   * - ``COMMIT_OK``
+     - None
+
+Replays are acted on only until the run is stopped. The abort is not flushed
+at once because the writer may be taking the chunks of an MB, and a flush
+would drop the rest of that MB. ``close_req`` is held until the handshake of
+the writer's report. An abort that arrives before the picture has started is
+kept and acted on at the start. An abort that arrives in or after the cycle
+of the report handshake has no effect, and the completion keeps the status of
+the report.
+
+A commit report other than ``COMMIT_OK`` must not arrive in the cycle after a
+replay report or a ``COMMIT_CLOSED``. The writer never sends one there,
+because it decides one MB at a time.
+
+Picture end
+-----------
+
+``done.ready`` is high while the picture runs, so the report is taken in its
+first cycle. The picture closed early when ``done.committed_mbs`` is below
+``mb_cols * mb_rows``, which covers an abort, a full ring, a ring error in
+mid-picture and ``STATUS_RING_NO_ROOM``. The sequencer then drives, in
+consecutive cycles starting two cycles after the report handshake:
+
+#. ``run_stop``, unless the run was stopped already,
+#. a flush, unless one followed the stop already,
+#. ``recq_close_fill``,
+#. ``pre_pic_end``.
+
+For a complete picture only ``pre_pic_end`` is pulsed, in the same cycle as
+step 4. ``pre_state_ready`` is then high until the handshake with
+pre-analysis. The rate state is taken whenever ``rc_state_valid`` is seen
+with the picture's stream after the writer took the picture.
+
+The sequencer waits until it has taken the pre-analysis results, has seen
+``dbf_pic_done`` since the picture setup, and finds ``pipe_idle``,
+``rdma_idle`` and ``wdma_idle`` high in the same cycle. It writes the stream
+state in the next cycle (unless the report has ``STATUS_RING_NO_ROOM``) and
+raises ``cpl.valid`` in the cycle after that.
+
+Stream state write-back
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The state written is the state captured at the hand-over with these fields
+replaced.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Field
+     - Value
+   * - ``ref_valid``, ``ref_buf``
+     - 1, the reconstruction buffer of the picture
+   * - ``ref_damaged``
+     - ``done.idr_next``, or a write error on the reconstruction or the
+       motion map during the picture
+   * - ``ref_width``, ``ref_height``, ``ref_recon_stride``,
+       ``ref_recon_base0``, ``ref_recon_base1``
+     - From the job
+   * - ``frame_num``
+     - ``frame_num`` of the picture
+   * - ``idr_pic_id``, ``pics_since_idr``
+     - Plus 1 and 0 after an IDR picture, unchanged and plus 1 otherwise
+   * - ``noise_floor``, ``prev_sad_sum``
+     - From ``pre_state_out``
+   * - ``prev_qp``, ``prev_bytes``, ``bucket_level``, ``scene_change``,
+       ``skip_next``
+     - From ``rc_state_out``. When rate control reported nothing for the
+       picture (a ring error in mid-picture), ``prev_qp`` is the picture QP,
+       ``prev_bytes`` is ``done.bytes`` and the other three are unchanged
+
+A write error counts when ``wr_err_valid`` reports a client other than the
+ring, or ``dbf_pic_done`` comes with ``dbf_pic_err``, while the job is held.
+Ring write errors are handled by the writer.
+
+Completion
+~~~~~~~~~~
+
+``job_id`` and ``stream`` are those of the job. ``bytes``, ``ring_start``,
+``slices``, ``fillers`` and ``committed_mbs`` are copied from the report and
+``wake`` is ``pre_pic_wake``. ``pic_type`` is the picture's type, or
+``PIC_NONE`` with ``STATUS_RING_NO_ROOM``. ``ref_buf`` is the buffer of the
+reference after the job, which is the picture's buffer whenever the state was
+written and the stream's previous ``ref_buf`` otherwise. The status is the
+first that applies:
+
+#. the report's status when it is not ``STATUS_OK``,
+#. ``STATUS_READ_ERROR`` when ``rd_err_valid`` was seen while the job was
+   held,
+#. ``STATUS_WRITE_ERROR`` when a write error counted as above,
+#. ``STATUS_OK``.
+
+Wake events
+-----------
+
+``ctl.wake`` and ``ctl.wake_stream`` repeat ``pre_wake`` and
+``pre_wake_stream`` one cycle later.
+
+Reset
+-----
+
+Reset drops the job held without a completion and clears the state machine,
+the epoch and every pulse. Every valid and ready output (``job.ready``,
+``cpl.valid``, the three picture ``valid`` outputs, ``done.ready``,
+``pre_state_ready``, ``state.wr_valid``) and every pulse (``run_start``,
+``run_stop``, ``flush.flush``, ``close_req``, ``recq_close_fill``,
+``pre_pic_end``, ``ctl.wake``) is gated with ``rst_n``, so it is low from the
+first cycle of reset. ``ctl.busy`` and ``ctl.running`` are gated the same way.
+A job offered in the first cycle after reset is taken in that cycle when
+``ctl.enable`` is set. The job, state and picture registers are not reset,
+because they are read only after the hand-over that writes them.
+
+Synthesis
+---------
+
+Synthesis of the unit alone for ASAP7 (RVT cells) at the slow corner and a
+1,667 ps clock, with 500 ps input and output delays on every port, gives
+7,228 cells, 1,311 of them registers, an area of 874 um\ :sup:`2` and a worst
+setup slack of 252 ps. The picture record and the state written back are not
+registered again. They are formed from the job, the captured state and the
+setup registers, which hold still for the whole job. The job registers load
+without the reset term, which arrives late at the port.
+
+Not built
+---------
+
+* The setup of the next job does not overlap the drain of the previous one.
+  A job is taken only after the completion of the one before it, so every
+  picture pays its drain and setup time in full.
+* The read error policy of the interface (filler MBs from the first MB that
+  needs the failed data to the end of its row, and an IDR picture next when
+  reference data was lost) is not built. A read error only sets
+  ``STATUS_READ_ERROR``, and the picture is coded from whatever data the
+  read returned.
+* The MB issue itself, with the commit interlock, is the job of ``gv_issue``.
+  The sequencer only gives the run start, the stop and the flushes.
+
+Verification
+------------
+
+The bound checker ``gv_seq_chk`` holds these properties.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Rule
+   * - Reset
+     - Every valid, ready and pulse output is low while ``rst_n`` is low
+   * - Handshakes
+     - The three picture ports, with ``pre_state_in`` and ``rc_state_in``,
+       and the completion are held stable until ``ready``. The job offer,
+       the writer's report and the pre-analysis results are checked the same
+       way on the input side
+   * - One job at a time
+     - A job is taken only with none held, ``ctl.running`` equals the job
+       held, and every completion names the job held
+   * - Queued abort
+     - A marked job completes with ``STATUS_ABORTED_QUEUED`` and
+       ``PIC_NONE``, with no picture offered, no run and no state write
+   * - Picture end
+     - A completion of a picture follows the report, one ``pre_pic_end``, at
+       most one fill and at most one state write, which come only after the
+       report
+   * - Setup
+     - Pictures are offered only before the run and taken once per port
+   * - Run start
+     - The first ``run_start`` follows all three setup handshakes at MB 0
+       with ``run_first_in_slice``, a later one follows a flush in the
+       previous cycle and comes before the report. ``run_pic`` is held
+   * - Stop
+     - ``run_stop`` only after the start, never with ``run_start``
+   * - Close
+     - ``close_req`` only while the picture runs, held until the report
+       handshake and dropped after it
+   * - Epoch
+     - The epoch increments exactly with each flush
+
+The testbench ``tb_seq`` surrounds the unit with models of the register file,
+the writer and pipeline, pre-analysis, rate control, the deblocking filter and
+the DMA idles and errors, with random latencies on every handshake. The
+pipeline model commits MBs in order from each ``run_start`` and replays random
+MBs for the cap and the I_PCM fallback. Expected pictures, stream states and
+completions come from a model of the picture setup rules and of this
+document, written into the testbench. Each seed runs 90 jobs of both streams,
+with geometry and buffer changes, forced and periodic IDR pictures, skip-only
+pictures and random stream histories (frame number and IDR id at their wrap,
+damaged references), and one picture of the largest size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Scenario
+     - Check
+   * - Ordinary pictures with cap and PCM replays
+     - Picture on every port, run start and replay positions and flags,
+       flush before each replay, epoch, state write-back and completion
+       equal to the model
+   * - Abort mark at hand-over, and set while the job waits
+     - ``STATUS_ABORTED_QUEUED`` without any picture traffic
+   * - Abort before the start, in mid-picture and around the last MB
+     - ``close_req`` within four cycles with ``run_stop``, no flush until
+       the report, fill, state with ``ref_damaged``
+   * - Aborts naming another job, and aborts with no job held
+     - No effect
+   * - Ring full (``COMMIT_CLOSED``)
+     - Stop and one flush at once, fill after the report
+   * - Ring error in mid-picture and at the end, no room at start
+     - Fill, no rate state, state unchanged for no room
+   * - Write errors on the reconstruction, the motion map and the ring, an
+       error from deblocking, a read error
+     - Status and ``ref_damaged`` as above, ring errors ignored
+   * - Reset during setup, during the run, during the drain and with the
+       completion waiting for room
+     - No output while in reset, the job dropped, a job taken in the first
+       cycle after reset
+   * - Idles, deblocking and pre-analysis late
+     - State write and completion only after all of them

@@ -1,0 +1,6 @@
+-f rtl/common/common.f
+-f rtl/seq/seq.f
+dv/checkers/gv_chk_pkg.sv
+dv/checkers/gv_seq_chk.sv
+dv/checkers/gv_seq_bind.sv
+dv/tb/seq/tb_seq.sv

@@ -1,0 +1,1 @@
+rtl/seq/gv_seq.sv
