@@ -1,0 +1,12 @@
+-f rtl/common/common.f
+-f rtl/intra/intra.f
+dv/checkers/gv_chk_pkg.sv
+dv/checkers/gv_fifo_chk.sv
+dv/checkers/gv_fifo_bind.sv
+dv/checkers/gv_intra_chk.sv
+dv/checkers/gv_intra_bind.sv
+dv/tb/intra/tb_intra_dpi.sv
+dv/tb/intra/tb_intra_src.sv
+dv/tb/intra/tb_intra_row.sv
+dv/tb/intra/tb_intra.sv
+dv/model/gv_intra_ref.c
