@@ -1,0 +1,31 @@
+bind gv_recq gv_recq_chk #(
+    .Slots(Slots)
+) u_recq_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .flush       (flush.flush),
+    .mb_ready    (mb_ready),
+    .mb_begin    (mb_begin),
+    .blk_valid   (blk_valid),
+    .blk_plane   (blk_plane),
+    .blk_pos     (blk_pos),
+    .mb_end      (mb_end),
+    .row_wr_valid(row_wr_valid),
+    .row_wr_mb_x (row_wr_mb_x),
+    .row_wr_mb_y (row_wr_mb_y),
+    .dbf_valid   (dbf.valid),
+    .dbf_ready   (dbf.ready),
+    .dbf_rec     (dbf.rec),
+    .pix_re      (dbf.pix_re),
+    .pix_row     (dbf.pix_row),
+    .idle        (idle),
+    .wr_ptr      (wr_ptr),
+    .commit_ptr  (commit_ptr),
+    .row_ptr     (row_ptr),
+    .dbf_ptr     (dbf_ptr),
+    .assembling  (assembling),
+    .fill_active (fill_active),
+    .begin_accept(begin_accept),
+    .end_accept  (end_accept),
+    .blk_accept  (blk_accept)
+);

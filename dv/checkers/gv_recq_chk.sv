@@ -1,0 +1,174 @@
+module gv_recq_chk
+  import gv_pkg::*;
+  import gv_dbf_pkg::*;
+#(
+    parameter  int unsigned Slots = 8,
+    localparam int unsigned SlotW = $clog2(Slots),
+    localparam int unsigned PtrW  = SlotW + 1
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     flush,
+    input logic                     mb_ready,
+    input logic                     mb_begin,
+    input logic                     blk_valid,
+    input logic       [        1:0] blk_plane,
+    input logic       [        3:0] blk_pos,
+    input logic                     mb_end,
+    input logic                     row_wr_valid,
+    input logic       [   MbXW-1:0] row_wr_mb_x,
+    input logic       [   MbYW-1:0] row_wr_mb_y,
+    input logic                     dbf_valid,
+    input logic                     dbf_ready,
+    input gv_dbf_mb_t               dbf_rec,
+    input logic                     pix_re,
+    input logic       [PixRowW-1:0] pix_row,
+    input logic                     idle,
+    input logic       [   PtrW-1:0] wr_ptr,
+    input logic       [   PtrW-1:0] commit_ptr,
+    input logic       [   PtrW-1:0] row_ptr,
+    input logic       [   PtrW-1:0] dbf_ptr,
+    input logic                     assembling,
+    input logic                     fill_active,
+    input logic                     begin_accept,
+    input logic                     end_accept,
+    input logic                     blk_accept
+);
+
+  localparam int unsigned Blocks = 24;
+
+  logic [PtrW-1:0] held;
+  assign held = wr_ptr + PtrW'(assembling) - dbf_ptr;
+
+  // S3 writes blocks between its begin and its end, whether the queue took
+  // the MB or dropped it for its epoch
+  logic s3_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || mb_end) begin
+      s3_open <= 1'b0;
+    end else if (mb_begin) begin
+      s3_open <= 1'b1;
+    end
+  end
+
+  // blocks of the MB being assembled
+  logic [Blocks-1:0] blocks_seen;
+  int unsigned block_index;
+  assign block_index = (blk_plane == 2'd0) ? int'(blk_pos) :
+      16 + 4 * (int'(blk_plane) - 1) + int'(blk_pos[1:0]);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      blocks_seen <= '0;
+    end else begin
+      if (begin_accept) blocks_seen <= '0;
+      if (blk_accept) begin
+        blocks_seen[block_index] <= 1'b1;
+        if (!begin_accept && blocks_seen[block_index]) begin
+          gv_chk_pkg::fail($sformatf("%m: block %0d written twice", block_index));
+        end
+      end
+      if (end_accept) blocks_seen <= '0;
+    end
+  end
+
+  // successor rule of raster order: the next position, or the first of a row
+  // or of a picture
+  function automatic bit follows(input logic [MbXW-1:0] x, input logic [MbYW-1:0] y,
+                                 input logic [MbXW-1:0] prev_x, input logic [MbYW-1:0] prev_y,
+                                 input bit first);
+    if (x == '0 && y == '0) return 1'b1;
+    if (first) return 1'b0;
+    if (y == prev_y && x == prev_x + 1'b1) return 1'b1;
+    return x == '0 && y == prev_y + 1'b1 && prev_x != '0;
+  endfunction
+
+  logic dbf_first;
+  logic [MbXW-1:0] dbf_x;
+  logic [MbYW-1:0] dbf_y;
+  logic row_first;
+  logic [MbXW-1:0] row_x;
+  logic [MbYW-1:0] row_y;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dbf_first <= 1'b1;
+      row_first <= 1'b1;
+    end else begin
+      if (dbf_valid && dbf_ready) begin
+        dbf_first <= 1'b0;
+        dbf_x <= dbf_rec.mb_x;
+        dbf_y <= dbf_rec.mb_y;
+      end
+      if (row_wr_valid) begin
+        row_first <= 1'b0;
+        row_x <= row_wr_mb_x;
+        row_y <= row_wr_mb_y;
+      end
+    end
+  end
+
+  // records to the filter
+  a_dbf_stable :
+  assert property (@(posedge clk) rst_n && dbf_valid && !dbf_ready |=> !rst_n || (dbf_valid && $stable(
+      dbf_rec
+  )))
+  else gv_chk_pkg::fail($sformatf("%m"));
+
+  a_dbf_order :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (dbf_valid && dbf_ready) |-> follows(
+      dbf_rec.mb_x, dbf_rec.mb_y, dbf_x, dbf_y, dbf_first
+  ) && dbf_rec.left_avail == (dbf_rec.mb_x != '0) && dbf_rec.top_avail == (dbf_rec.mb_y != '0) &&
+      (!dbf_rec.pcm || dbf_rec.qp == '0))
+  else gv_chk_pkg::fail($sformatf("%m: MB (%0d, %0d)", dbf_rec.mb_x, dbf_rec.mb_y));
+
+  a_row_order :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (row_wr_valid) |-> follows(
+      row_wr_mb_x, row_wr_mb_y, row_x, row_y, row_first
+  ))
+  else gv_chk_pkg::fail($sformatf("%m: MB (%0d, %0d)", row_wr_mb_x, row_wr_mb_y));
+
+  // the filter reads only a committed MB whose row is written, or a filler
+  a_pix_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (pix_re) |-> dbf_valid && (fill_active || (dbf_ptr != row_ptr))
+      && pix_row < PixRowW'(PixRows))
+  else gv_chk_pkg::fail($sformatf("%m"));
+
+  // slots are reused only after the filter has taken them
+  a_ptr_order :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> PtrW'(row_ptr - dbf_ptr) <= PtrW'(
+      commit_ptr - dbf_ptr
+  ) && PtrW'(commit_ptr - dbf_ptr) <= held && held <= PtrW'(Slots))
+  else gv_chk_pkg::fail($sformatf("%m"));
+
+  a_begin_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (mb_begin && !flush) |-> mb_ready)
+  else gv_chk_pkg::fail($sformatf("%m"));
+
+  a_blocks_in_mb :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && ((blk_valid || mb_end) && !flush) |->
+      s3_open || mb_begin)
+  else gv_chk_pkg::fail($sformatf("%m"));
+
+  a_mb_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (end_accept) |-> (blocks_seen | (blk_accept ? (
+      Blocks'(1) << block_index) : '0)) == '1)
+  else gv_chk_pkg::fail($sformatf("%m"));
+
+  // reset and idle
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !dbf_valid && !mb_ready && !row_wr_valid)
+  else gv_chk_pkg::fail($sformatf("%m"));
+
+  a_idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (idle) |-> !dbf_valid && !assembling && held == '0)
+  else gv_chk_pkg::fail($sformatf("%m"));
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !$isunknown(
+      {mb_ready, dbf_valid, row_wr_valid, idle}
+  ))
+  else gv_chk_pkg::fail($sformatf("%m"));
+
+endmodule

@@ -1,0 +1,6 @@
+-f rtl/common/common.f
+-f rtl/buf/buf.f
+dv/checkers/gv_chk_pkg.sv
+dv/checkers/gv_recq_chk.sv
+dv/checkers/gv_recq_bind.sv
+dv/tb/recq/tb_recq.sv

@@ -1,0 +1,11 @@
+-f rtl/common/common.f
+-f rtl/rdma/rdma.f
+-f rtl/buf/buf.f
+dv/common/gv_axi_mem.sv
+dv/checkers/gv_chk_pkg.sv
+dv/checkers/gv_axi_rd_chk.sv
+dv/checkers/gv_rdma_chk.sv
+dv/checkers/gv_rdma_bind.sv
+dv/checkers/gv_srcbuf_chk.sv
+dv/checkers/gv_srcbuf_bind.sv
+dv/tb/srcbuf/tb_srcbuf.sv
