@@ -64,7 +64,7 @@ def run_test(test, cwd, log_path, args):
         return "no test"
     if run_logged(args.sim_build.format(**fields), cwd, log_path, args.timeout) != 0:
         return "no build"
-    code = run_logged(args.sim_run.format(**fields), cwd, log_path, args.timeout)
+    code = run_logged(args.sim_run.format(**fields) + " +out_dir=out", cwd, log_path, args.timeout)
     if code is None:
         return "time-out"
     return "pass" if test_passes(log_path, code) else "fail"

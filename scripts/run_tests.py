@@ -63,42 +63,42 @@ def find_testbenches(only):
 
 
 def plan_runs(names, args):
-    """Return the runs, Verilator builds first because they take longest."""
+    """Return the runs, Verilator builds first because they take longest.
+
+    Every run gets a folder of its own, passed to the testbench as +out_dir, so
+    runs of one seed in the simulator and in Verilator never share a file.
+    """
+    out = Path(args.out)
     runs = []
+
+    def add_run(name, kind, seed, steps, run_command):
+        run_dir = out / name / f"{kind}.{seed}"
+        run_dir.mkdir(parents=True, exist_ok=True)
+        steps.append((f"{run_command} +out_dir={run_dir}", args.timeout))
+        runs.append({"name": f"{name}.{kind}.{seed}", "steps": steps})
+
     for name in names:
         folder = TB_ROOT / name
         fields = {"filelist": str(folder / "tb.f"), "top": f"tb_{name}"}
         seeds = [int(word) for word in read_words(folder / "seeds")] or DEFAULT_SEEDS
         dut = read_words(folder / "dut")
 
-        build_dir = Path(args.out) / name / "verilator"
+        build_dir = out / name / "verilator"
         build_dir.mkdir(parents=True, exist_ok=True)
         build_fields = dict(fields, dir=str(build_dir), seed=VERILATOR_SEED)
-        runs.append(
-            {
-                "name": f"{name}.verilator.{VERILATOR_SEED}",
-                "steps": [
-                    (args.verilator_build.format(**build_fields), args.build_timeout),
-                    (args.verilator_run.format(**build_fields), args.timeout),
-                ],
-            }
+        add_run(
+            name,
+            "verilator",
+            VERILATOR_SEED,
+            [(args.verilator_build.format(**build_fields), args.build_timeout)],
+            args.verilator_run.format(**build_fields),
         )
         if dut:
             command = f"{args.sim_run} {args.sim_random_state}"
             random_fields = dict(fields, seed=seeds[0], dut=dut[0])
-            runs.append(
-                {
-                    "name": f"{name}.random.{seeds[0]}",
-                    "steps": [(command.format(**random_fields), args.timeout)],
-                }
-            )
+            add_run(name, "random", seeds[0], [], command.format(**random_fields))
         for seed in seeds:
-            runs.append(
-                {
-                    "name": f"{name}.sim.{seed}",
-                    "steps": [(args.sim_run.format(**fields, seed=seed), args.timeout)],
-                }
-            )
+            add_run(name, "sim", seed, [], args.sim_run.format(**fields, seed=seed))
     return runs
 
 

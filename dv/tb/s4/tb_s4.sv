@@ -21,6 +21,10 @@ module tb_s4;
   localparam int NbrCr = 6;
   localparam int LevelCount = 432;
   localparam int PcmSamples = 384;
+  // I16x16 filler MB: mb_type 3, DC chroma, mb_qp_delta 0, coeff_token of nC 0
+  localparam int FillerCode = 8'h27;
+  localparam int AbortCols = 40;
+  localparam int AbortRows = 24;
   localparam int TcSize = 16;
   localparam int TcLumaBottom = 0;
   localparam int TcLumaRight = 4;
@@ -75,6 +79,8 @@ module tb_s4;
     int replays_cap;
     int replays_pcm;
     longint acct_bytes;
+    int abort_at = -1;
+    int fillers;
   endclass
 
   logic clk;
@@ -194,6 +200,7 @@ module tb_s4;
   int errors;
   int cycle;
   int last_progress;
+  string out_dir;
   string stream_path;
   int ring_size;
   int mbs_sent;
@@ -201,6 +208,7 @@ module tb_s4;
   int cap_replays;
   int pcm_replays;
   int slices_seen;
+  int fillers_seen;
   int bytes_seen;
   int kind_count[5];
   int max_nal_bytes;
@@ -502,6 +510,11 @@ module tb_s4;
     item = new_mb(0);
     item.rec.qp = QpW'(qp_now);
     while (addr < mb_total) begin
+      // an abort between MBs: the writer closes the picture at this MB boundary
+      if (addr == record.abort_at) begin
+        close_req <= 1'b1;
+        break;
+      end
       prepare(item, first);
       present(item);
       wait_commit(commit);
@@ -570,19 +583,33 @@ module tb_s4;
     end
 
     while (!done_if.valid) @(posedge clk);
+    close_req <= 1'b0;
     record.done_bytes  = int'(done_if.bytes);
     record.done_slices = int'(done_if.slices);
     record.done_mbs    = int'(done_if.committed_mbs);
-    if (done_if.status != STATUS_OK) fail($sformatf("picture status %0d", done_if.status));
+    record.fillers     = int'(done_if.fillers);
+    if (record.abort_at >= 0) begin
+      if (done_if.status != STATUS_ABORTED) fail($sformatf("picture status %0d", done_if.status));
+      if (record.fillers != mb_total - addr)
+        fail($sformatf("%0d fillers, expected %0d", record.fillers, mb_total - addr));
+      if (done_if.committed_mbs != MbAddrW'(addr))
+        fail($sformatf("committed_mbs %0d, expected %0d", done_if.committed_mbs, addr));
+      if (!done_if.idr_next) fail("no idr_next after an abort");
+      mb_total = addr;
+    end else if (done_if.status != STATUS_OK) begin
+      fail($sformatf("picture status %0d", done_if.status));
+    end
     if (done_if.job_id != pic.job_id || done_if.stream != pic.stream ||
         done_if.pic_type != pic.pic_type)
       fail("picture report identity");
     if (done_if.ring_start != record.start_ptr)
       fail($sformatf("ring_start %h, expected %h", done_if.ring_start, record.start_ptr));
-    if (done_if.fillers != '0) fail($sformatf("%0d fillers", done_if.fillers));
-    if (done_if.committed_mbs != MbAddrW'(mb_total))
-      fail($sformatf("committed_mbs %0d, expected %0d", done_if.committed_mbs, mb_total));
-    if (done_if.idr_next) fail("idr_next after a complete picture");
+    if (record.abort_at < 0) begin
+      if (done_if.fillers != '0) fail($sformatf("%0d fillers", done_if.fillers));
+      if (done_if.committed_mbs != MbAddrW'(mb_total))
+        fail($sformatf("committed_mbs %0d, expected %0d", done_if.committed_mbs, mb_total));
+      if (done_if.idr_next) fail("idr_next after a complete picture");
+    end
     repeat (urange(0, 3)) @(posedge clk);
     done_if.ready <= 1'b1;
     @(posedge clk);
@@ -830,6 +857,36 @@ module tb_s4;
     check_trailing(what);
   endfunction
 
+  // a slice of I16x16 fillers of an early close in an IDR picture; returns the fillers
+  function automatic int check_filler_slice(pic_item record, int first_addr, int nal_type);
+    int stop;
+    int count;
+    int value;
+    string what;
+    what = $sformatf("picture %0d filler slice at MB %0d", int'(record.pic.frame_num), first_addr);
+    if (nal_type != 8'h65) fail($sformatf("%s: NAL header %h", what, nal_type));
+    if (get_ue() != first_addr) fail($sformatf("%s: first_mb_in_slice", what));
+    if (get_ue() != 2) fail($sformatf("%s: slice_type", what));
+    if (get_ue() != 0) fail($sformatf("%s: pps id", what));
+    if (get_u(16) != int'(record.pic.frame_num)) fail($sformatf("%s: frame_num", what));
+    if (get_ue() != int'(record.pic.idr_pic_id)) fail($sformatf("%s: idr_pic_id", what));
+    if (get_u(2) != 0) fail($sformatf("%s: dec_ref_pic_marking", what));
+    value = get_se();
+    if (value != int'(record.pic.qp) - 26)
+      fail($sformatf("%s: slice_qp_delta %0d, picture QP %0d", what, value, record.pic.qp));
+    stop = rbsp.size() - 1;
+    while (stop > rbsp_pos && rbsp[stop] == 1'b0) stop--;
+    if ((stop - rbsp_pos) % 8 != 0) fail($sformatf("%s: %0d filler bits", what, stop - rbsp_pos));
+    count = 0;
+    while (rbsp_pos + 8 <= stop) begin
+      value = get_u(8);
+      if (value != FillerCode) fail($sformatf("%s: filler %0d is %02h", what, count, value));
+      count++;
+    end
+    check_trailing(what);
+    return count;
+  endfunction
+
   function automatic void check_picture(pic_item record, input byte unsigned bytes[$]);
     int starts[$];
     int nal_end;
@@ -838,7 +895,13 @@ module tb_s4;
     int cap;
     int group_first[$];
     int group_last[$];
+    int filler_slices;
+    int filler_next;
+    int fillers_before;
     cap = int'(record.pic.cfg.slice_cap);
+    filler_slices = 0;
+    fillers_before = fillers_seen;
+    filler_next = record.committed.size();
 
     // slices by first_in_slice
     foreach (record.committed[n]) begin
@@ -887,12 +950,24 @@ module tb_s4;
              nal_end - starts[n],
              cap
              ));
-      if (slice_index < group_first.size())
+      if (slice_index < group_first.size()) begin
         check_slice(record, group_first[slice_index], group_last[slice_index], nal_type);
+      end else begin
+        filler_slices++;
+        fillers_seen += check_filler_slice(record, filler_next, nal_type);
+        filler_next = record.committed.size() + fillers_seen - fillers_before;
+      end
       slice_index++;
     end
     slices_seen += slice_index;
-    if (slice_index != group_first.size())
+    if (fillers_seen - fillers_before != record.fillers)
+      fail($sformatf(
+           "picture %0d holds %0d fillers, expected %0d",
+           int'(record.pic.frame_num),
+           fillers_seen - fillers_before,
+           record.fillers
+           ));
+    if (slice_index != group_first.size() + filler_slices)
       fail($sformatf(
            "picture %0d has %0d slice NAL units, expected %0d",
            int'(record.pic.frame_num),
@@ -975,8 +1050,11 @@ module tb_s4;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     verbose = $test$plusargs("verbose");
     intra_only = $test$plusargs("intra_only");
-    if (!$value$plusargs("stream=%s", stream_path))
-      stream_path = $sformatf("build/s4/tb_s4_seed%0d.264", seed);
+    if (!$value$plusargs("out_dir=%s", out_dir)) begin
+      $display("TB_RESULT: FAIL no +out_dir given for the stream file");
+      $fatal(1);
+    end
+    stream_path = $sformatf("%s/tb_s4.264", out_dir);
     void'($urandom(seed));
     errors = 0;
     cycle = 0;
@@ -1009,7 +1087,7 @@ module tb_s4;
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
 
-    total = 0;
+    total = 1;
     foreach (seq_pictures[size]) total += seq_pictures[size];
     fork
       consumer(total);
@@ -1025,6 +1103,22 @@ module tb_s4;
                      record.done_bytes, record.done_slices, record.replays_cap, record.replays_pcm);
           end
         end
+
+        // an IDR picture aborted early, whose rest becomes I16x16 fillers in slices
+        // of at most one cap each
+        record = make_picture(0, 0, 3);
+        record.pic.mb_cols = MbXW'(AbortCols);
+        record.pic.mb_rows = MbRowsW'(AbortRows);
+        record.pic.crop_bottom = '0;
+        record.pic.cfg.width = DimW'(AbortCols * 16);
+        record.pic.cfg.height = DimW'(AbortRows * 16);
+        record.pic.cfg.slice_cap = 16'(urange(800, 900));
+        record.abort_at = urange(3, 40);
+        $display("tb_s4: IDR picture %0dx%0d aborted after %0d MBs, cap %0d", AbortCols, AbortRows,
+                 record.abort_at, record.pic.cfg.slice_cap);
+        run_picture(record);
+        $display("tb_s4:   %0d bytes, %0d slices, %0d fillers", record.done_bytes,
+                 record.done_slices, record.fillers);
       end
     join
     tb_s4_close();
@@ -1039,8 +1133,9 @@ module tb_s4;
     if (missing_runs != 0)
       $display("tb_s4: %0d coded MBs in P slices without mb_skip_run", missing_runs);
     $display(
-        "tb_s4: %0d cap replays, %0d PCM replays, %0d slices, %0d bytes, largest slice %0d, %0d wraps, %0d cycles",
-        cap_replays, pcm_replays, slices_seen, bytes_seen, max_nal_bytes, wraps, cycle);
+        "tb_s4: %0d cap replays, %0d PCM replays, %0d slices, %0d fillers, %0d bytes, largest slice %0d, %0d wraps, %0d cycles",
+        cap_replays, pcm_replays, slices_seen, fillers_seen, bytes_seen, max_nal_bytes, wraps,
+        cycle);
     errors += gv_chk_pkg::failures;
     if (errors == 0) begin
       $display("TB_RESULT: PASS");
