@@ -4,13 +4,20 @@ Write DMA
 The write DMA (``gv_wdma``) carries every AXI write of the encoder. Three
 clients hand it bursts: the deblocking filter writes the reconstruction, the
 bitstream writer writes the byte stream ring, and pre-analysis writes the
-motion map. The DMA queues each client's requests, picks one burst at a time
-in round-robin order, issues it on the AXI write address channel and steers
-the client's data onto the write data channel in the same order. Write
+motion map. The DMA queues each client's requests and takes each client's
+data into a beat buffer of its own. A burst becomes eligible once all of its
+data is held in the buffer. The DMA picks one eligible burst at a time in
+round-robin order, issues it on the AXI write address channel and sends its
+data from the buffer on the write data channel in the same order. Write
 responses return in order on one AXI ID, and each is handed back to the client
 that issued the burst. Up to 16 bursts are in flight, and no burst waits for an
 earlier response before it is issued, so the data channel can carry one beat
 per cycle for as long as the interconnect accepts it.
+
+Because an address is issued only for data already held, the data channel
+never waits for a client. A client that is slow to supply its data delays only
+its own bursts, and its data can wait on any event, including writes of the
+other clients.
 
 Ports
 -----
@@ -54,9 +61,8 @@ A client requests a burst with ``req_valid`` and ``req`` (``gv_wr_req_t``),
 then supplies exactly ``req.beats`` data beats on ``wvalid``, ``wdata`` and
 ``wstrb``, with ``wlast`` on the last one. Bursts of one client carry their data
 in request order. A client can issue requests ahead of their data, and the
-data of an accepted burst must follow without waiting for any later event of
-the DMA other than ``wready``. ``req`` and the data beat are held stable while
-their valid is high and the ready is low.
+data can follow at any later time. ``req`` and the data beat are held stable
+while their valid is high and the ready is low.
 
 .. list-table::
    :header-rows: 1
@@ -71,7 +77,9 @@ their valid is high and the ready is low.
    * - ``req_ready``
      - high when the client's request queue (two entries) has room
    * - ``wready``
-     - high only while the client's burst is the next one on the data channel
+     - high when an accepted request of the client still owes data and the
+       client's beat buffer (16 beats) has room, whether or not the burst
+       has been granted
    * - ``bvalid``
      - one-cycle pulse per burst, in the client's request order
    * - ``berr``
@@ -83,31 +91,52 @@ The client's ``wlast`` is checked by the bound checker, but the DMA does not
 use it. The AXI ``WLAST`` is generated from the burst length, so a client fault
 cannot break the AXI protocol.
 
+Beat buffers
+------------
+
+Each client has a 16-beat buffer of data and strobes, and a beat is taken
+from the client whenever ``wready`` is high. The lengths of the client's
+accepted requests whose data is still arriving wait in a two-entry fill queue.
+``wready`` is high while the fill queue is not empty and the buffer has room.
+When the beat that completes the request at the head of the fill queue is
+taken, that length leaves the fill queue and the client's count of complete
+requests rises by one. The count falls by one at each grant of the client.
+Requests complete in request order, so a complete request is always the head
+of the client's request queue, and the client is eligible for a grant while
+its count is not zero.
+
+A burst of 16 beats needs the whole buffer, so the client's next burst can
+only complete as the previous one drains onto the bus. With three clients
+writing full bursts the data channel still carries one beat per cycle.
+
 Arbitration
 -----------
 
 Arbitration is per burst. In every cycle where a burst can be issued, the DMA
-grants the first client with a queued request, starting at the client after
+grants the first client with an eligible request, starting at the client after
 the previous winner and wrapping around. A burst can be issued when the
-address register is empty or is being accepted in that cycle, and when fewer
-than 16 bursts are in flight. A burst is in flight from its grant until its
-write response. The granted request leaves the client's queue, and ``AWVALID``
-rises in the next cycle. A request accepted in cycle t can therefore appear on
-AW in cycle t+2 at the earliest.
+two-entry address queue has room and fewer than 16 bursts are in flight,
+counting a burst granted in the previous cycle. Both are judged from
+registered counts, so ``AWREADY`` does not reach the grant. A burst is in
+flight from its grant until its write response. The granted request leaves the
+client's queue at the grant, and the burst is written into the address queue
+and both order FIFOs in the next cycle, so ``AWVALID`` can rise two cycles
+after the grant. A request whose last beat is taken in cycle t is granted in
+cycle t+1 at the earliest and appears on AW in cycle t+3.
 
 Ordering
 --------
 
-At the grant, the burst's client and length are written into a data order
-FIFO, and its client and address into a response order FIFO. Both are 16
-entries deep. The data channel serves the bursts in grant order: it raises
-``wready`` of the client at the head of the data order FIFO, passes that
-client's beats through a two-entry buffer to AXI ``W``, and moves to the next
-burst after the last beat. The next burst's first beat can follow the previous
-burst's last beat in the next cycle. Data of a granted burst can reach the bus
-before its address is accepted, which AXI allows, but never before the grant.
-A slow client stalls the data channel for every client
-behind it, because AXI requires data in address order on one ID.
+One cycle after the grant, the burst's client and length are written into a
+data order FIFO, and its client and address into a response order FIFO. Both
+are 16 entries deep. The data channel serves the bursts in grant order: it takes the
+beats of the client at the head of the data order FIFO from that client's
+beat buffer, passes them through a two-entry buffer to AXI ``W``, and moves to
+the next burst after the last beat. The next burst's first beat can follow the
+previous burst's last beat in the next cycle. Data of a granted burst can
+reach the bus before its address is accepted, which AXI allows, but never
+before the grant. Since every granted burst is complete in its buffer, the
+data channel stalls only on ``WREADY``.
 
 Writes of different clients are not ordered against each other except through
 the grant order. Two clients that write the same address see the result of
@@ -167,11 +196,12 @@ Reset
 While ``rst_n`` is low, ``AWVALID``, ``WVALID``, ``BREADY``, every
 ``req_ready``, ``wready`` and ``bvalid``, and ``err.valid`` are held low, from
 the first cycle of reset, so no transfer is offered or accepted. The first
-clock edge in reset clears the request queues, the order FIFOs, the data
-buffer, the arbitration pointer and the counts. Bursts in flight are forgotten
-and their responses are never delivered, so the AXI subordinate must be reset
-with the DMA. A request presented in the first cycle after reset is accepted in
-that cycle.
+clock edge in reset clears the request queues, the beat buffers, the order
+FIFOs, the address queue, the data buffer, the arbitration pointer and the
+counts. Beats buffered for bursts not yet granted are dropped. Bursts in
+flight are forgotten and their responses are never delivered, so the AXI
+subordinate must be reset with the DMA. A request presented in the first cycle
+after reset is accepted in that cycle.
 
 AXI fields
 ----------
@@ -204,13 +234,30 @@ Verification
 
 ``gv_wdma_chk`` checks the client side: request and data stable until
 accepted, legal requests, the beat count of every burst against its request,
-at most 16 bursts in flight, ``bvalid`` only for a client with an accepted
-burst, one ``bvalid`` at a time, and ``idle`` against both the client's count
-of accepted bursts and the DMA's own counts. ``gv_axi_wr_chk`` checks the AXI
-side: nothing offered in reset, AW and W stable until accepted, the burst
-shape, no 4 KB crossing, ``WLAST`` on the last beat of every burst, ``BREADY``
-high and at most 16 bursts outstanding. The testbench ``tb_wdma`` compares the
-memory model's contents with a scoreboard built from the client traffic, and it
-measures at least 0.95 beat per cycle with the bus always ready, a share of at
-least one quarter of the beats for each of three busy clients, and 16 bursts
-outstanding under long response latency.
+a grant only when the beats taken from the client and not yet granted cover
+the whole burst, the current burst's buffer never empty while the data channel
+serves it, at most 16 bursts in flight, ``bvalid`` only for a client with an
+accepted burst, one ``bvalid`` at a time, and ``idle`` against both the
+client's count of accepted bursts and the DMA's own counts. ``gv_axi_wr_chk``
+checks the AXI side: nothing offered in reset, AW and W stable until accepted,
+the burst shape, no 4 KB crossing, ``WLAST`` on the last beat of every burst,
+``BREADY`` high and at most 16 bursts outstanding. The testbench ``tb_wdma``
+compares the memory model's contents with a scoreboard built from the client
+traffic, and it measures at least 0.95 beat per cycle with the bus always
+ready, a share of at least one quarter of the beats for each of three busy
+clients, and 16 bursts outstanding under long response latency with bursts of
+one to four beats. With long bursts the data channel, not the limit of 16,
+bounds the bursts in flight, because no address leaves before its data. In one
+phase the reconstruction client withholds the data of its accepted bursts until
+the other two clients have had 150 bursts each answered, under 10% write
+backpressure. The phase fails when the other clients have not finished within
+60,000 cycles.
+
+Synthesis
+---------
+
+Synthesis of ``gv_wdma`` alone for ASAP7 at the slow corner and 1667 ps gives
+about 30,200 cells, 8,400 of them registers, and 4,450 um², with a worst
+setup slack of 55 ps. The three beat buffers hold 6,912 bits in flip-flops and
+take most of the area. In the top the clients are not connected yet, so
+synthesis removes the buffers there.

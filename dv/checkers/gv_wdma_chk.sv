@@ -2,7 +2,8 @@ module gv_wdma_chk
   import gv_pkg::*;
 #(
     localparam int unsigned ReqCountW    = 2,
-    localparam int unsigned OutstandingW = $clog2(MaxWritesOutstanding + 1)
+    localparam int unsigned OutstandingW = $clog2(MaxWritesOutstanding + 1),
+    localparam int unsigned ClientW      = $clog2(NumWrClients)
 ) (
     input logic                                            clk,
     input logic                                            rst_n,
@@ -20,7 +21,13 @@ module gv_wdma_chk
     input logic                                            idle,
     input logic       [NumWrClients-1:0][   ReqCountW-1:0] queue_count,
     input logic       [NumWrClients-1:0][OutstandingW-1:0] outstanding,
-    input logic       [OutstandingW-1:0]                   b_order_count
+    input logic       [OutstandingW-1:0]                   b_order_count,
+    input logic       [NumWrClients-1:0]                   queue_pop,
+    input gv_wr_req_t [NumWrClients-1:0]                   queue_head,
+    input logic       [NumWrClients-1:0]                   beat_out_valid,
+    input logic                                            w_cur_valid,
+    input logic                                            issue_valid,
+    input logic       [     ClientW-1:0]                   w_cur_client
 );
 
   localparam int unsigned PageBytes = 4096;
@@ -31,6 +38,9 @@ module gv_wdma_chk
   int unsigned burst_beats[NumWrClients][$];
   int unsigned beat_count[NumWrClients];
   int unsigned outstanding_sum;
+
+  // beats taken from the client and not yet part of a granted burst
+  int unsigned held[NumWrClients];
 
   always_comb begin
     outstanding_sum = 0;
@@ -45,6 +55,7 @@ module gv_wdma_chk
         pending[c] <= 0;
         burst_beats[c].delete();
         beat_count[c] <= 0;
+        held[c] <= 0;
       end
     end else begin
       for (int unsigned c = 0; c < NumWrClients; c++) begin
@@ -73,6 +84,8 @@ module gv_wdma_chk
           end
         end
         beat_count[c] <= beats;
+        held[c] <= held[c] + ((wvalid[c] && wready[c]) ? 1 : 0) -
+            (queue_pop[c] ? int'(queue_head[c].beats) : 0);
         pending[c] <= pending[c] + ((req_valid[c] && req_ready[c]) ? 1 : 0) - (bvalid[c] ? 1 : 0);
       end
     end
@@ -118,6 +131,12 @@ module gv_wdma_chk
         rst_n |-> client_idle[c] == (pending[c] == (bvalid[c] ? 1 : 0)))
     else gv_chk_pkg::fail($sformatf("%m"));
 
+    // a burst is granted, and its address issued, only with all its data held
+    a_grant_data_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && queue_pop[c] |-> held[c] >= int'(queue_head[c].beats))
+    else gv_chk_pkg::fail($sformatf("%m"));
+
     a_idle_matches_counts :
     assert property (@(posedge clk) disable iff (!rst_n)
         rst_n |-> client_idle[c] == (queue_count[c] == '0 && outstanding[c] == '0))
@@ -136,7 +155,14 @@ module gv_wdma_chk
 
   a_outstanding_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n |-> outstanding_sum <= MaxWritesOutstanding && outstanding_sum == int'(b_order_count))
+      rst_n |-> outstanding_sum <= MaxWritesOutstanding &&
+      outstanding_sum == int'(b_order_count) + int'(issue_valid))
+  else gv_chk_pkg::fail($sformatf("%m"));
+
+  // the burst on the data channel never waits for its client
+  a_w_data_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && w_cur_valid |-> beat_out_valid[w_cur_client])
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_idle_all :

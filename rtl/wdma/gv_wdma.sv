@@ -17,8 +17,12 @@ module gv_wdma
   localparam int unsigned ReqW = $bits(gv_wr_req_t);
   localparam int unsigned ReqCountW = $clog2(ReqQueueDepth + 1);
   localparam int unsigned OutstandingW = $clog2(MaxWritesOutstanding + 1);
+  localparam int unsigned AwQueueDepth = 2;
+  localparam int unsigned AwQueueCountW = $clog2(AwQueueDepth + 1);
   localparam int unsigned WBufDepth = 2;
   localparam int unsigned WBufCountW = $clog2(WBufDepth + 1);
+  localparam int unsigned BeatBufDepth = MaxWriteBurstBeats;
+  localparam int unsigned BeatBufCountW = $clog2(BeatBufDepth + 1);
 
   localparam logic [BeatsW-1:0] OneBeat = 1;
   localparam logic [2:0] AxiSizeBeat = 3'($clog2(BeatBytes));
@@ -38,6 +42,16 @@ module gv_wdma
   } b_order_t;
 
   typedef struct packed {
+    logic [AddrW-1:0]   addr;
+    logic [AxiLenW-1:0] len;
+  } aw_entry_t;
+
+  typedef struct packed {
+    logic [AxiDataW-1:0] data;
+    logic [AxiStrbW-1:0] strb;
+  } client_beat_t;
+
+  typedef struct packed {
     logic [AxiDataW-1:0] data;
     logic [AxiStrbW-1:0] strb;
     logic                last;
@@ -45,6 +59,8 @@ module gv_wdma
 
   localparam int unsigned WOrderW = $bits(w_order_t);
   localparam int unsigned BOrderW = $bits(b_order_t);
+  localparam int unsigned AwEntryW = $bits(aw_entry_t);
+  localparam int unsigned ClientBeatW = $bits(client_beat_t);
   localparam int unsigned WBeatW = $bits(w_beat_t);
 
   // client ports gathered into arrays
@@ -89,14 +105,32 @@ module gv_wdma
   assign mmap_wr.idle = client_idle[WR_CLIENT_MMAP];
 
   // request queues
-  logic       [NumWrClients-1:0]                   queue_in_ready;
-  logic       [NumWrClients-1:0]                   queue_out_valid;
-  logic       [NumWrClients-1:0]                   queue_pop;
-  gv_wr_req_t [NumWrClients-1:0]                   queue_head;
-  logic       [NumWrClients-1:0][   ReqCountW-1:0] queue_count;
-  logic       [NumWrClients-1:0][OutstandingW-1:0] outstanding;
+  logic         [NumWrClients-1:0]                    queue_in_ready;
+  logic         [NumWrClients-1:0]                    queue_out_valid;
+  logic         [NumWrClients-1:0]                    queue_pop;
+  gv_wr_req_t   [NumWrClients-1:0]                    queue_head;
+  logic         [NumWrClients-1:0][    ReqCountW-1:0] queue_count;
+  logic         [NumWrClients-1:0][ OutstandingW-1:0] outstanding;
+
+  // beat buffers, filled by the clients and drained onto W in grant order
+  logic         [NumWrClients-1:0]                    beat_in_ready;
+  logic         [NumWrClients-1:0]                    beat_take;
+  logic         [NumWrClients-1:0]                    beat_out_valid;
+  logic         [NumWrClients-1:0]                    beat_pop;
+  client_beat_t [NumWrClients-1:0]                    beat_head;
+  logic         [NumWrClients-1:0][BeatBufCountW-1:0] beat_count;
+  logic         [NumWrClients-1:0][    ReqCountW-1:0] complete_q;
+  logic         [NumWrClients-1:0]                    burst_held;
 
   for (genvar c = 0; c < NumWrClients; c++) begin : g_queue
+    logic                 req_take;
+    logic                 fill_in_ready;
+    logic                 fill_valid;
+    logic [   BeatsW-1:0] fill_beats;
+    logic [ReqCountW-1:0] fill_count;
+    logic [   BeatsW-1:0] fill_taken_q;
+    logic                 fill_done;
+
     gv_fifo #(
         .Width(ReqW),
         .Depth(ReqQueueDepth)
@@ -113,25 +147,102 @@ module gv_wdma
         .count    (queue_count[c])
     );
 
+    // lengths of the accepted requests whose data is still arriving; a request
+    // leaves it before it can leave the request queue, so it never fills first
+    gv_fifo #(
+        .Width(BeatsW),
+        .Depth(ReqQueueDepth)
+    ) u_fill_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .clear    (1'b0),
+        .in_valid (req_take),
+        .in_ready (fill_in_ready),
+        .in_data  (client_req[c].beats),
+        .out_valid(fill_valid),
+        .out_ready(fill_done),
+        .out_data (fill_beats),
+        .count    (fill_count)
+    );
+
+    gv_fifo #(
+        .Width(ClientBeatW),
+        .Depth(BeatBufDepth)
+    ) u_beat_buf (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .clear    (1'b0),
+        .in_valid (beat_take[c]),
+        .in_ready (beat_in_ready[c]),
+        .in_data  (client_beat_t'{data: client_wdata[c], strb: client_wstrb[c]}),
+        .out_valid(beat_out_valid[c]),
+        .out_ready(beat_pop[c]),
+        .out_data (beat_head[c]),
+        .count    (beat_count[c])
+    );
+
     // hold the handshakes low through the first reset cycle, before the registers clear
     assign client_req_ready[c] = queue_in_ready[c] && rst_n;
+    assign client_wready[c] = fill_valid && beat_in_ready[c];
+    assign req_take = client_req_valid[c] && client_req_ready[c];
+    assign beat_take[c] = client_wvalid[c] && client_wready[c];
+    assign fill_done = beat_take[c] && (fill_taken_q == fill_beats - 1'b1);
+
+    // beats taken of the request being filled, and requests complete but not granted
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        fill_taken_q  <= '0;
+        complete_q[c] <= '0;
+      end else begin
+        if (fill_done) begin
+          fill_taken_q <= '0;
+        end else if (beat_take[c]) begin
+          fill_taken_q <= fill_taken_q + 1'b1;
+        end
+        case ({
+          fill_done, queue_pop[c]
+        })
+          2'b10:   complete_q[c] <= complete_q[c] + 1'b1;
+          2'b01:   complete_q[c] <= complete_q[c] - 1'b1;
+          default: complete_q[c] <= complete_q[c];
+        endcase
+      end
+    end
+
+    // requests complete in order, so a complete one is always at the head
+    assign burst_held[c] = (complete_q[c] != '0);
+
+    // the fill queue's count and ready are implied by the request queue's
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_fill;
+    assign unused_fill = ^{fill_in_ready, fill_count};
+    // verilator lint_on UNUSEDSIGNAL
+
     assign client_idle[c] = (queue_count[c] == '0) && (outstanding[c] == '0);
   end
 
   assign idle = &client_idle;
 
   // round-robin burst arbitration
-  logic                          aw_valid_q;
-  logic       [       AddrW-1:0] aw_addr_q;
-  logic       [      BeatsW-1:0] aw_len_q;
-  client_t                       rr_next_q;
-  logic                          issue_room;
-  logic       [NumWrClients-1:0] candidates;
-  logic                          grant;
-  client_t                       winner;
-  gv_wr_req_t                    winner_req;
-  logic                          w_order_in_ready;
-  logic                          b_order_in_ready;
+  aw_entry_t                      aw_in;
+  aw_entry_t                      aw_head;
+  logic                           aw_in_ready;
+  logic       [AwQueueCountW-1:0] aw_count;
+  client_t                        rr_next_q;
+  logic                           issue_room;
+  logic       [ NumWrClients-1:0] candidates;
+  logic                           grant;
+  client_t                        winner;
+  gv_wr_req_t                     winner_req;
+  logic       [      AxiLenW-1:0] winner_len;
+  logic                           issue_valid_q;
+  client_t                        issue_client_q;
+  gv_wr_req_t                     issue_req_q;
+  logic       [      AxiLenW-1:0] issue_len_q;
+  logic                           w_order_in_ready;
+  logic       [ OutstandingW-1:0] w_order_count;
+  logic       [ OutstandingW-1:0] b_order_count;
+  logic                           b_order_in_ready;
 
   function automatic client_t next_client(input client_t client);
     return (client == client_t'(NumWrClients - 1)) ? '0 : client + 1'b1;
@@ -158,62 +269,88 @@ module gv_wdma
 
   always_comb begin
     winner_req = '0;
+    winner_len = '0;
     for (int unsigned c = 0; c < NumWrClients; c++) begin
-      winner_req |= queue_pop[c] ? queue_head[c] : '0;
+      if (winner == client_t'(c)) begin
+        winner_req |= queue_head[c];
+        winner_len |= AxiLenW'(queue_head[c].beats - 1'b1);
+      end
     end
   end
 
-  assign issue_room = (!aw_valid_q || axi.awready) && w_order_in_ready && b_order_in_ready;
-  assign candidates = issue_room ? queue_out_valid : '0;
+  // room is judged from registered counts alone, so AWREADY stays off the grant
+  // path, with the place of a granted burst not yet written taken off
+  assign issue_room =
+      (32'(aw_count) + 32'(issue_valid_q) < AwQueueDepth) &&
+      (32'(w_order_count) + 32'(issue_valid_q) < MaxWritesOutstanding) &&
+      (32'(b_order_count) + 32'(issue_valid_q) < MaxWritesOutstanding);
+  assign candidates = issue_room ? burst_held : '0;
   assign grant = |candidates;
 
   for (genvar c = 0; c < NumWrClients; c++) begin : g_pop
     assign queue_pop[c] = grant && (winner == client_t'(c));
   end
 
+  // the granted burst is written into the address and order queues a cycle later,
+  // which keeps the queues' write enables off the arbitration path
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      aw_valid_q <= 1'b0;
-      aw_addr_q  <= '0;
-      aw_len_q   <= '0;
-      rr_next_q  <= '0;
+      rr_next_q <= '0;
+      issue_valid_q <= 1'b0;
+      issue_client_q <= '0;
+      issue_req_q <= '0;
+      issue_len_q <= '0;
     end else begin
+      issue_valid_q <= grant;
       if (grant) begin
-        aw_valid_q <= 1'b1;
-        aw_addr_q  <= winner_req.addr;
-        aw_len_q   <= winner_req.beats - 1'b1;
-        rr_next_q  <= next_client(winner);
-      end else if (axi.awready) begin
-        aw_valid_q <= 1'b0;
+        rr_next_q <= next_client(winner);
+        issue_client_q <= winner;
+        issue_req_q <= winner_req;
+        issue_len_q <= winner_len;
       end
     end
   end
 
+  assign aw_in = '{addr: issue_req_q.addr, len: issue_len_q};
+
+  gv_fifo #(
+      .Width(AwEntryW),
+      .Depth(AwQueueDepth)
+  ) u_aw_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (issue_valid_q),
+      .in_ready (aw_in_ready),
+      .in_data  (aw_in),
+      .out_valid(axi.awvalid),
+      .out_ready(axi.awready),
+      .out_data (aw_head),
+      .count    (aw_count)
+  );
+
   assign axi.awid = AxiWriteId;
-  assign axi.awaddr = aw_addr_q;
-  assign axi.awlen = AxiLenW'(aw_len_q);
+  assign axi.awaddr = aw_head.addr;
+  assign axi.awlen = aw_head.len;
   assign axi.awsize = AxiSizeBeat;
   assign axi.awburst = AxiBurstIncr;
   assign axi.awlock = 1'b0;
   assign axi.awcache = AxiCacheModifiable;
   assign axi.awprot = '0;
   assign axi.awqos = '0;
-  assign axi.awvalid = aw_valid_q && rst_n;
 
   // data order and response order
-  w_order_t                    w_order_in;
-  w_order_t                    w_order_head;
-  logic                        w_order_valid;
-  logic                        w_order_pop;
-  b_order_t                    b_order_in;
-  b_order_t                    b_order_head;
-  logic                        b_order_valid;
-  logic                        b_order_pop;
-  logic     [OutstandingW-1:0] b_order_count;
-  logic     [OutstandingW-1:0] w_order_count;
+  w_order_t w_order_in;
+  w_order_t w_order_head;
+  logic     w_order_valid;
+  logic     w_order_pop;
+  b_order_t b_order_in;
+  b_order_t b_order_head;
+  logic     b_order_valid;
+  logic     b_order_pop;
 
-  assign w_order_in = '{client: winner, beats: winner_req.beats};
-  assign b_order_in = '{client: winner, addr: winner_req.addr};
+  assign w_order_in = '{client: issue_client_q, beats: issue_req_q.beats};
+  assign b_order_in = '{client: issue_client_q, addr: issue_req_q.addr};
 
   gv_fifo #(
       .Width(WOrderW),
@@ -222,7 +359,7 @@ module gv_wdma
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (1'b0),
-      .in_valid (grant),
+      .in_valid (issue_valid_q),
       .in_ready (w_order_in_ready),
       .in_data  (w_order_in),
       .out_valid(w_order_valid),
@@ -238,7 +375,7 @@ module gv_wdma
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (1'b0),
-      .in_valid (grant),
+      .in_valid (issue_valid_q),
       .in_ready (b_order_in_ready),
       .in_data  (b_order_in),
       .out_valid(b_order_valid),
@@ -253,6 +390,7 @@ module gv_wdma
   logic    [      BeatsW-1:0] w_cur_left_q;
   logic                       w_cur_last;
   logic    [NumWrClients-1:0] w_cur_select;
+  logic    [NumWrClients-1:0] beat_present;
   logic                       w_fire;
   logic                       w_load;
   logic                       w_buf_in_ready;
@@ -262,13 +400,15 @@ module gv_wdma
   logic    [  WBufCountW-1:0] w_buf_count;
 
   assign w_cur_last = (w_cur_left_q == OneBeat);
-  assign w_fire = w_cur_valid_q && |(client_wvalid & w_cur_select) && w_buf_in_ready;
+  assign w_fire = w_cur_valid_q && |(beat_present & w_cur_select) &&
+      (w_buf_count != WBufCountW'(WBufDepth));
   assign w_load = !w_cur_valid_q || (w_fire && w_cur_last);
   assign w_order_pop = w_load;
 
-  for (genvar c = 0; c < NumWrClients; c++) begin : g_wready
-    assign w_cur_select[c]  = (w_cur_client_q == client_t'(c));
-    assign client_wready[c] = w_cur_valid_q && w_cur_select[c] && w_buf_in_ready && rst_n;
+  for (genvar c = 0; c < NumWrClients; c++) begin : g_wsel
+    assign beat_present[c] = (beat_count[c] != '0);
+    assign w_cur_select[c] = (w_cur_client_q == client_t'(c));
+    assign beat_pop[c] = w_fire && w_cur_select[c];
   end
 
   always_ff @(posedge clk) begin
@@ -290,8 +430,8 @@ module gv_wdma
     w_buf_in = '{data: '0, strb: '0, last: w_cur_last};
     for (int unsigned c = 0; c < NumWrClients; c++) begin
       if (w_cur_select[c]) begin
-        w_buf_in.data |= client_wdata[c];
-        w_buf_in.strb |= client_wstrb[c];
+        w_buf_in.data |= beat_head[c].data;
+        w_buf_in.strb |= beat_head[c].strb;
       end
     end
   end
@@ -380,8 +520,9 @@ module gv_wdma
     end
   end
 
-  // wlast is rebuilt from the burst length, BID is always the one write ID,
-  // and the FIFO counts are read only by the bound checker
+  // wlast is rebuilt from the burst length and BID is always the one write ID.
+  // The FIFOs are steered by their counts, so their reset-gated valid and
+  // ready outputs are left to the bound checker.
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
   assign unused_inputs = ^{
@@ -390,9 +531,12 @@ module gv_wdma
           mmap_wr.wlast,
           axi.bid,
           axi.bresp[0],
-          w_order_count,
-          b_order_count,
-          w_buf_count
+          queue_out_valid,
+          beat_out_valid,
+          aw_in_ready,
+          w_order_in_ready,
+          b_order_in_ready,
+          w_buf_in_ready
       };
   // verilator lint_on UNUSEDSIGNAL
 

@@ -2,6 +2,7 @@ module tb_wdma;
   import gv_pkg::*;
 
   localparam int unsigned WatchdogCycles = 400_000;
+  localparam int unsigned HoldLimitCycles = 60_000;
   localparam logic [AddrW-1:0] ReconBase = 32'h0010_0000;
   localparam logic [AddrW-1:0] RingBase = 32'h0020_0000;
   localparam logic [AddrW-1:0] MmapBase = 32'h0030_7000;
@@ -220,6 +221,7 @@ module tb_wdma;
     int unsigned reset_at;
     int unsigned client_errors;
     int unsigned share[NumWrClients];
+    int unsigned waited;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed);
     u_mem.set_seed(seed);
@@ -234,7 +236,20 @@ module tb_wdma;
     run_phase("backpressure 10", 150, 10, 1, 20, 10, 10);
     run_phase("backpressure 50", 100, 50, 1, 20, 10, 10);
 
+    // short bursts, so that the data channel is not what limits the bursts in flight
+    u_recon.full_burst_percent = 0;
+    u_ring.full_burst_percent = 0;
+    u_mmap.full_burst_percent = 0;
+    u_recon.max_beats = 4;
+    u_ring.max_beats = 4;
+    u_mmap.max_beats = 4;
     run_phase("outstanding", 120, 0, 60, 80, 0, 0);
+    u_recon.full_burst_percent = 30;
+    u_ring.full_burst_percent = 30;
+    u_mmap.full_burst_percent = 30;
+    u_recon.max_beats = MaxWriteBurstBeats;
+    u_ring.max_beats = MaxWriteBurstBeats;
+    u_mmap.max_beats = MaxWriteBurstBeats;
     if (u_mem.max_wr_outstanding != MaxWritesOutstanding) begin
       fail($sformatf(
            "at most %0d writes outstanding, expected %0d",
@@ -242,6 +257,31 @@ module tb_wdma;
            MaxWritesOutstanding
            ));
     end
+
+    // the reconstruction client withholds the data of its accepted bursts until the
+    // other two clients have had every burst answered
+    $display("phase withheld data");
+    u_mem.set_write_backpressure(10);
+    u_mem.set_b_latency(1, 20);
+    u_recon.hold_data = 1'b1;
+    u_recon.start(6, 0, 0);
+    wait_cycles(20);
+    u_ring.start(150, 10, 10);
+    u_mmap.start(150, 10, 10);
+    begin
+      waited = 0;
+      while (!(u_ring.done() && u_mmap.done()) && waited < HoldLimitCycles) begin
+        @(posedge clk);
+        waited++;
+      end
+      $display("withheld data: other clients done after %0d cycles, %0d %0d bursts", waited,
+               u_ring.bursts_done, u_mmap.bursts_done);
+      if (waited >= HoldLimitCycles) fail("writes stalled behind a client that withholds data");
+    end
+    if (u_recon.unanswered() == 0) fail("no burst was waiting for withheld data");
+    wait_cycles(2000);
+    u_recon.hold_data = 1'b0;
+    wait_done();
 
     // throughput with the bus always ready
     u_recon.full_burst_percent = 100;

@@ -40,6 +40,8 @@ module tb_wdma_client
   int unsigned req_gap = 0;
   int unsigned data_gap = 0;
   int unsigned full_burst_percent = 30;
+  int unsigned max_beats = MaxWriteBurstBeats;
+  bit hold_data = 1'b0;
   logic [AddrW-1:0] directed[$];
   error_range_t error_ranges[$];
 
@@ -67,8 +69,7 @@ module tb_wdma_client
     burst_t burst;
     int unsigned page;
     int unsigned offset;
-    burst.beats = ($urandom % 100 < full_burst_percent) ? MaxWriteBurstBeats :
-        pick(1, MaxWriteBurstBeats);
+    burst.beats = ($urandom % 100 < full_burst_percent) ? MaxWriteBurstBeats : pick(1, max_beats);
     if (directed.size() != 0) begin
       burst.addr = directed.pop_front();
       offset = int'(burst.addr[11:4]);
@@ -119,6 +120,10 @@ module tb_wdma_client
     budget   = bursts;
     req_gap  = req_gap_percent;
     data_gap = data_gap_percent;
+  endfunction
+
+  function automatic int unsigned unanswered();
+    return responses.size();
   endfunction
 
   function automatic bit done();
@@ -256,7 +261,7 @@ module tb_wdma_client
         w_busy = 1'b0;
       end
       if (!w_busy) begin
-        if (beats.size() != 0 && $urandom % 100 >= data_gap) begin
+        if (beats.size() != 0 && !hold_data && $urandom % 100 >= data_gap) begin
           port.wvalid <= 1'b1;
           port.wdata  <= beats[0].data;
           port.wstrb  <= beats[0].strb;
