@@ -8,7 +8,8 @@ emulation prevention, decides for every MB whether it joins the current slice,
 and publishes the ring write pointer once every write of a picture has its
 response. One picture is processed at a time.
 
-The data path has five parts, each in its own module.
+The data path has five parts, each in its own module, and ``gv_bsw_bytes``
+holds the packer, the staging buffer and the ring together as the byte path.
 
 .. list-table::
    :header-rows: 1
@@ -126,7 +127,7 @@ fields.
    * - ``slices``
      - Slice NAL units written
    * - ``fillers``
-     - MBs coded by the closing skip run of an early close
+     - MBs coded by the closing skip run or as I16x16 fillers of an early close
    * - ``committed_mbs``
      - MBs committed before the close
    * - ``idr_next``
@@ -257,7 +258,8 @@ IDR slices are NAL unit type 5 and P slices type 1.
    * - Syntax element
      - Value
    * - ``first_mb_in_slice``
-     - Address of the slice's first MB
+     - Address of the slice's first MB. A slice opened by an early close
+       starts at the first MB not committed
    * - ``slice_type``
      - 2 in an IDR picture, 0 in a P picture (also a skip-only picture)
    * - ``pic_parameter_set_id``
@@ -367,15 +369,35 @@ remaining MB for an IDR picture.
 Early close
 -----------
 
-``close_req`` and ring exhaustion close the picture at an MB boundary. In a P
-picture the rest of the picture becomes one ``mb_skip_run`` in the open slice,
-or in a new slice when none is open. The status is ``STATUS_ABORTED`` or
-``STATUS_RING_FULL``, ``fillers`` counts the skipped MBs and ``committed_mbs`` the
-MBs before them, so the picture can be reproduced from the committed count.
+``close_req`` and ring exhaustion close the picture at an MB boundary. The
+status is ``STATUS_ABORTED`` or ``STATUS_RING_FULL``, ``fillers`` counts the
+MBs coded by the close and ``committed_mbs`` the MBs before them, so the
+picture can be reproduced from the committed count. A slice that the close
+opens has ``first_mb_in_slice`` set to the first MB not committed and the
+picture QP as its slice QP. The header unit registers both fields while the
+header is sent, so they are held for the whole header.
 
-In an IDR picture the I16x16 filler MBs are not yet built. The open slice is
-closed with its trailing bits, and the remaining MBs are missing from the
-picture.
+In a P picture the rest of the picture becomes one ``mb_skip_run`` in the open
+slice, or in a new slice when none is open. The commit check has already
+reserved room for that run in the open slice, so it never exceeds the cap.
+
+In an IDR picture the open slice is closed with its trailing bits, and each
+remaining MB is coded as an I16x16 filler in new slices. A filler has
+``mb_type`` 3 (I16x16, DC prediction, no coded residual), DC chroma
+prediction, ``mb_qp_delta`` 0 and the coefficient token of an empty DC block.
+Its neighbours are either in an earlier slice or fillers themselves, whose
+blocks hold no coefficients, so nC is always 0 and every filler is the eight
+bits ``00100111``. The fillers are written one at a time through the same
+packer, check and commit point as coded MBs. A filler that would take its
+slice over the cap with the closing trailing bits is rolled back, the slice is
+closed and a new slice starts with it. The ring reserve is not checked for
+fillers, because the IDR reserve of 96 bytes plus 4 bytes per remaining MB
+already holds them and their slice headers. A filler takes about 14 cycles, so
+closing a 2560x1920 picture near its start takes about 270,000 cycles.
+
+A close request that arrives after an MB was rejected as over 3,200 bits is
+taken before the MB's replay. The over-limit state is cleared when the writer
+decides on the replay, so the closing bytes are staged like any others.
 
 Reset
 -----
@@ -393,7 +415,12 @@ to two MBs in flight, and answers ring writes with a memory model that has
 random ready, response latency and error injection. A model in the testbench
 builds the expected bytes and the expected commit reports of each picture from
 the rules above, and the testbench compares them with the ring contents and the
-reports. It parses the SPS, PPS and slice headers back from the ring.
+reports. It parses the SPS, PPS and slice headers back from the ring and checks
+every slice NAL unit against the cap. After an early close the model rebuilds
+the picture from ``committed_mbs``, and from the slice count it learns whether
+the writer had already closed the open slice for a cap replay of the next MB.
+``make test-s4`` has ffmpeg decode an IDR picture whose close codes fillers in
+several capped slices.
 
 .. list-table::
    :header-rows: 1
@@ -418,9 +445,25 @@ reports. It parses the SPS, PPS and slice headers back from the ring.
      - ``STATUS_RING_ERROR``, pointer unchanged, ``idr_next``, next IDR correct
    * - Abort after 7 and after 13 MBs (with a cap)
      - Closing skip run, bytes equal to the model from ``committed_mbs``
+   * - Aborts of P and IDR pictures with random caps in mid-slice, and right
+       after a cap replay
+     - A slice of its own for the close, with the next MB and the picture QP,
+       bytes equal to the model
+   * - An abort right after a PCM replay decision, in a P and an IDR picture
+     - Closing bytes staged and published
+   * - P and IDR pictures whose open slice is 0 to 3 bytes above what it needs
+       to close after its fifth MB, aborted after that MB or at the cap replay
+       of the next
+     - Every slice within the cap, bytes equal to the model
+   * - IDR picture of 160 MBs aborted after 3, with a 48-byte cap
+     - Fillers over many slices, each within the cap
    * - Ring without room, ring exhausted mid-picture
      - ``STATUS_RING_NO_ROOM`` without bytes, ``STATUS_RING_FULL`` with a
        decodable prefix
+   * - Ring exhaustion in 12 P and 12 IDR pictures with a cap, the free space
+       swept in 5-byte steps
+     - The close lands on the first MB of a slice as well as inside one,
+       every slice within the cap, bytes equal to the model
    * - Reset in mid-picture, next picture offered during reset
      - No output in reset, next pictures correct
 
@@ -453,9 +496,12 @@ Synthesis
 ---------
 
 Synthesis for ASAP7 at the slow corner and 1667 ps, with the staging and beat
-buffers as black boxes, gives about 9,900 cells, 2,100 of them registers, and
-meets the clock with a worst setup slack of 11 ps. The worst paths run through
-the ring offset counter and the start address of the first beat.
+buffers as black boxes, gives about 9,960 cells, 2,140 of them registers, and
+meets the clock with a worst setup slack of 5 ps. The worst paths run through
+the start address of the first beat in the ring and through the slice byte
+count. The picture and slice byte counts are updated in a block of their own at
+every commit point, so the filler states add no multiplexer in front of their
+adders.
 
 Synthesis builds adders as ripple chains of about 55 ps per bit at this corner,
 so the wide differences of the ring space check are taken in 16-bit halves, the
@@ -479,5 +525,4 @@ with the upper half formed for both carries.
 Known limitations
 -----------------
 
-* The I16x16 filler MBs of an early close in an IDR picture are not built.
 * A ring size that is not a multiple of 16 bytes is not supported.

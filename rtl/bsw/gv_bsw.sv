@@ -19,6 +19,11 @@ module gv_bsw
   localparam int unsigned WaitW = 4;
   localparam int unsigned MbLayerW = 16;
 
+  // I16x16 filler MB of an IDR close: mb_type ue(3), DC chroma ue(0), mb_qp_delta se(0)
+  // and the DC coeff_token of nC 0 with no coefficients
+  localparam logic [31:0] FillerBits = 32'b0010_0111;
+  localparam logic [5:0] FillerLen = 6'd8;
+
   typedef enum logic [4:0] {
     ST_IDLE,
     ST_SETUP,
@@ -43,7 +48,11 @@ module gv_bsw
     ST_FLUSH,
     ST_FLUSH_WAIT,
     ST_DONE,
-    ST_DROP
+    ST_DROP,
+    ST_FILL_MB,
+    ST_FILL_DRAIN,
+    ST_FILL_CHECK,
+    ST_FILL_DECIDE
   } state_e;
 
   state_e state;
@@ -61,6 +70,7 @@ module gv_bsw
   status_e status;
   logic abort_pending;
   logic closing_picture;
+  logic filling;
   logic [31:0] pic_bytes;
   logic [15:0] slices;
   logic [MbAddrW-1:0] committed_mbs;
@@ -98,30 +108,18 @@ module gv_bsw
   gv_chunk_t pack_in_chunk;
   logic pack_mb_bits_valid;
   logic [5:0] pack_mb_bits;
-  logic pack_out_valid;
-  logic pack_out_ready;
-  logic [7:0] pack_out_byte;
   logic pack_quiet;
   logic [2:0] carry_bits;
   logic [ByteCountW-1:0] mark_bytes;
   logic [AcctBitsW-1:0] mark_bits;
   logic mark;
   logic restore;
-  logic stage_out_valid;
-  logic stage_out_ready;
-  logic [7:0] stage_out_byte;
   logic stage_empty;
   logic ring_start_pulse;
   logic ring_flush;
   logic ring_flushed;
   logic [31:0] ring_write_ptr;
   logic ring_fatal;
-
-  // verilator lint_off UNUSEDSIGNAL
-  // read by the bound checker only
-  logic pack_out_raw;
-  logic ring_outstanding_none;
-  // verilator lint_on UNUSEDSIGNAL
   logic cap_fail;
   logic ring_fail;
   logic room_fail;
@@ -130,6 +128,9 @@ module gv_bsw
   logic bits_taken;
   logic stale_mb;
   logic commit_now;
+  logic filler_commit;
+  logic fill_more;
+  logic close_slice_hdr;
   logic last_mb;
   logic row_end;
 
@@ -159,12 +160,21 @@ module gv_bsw
       end
     end else if (state == ST_DROP) begin
       bits_in.ready = 1'b1;
+    end else if (state == ST_FILL_MB) begin
+      pack_in_valid = 1'b1;
+      pack_in_chunk = '{bits: FillerBits, len: FillerLen, align: 1'b0, raw: 1'b0, mb: 1'b0};
+      hdr_ready = 1'b0;
     end
   end
 
   assign bits_taken = bits_in.valid && bits_in.ready;
   assign mb_fire = bits_taken && bits_in.mb_last && (state == ST_MB_BITS);
   assign commit_now = (state == ST_DECIDE) && !over_limit && !ring_fail && !(cap_fail && in_slice);
+
+  // the closing reserve already holds the fillers, so only the cap is checked
+  assign filler_commit = (state == ST_FILL_DECIDE) && !(cap_fail && in_slice);
+  assign fill_more = filling && (next_mb != total_mbs);
+  assign close_slice_hdr = (state == ST_ABORT_HDR) || (state == ST_ABORT_WAIT);
 
   // no picture is taken in the first cycle out of reset
   always_ff @(posedge clk) begin
@@ -176,6 +186,23 @@ module gv_bsw
   end
 
   assign pic_in.ready = running && (state == ST_IDLE);
+
+  // byte counts, advanced at every commit point
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pic_bytes   <= '0;
+      slice_bytes <= '0;
+    end else begin
+      if (pic_in.valid && pic_in.ready) begin
+        pic_bytes <= '0;
+      end else if (mark) begin
+        pic_bytes <= pic_bytes + 32'(mark_bytes);
+      end
+      if (commit_now || filler_commit) begin
+        slice_bytes <= in_slice ? slice_bytes + 32'(mark_bytes) : 32'(mark_bytes);
+      end
+    end
+  end
 
   // picture sequencing
   always_ff @(posedge clk) begin
@@ -191,13 +218,12 @@ module gv_bsw
       status <= STATUS_OK;
       abort_pending <= 1'b0;
       closing_picture <= 1'b0;
-      pic_bytes <= '0;
+      filling <= 1'b0;
       slices <= '0;
       committed_mbs <= '0;
       fillers <= '0;
       next_mb <= '0;
       in_slice <= 1'b0;
-      slice_bytes <= '0;
       pending_run <= '0;
       cur_rec <= '0;
       cur_kind <= MB_P_SKIP;
@@ -230,13 +256,12 @@ module gv_bsw
             status <= STATUS_OK;
             abort_pending <= 1'b0;
             closing_picture <= 1'b0;
-            pic_bytes <= '0;
+            filling <= 1'b0;
             slices <= '0;
             committed_mbs <= '0;
             fillers <= '0;
             next_mb <= '0;
             in_slice <= 1'b0;
-            slice_bytes <= '0;
             pending_run <= '0;
             drop_valid <= 1'b0;
           end
@@ -275,7 +300,6 @@ module gv_bsw
 
         ST_PS_END: begin
           if (!hdr_busy && pack_quiet) begin
-            pic_bytes <= pic_bytes + 32'(mark_bytes);
             state <= ST_MB_WAIT;
           end
         end
@@ -355,6 +379,9 @@ module gv_bsw
 
         ST_DECIDE: begin
           if (over_limit) begin
+            // the MB is gone, so nothing after it may be discarded as its excess
+            mb_layer_bits <= '0;
+            over_limit <= 1'b0;
             drop_valid <= 1'b1;
             drop_epoch <= cur_rec.epoch;
             state <= ST_MB_WAIT;
@@ -366,8 +393,6 @@ module gv_bsw
             drop_epoch <= cur_rec.epoch;
             state <= ST_CLOSE_RUN;
           end else begin
-            pic_bytes <= pic_bytes + 32'(mark_bytes);
-            slice_bytes <= in_slice ? slice_bytes + 32'(mark_bytes) : 32'(mark_bytes);
             in_slice <= 1'b1;
             if (!in_slice) begin
               slices <= slices + 1'b1;
@@ -384,15 +409,17 @@ module gv_bsw
           end
         end
 
-        // early close: the rest of a P picture becomes one skip run
+        // early close: the rest of a P picture becomes one skip run, the rest of
+        // an IDR picture I16x16 fillers in slices of their own
         ST_ABORT: begin
           closing_picture <= 1'b1;
+          fillers <= total_mbs - next_mb;
           if (p_pic) begin
-            fillers <= total_mbs - next_mb;
             pending_run <= pending_run + (MbAddrW + 1)'(total_mbs - next_mb);
             state <= in_slice ? ST_CLOSE_RUN : ST_ABORT_HDR;
           end else begin
-            state <= in_slice ? ST_CLOSE_TRAIL : ST_FLUSH;
+            filling <= 1'b1;
+            state   <= in_slice ? ST_CLOSE_TRAIL : ST_ABORT_HDR;
           end
         end
 
@@ -405,7 +432,38 @@ module gv_bsw
         ST_ABORT_WAIT: begin
           if (!hdr_busy) begin
             slices <= slices + 1'b1;
-            state  <= ST_CLOSE_RUN;
+            state  <= p_pic ? ST_CLOSE_RUN : ST_FILL_MB;
+          end
+        end
+
+        ST_FILL_MB: begin
+          if (pack_in_ready) begin
+            state <= ST_FILL_DRAIN;
+          end
+        end
+
+        ST_FILL_DRAIN: begin
+          if (pack_quiet) begin
+            state <= ST_FILL_CHECK;
+            wait_count <= '0;
+          end
+        end
+
+        ST_FILL_CHECK: begin
+          wait_count <= wait_count + 1'b1;
+          if (wait_count == WaitW'(CheckCycles - 1)) begin
+            state <= ST_FILL_DECIDE;
+          end
+        end
+
+        // a filler over the cap closes the slice and opens the next one with itself
+        ST_FILL_DECIDE: begin
+          if (filler_commit) begin
+            in_slice <= 1'b1;
+            next_mb <= next_mb + 1'b1;
+            state <= (next_mb == total_mbs - 1'b1) ? ST_CLOSE_TRAIL : ST_FILL_MB;
+          end else begin
+            state <= ST_CLOSE_TRAIL;
           end
         end
 
@@ -423,10 +481,13 @@ module gv_bsw
 
         ST_CLOSE_WAIT: begin
           if (!hdr_busy && pack_quiet) begin
-            pic_bytes <= pic_bytes + 32'(mark_bytes);
             in_slice <= 1'b0;
             pending_run <= '0;
-            state <= closing_picture ? ST_FLUSH : ST_MB_WAIT;
+            if (fill_more) begin
+              state <= ST_ABORT_HDR;
+            end else begin
+              state <= closing_picture ? ST_FLUSH : ST_MB_WAIT;
+            end
           end
         end
 
@@ -461,50 +522,28 @@ module gv_bsw
   end
 
   // header requests
+  assign hdr_start = (state inside {ST_SPS, ST_PPS, ST_SLICE_HDR, ST_ABORT_HDR, ST_RUN,
+      ST_CLOSE_TRAIL}) || (state == ST_CLOSE_RUN && p_pic && pending_run != '0);
+
   always_comb begin
-    hdr_start = 1'b0;
-    hdr_cmd = HDR_TRAIL;
-    hdr_first_mb = cur_rec.mb_addr;
-    hdr_qp = cur_rec.qp;
     case (state)
-      ST_SPS: begin
-        hdr_start = 1'b1;
-        hdr_cmd   = HDR_SPS;
-      end
-      ST_PPS: begin
-        hdr_start = 1'b1;
-        hdr_cmd   = HDR_PPS;
-      end
-      ST_SLICE_HDR: begin
-        hdr_start = 1'b1;
-        hdr_cmd   = HDR_SLICE;
-      end
-      ST_ABORT_HDR: begin
-        hdr_start = 1'b1;
-        hdr_cmd = HDR_SLICE;
-        hdr_first_mb = next_mb;
-        hdr_qp = pic.qp;
-      end
-      ST_RUN: begin
-        hdr_start = 1'b1;
-        hdr_cmd   = HDR_RUN;
-      end
-      ST_CLOSE_RUN: begin
-        hdr_start = p_pic && (pending_run != '0);
-        hdr_cmd   = HDR_RUN;
-      end
-      ST_CLOSE_TRAIL: begin
-        hdr_start = 1'b1;
-        hdr_cmd   = HDR_TRAIL;
-      end
-      default: ;
+      ST_SPS: hdr_cmd = HDR_SPS;
+      ST_PPS: hdr_cmd = HDR_PPS;
+      ST_SLICE_HDR, ST_ABORT_HDR: hdr_cmd = HDR_SLICE;
+      ST_RUN, ST_CLOSE_RUN: hdr_cmd = HDR_RUN;
+      default: hdr_cmd = HDR_TRAIL;
     endcase
   end
 
+  // the header registers both fields while it runs, so they hold through the wait
+  assign hdr_first_mb = close_slice_hdr ? next_mb : cur_rec.mb_addr;
+  assign hdr_qp = close_slice_hdr ? pic.qp : cur_rec.qp;
+
   // commit points
-  assign mark = (state == ST_PS_END && !hdr_busy && pack_quiet) || commit_now ||
+  assign mark = (state == ST_PS_END && !hdr_busy && pack_quiet) || commit_now || filler_commit ||
       (state == ST_CLOSE_WAIT && !hdr_busy && pack_quiet);
-  assign restore = (state == ST_DECIDE) && !commit_now;
+  assign restore = ((state == ST_DECIDE) && !commit_now) ||
+      ((state == ST_FILL_DECIDE) && !filler_commit);
 
   gv_bsw_hdr u_hdr (
       .clk      (clk),
@@ -522,63 +561,34 @@ module gv_bsw
       .out_chunk(hdr_chunk)
   );
 
-  gv_bsw_pack u_pack (
+  assign ring_start_pulse = (state == ST_SETUP) && (wait_count == '0);
+  assign ring_flush = (state == ST_FLUSH) && stage_empty;
+
+  gv_bsw_bytes u_bytes (
       .clk          (clk),
       .rst_n        (rst_n),
-      .clear        (ring_start_pulse),
+      .start        (ring_start_pulse),
+      .start_ptr    (ring.wr_ptr[pic.stream]),
+      .ring_base    (pic.cfg.ring_base),
+      .ring_size    (pic.cfg.ring_size),
       .in_valid     (pack_in_valid),
       .in_ready     (pack_in_ready),
       .in_chunk     (pack_in_chunk),
       .mb_bits_valid(pack_mb_bits_valid),
       .mb_bits      (pack_mb_bits),
-      .out_valid    (pack_out_valid),
-      .out_ready    (pack_out_ready),
-      .out_byte     (pack_out_byte),
-      .out_raw      (pack_out_raw),
+      .discard      (over_limit),
       .mark         (mark),
       .restore      (restore),
       .quiet        (pack_quiet),
       .carry_bits   (carry_bits),
       .mark_bytes   (mark_bytes),
-      .mark_bits    (mark_bits)
-  );
-
-  gv_bsw_stage #(
-      .Depth(StageBytes)
-  ) u_stage (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (pack_out_valid),
-      .in_ready (pack_out_ready),
-      .in_byte  (pack_out_byte),
-      .discard  (over_limit),
-      .commit   (mark),
-      .rollback (restore),
-      .out_valid(stage_out_valid),
-      .out_ready(stage_out_ready),
-      .out_byte (stage_out_byte),
-      .empty    (stage_empty)
-  );
-
-  assign ring_start_pulse = (state == ST_SETUP) && (wait_count == '0);
-  assign ring_flush = (state == ST_FLUSH) && stage_empty;
-
-  gv_bsw_ring u_ring (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .start    (ring_start_pulse),
-      .start_ptr(ring.wr_ptr[pic.stream]),
-      .ring_base(pic.cfg.ring_base),
-      .ring_size(pic.cfg.ring_size),
-      .in_valid (stage_out_valid),
-      .in_ready (stage_out_ready),
-      .in_byte  (stage_out_byte),
-      .flush    (ring_flush),
-      .flushed  (ring_flushed),
-      .write_ptr(ring_write_ptr),
-      .fatal    (ring_fatal),
-      .idle     (ring_outstanding_none),
-      .wr       (ring_wr)
+      .mark_bits    (mark_bits),
+      .stage_empty  (stage_empty),
+      .flush        (ring_flush),
+      .flushed      (ring_flushed),
+      .write_ptr    (ring_write_ptr),
+      .fatal        (ring_fatal),
+      .wr           (ring_wr)
   );
 
   gv_bsw_check u_check (
@@ -634,7 +644,7 @@ module gv_bsw
   assign acct.mb_addr = cur_rec.mb_addr;
   assign acct.mb_y = cur_rec.mb_y;
   assign acct.row_end = commit_now && row_end;
-  assign acct.pic_end = (state == ST_CLOSE_WAIT) && closing_picture;
+  assign acct.pic_end = (state == ST_CLOSE_WAIT) && closing_picture && !fill_more;
   assign acct.bytes = mark_bytes;
   assign acct.bits = mark_bits;
 

@@ -3,6 +3,8 @@ module tb_bsw;
 
   localparam int unsigned WatchdogCycles = 3_000_000;
   localparam int unsigned PcmBits = 3200;
+  // I16x16 with DC prediction and no residual: mb_type, chroma mode, mb_qp_delta, coeff_token
+  localparam int unsigned FillerMb = 8'b0010_0111;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -60,6 +62,7 @@ module tb_bsw;
   mb_desc pcm_mbs[$];
   int unsigned mb_qp[$];
   int abort_after;
+  bit close_after_cap;
   bit use_pcm[int];
   bit first_flag[int];
 
@@ -80,6 +83,7 @@ module tb_bsw;
   int unsigned exp_kind[$];
   int unsigned exp_addr[$];
   int exp_slices;
+  int exp_need[$];
 
   // ---------------------------------------------------------------- model
   typedef bit bitq_t[$];
@@ -233,6 +237,7 @@ module tb_bsw;
     exp_bytes.delete();
     exp_kind.delete();
     exp_addr.delete();
+    exp_need.delete();
     exp_slices = 0;
     if (pic.pic_type == PIC_IDR || pic.new_sps) begin
       emit_nal(8'h67, sps_rbsp());
@@ -248,7 +253,11 @@ module tb_bsw;
       int run_end;
       int nb;
       int close_cost;
-      if (abort_after >= 0 && m >= abort_after) break;
+      bit closing;
+      // at the close the writer may already have decided the next MB, and when
+      // that was a cap replay its slice is closed before the picture
+      closing = abort_after >= 0 && m >= abort_after;
+      if (closing && !close_after_cap) break;
       d = pcm_now.exists(m) ? pcm_mbs[m] : mbs[m];
       t = rbsp;
       if (!in_slice) slice_header(t, m, mb_qp[m]);
@@ -281,10 +290,13 @@ module tb_bsw;
         exp_kind.push_back(COMMIT_REPLAY_CAP);
         exp_addr.push_back(m);
         close_slice(rbsp, pending, in_slice);
+        if (closing) break;
         continue;
       end
+      if (closing) break;
       exp_kind.push_back(COMMIT_OK);
       exp_addr.push_back(m);
+      exp_need.push_back(count + close_cost);
       if (!in_slice) exp_slices++;
       rbsp = t;
       pending = pend_after;
@@ -299,6 +311,29 @@ module tb_bsw;
           exp_slices++;
         end
         pending += n_mbs - m;
+      end else begin
+        // I16x16 fillers in slices of their own, each slice within the cap
+        if (in_slice) close_slice(rbsp, pending, in_slice);
+        while (m < n_mbs) begin
+          bitq_t t;
+          int count;
+          int nb;
+          int close_cost;
+          t = rbsp;
+          if (!in_slice) slice_header(t, m, pic.qp);
+          put_u(t, FillerMb, 8);
+          count = 5 + ep_len(t);
+          nb = (t.size() % 8 + 1 + 7) / 8;
+          close_cost = nb + 1 + (nb - 1) / 3;
+          if (in_slice && cap != 0 && count + close_cost > cap) begin
+            close_slice(rbsp, pending, in_slice);
+            continue;
+          end
+          if (!in_slice) exp_slices++;
+          rbsp = t;
+          in_slice = 1;
+          m++;
+        end
       end
     end
     if (in_slice) close_slice(rbsp, pending, in_slice);
@@ -430,6 +465,11 @@ module tb_bsw;
   int unsigned kind_count[4];
   int unsigned dropped_mbs;
   int unsigned retried_bursts;
+  int abort_on_kind = -1;
+  int unsigned close_headers[2];
+  int unsigned filler_mbs;
+  int unsigned filler_cycles;
+  int unsigned filler_decisions;
 
   always @(posedge clk) begin
     if (rst_n && commit_if.valid) begin
@@ -455,6 +495,7 @@ module tb_bsw;
         event_index++;
       end
       kind_count[c.kind]++;
+      if (abort_on_kind >= 0 && int'(c.kind) == abort_on_kind) close_req <= 1'b1;
       case (c.kind)
         COMMIT_OK: committed = m + 1;
         COMMIT_REPLAY_CAP: begin
@@ -592,6 +633,12 @@ module tb_bsw;
     if (rst_n && dut.state == dut.ST_DROP && bits_if.valid && bits_if.ready && bits_if.mb_last)
       dropped_mbs++;
     if (rst_n && wr_if.bvalid && wr_if.berr) retried_bursts++;
+    if (rst_n && dut.state == dut.ST_ABORT_HDR && !dut.hdr_busy)
+      close_headers[pic.pic_type==PIC_IDR]++;
+    if (rst_n && dut.state inside {dut.ST_FILL_MB, dut.ST_FILL_DRAIN, dut.ST_FILL_CHECK,
+        dut.ST_FILL_DECIDE})
+      filler_cycles++;
+    if (rst_n && dut.state == dut.ST_FILL_DECIDE) filler_decisions++;
   end
 
   always @(posedge clk) begin
@@ -718,6 +765,11 @@ module tb_bsw;
     for (int k = 0; k + 1 < starts.size(); k++) begin
       byte unsigned nal[$] = b[starts[k]:starts[k+1]-1];
       int first_mb = 0;
+      if (nal.size() > 5 && (nal[4] == 8'h65 || nal[4] == 8'h61) && pic.cfg.slice_cap != 0 &&
+          nal.size() > pic.cfg.slice_cap) begin
+        fail($sformatf(
+             "slice NAL unit of %0d bytes over the cap of %0d", nal.size(), pic.cfg.slice_cap));
+      end
       if (nal.size() > 5 && (nal[4] == 8'h65 || nal[4] == 8'h61)) begin
         rd_q.delete();
         for (int i = 5; i < 10 && i < nal.size(); i++)
@@ -763,6 +815,7 @@ module tb_bsw;
     use_pcm.delete();
     first_flag.delete();
     abort_after = -1;
+    close_after_cap = 0;
     for (int m = 0; m < n_mbs; m++) begin
       mb_qp.push_back(pic.qp + ((m / cols) % 3) - 1);
       pcm_mbs.push_back(pcm_mb());
@@ -784,6 +837,8 @@ module tb_bsw;
     status_e st;
     int bytes;
     int committed_mbs;
+    int slices;
+    int fillers;
     bit idr_next;
     next_to_send = 0;
     committed = 0;
@@ -812,6 +867,8 @@ module tb_bsw;
     st = done_if.status;
     bytes = done_if.bytes;
     committed_mbs = done_if.committed_mbs;
+    slices = done_if.slices;
+    fillers = done_if.fillers;
     idr_next = done_if.idr_next;
     if (done_if.ring_start != start_ptr) fail("done ring_start");
     if (done_if.stream != pic.stream || done_if.job_id != pic.job_id) fail("done identity");
@@ -820,12 +877,21 @@ module tb_bsw;
     @(posedge clk);
     done_if.ready <= 1'b0;
     close_req <= 1'b0;
+    abort_on_kind = -1;
     @(posedge clk);
 
     if (st == STATUS_ABORTED || st == STATUS_RING_FULL) begin
-      // the model reproduces the picture from the committed count
+      // the model reproduces the picture from the committed count, and from the
+      // slice count whether a cap replay came just before the close
       abort_after = committed_mbs;
+      close_after_cap = 0;
       build_expected();
+      if (exp_slices != slices) begin
+        close_after_cap = 1;
+        build_expected();
+      end
+      if (fillers != n_mbs - committed_mbs) fail($sformatf("%0d fillers reported", fillers));
+      filler_mbs += fillers;
     end
     if (st != expect_status) fail($sformatf("status %0d, expected %0d", st, expect_status));
     if (st == STATUS_RING_NO_ROOM || st == STATUS_RING_ERROR) begin
@@ -844,7 +910,7 @@ module tb_bsw;
         end
       end
       if (acct_bits_total - bits_before != 8 * bytes) fail("accounted bits differ from the bytes");
-      if (done_if.slices != exp_slices && st == STATUS_OK) fail("slice count");
+      if (slices != exp_slices) fail($sformatf("%0d slices, expected %0d", slices, exp_slices));
       parse_headers(got);
       if (st == STATUS_OK && committed_mbs != n_mbs) fail("committed MB count");
     end
@@ -980,6 +1046,78 @@ module tb_bsw;
     consume   = 1;
     rd_ptr[1] = wr_ptr[1];
 
+    // aborts in mid-slice with a cap, and right after a cap replay, where the
+    // close opens a slice of its own
+    for (int k = 0; k < 4; k++) begin
+      new_picture(STREAM_MAIN, k % 2 ? PIC_IDR : PIC_P, 6, 4, 0, 16384);
+      pic.cfg.slice_cap = 16'($urandom_range(150, 260));
+      fill_content(20, -1);
+      run_picture(STATUS_ABORTED, 3 + 5 * k);
+    end
+    for (int k = 0; k < 4; k++) begin
+      new_picture(STREAM_MAIN, k % 2 ? PIC_IDR : PIC_P, 6, 4, 0, 16384);
+      pic.cfg.slice_cap = 16'($urandom_range(90, 140));
+      fill_content(10, 0);
+      abort_on_kind = COMMIT_REPLAY_CAP;
+      run_picture(STATUS_ABORTED);
+    end
+
+    // an abort right after a PCM replay decision
+    for (int k = 0; k < 2; k++) begin
+      new_picture(STREAM_MAIN, k ? PIC_IDR : PIC_P, 5, 3, 0, 16384);
+      fill_content(20, 0);
+      mbs[4] = big_mb(3400);
+      abort_on_kind = COMMIT_REPLAY_PCM;
+      run_picture(STATUS_ABORTED);
+    end
+
+    // the open slice is within a few bytes of its cap when the picture closes:
+    // the cap is 0 to 3 bytes above what the slice needs to close after MB 4
+    for (int k = 0; k < 16; k++) begin
+      mb_desc saved[$];
+      int cap;
+      new_picture(STREAM_MAIN, k < 8 ? PIC_P : PIC_IDR, 6, 4, 0, 16384);
+      for (int m = 0; m < n_mbs; m++) mbs.push_back(big_mb(160));
+      build_expected();
+      cap   = exp_need[4] + k % 4;
+      saved = mbs;
+      new_picture(STREAM_MAIN, k < 8 ? PIC_P : PIC_IDR, 6, 4, cap, 16384);
+      mbs = saved;
+      if (k % 8 < 4) begin
+        run_picture(STATUS_ABORTED, 5);
+      end else begin
+        abort_on_kind = COMMIT_REPLAY_CAP;
+        run_picture(STATUS_ABORTED);
+      end
+    end
+
+    // fillers of an IDR picture over many capped slices
+    new_picture(STREAM_MAIN, PIC_IDR, 20, 8, 48, 16384);
+    fill_content(0, 0);
+    for (int m = 0; m < 3; m++) mbs[m] = big_mb(120);
+    run_picture(STATUS_ABORTED, 3);
+
+    // ring exhaustion with a cap, the free space swept so that it runs out on the
+    // first MB of a slice as well as inside one
+    consume = 0;
+    for (int k = 0; k < 24; k++) begin
+      int free_bytes;
+      new_picture(STREAM_PREVIEW, k < 12 ? PIC_P : PIC_IDR, 8, 4, 230, 1024);
+      for (int m = 0; m < n_mbs; m++) mbs.push_back(big_mb(400));
+      free_bytes = (k < 12 ? 420 : 560) + 5 * (k % 12);
+      rd_ptr[1]  = ptr_sub(wr_ptr[1], 1024 - free_bytes);
+      run_picture(STATUS_RING_FULL);
+      rd_ptr[1] = wr_ptr[1];
+    end
+    consume = 1;
+    if (close_headers[0] == 0 || close_headers[1] == 0) begin
+      fail($sformatf(
+           "closing slice headers: %0d in P and %0d in IDR pictures",
+           close_headers[0],
+           close_headers[1]
+           ));
+    end
+
     // reset in mid-picture, then a picture offered in the first cycle after reset
     new_picture(STREAM_MAIN, PIC_IDR, 6, 4, 0, 16384);
     fill_content(0, 0);
@@ -1017,6 +1155,9 @@ module tb_bsw;
         "commits %0d, cap replays %0d, PCM replays %0d, closed %0d, stale MBs dropped %0d, failed bursts %0d",
         kind_count[COMMIT_OK], kind_count[COMMIT_REPLAY_CAP], kind_count[COMMIT_REPLAY_PCM],
         kind_count[COMMIT_CLOSED], dropped_mbs, retried_bursts);
+    $display(
+        "closing slice headers %0d in P and %0d in IDR pictures, %0d MBs closed, %0d I16x16 filler decisions in %0d cycles",
+        close_headers[0], close_headers[1], filler_mbs, filler_decisions, filler_cycles);
     if (errors == 0) begin
       $display("TB_RESULT: PASS");
       $finish;
