@@ -79,7 +79,7 @@ Only the blocks that the MB codes are read, in coding order, and within a
 block the scan index counts down, so the levels arrive in the order in which
 CAVLC codes them. Levels of blocks that are not coded, the DC position of AC
 blocks and scan indices 4 to 15 of the chroma DC blocks are never read. A level
-must lie within plus or minus 2063.
+must lie within plus or minus 2063, which the bound checker asserts on every read.
 
 For I_PCM the same port returns samples in bits 7:0 of ``lvl_data``:
 addresses 0 to 255 hold luma in raster order, 256 to 319 Cb and 320 to 383 Cr.
@@ -292,5 +292,8 @@ concurrent assertion.
      - ``mb_bits`` equals the sum of ``len`` over the MB's chunks
    * - ``a_align_pcm_once``
      - ``align`` appears only in I_PCM MBs, at most once per MB
+   * - ``a_level_clamp``
+     - every level read from the level buffer lies within plus or minus
+       2063, the clamp of S3, beyond which the coder would code it wrongly
    * - ``a_item_room``, ``a_chunk_room``
      - the block queue and the chunk buffer are never written when full

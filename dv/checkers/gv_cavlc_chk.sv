@@ -153,6 +153,18 @@ module gv_cavlc_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     rst_n && bits_valid && align |-> (mb_kind == MB_I_PCM) && !aligned_seen);
 
+  // levels within the clamp of S3, beyond which CAVLC codes them wrongly; the
+  // scan unit's own strobe and level are reached upwards from the bound instance
+  logic level_strobe;
+  logic signed [LevelW-1:0] level_read;
+
+  assign level_strobe = u_scan.tag_valid;
+  assign level_read   = u_scan.level_in;
+
+  a_level_clamp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && level_strobe |-> (level_read >= -LevelClamp) && (level_read <= LevelClamp));
+
   // internal buffers
   a_item_room :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && item_push |-> item_count < 2'(ItemDepth));
