@@ -262,7 +262,39 @@ Addresses are added in 16-bit halves, to keep every add inside one cycle. The
 carry out of the low half of a row address enters the high half one row later,
 and the address is completed as it enters the output stage. The addresses of
 the next MB row are summed in two cycles while the current row runs, and the
-chroma base carries between setup steps in the same way.
+chroma base carries between setup steps in the same way. The sums are correct
+only two cycles after the row addresses change, which holds because a new MB
+row starts at least one MB after the previous one. The bound checker asserts
+that the sums equal the row addresses plus 13, 16, 7 and 8 strides whenever a
+new MB row starts.
+
+Modules
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Function
+   * - ``gv_dbf``
+     - MB sequencing, the output segment order, the line schedule and the
+       left neighbour registers
+   * - ``gv_dbf_geom``
+     - picture geometry, chroma base and the row addresses, with
+       ``gv_dbf_addr_add`` for the next MB row
+   * - ``gv_dbf_bs``
+     - boundary strengths and average QPs
+   * - ``gv_dbf_tile``
+     - the sample tile with its line and row multiplexers
+   * - ``gv_dbf_edge``
+     - the five-stage edge filter
+   * - ``gv_dbf_lines``
+     - the luma and chroma line buffers and the edge row, with their read
+       and write ports
+   * - ``gv_dbf_out``
+     - output segment addresses, the output stage and the write queue
+       (``gv_dbf_wrq``)
 
 Line buffers
 ------------
@@ -372,3 +404,7 @@ The bound checker ``gv_dbf_chk`` asserts:
        row that the write queue cannot take
    * - completion
      - ``pic_done`` comes with no write outstanding
+   * - next row
+     - when a new MB row starts, the summed addresses of the next row equal
+       the current row addresses plus 13 and 16 strides (luma) and 7 and 8
+       strides (chroma)

@@ -24,7 +24,15 @@ module gv_dbf_chk
     input logic                      idle,
     input logic                      mb_start,
     input logic                      mb_busy,
-    input logic                      write_stall
+    input logic                      write_stall,
+    input logic                      row_advance,
+    input logic       [ StrideW-1:0] stride,
+    input logic       [   AddrW-1:0] luma_row_addr,
+    input logic       [   AddrW-1:0] chroma_row_addr,
+    input logic       [   AddrW-1:0] luma_top_next,
+    input logic       [   AddrW-1:0] luma_row_next,
+    input logic       [   AddrW-1:0] chroma_top_next,
+    input logic       [   AddrW-1:0] chroma_row_next
 );
 
   localparam int unsigned PageBytes = 4096;
@@ -189,6 +197,19 @@ module gv_dbf_chk
 
   a_done_drained :
   assert property (@(posedge clk) disable iff (!rst_n) pic_done |-> outstanding == 0 && open)
+  else gv_chk_pkg::fail($sformatf("%m"));
+
+  // the next MB row's addresses are summed over two cycles, so they must have
+  // settled from the current row's addresses by the time a new row starts
+  logic [AddrW-1:0] stride_wide;
+  assign stride_wide = AddrW'(stride);
+
+  a_next_row_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_advance |-> luma_top_next == luma_row_addr + 13 * stride_wide
+      && luma_row_next == luma_row_addr + 16 * stride_wide
+      && chroma_top_next == chroma_row_addr + 7 * stride_wide
+      && chroma_row_next == chroma_row_addr + 8 * stride_wide)
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_idle_closed :

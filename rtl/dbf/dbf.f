@@ -6,4 +6,6 @@ rtl/dbf/gv_dbf_tile.sv
 rtl/dbf/gv_dbf_wrq.sv
 rtl/dbf/gv_dbf_addr_add.sv
 rtl/dbf/gv_dbf_geom.sv
+rtl/dbf/gv_dbf_lines.sv
+rtl/dbf/gv_dbf_out.sv
 rtl/dbf/gv_dbf.sv

@@ -12,25 +12,14 @@ module gv_dbf
     output logic            idle
 );
 
-  localparam int unsigned LoadCountW = 5;
   localparam int unsigned IssueCountW = 8;
   localparam int unsigned FilterLines = 192;
   localparam int unsigned FilterDrain = 5;
-  localparam int unsigned LumaLineDepth = 4 * MaxMbCols;
-  localparam int unsigned ChromaLineDepth = 2 * MaxMbCols;
-  localparam int unsigned LumaLineAddrW = $clog2(LumaLineDepth);
-  localparam int unsigned ChromaLineAddrW = $clog2(ChromaLineDepth);
-  localparam int unsigned EdgeAddrW = $clog2(MaxMbCols);
   localparam int unsigned SetupSteps = MbRowsW;
-  localparam int unsigned HalfW = AddrW / 2;
-  localparam logic [2:0] LineSteps = 3'd6;
   localparam logic [LoadCountW-1:0] LoadLast = LoadCountW'(PixRows);
   localparam logic [1:0] PlaneLuma = 2'd0;
   localparam logic [1:0] PlaneCb = 2'd1;
   localparam logic [1:0] PlaneCr = 2'd2;
-  localparam logic [1:0] RegionTop = 2'd0;
-  localparam logic [1:0] RegionLeft = 2'd1;
-  localparam logic [1:0] RegionCur = 2'd2;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -42,26 +31,12 @@ module gv_dbf
     ST_DRAIN
   } state_e;
 
-  typedef enum logic [3:0] {
-    SEG_TOP_LUMA,
-    SEG_TOP_CHROMA,
-    SEG_LEFT_LUMA,
-    SEG_LEFT_CHROMA,
-    SEG_CUR_LUMA,
-    SEG_CUR_CHROMA,
-    SEG_LINE_LEFT,
-    SEG_LINE_CUR,
-    SEG_EDGE
-  } seg_e;
-
   state_e state;
   logic done_pulse;
   logic err_pulse;
   seg_e seg;
   logic seg_primed;
   logic seg_started;
-  logic [HalfW:0] seg_start_low;
-  logic [HalfW-1:0] seg_start_high;
 
   // picture geometry and addresses
   logic [MbXW-1:0] last_col;
@@ -89,29 +64,16 @@ module gv_dbf
   logic [IssueCountW-1:0] issue_count;
 
   // writes
-  logic [HalfW-1:0] out_low;
-  logic [HalfW-1:0] out_high;
-  logic out_carry;
-  logic [3:0] out_row;
-  logic [3:0] out_row_last;
-  logic [3:0] tile_row;
-  logic [2:0] line_count;
   logic out_chroma;
   logic [1:0] out_region;
+  logic [3:0] tile_row;
   logic [AxiDataW-1:0] out_data;
-  logic out_beat;
-  logic out_fetch;
-  logic line_step;
-  logic stage_free;
-  logic stage_valid;
-  logic [AddrW-1:0] stage_addr;
-  logic [AxiDataW-1:0] stage_data;
   logic stage_line_we;
   logic stage_line_chroma;
   logic [LumaLineAddrW-1:0] stage_luma_addr;
   logic [ChromaLineAddrW-1:0] stage_chroma_addr;
-  logic push_ready;
-  logic queue_empty;
+  logic [AxiDataW-1:0] stage_data;
+  logic pipe_empty;
   logic wr_error;
 
   assign cur_has_top = (cur.mb_y != '0);
@@ -150,15 +112,11 @@ module gv_dbf
     return next;
   endfunction
 
-  function automatic logic seg_is_line(input seg_e s);
-    return (s == SEG_LINE_LEFT) || (s == SEG_LINE_CUR);
-  endfunction
-
   // control
   logic mb_start;
   logic filter_done;
   logic out_seg_done;
-  logic pipe_empty;
+  logic edge_write;
 
   // registers clear only at the first edge of reset, so their outputs are gated
   assign pic.ready = rst_n && (state == ST_IDLE);
@@ -166,14 +124,7 @@ module gv_dbf
   assign pic_err = rst_n && err_pulse;
   assign mb_start = (state == ST_WAIT) && mb.valid;
   assign filter_done = (issue_count == IssueCountW'(FilterLines + FilterDrain - 1));
-  assign out_beat = (state == ST_OUT) && seg_started && !seg_is_line(seg) && (seg != SEG_EDGE);
-  assign stage_free = !stage_valid || push_ready;
-  assign out_fetch = out_beat && stage_free;
-  assign out_seg_done = (state == ST_OUT) && seg_started && (seg_is_line(
-      seg
-  ) ? ((line_count == LineSteps - 1) && line_step) :
-      ((out_row == out_row_last) && (out_fetch || (seg == SEG_EDGE))));
-  assign pipe_empty = queue_empty && !stage_valid;
+  assign edge_write = (state == ST_OUT) && (seg == SEG_EDGE) && seg_started;
   assign idle = (state == ST_IDLE) && pipe_empty;
 
   always_ff @(posedge clk) begin
@@ -295,7 +246,7 @@ module gv_dbf
     if (mb_start) begin
       cur <= mb.rec;
     end
-    if ((state == ST_OUT) && (seg == SEG_EDGE) && seg_started) begin
+    if (edge_write) begin
       left_info.intra <= cur.intra;
       left_info.qp <= cur.qp;
       left_info.nz <= {cur.nz[15], cur.nz[11], cur.nz[7], cur.nz[3]};
@@ -305,111 +256,36 @@ module gv_dbf
   end
 
   // sample loads, line buffer and edge row reads
-  logic luma_line_en;
-  logic luma_line_we;
-  logic [LumaLineAddrW-1:0] luma_line_addr;
-  logic [AxiDataW-1:0] luma_line_rdata;
-  logic chroma_line_en;
-  logic chroma_line_we;
-  logic [ChromaLineAddrW-1:0] chroma_line_addr;
-  logic [AxiDataW-1:0] chroma_line_rdata;
-  logic edge_en;
-  logic edge_we;
-  logic [EdgeAddrW-1:0] edge_addr;
-  logic [EdgeW-1:0] edge_rdata;
   logic load_phase;
   logic top_valid;
   logic top_chroma;
   logic [1:0] top_row;
   logic [AxiDataW-1:0] top_data;
-  logic line_write;
 
   assign load_phase = (state == ST_LOAD);
   assign mb.pix_re  = rst_n && load_phase && (load_count < LoadCountW'(PixRows));
   assign mb.pix_row = PixRowW'(load_count);
   assign mb.ready   = rst_n && load_phase && (load_count == LoadLast);
 
-  assign line_write = (state == ST_OUT) && seg_started && seg_is_line(seg);
-  assign line_step  = line_write && !stage_valid;
-
-  always_comb begin
-    luma_line_en = 1'b0;
-    luma_line_we = 1'b0;
-    luma_line_addr = {cur.mb_x, load_count[1:0]};
-    chroma_line_en = 1'b0;
-    chroma_line_we = 1'b0;
-    chroma_line_addr = {cur.mb_x, load_count[0]};
-    edge_en = 1'b0;
-    edge_we = 1'b0;
-    edge_addr = cur.mb_x;
-    if (load_phase) begin
-      luma_line_en = cur_has_top && (load_count < LoadCountW'(4));
-      chroma_line_en = cur_has_top && (load_count >= LoadCountW'(4))
-          && (load_count < LoadCountW'(6));
-      edge_en = (load_count == '0);
-    end else if (stage_line_we) begin
-      luma_line_addr = stage_luma_addr;
-      chroma_line_addr = stage_chroma_addr;
-      luma_line_en = !stage_line_chroma;
-      luma_line_we = !stage_line_chroma;
-      chroma_line_en = stage_line_chroma;
-      chroma_line_we = stage_line_chroma;
-    end else if ((state == ST_OUT) && (seg == SEG_EDGE) && seg_started) begin
-      edge_en = 1'b1;
-      edge_we = 1'b1;
-    end
-  end
-
-  gv_ram_sp #(
-      .Width(AxiDataW),
-      .Depth(LumaLineDepth)
-  ) u_luma_line (
-      .clk  (clk),
-      .en   (luma_line_en),
-      .we   (luma_line_we),
-      .addr (luma_line_addr),
-      .wdata(stage_data),
-      .rdata(luma_line_rdata)
+  gv_dbf_lines u_lines (
+      .clk        (clk),
+      .load_phase (load_phase),
+      .load_count (load_count),
+      .has_top    (cur_has_top),
+      .mb_x       (cur.mb_x),
+      .edge_write (edge_write),
+      .cur_info   (cur_info),
+      .line_we    (stage_line_we),
+      .line_chroma(stage_line_chroma),
+      .luma_addr  (stage_luma_addr),
+      .chroma_addr(stage_chroma_addr),
+      .line_data  (stage_data),
+      .top_valid  (top_valid),
+      .top_chroma (top_chroma),
+      .top_row    (top_row),
+      .top_data   (top_data),
+      .top_info   (top_info)
   );
-
-  gv_ram_sp #(
-      .Width(AxiDataW),
-      .Depth(ChromaLineDepth)
-  ) u_chroma_line (
-      .clk  (clk),
-      .en   (chroma_line_en),
-      .we   (chroma_line_we),
-      .addr (chroma_line_addr),
-      .wdata(stage_data),
-      .rdata(chroma_line_rdata)
-  );
-
-  gv_ram_sp #(
-      .Width(EdgeW),
-      .Depth(MaxMbCols)
-  ) u_edge_row (
-      .clk  (clk),
-      .en   (edge_en),
-      .we   (edge_we),
-      .addr (edge_addr),
-      .wdata(cur_info),
-      .rdata(edge_rdata)
-  );
-
-  always_ff @(posedge clk) begin
-    if (load_phase && (load_count == LoadCountW'(1))) begin
-      top_info <= gv_dbf_edge_t'(edge_rdata);
-    end
-  end
-
-  // line buffer words reach the tile one cycle after their read
-  always_comb begin
-    top_valid = load_phase && cur_has_top && (load_count >= LoadCountW'(1))
-        && (load_count < LoadCountW'(7));
-    top_chroma = (load_count >= LoadCountW'(5));
-    top_row = top_chroma ? 2'(load_count - LoadCountW'(5)) : 2'(load_count - LoadCountW'(1));
-    top_data = top_chroma ? chroma_line_rdata : luma_line_rdata;
-  end
 
   // boundary strength and QP
   logic [3:0][3:0][BsW-1:0] bs_vertical;
@@ -555,147 +431,32 @@ module gv_dbf
       .out_q    (filtered_q)
   );
 
-  // output rows
-  logic [AddrW-1:0] seg_base;
-  logic [MbXW-1:0] seg_col;
-  logic [3:0] seg_first_row;
-
-  always_comb begin
-    out_chroma = 1'b0;
-    out_region = RegionCur;
-    seg_base = luma_row_addr;
-    seg_col = cur.mb_x;
-    seg_first_row = 4'd0;
-    out_row_last = cur_last_row ? 4'd15 : 4'd12;
-    case (seg)
-      SEG_TOP_LUMA: begin
-        out_region = RegionTop;
-        seg_base = luma_top_addr;
-        seg_first_row = 4'd1;
-        out_row_last = 4'd3;
-      end
-      SEG_TOP_CHROMA: begin
-        out_chroma = 1'b1;
-        out_region = RegionTop;
-        seg_base = chroma_top_addr;
-        seg_first_row = 4'd1;
-        out_row_last = 4'd1;
-      end
-      SEG_LEFT_LUMA: begin
-        out_region = RegionLeft;
-        seg_col = cur.mb_x - 1'b1;
-      end
-      SEG_LEFT_CHROMA: begin
-        out_chroma = 1'b1;
-        out_region = RegionLeft;
-        seg_base = chroma_row_addr;
-        seg_col = cur.mb_x - 1'b1;
-        out_row_last = cur_last_row ? 4'd7 : 4'd6;
-      end
-      SEG_CUR_LUMA: begin
-      end
-      SEG_CUR_CHROMA: begin
-        out_chroma = 1'b1;
-        seg_base = chroma_row_addr;
-        out_row_last = cur_last_row ? 4'd7 : 4'd6;
-      end
-      SEG_LINE_LEFT, SEG_LINE_CUR: begin
-        out_region = (seg == SEG_LINE_LEFT) ? RegionLeft : RegionCur;
-        out_chroma = (line_count >= 3'd4);
-      end
-      default: begin
-        out_row_last = 4'd0;
-      end
-    endcase
-  end
-
-  // line segments store luma rows 12 to 15, then chroma rows 6 and 7
-  always_comb begin
-    if (!seg_is_line(seg)) begin
-      tile_row = out_row;
-    end else if (line_count < 3'd4) begin
-      tile_row = 4'd12 + 4'(line_count);
-    end else begin
-      tile_row = 4'd2 + 4'(line_count);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    seg_start_low  <= {1'b0, seg_base[HalfW-1:0]} + (HalfW + 1)'({seg_col, 4'b0});
-    seg_start_high <= seg_base[AddrW-1:HalfW];
-  end
-
-  // row and address counters are loaded at the start of every segment
-  always_ff @(posedge clk) begin
-    if (state == ST_OUT) begin
-      if (!seg_started) begin
-        out_row   <= seg_first_row;
-        out_low   <= seg_start_low[HalfW-1:0];
-        out_high  <= seg_start_high;
-        out_carry <= seg_start_low[HalfW];
-      end else if (out_fetch) begin
-        out_row <= out_row + 1'b1;
-        {out_carry, out_low} <= {1'b0, out_low} + {1'b0, stride};
-        out_high <= out_high + HalfW'(out_carry);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      line_count <= '0;
-    end else if (state == ST_OUT) begin
-      if (!seg_started) begin
-        line_count <= '0;
-      end else if (line_step) begin
-        line_count <= line_count + 1'b1;
-      end
-    end
-  end
-
-  // output stage between the tile row mux and the line buffers and write queue
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stage_valid   <= 1'b0;
-      stage_line_we <= 1'b0;
-    end else begin
-      stage_line_we <= line_step;
-      if (out_fetch) begin
-        stage_valid <= 1'b1;
-      end else if (push_ready) begin
-        stage_valid <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (out_fetch || line_step) begin
-      stage_data <= out_data;
-    end
-    if (out_fetch) begin
-      stage_addr <= {out_high + HalfW'(out_carry), out_low};
-    end
-    if (line_step) begin
-      stage_line_chroma <= out_chroma;
-      if (seg == SEG_LINE_LEFT) begin
-        stage_luma_addr   <= {cur.mb_x - 1'b1, line_count[1:0]};
-        stage_chroma_addr <= {cur.mb_x - 1'b1, line_count[0]};
-      end else begin
-        stage_luma_addr   <= {cur.mb_x, line_count[1:0]};
-        stage_chroma_addr <= {cur.mb_x, line_count[0]};
-      end
-    end
-  end
-
-  gv_dbf_wrq u_wrq (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(stage_valid),
-      .push_ready(push_ready),
-      .push_addr (stage_addr),
-      .push_data (stage_data),
-      .wr        (wr),
-      .empty     (queue_empty)
+  // output rows and writes
+  gv_dbf_out u_out (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .active           (state == ST_OUT),
+      .seg              (seg),
+      .seg_started      (seg_started),
+      .mb_x             (cur.mb_x),
+      .last_row         (cur_last_row),
+      .stride           (stride),
+      .luma_row_addr    (luma_row_addr),
+      .luma_top_addr    (luma_top_addr),
+      .chroma_row_addr  (chroma_row_addr),
+      .chroma_top_addr  (chroma_top_addr),
+      .out_data         (out_data),
+      .out_chroma       (out_chroma),
+      .out_region       (out_region),
+      .tile_row         (tile_row),
+      .seg_done         (out_seg_done),
+      .stage_line_we    (stage_line_we),
+      .stage_line_chroma(stage_line_chroma),
+      .stage_luma_addr  (stage_luma_addr),
+      .stage_chroma_addr(stage_chroma_addr),
+      .stage_data       (stage_data),
+      .empty            (pipe_empty),
+      .wr               (wr)
   );
 
 endmodule

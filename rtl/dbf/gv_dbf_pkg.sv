@@ -198,4 +198,28 @@ package gv_dbf_pkg;
     return value;
   endfunction
 
+  // line buffers: four luma rows and two chroma rows of every MB column
+  localparam int unsigned LumaLineDepth = 4 * MaxMbCols;
+  localparam int unsigned ChromaLineDepth = 2 * MaxMbCols;
+  localparam int unsigned LumaLineAddrW = $clog2(LumaLineDepth);
+  localparam int unsigned ChromaLineAddrW = $clog2(ChromaLineDepth);
+  localparam int unsigned LoadCountW = 5;
+
+  // output segments of an MB, in the order they are written
+  typedef enum logic [3:0] {
+    SEG_TOP_LUMA,
+    SEG_TOP_CHROMA,
+    SEG_LEFT_LUMA,
+    SEG_LEFT_CHROMA,
+    SEG_CUR_LUMA,
+    SEG_CUR_CHROMA,
+    SEG_LINE_LEFT,
+    SEG_LINE_CUR,
+    SEG_EDGE
+  } seg_e;
+
+  function automatic logic seg_is_line(input seg_e s);
+    return (s == SEG_LINE_LEFT) || (s == SEG_LINE_CUR);
+  endfunction
+
 endpackage
