@@ -304,8 +304,9 @@ accepted, from the request fields and the memory contents, with its own burst
 split, so every data, tag, last and bad flag is checked against a model that
 shares nothing with the design. The run goes through these steps:
 
-#. A request presented in the first cycle out of reset, which must be
-   accepted in that cycle's handshake and complete.
+#. A request presented while ``rst_n`` is low and held, which must be refused
+   in reset and in the first cycle out of it, accepted in the next cycle and
+   completed.
 #. Random requests at a read latency of 1 to 8 cycles, and then of 20 to 150
    cycles with gaps between R beats, AR backpressure and gaps between
    requests. Random strides, zero strides and start addresses just below a
@@ -315,10 +316,15 @@ shares nothing with the design. The run goes through these steps:
    start inside a burst. Every beat must arrive with the right bad flag and
    the number of error reports must equal the number of failing bursts.
 #. Two flushes of each client in mid-traffic at a latency of 40 to 150 cycles.
-#. Three resets in mid-traffic, each followed by traffic.
+#. Three resets in mid-traffic, each followed by traffic. Then one reset in
+   mid-traffic for each client, with a request of that client presented
+   during the reset and checked as in the first step.
 
-After every step the testbench waits until the DMA is idle, every expected
-beat has arrived and the memory has no burst outstanding. The short-latency step
+In every cycle with ``rst_n`` low, the first one included, the testbench
+checks that ``req_ready``, ``data_valid`` and ``flush_done`` of every client,
+``err.valid``, ARVALID and RREADY are low. After every step the testbench
+waits until the DMA is idle, every expected beat has arrived and the memory has
+no burst outstanding. The short-latency step
 drains against a memory that answers in one cycle, which puts the
 ``progress`` and drain assertions to work. A run from random
 initial state uses the same testbench.

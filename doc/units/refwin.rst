@@ -288,13 +288,20 @@ picture with edge replication. The runs are:
      - a replay from up to three MBs back, started in mid-row
    * - 8x3 then 4x3 MBs
      - a reset in mid-fill, then a new picture of another size
+   * - 6x3 then 5x3 MBs, twice
+     - a reset while reads of both stages are in flight, then ``start`` of a
+       new picture in the first cycle out of reset
    * - 160x2 MBs
      - a 2560-pixel-wide picture
    * - 160x5 MBs
      - throughput at a fixed 150-cycle latency without gaps
 
 The 4x4 and 160x2 runs hold each MB in both stages for over 1,000 cycles, so
-the fill reaches the slot limit and the refill rule is exercised. The test
+the fill reaches the slot limit and the refill rule is exercised. In every
+cycle with ``rst_n`` low, the first one included, the testbench checks that
+both advance readies, the three read readies and response valids, the fill
+request and flush, and the read DMA's ready, data valid, ARVALID and RREADY
+are low. The test
 list also runs the testbench once from a random initial state of
 ``gv_refwin``.
 

@@ -84,6 +84,8 @@ module tb_rdma;
   error_range_t all_ranges[$];
   longint unsigned last_progress = 0;
   bit in_reset = 1'b0;
+  bit reset_request[NumRdClients];
+  longint unsigned release_cycle = 0;
 
   always #1 clk = ~clk;
 
@@ -280,10 +282,18 @@ module tb_rdma;
 
     always @(posedge clk) begin
       if (!rst_n) begin
+        // a directed request is presented in reset and held into the cycles after it
         expected[c].delete();
-        req_valid_s[c] <= 1'b0;
-        req_s[c] <= '0;
-        if (data_valid_s[c] && in_reset) fail($sformatf("client %0d: data in reset", c));
+        if (directed_pending[c]) begin
+          directed_pending[c] = 1'b0;
+          reset_request[c] = 1'b1;
+          present_cycle[c] = cycle;
+          req_valid_s[c] <= 1'b1;
+          req_s[c] <= directed_req[c];
+        end else if (!reset_request[c]) begin
+          req_valid_s[c] <= 1'b0;
+          req_s[c] <= '0;
+        end
       end else begin
         if (data_valid_s[c]) begin
           if (flush_s[c]) fail($sformatf("client %0d: data while flushing", c));
@@ -292,7 +302,8 @@ module tb_rdma;
         if (flush_s[c]) expected[c].delete();
         if (req_valid_s[c] && req_ready_s[c]) begin
           requests[c]++;
-          accept_cycle[c] = cycle;
+          reset_request[c] = 1'b0;
+          accept_cycle[c]  = cycle;
           if (!flush_s[c]) push_expected(c, req_s[c]);
         end
         if (!req_valid_s[c] || req_ready_s[c]) begin
@@ -339,13 +350,19 @@ module tb_rdma;
     end
   end
 
-  // reset rules seen from the testbench, from the second reset edge on
+  // no valid or ready output in any reset cycle, the first one included
   always @(posedge clk) begin
     in_reset <= !rst_n;
-    if (!rst_n && in_reset) begin
+    if (rst_n && in_reset) release_cycle = cycle;
+    if (!rst_n) begin
       if (axi.arvalid) fail("ARVALID in reset");
       if (axi.rready) fail("RREADY in reset");
-      foreach (req_ready_s[i]) if (req_ready_s[i]) fail("request ready in reset");
+      if (err.valid) fail("error report in reset");
+      foreach (req_ready_s[i]) begin
+        if (req_ready_s[i]) fail($sformatf("client %0d: request ready in reset", i));
+        if (data_valid_s[i]) fail($sformatf("client %0d: data in reset", i));
+        if (flush_done_s[i]) fail($sformatf("client %0d: flush_done in reset", i));
+      end
     end
   end
 
@@ -436,21 +453,34 @@ module tb_rdma;
     end
   endtask
 
-  // first access right after reset ends
-  task automatic first_access();
-    directed_req[RD_CLIENT_SRC].addr = MemBase + 32'h0ff0;
-    directed_req[RD_CLIENT_SRC].stride = 16'h0200;
-    directed_req[RD_CLIENT_SRC].row_beats = 5'd6;
-    directed_req[RD_CLIENT_SRC].rows = 8'd3;
-    directed_req[RD_CLIENT_SRC].tag = 8'h5a;
-    directed_pending[RD_CLIENT_SRC] = 1'b1;
-    reset_for(4);
+  // a request presented during reset is refused there and in the first cycle out of
+  // it, and accepted in the next one
+  task automatic first_access(input int c, input int unsigned reset_cycles);
+    int unsigned beats_before;
+    directed_req[c].addr = MemBase + 32'h0ff0;
+    directed_req[c].stride = 16'h0200;
+    directed_req[c].row_beats = 5'd6;
+    directed_req[c].rows = 8'd3;
+    directed_req[c].tag = 8'h5a;
+    directed_pending[c] = 1'b1;
+    rst_n <= 1'b0;
+    @(posedge clk);
+    // beats of the traffic before the reset are counted by now
+    beats_before = beats_seen[c];
+    reset_for(reset_cycles);
     drain("first access");
-    if (accept_cycle[RD_CLIENT_SRC] != present_cycle[RD_CLIENT_SRC] + 1) begin
-      fail("request not accepted in the first cycle after reset");
+    if (accept_cycle[c] != release_cycle + 1 || present_cycle[c] >= release_cycle) begin
+      fail($sformatf(
+           "client %0d: request presented at cycle %0d accepted at %0d, reset released at %0d",
+           c,
+           present_cycle[c],
+           accept_cycle[c],
+           release_cycle
+           ));
     end
-    if (beats_seen[RD_CLIENT_SRC] != 18) begin
-      fail($sformatf("first access delivered %0d beats", beats_seen[RD_CLIENT_SRC]));
+    if (beats_seen[c] - beats_before != 18) begin
+      fail($sformatf("client %0d: first access delivered %0d beats", c, beats_seen[c] - beats_before
+           ));
     end
   endtask
 
@@ -545,6 +575,15 @@ module tb_rdma;
     set_traffic(1'b1);
     run_cycles(1500);
     drain("reset");
+
+    // reset in mid-traffic with a request waiting in every client, one of them
+    // held through the reset
+    for (int c = 0; c < NumRdClients; c++) begin
+      set_traffic(1'b1);
+      run_cycles($urandom_range(300, 1200));
+      set_traffic(1'b0);
+      first_access(c, $urandom_range(1, 6));
+    end
   endtask
 
   initial begin
@@ -556,7 +595,7 @@ module tb_rdma;
     foreach (directed_pending[c]) directed_pending[c] = 1'b0;
     fill_memory();
 
-    first_access();
+    first_access(RD_CLIENT_SRC, 4);
 
     u_mem.set_read_latency(1, 8);
     set_traffic(1'b1);

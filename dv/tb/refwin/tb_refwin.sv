@@ -492,6 +492,9 @@ module tb_refwin;
     s2_release = 1'b0;
   endtask
 
+  longint unsigned release_cycle;
+  longint unsigned start_cycle;
+
   // picture setup
   task automatic new_picture(input int cols, input int rows);
     pic_cols   = cols;
@@ -511,6 +514,7 @@ module tb_refwin;
     start_mb_x = MbXW'(mb % pic_cols);
     start_mb_y = MbYW'(mb / pic_cols);
     start = 1'b1;
+    start_cycle = cycle;
     @(negedge clk);
     start = 1'b0;
     start_pic = '0;
@@ -548,6 +552,19 @@ module tb_refwin;
     start_at(replay_mb);
     run_mbs(replay_mb, pic_cols * pic_rows - 1);
   endtask
+
+  // no valid or ready output in any reset cycle, the first one included
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (s1_adv_ready || s2_adv_ready) fail("advance ready in reset");
+      if (s1_win.req_ready || s2_win.req_ready || s2_cwin.req_ready) fail("read ready in reset");
+      if (s1_win.rsp_valid || s2_win.rsp_valid || s2_cwin.rsp_valid) fail("response in reset");
+      if (rd[RD_CLIENT_REF].req_valid || rd[RD_CLIENT_REF].flush) fail("fill request in reset");
+      if (rd[RD_CLIENT_REF].req_ready || rd[RD_CLIENT_REF].data_valid)
+        fail("read DMA active in reset");
+      if (axi.arvalid || axi.rready) fail("AXI read channel active in reset");
+    end
+  end
 
   // watchdog
   always @(posedge clk) begin
@@ -589,6 +606,7 @@ module tb_refwin;
     s2_expect.delete();
     c_expect.delete();
     rst_n = 1'b1;
+    release_cycle = cycle;
     last_progress = cycle;
   endtask
 
@@ -654,6 +672,30 @@ module tb_refwin;
     start_at(0);
     run_mbs(0, 11);
     $display("reset and new picture done at cycle %0d", cycle);
+
+    // reset while both stages read, then a start in the first cycle out of reset
+    for (int round = 0; round < 2; round++) begin
+      new_picture(6, 3);
+      start_at(0);
+      fork
+        run_mbs(0, 17);
+        begin
+          repeat (rand_range(100, 1500)) @(negedge clk);
+          while (s1_expect.size() + s2_expect.size() + c_expect.size() == 0) @(negedge clk);
+        end
+      join_any
+      disable fork;
+      $display("reset at cycle %0d with S1 at MB %0d and S2 at MB %0d, %0d reads in flight", cycle,
+               s1_mb, s2_mb, s1_expect.size() + s2_expect.size() + c_expect.size());
+      do_reset(rand_range(1, 6));
+      s1_mb = -1;
+      s2_mb = -1;
+      new_picture(5, 3);
+      start_at(0);
+      if (start_cycle != release_cycle) fail("start not in the first cycle after reset");
+      run_mbs(0, 14);
+    end
+    $display("resets in mid-read done at cycle %0d", cycle);
 
     // wide picture, two MB rows, slow stages again
     work_cycles = 1200;
