@@ -28,6 +28,22 @@ needs in its ``tb.f``.
      - self-test of all three against hand-computed values
    * - ``test/gv_cavlc_stream.c``
      - writes a decodable stream of random MBs coded by the writer
+   * - ``gv_enc_model.c``
+     - the encoder model: submission checks, picture setup, the MB loop
+       with replays and early close, deblocking, stream state
+   * - ``gv_enc_mb.c``
+     - one pass of one MB through S1 to S4, and its commit
+   * - ``gv_enc_inter.c``
+     - picture store, integer search, sub-pel refinement, motion
+       compensation
+   * - ``gv_enc_intra.c``
+     - Intra16x16 and chroma intra prediction
+   * - ``gv_enc_bits.c``
+     - bitstream writer: parameter sets, slice headers, ``mb_skip_run``,
+       commit decision, early close
+   * - ``test/gv_enc_model_main.c``
+     - encodes an NV12 sequence with the encoder model, and cross-checks its
+       search and refinement against the unit models
 
 CAVLC writer and parser
 -----------------------
@@ -179,7 +195,8 @@ round trips.
 
 .. code-block:: sh
 
-   cc -O2 -Idv/model dv/model/test/gv_model_test.c dv/model/gv_*_model.c -o gv_model_test
+   cc -O2 -Idv/model dv/model/test/gv_model_test.c dv/model/gv_cavlc_model.c \
+       dv/model/gv_tq_model.c dv/model/gv_ep_model.c -o gv_model_test
 
 Because the writer and the parser share their tables, the writer is also
 checked by a decoder. ``test/gv_cavlc_stream.c`` writes an Annex B stream of
@@ -259,3 +276,267 @@ of the throughput phase, which is reported and not checked, because the unit
 specification asks for about one coefficient per cycle without a bound. The
 coder measured 1.11 to 1.12 cycles per coefficient. ``+mbs=N`` sets the
 number of random MBs (3,000 by default).
+
+Encoder model
+-------------
+
+The encoder model produces, for one job, everything that the encoder writes
+or reports: the NAL units of the picture, the deblocked reconstruction, the
+motion map, the completion entry and the stream state that the next job of
+the stream starts from. It takes the job as the register file hands it over
+(the stream context and job window captured at submission) and the memory
+images that the job reads. It follows the Interface document, the Picture
+and macroblock rules and the unit documents, and it reuses the unit models
+for transform and quantization, CAVLC, emulation prevention and deblocking.
+The integer search and sub-pel refinement are repeated on the model's own
+picture store, because the unit models hold pictures of a fixed maximum
+size.
+
+The model works MB by MB in raster order and finishes each MB before the
+next one starts. The pipeline gives the same result, because the commit
+interlock makes every neighbour that a stage reads committed, and the model
+repeats the defined approximations exactly: the integer search takes its left
+vector from the last MB it finished, the sub-pel unit takes its left
+neighbour from the last decision, and the intra mode decision uses the source
+samples of the left MB.
+
+For every MB the model runs S1 to S4 once and offers the MB layer to the
+writer:
+
+* ``COMMIT_OK`` commits the MB. The neighbour data, the unfiltered
+  reconstruction, the QP predictor, the pre-analysis statistics and the
+  motion map byte are updated.
+* ``COMMIT_REPLAY_CAP`` closes the slice, and the MB is run again as the
+  first MB of a new slice.
+* ``COMMIT_REPLAY_PCM`` runs the MB again with ``force_pcm``.
+* ``COMMIT_CLOSED`` (ring exhaustion) and an abort close the picture early.
+
+After the last MB the picture is deblocked, becomes the stream's reference
+and the stream state is written back.
+
+Interface
+~~~~~~~~~
+
+The header ``gv_enc_model.h`` declares the functions below. Unlike the unit
+models, they pass structures with fixed-width fields, so a testbench reaches
+them through DPI-C with matching structures or through a small C wrapper.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Function
+     - Action
+   * - ``gv_model_stream_new``, ``gv_model_stream_free``
+     - create and free the state of one stream context, reset as after
+       ``rst_n``
+   * - ``gv_model_encode``
+     - encodes one job and returns the completion status, or the rejection
+       code of a job that the submission checks refuse, which leaves the
+       stream unchanged. It returns -1 for a P picture without a reference
+       of the picture's size, for ROI_EN without a mask image, and when
+       memory runs out
+   * - ``gv_model_check``
+     - the submission checks after the queue check, returning 0 or the
+       rejection code
+   * - ``gv_model_stream_reset``
+     - ``STREAM_CMD.RESET_STATE``
+   * - ``gv_model_stream_get_state``, ``gv_model_stream_set_state``
+     - read or load the stream state (``gv_model_state_t``)
+   * - ``gv_model_stream_set_reference``
+     - load the reference picture from a reconstruction buffer image
+
+``gv_model_job_t`` holds the raw 32-bit register values, the memory images
+and the early close.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Content
+   * - ``size`` to ``wake_threshold``
+     - the stream context registers from SIZE to WAKE_THRESHOLD, one field
+       per register
+   * - ``ring_rdptr``, ``ring_wrptr``
+     - RING_RDPTR and RING_WRPTR at job start. The free space is derived from
+       them and taken as constant during the picture
+   * - ``job_src_luma``, ``job_src_chroma``, ``job_ctrl``
+     - the job window
+   * - ``src_luma``, ``src_chroma``
+     - the source planes, rows SRC_STRIDE bytes apart
+   * - ``roi_mask``
+     - the ROI mask as stored at ROI_BASE, read only when ROI_EN is set
+   * - ``abort_after``
+     - the picture is closed as for an abort of the running job once this
+       many MBs have committed. -1, or a value not below the MB count,
+       gives no abort
+   * - ``abort_at_replay``
+     - the abort was taken after the writer had closed the slice for a cap
+       replay of MB ``abort_after``. A testbench learns this from the slice
+       count of the completion, because the closing skip run or the fillers
+       then start a slice of their own. When the model's writer does not
+       replay that MB for the cap, the abort is taken before the MB
+
+``gv_model_out_t`` holds the results. Its arrays belong to the stream
+object and stay valid until the stream's next encode or free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Content
+   * - ``status``, ``pic_type``, ``ref_buf``, ``wake``, ``bytes``,
+       ``ring_start``, ``slices``, ``fillers``, ``committed_mbs``
+     - the completion entry. ``committed_mbs`` is the MB count of a complete
+       picture
+   * - ``ring_wrptr``
+     - RING_WRPTR after the picture is published
+   * - ``state``, ``noise_floor``, ``bucket_level``
+     - the STATE, NOISE_FLOOR and BUCKET_LEVEL registers after the job
+   * - ``nal``
+     - the ``bytes`` bytes that the picture writes to the ring, from
+       ``ring_start`` on, before the wrap
+   * - ``recon_written``, ``recon_buf``
+     - the picture wrote reconstruction buffer ``recon_buf``. Every coded
+       picture does, a skip-only picture included
+   * - ``recon_luma``, ``recon_chroma``
+     - the deblocked coded-size picture, luma and interleaved CbCr, rows
+       ``coded_width`` bytes apart. In memory, luma row y is at
+       RECON_BASEn + y x RECON_STRIDE and chroma row y at RECON_BASEn +
+       RECON_STRIDE x (``coded_height`` + y)
+   * - ``recon_complete``
+     - the picture was not closed early
+   * - ``mmap``, ``mmap_written``, ``mmap_pitch``, ``mmap_rows``
+     - the motion map rows as stored at MMAP_BASE. Bytes without
+       ``mmap_written`` are not written and keep their content
+   * - ``moving_count``
+     - committed moving MBs inside the ROI
+   * - ``mbs``, ``mb_count``
+     - per MB in raster order: coded kind, QP, deblocking QP, vector, MB
+       layer bits, coded block pattern, prediction modes, zero-vector SAD,
+       slice number and flags (committed, filler, still, moving, ROI,
+       counted by pre-analysis)
+   * - ``commits``, ``commit_count``
+     - every writer decision in order, as MB address and
+       ``GV_MODEL_COMMIT_*`` kind
+
+``gv_model_state_t`` holds the fields of ``gv_stream_state_t`` that the
+model uses, with the reference geometry (width, height, RECON_STRIDE and
+both buffer bases) stored with the reference.
+
+Early close
+~~~~~~~~~~~
+
+After an abort or ring exhaustion the writer codes the rest of a P picture
+as one skip run and the rest of an IDR picture as I16x16 fillers, and the
+deblocking filter receives the MBs after the last committed one as fillers
+of the reconstruction queue (intra, QP 0, every sample 128). The model
+reconstructs them that way, so its reconstruction of such a picture equals
+the encoder's buffer and differs from what a decoder shows. ``recon_complete``
+is then clear, and the stream's next picture is IDR.
+
+Rules fixed by the model
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Where the documents leave a detail open, the model uses the rules below.
+
+* The ring reserve is checked as F - U < R, where F is the free space at job
+  start, U is the bytes of the picture so far including the NAL unit of the
+  open slice with this MB (start code, header and emulation prevention bytes
+  included), and R is the slice's closing cost in a P picture or 96 bytes
+  plus 4 bytes per MB after this one in an IDR picture.
+* An I_PCM MB replayed after a slice cap loses ``force_pcm``, because the
+  sequencer starts a cap replay with only ``run_first_in_slice``. It is coded
+  again and falls back to I_PCM once more if it still exceeds 3,200 bits.
+* ``idr_pic_id`` counts modulo 65536.
+
+The documents fix these consequences, which the model repeats:
+
+* An IDR picture whose stream has a valid reference is analysed by
+  pre-analysis, but the integer search reads the reference only when its
+  geometry is unchanged. After a geometry change every MB reaches its commit
+  with ``zero_sad`` 0 and with still, moving and ROI clear, and pre-analysis
+  counts it so.
+* An MB replayed with ``force_pcm`` runs the integer search in
+  ``IME_BYPASS`` and is counted by pre-analysis the same way.
+
+Driver and decoder check
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``test/gv_enc_model_main.c`` encodes a file of NV12 pictures at the given
+size with one stream context. It writes the Annex B stream, the model's
+reconstructions cropped to the display size as planar 4:2:0, and the motion
+maps, and it checks every NAL unit for start code emulation and every slice
+NAL unit against the cap. Options set the QP, the IDR period, forced IDR
+pictures, the slice cap, the pre-analysis gains, offsets, percentile and
+floor clamp, the wake threshold, an ROI mask, aborts (also at a cap replay),
+the ring's free space per picture and skip-only pictures. ``--replays``
+lists the writer's replays.
+
+``--selftest N`` compares the encoder model with the other references on N
+random pictures: the integer search and sub-pel refinement with
+``gv_ime_model_mb`` and ``gv_fme_model_mb``, the intra mode decision with
+``gv_intra_ref_mb``, and, on 20 N random MBs, the S3 residual path with
+``gv_s3_ref_mb``.
+
+.. code-block:: sh
+
+   gcc -O2 -Idv/model -o build/model/gv_enc_model_main \
+       dv/model/test/gv_enc_model_main.c dv/model/gv_enc_*.c \
+       dv/model/gv_cavlc_model.c dv/model/gv_tq_model.c dv/model/gv_ep_model.c \
+       dv/model/gv_dbf_model.c dv/model/gv_ime_model.c dv/model/gv_fme_model.c \
+       dv/model/gv_intra_ref.c dv/model/gv_s3_ref.c
+   build/model/gv_enc_model_main --input pan_176x144.nv12 --size 176x144 \
+       --qp 26 --cap 800 --stream pan.264 --recon pan.yuv
+   ffmpeg -v error -err_detect explode -i pan.264 -fps_mode passthrough \
+       -f rawvideo -pix_fmt yuv420p pan_decoded.yuv
+   cmp pan.yuv pan_decoded.yuv
+
+The test content comes from ``dv/tests/cases``. ``gen_cases.py`` writes
+NumPy sequences (a moving figure over a noisy scene, a sub-pel pan, a static
+scene with Gaussian noise, an illumination step, a growing flare, uniform
+noise, all-zero and saturated pictures), and ``lavfi_cases.sh`` writes the
+same kinds of content from ffmpeg's lavfi sources and its noise filter. Both
+take the output folder on the command line.
+
+Results
+~~~~~~~
+
+Every run below decoded in ffmpeg 7.1 without an error, every picture that
+was not closed early equals the model's reconstruction bit for bit inside
+the crop window, and no slice exceeded its cap. Each of the 15 contents
+(8 NumPy, 7 lavfi, 4 to 8 pictures each) ran at 64x64, 176x144 and 100x70
+(cropped from 112x80) and at QP 0, 26 and 51 in each variant, 1,080 runs in
+all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Variant
+     - Pictures
+   * - plain
+     - IDR, then P pictures
+   * - cap 800, cap 1234
+     - slice cap replays, and I_PCM replays at QP 0
+   * - IDR period
+     - IDR period 3 and a forced IDR picture
+   * - abort
+     - P pictures aborted after 0, 2 and 17 MBs with a cap of 900, each
+       followed by an IDR picture
+   * - abort with fillers
+     - IDR pictures aborted after 5 MBs (I16x16 fillers), and P pictures
+       aborted at the writer's decision on MBs 6 and 10, with a cap of 800
+   * - ring
+     - ring space at the start of three P pictures of 705, 900 and 1,300
+       bytes, closing with ``STATUS_RING_FULL`` where the picture does not
+       fit
+   * - skip-only
+     - two skip-only pictures, with an ROI mask and a wake threshold
+
+Sequences of 30 pictures at 176x144 (with and without a cap), 640x480 and
+1920x1080 (with a cap of 4,000 bytes) pass the same check. The self-test
+with 500 random pictures (10,000 residual MBs) finds no difference between
+the encoder model and the other references.

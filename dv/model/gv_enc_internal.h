@@ -1,0 +1,262 @@
+#ifndef GV_ENC_INTERNAL_H
+#define GV_ENC_INTERNAL_H
+
+#include <stdint.h>
+
+#include "gv_cavlc_model.h"
+#include "gv_enc_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* coded (MB-aligned) picture, Cb and Cr as separate half-size planes */
+typedef struct {
+  int width;
+  int height;
+  uint8_t *plane[3];
+} gv_enc_pic_t;
+
+int gv_enc_pic_alloc(gv_enc_pic_t *pic, int width, int height);
+void gv_enc_pic_free(gv_enc_pic_t *pic);
+void gv_enc_pic_copy(gv_enc_pic_t *to, const gv_enc_pic_t *from);
+
+/* samples clamped to the coded picture, as the reference window returns them */
+int gv_enc_luma_at(const gv_enc_pic_t *pic, int x, int y);
+int gv_enc_chroma_at(const gv_enc_pic_t *pic, int comp, int x, int y);
+
+/* floor division by 2^bits, also for negative values */
+int gv_enc_asr(int value, int bits);
+
+/* sum of the absolute 4x4 Hadamard coefficients of a raster block */
+int gv_enc_hadamard_sum(const int *diff16);
+
+/* integer search, with the argument and result layouts of gv_ime_model.h */
+int gv_enc_sad(const gv_enc_pic_t *ref, const gv_enc_pic_t *src, int mb_x, int mb_y, int x, int y);
+void gv_enc_ime(const gv_enc_pic_t *ref, const gv_enc_pic_t *src, const int *args, int *res);
+
+/* sub-pel refinement, with the layouts of gv_fme_model.h; pred holds the 48 words of the
+   prediction buffer */
+int gv_enc_luma_mc(const gv_enc_pic_t *ref, int x, int y, int mv_x, int mv_y);
+int gv_enc_chroma_mc(const gv_enc_pic_t *ref, int comp, int x, int y, int mv_x, int mv_y);
+void gv_enc_fme(const gv_enc_pic_t *ref, const gv_enc_pic_t *src, const int *args, int *res,
+                uint8_t pred[48][16]);
+
+/* intra prediction on one set of edge samples (16 for luma, 8 for one chroma component) */
+typedef struct {
+  int have_left;
+  int have_above;
+  int have_corner;
+  int left[16];
+  int above[16];
+  int corner;
+} gv_enc_edge_t;
+
+enum { GV_I16_VERTICAL = 0, GV_I16_HORIZONTAL = 1, GV_I16_DC = 2, GV_I16_PLANE = 3 };
+enum { GV_CHROMA_DC = 0, GV_CHROMA_HORIZONTAL = 1, GV_CHROMA_VERTICAL = 2, GV_CHROMA_PLANE = 3 };
+
+int gv_enc_i16_mode_ok(const gv_enc_edge_t *edge, int mode);
+void gv_enc_i16_pred(const gv_enc_edge_t *edge, int mode, int *pred256);
+int gv_enc_chroma_mode_ok(const gv_enc_edge_t *edge, int mode);
+void gv_enc_chroma_pred(const gv_enc_edge_t *edge, int mode, int *pred64);
+
+/* bitstream writer */
+typedef struct {
+  int idr;
+  int mb_cols;
+  int mb_rows;
+  int mb_count;
+  int crop_right;
+  int crop_bottom;
+  int frame_num;
+  int idr_pic_id;
+  int pic_qp;
+  int cap;
+  long long ring_free;
+
+  uint8_t *out;
+  int out_size;
+  int out_cap;
+  int slices;
+
+  int in_slice;
+  int pending;
+  uint8_t *rbsp;
+  int rbsp_cap;
+  int bits;
+  int ep_done;
+  int ep_bytes;
+  int ep_zeros;
+} gv_enc_writer_t;
+
+enum { GV_ENC_PCM_LIMIT = 3200 };
+
+void gv_enc_writer_start(gv_enc_writer_t *w);
+void gv_enc_writer_release(gv_enc_writer_t *w);
+void gv_enc_writer_param_sets(gv_enc_writer_t *w);
+int gv_enc_level_idc(int mb_cols, int mb_rows);
+
+/* one MB offered to the writer: the MB layer bits, one per element, and the alignment position
+   of an I_PCM MB (-1 otherwise); returns a GV_MODEL_COMMIT_* decision */
+int gv_enc_writer_mb(gv_enc_writer_t *w, int mb_addr, int skip, const int *bits, int nbits,
+                     int align_pos, int qp);
+
+/* early close before MB next_mb; returns the number of filler MBs */
+int gv_enc_writer_close(gv_enc_writer_t *w, int next_mb);
+
+/* writer position, to take back an MB that the writer committed */
+typedef struct {
+  int in_slice;
+  int pending;
+  int bits;
+  int ep_done;
+  int ep_bytes;
+  int ep_zeros;
+  int slices;
+  int out_size;
+} gv_enc_writer_mark_t;
+
+void gv_enc_writer_save(const gv_enc_writer_t *w, gv_enc_writer_mark_t *mark);
+void gv_enc_writer_load(gv_enc_writer_t *w, const gv_enc_writer_mark_t *mark);
+
+/* whole-model state shared by the picture loop and the MB pass */
+enum { GV_ENC_HIST_BINS = 64 };
+
+/* committed state of one MB that later MBs read */
+typedef struct {
+  int inter;
+  int mv_x;
+  int mv_y;
+  int tc[GV_TC_SIZE];
+} gv_enc_nbr_t;
+
+/* stream context and job window, decoded */
+typedef struct {
+  int width;
+  int height;
+  int mb_cols;
+  int mb_rows;
+  int mb_count;
+  int src_stride;
+  int recon_stride;
+  int cap;
+  int idr_period;
+  int mmap_enable;
+  int roi_enable;
+  int still_gain;
+  int motion_gain;
+  int still_offset;
+  int motion_offset;
+  int percentile;
+  int floor_max;
+  int wake_threshold;
+  int force_idr;
+  int qp;
+  long long ring_size;
+  long long ring_free;
+} gv_enc_params_t;
+
+/* one pass of one MB through S1 to S4 */
+typedef struct {
+  int mb_addr;
+  int mb_x;
+  int mb_y;
+  int qp;
+  int first_in_slice;
+  int force_pcm;
+
+  int zero_sad;
+  int still;
+  int moving;
+  int roi;
+
+  int kind;
+  int mv_x;
+  int mv_y;
+  int i16_mode;
+  int chroma_mode;
+  int cbp_luma;
+  int cbp_chroma;
+  int mb_qp;
+  int chain_qp;
+  int deblock_qp;
+  int nz;
+
+  uint8_t luma[16][16];
+  uint8_t chroma[2][8][8];
+  int syn[GV_SYN_SIZE];
+  int lvl[GV_LVL_SIZE];
+  int tc[GV_TC_SIZE];
+  int bits[GV_MAX_MB_BITS];
+  int nbits;
+  int align_pos;
+} gv_enc_mb_t;
+
+/* picture in progress */
+typedef struct {
+  gv_enc_params_t prm;
+  int pic_type;
+  int idr;
+  int analysed;
+  int zero_only;
+  int still_threshold;
+  int motion_threshold;
+  const uint8_t *roi_mask;
+  int roi_row_bytes;
+
+  int slice_first_mb;
+  int slice_index;
+  int qp_pred;
+  int ime_left_x;
+  int ime_left_y;
+  int fme_left_inter;
+  int fme_left_x;
+  int fme_left_y;
+
+  int hist[GV_ENC_HIST_BINS];
+  int counted;
+  int still_count;
+  uint32_t sad_sum;
+  int moving_count;
+  int wake;
+} gv_enc_picture_t;
+
+struct gv_model_stream {
+  gv_model_state_t state;
+  gv_enc_pic_t ref;
+  gv_enc_pic_t src;
+  gv_enc_pic_t rec;
+  gv_enc_writer_t writer;
+  gv_enc_mb_t pass;
+
+  int mb_capacity;
+  gv_enc_nbr_t *nbr;
+  gv_model_mb_t *mbs;
+  int *dbf_nz;
+  uint8_t *mmap;
+  uint8_t *mmap_written;
+  uint8_t *recon_luma;
+  uint8_t *recon_chroma;
+  int recon_capacity;
+  gv_model_commit_t *commits;
+  int commit_count;
+  int commit_capacity;
+};
+
+void gv_enc_run_mb(gv_model_stream_t *s, gv_enc_picture_t *pic, gv_enc_mb_t *mb);
+
+/* S3 residual of an Intra16x16 or inter MB from its source and prediction (luma, Cb and Cr in
+   raster order): levels, coded block pattern, nonzero flags and reconstruction */
+void gv_enc_residual(gv_enc_mb_t *mb, int intra16, const int *src384, const int *pred384);
+
+/* Intra16x16 and chroma mode choice of S2; returns the smallest Intra16x16 SATD */
+int gv_enc_intra_choice(const gv_enc_pic_t *src, const gv_enc_pic_t *rec, int mb_x, int mb_y,
+                        int have_left, int have_above, int have_corner, int *i16_mode,
+                        int *chroma_mode);
+void gv_enc_commit_mb(gv_model_stream_t *s, gv_enc_picture_t *pic, const gv_enc_mb_t *mb);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

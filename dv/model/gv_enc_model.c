@@ -1,0 +1,566 @@
+#include "gv_enc_model.h"
+
+#include <stdlib.h>
+#include <string.h>
+
+#include "gv_cavlc_model.h"
+#include "gv_dbf_model.h"
+#include "gv_enc_internal.h"
+#include "gv_fme_model.h"
+#include "gv_ime_model.h"
+#include "gv_tq_model.h"
+
+enum {
+  WIDTH_MIN = 64,
+  WIDTH_MAX = 2560,
+  HEIGHT_MIN = 32,
+  HEIGHT_MAX = 2048,
+  QP_MAX = 51,
+  CAP_MIN = 800,
+  RING_CAP_UNCAPPED = 65536,
+  RING_MARGIN = 1024,
+  START_CAP_UNCAPPED = 640,
+  P_CLOSE_COST = 64,
+  IDR_CLOSE_COST = 96,
+  IDR_CLOSE_PER_MB = 4,
+  BUCKET_HIGH_MAX = 100,
+  MMAP_BYTES_MAX = (WIDTH_MAX / 16) * (HEIGHT_MAX / 16)
+};
+
+static int field(uint32_t value, int low, int width) {
+  return (int)((value >> low) & ((width >= 32) ? 0xffffffffu : ((1u << width) - 1u)));
+}
+
+static int min_int(int a, int b) { return a < b ? a : b; }
+
+static int mbs_of(int pixels) { return (pixels + 15) / 16; }
+
+static void decode_params(const gv_model_job_t *job, gv_enc_params_t *prm) {
+  memset(prm, 0, sizeof(*prm));
+  prm->width = field(job->size, 0, 12);
+  prm->height = field(job->size, 16, 12);
+  prm->mb_cols = mbs_of(prm->width);
+  prm->mb_rows = mbs_of(prm->height);
+  prm->mb_count = prm->mb_cols * prm->mb_rows;
+  prm->src_stride = field(job->src_stride, 0, 16);
+  prm->recon_stride = field(job->recon_stride, 0, 16);
+  prm->cap = field(job->slice_cap, 0, 16);
+  prm->idr_period = field(job->idr_period, 0, 16);
+  prm->mmap_enable = field(job->mode, 0, 1);
+  prm->roi_enable = field(job->mode, 1, 1);
+  prm->still_gain = field(job->pre_gain, 0, 8);
+  prm->motion_gain = field(job->pre_gain, 8, 8);
+  prm->still_offset = field(job->pre_still_offset, 0, 16);
+  prm->motion_offset = field(job->pre_motion_offset, 0, 16);
+  prm->percentile = field(job->pre_floor, 0, 6);
+  prm->floor_max = field(job->pre_floor, 16, 16);
+  prm->wake_threshold = field(job->wake_threshold, 0, 15);
+  prm->force_idr = field(job->job_ctrl, 1, 1);
+  prm->qp = field(job->job_ctrl, 8, 6);
+  prm->ring_size = job->ring_size;
+
+  /* free space from the pointers, wrap bits included */
+  long long read_offset = job->ring_rdptr & 0x7fffffffu;
+  long long write_offset = job->ring_wrptr & 0x7fffffffu;
+  long long unread = write_offset - read_offset;
+  if ((job->ring_rdptr >> 31) != (job->ring_wrptr >> 31)) unread += prm->ring_size;
+  prm->ring_free = prm->ring_size - unread;
+}
+
+/* submission checks */
+
+typedef struct {
+  uint64_t base;
+  uint64_t size;
+} range_t;
+
+static int overlap(range_t a, range_t b) {
+  if (a.size == 0 || b.size == 0) return 0;
+  return a.base < b.base + b.size && b.base < a.base + a.size;
+}
+
+int gv_model_check(const gv_model_job_t *job) {
+  gv_enc_params_t prm;
+  decode_params(job, &prm);
+  int qp_min = field(job->qp_limits, 0, 6);
+  int qp_max = field(job->qp_limits, 8, 6);
+  int coded_width = 16 * prm.mb_cols;
+  int coded_height = 16 * prm.mb_rows;
+
+  if ((prm.width & 1) || (prm.height & 1) || prm.width < WIDTH_MIN || prm.width > WIDTH_MAX ||
+      prm.height < HEIGHT_MIN || prm.height > HEIGHT_MAX)
+    return GV_MODEL_REJ_SIZE;
+
+  if (prm.qp > QP_MAX || qp_min > QP_MAX || qp_max > QP_MAX || qp_min > qp_max)
+    return GV_MODEL_REJ_QP;
+
+  uint32_t aligned = job->job_src_luma | job->job_src_chroma | job->recon_base0 | job->recon_base1 |
+                     job->ring_base | (uint32_t)prm.src_stride | (uint32_t)prm.recon_stride |
+                     job->ring_size;
+  if (prm.mmap_enable) aligned |= job->mmap_base;
+  if (prm.roi_enable) aligned |= job->roi_base;
+  if (aligned & 15) return GV_MODEL_REJ_ALIGN;
+
+  if (prm.src_stride < prm.width || prm.recon_stride < coded_width) return GV_MODEL_REJ_STRIDE;
+
+  range_t sources[2] = {{job->job_src_luma, (uint64_t)prm.src_stride * prm.height},
+                        {job->job_src_chroma, (uint64_t)prm.src_stride * prm.height / 2}};
+  uint64_t recon_size = (uint64_t)prm.recon_stride * coded_height * 3 / 2;
+  range_t written[4] = {
+      {job->recon_base0, recon_size},
+      {job->recon_base1, recon_size},
+      {job->mmap_base,
+       prm.mmap_enable ? (uint64_t)((prm.mb_cols + 15) / 16 * 16) * prm.mb_rows : 0},
+      {job->ring_base, job->ring_size}};
+  for (int i = 0; i < 4; i++) {
+    for (int j = i + 1; j < 4; j++)
+      if (overlap(written[i], written[j])) return GV_MODEL_REJ_OVERLAP;
+    for (int j = 0; j < 2; j++)
+      if (overlap(written[i], sources[j])) return GV_MODEL_REJ_OVERLAP;
+  }
+
+  long long cap_for_ring = prm.cap ? prm.cap : RING_CAP_UNCAPPED;
+  if ((long long)job->ring_size < 2LL * prm.mb_count + RING_MARGIN + cap_for_ring ||
+      (prm.cap != 0 && prm.cap < CAP_MIN))
+    return GV_MODEL_REJ_RING;
+
+  if (field(job->rc_ctrl, 0, 7) > BUCKET_HIGH_MAX) return GV_MODEL_REJ_PARAM;
+  return 0;
+}
+
+/* stream object */
+
+gv_model_stream_t *gv_model_stream_new(void) {
+  return (gv_model_stream_t *)calloc(1, sizeof(gv_model_stream_t));
+}
+
+void gv_model_stream_free(gv_model_stream_t *s) {
+  if (!s) return;
+  gv_enc_pic_free(&s->ref);
+  gv_enc_pic_free(&s->src);
+  gv_enc_pic_free(&s->rec);
+  gv_enc_writer_release(&s->writer);
+  free(s->nbr);
+  free(s->mbs);
+  free(s->dbf_nz);
+  free(s->mmap);
+  free(s->mmap_written);
+  free(s->recon_luma);
+  free(s->recon_chroma);
+  free(s->commits);
+  free(s);
+}
+
+void gv_model_stream_reset(gv_model_stream_t *s) { memset(&s->state, 0, sizeof(s->state)); }
+
+void gv_model_stream_get_state(const gv_model_stream_t *s, gv_model_state_t *state) {
+  *state = s->state;
+}
+
+void gv_model_stream_set_state(gv_model_stream_t *s, const gv_model_state_t *state) {
+  s->state = *state;
+}
+
+int gv_model_stream_set_reference(gv_model_stream_t *s, const uint8_t *luma, const uint8_t *chroma,
+                                  int32_t stride, int32_t coded_width, int32_t coded_height) {
+  if (coded_width < WIDTH_MIN || coded_width > WIDTH_MAX || (coded_width & 15) ||
+      coded_height < HEIGHT_MIN || coded_height > HEIGHT_MAX || (coded_height & 15) ||
+      stride < coded_width)
+    return -1;
+  if (gv_enc_pic_alloc(&s->ref, coded_width, coded_height)) return -1;
+  for (int y = 0; y < coded_height; y++)
+    memcpy(&s->ref.plane[0][(size_t)y * coded_width], &luma[(size_t)y * stride],
+           (size_t)coded_width);
+  for (int y = 0; y < coded_height / 2; y++) {
+    for (int x = 0; x < coded_width / 2; x++) {
+      s->ref.plane[1][(size_t)y * coded_width / 2 + x] = chroma[(size_t)y * stride + 2 * x];
+      s->ref.plane[2][(size_t)y * coded_width / 2 + x] = chroma[(size_t)y * stride + 2 * x + 1];
+    }
+  }
+  return 0;
+}
+
+static int reserve_mbs(gv_model_stream_t *s, int mb_count) {
+  if (mb_count <= s->mb_capacity) return 0;
+  free(s->nbr);
+  free(s->mbs);
+  free(s->dbf_nz);
+  s->nbr = (gv_enc_nbr_t *)calloc((size_t)mb_count, sizeof(gv_enc_nbr_t));
+  s->mbs = (gv_model_mb_t *)calloc((size_t)mb_count, sizeof(gv_model_mb_t));
+  s->dbf_nz = (int *)calloc((size_t)mb_count, sizeof(int));
+  s->mb_capacity = mb_count;
+  return s->nbr && s->mbs && s->dbf_nz ? 0 : -1;
+}
+
+static void note_commit(gv_model_stream_t *s, int mb_addr, int kind) {
+  if (s->commit_count == s->commit_capacity) {
+    s->commit_capacity = s->commit_capacity ? 2 * s->commit_capacity : 1024;
+    s->commits = (gv_model_commit_t *)realloc(
+        s->commits, (size_t)s->commit_capacity * sizeof(gv_model_commit_t));
+  }
+  s->commits[s->commit_count].mb_addr = mb_addr;
+  s->commits[s->commit_count].kind = kind;
+  s->commit_count++;
+}
+
+/* source extended to the coded size by repeating its last column and row */
+static void load_source(gv_model_stream_t *s, const gv_model_job_t *job,
+                        const gv_enc_params_t *prm) {
+  gv_enc_pic_t *src = &s->src;
+  int half_width = src->width / 2;
+  for (int y = 0; y < src->height; y++) {
+    const uint8_t *row = &job->src_luma[(size_t)min_int(y, prm->height - 1) * prm->src_stride];
+    for (int x = 0; x < src->width; x++)
+      src->plane[0][(size_t)y * src->width + x] = row[min_int(x, prm->width - 1)];
+  }
+  for (int y = 0; y < src->height / 2; y++) {
+    const uint8_t *row =
+        &job->src_chroma[(size_t)min_int(y, prm->height / 2 - 1) * prm->src_stride];
+    for (int x = 0; x < half_width; x++) {
+      int pair = min_int(x, prm->width / 2 - 1);
+      src->plane[1][(size_t)y * half_width + x] = row[2 * pair];
+      src->plane[2][(size_t)y * half_width + x] = row[2 * pair + 1];
+    }
+  }
+}
+
+static void deblock(gv_model_stream_t *s, const gv_enc_picture_t *pic) {
+  const gv_enc_params_t *prm = &pic->prm;
+  const gv_enc_pic_t *rec = &s->rec;
+  int width = rec->width;
+  int half_width = width / 2;
+
+  gv_dbf_model_open(prm->mb_cols, prm->mb_rows);
+  for (int y = 0; y < rec->height; y++)
+    for (int x = 0; x < width; x++)
+      gv_dbf_model_set_sample(GV_DBF_PLANE_Y, x, y, rec->plane[0][(size_t)y * width + x]);
+  for (int comp = 0; comp < 2; comp++)
+    for (int y = 0; y < rec->height / 2; y++)
+      for (int x = 0; x < half_width; x++)
+        gv_dbf_model_set_sample(GV_DBF_PLANE_CB + comp, x, y,
+                                rec->plane[1 + comp][(size_t)y * half_width + x]);
+  for (int m = 0; m < prm->mb_count; m++) {
+    const gv_model_mb_t *info = &s->mbs[m];
+    int intra = info->kind == GV_MB_I16 || info->kind == GV_MB_I4 || info->kind == GV_MB_I_PCM ||
+                (info->flags & GV_MODEL_MB_FILLER);
+    gv_dbf_model_set_mb(m % prm->mb_cols, m / prm->mb_cols, intra, info->kind == GV_MB_I_PCM,
+                        info->deblock_qp, s->dbf_nz[m], info->mv_x, info->mv_y);
+  }
+  gv_dbf_model_run();
+
+  for (int y = 0; y < rec->height; y++)
+    for (int x = 0; x < width; x++)
+      s->recon_luma[(size_t)y * width + x] = (uint8_t)gv_dbf_model_get_sample(GV_DBF_PLANE_Y, x, y);
+  for (int y = 0; y < rec->height / 2; y++) {
+    for (int x = 0; x < half_width; x++) {
+      s->recon_chroma[(size_t)y * width + 2 * x] =
+          (uint8_t)gv_dbf_model_get_sample(GV_DBF_PLANE_CB, x, y);
+      s->recon_chroma[(size_t)y * width + 2 * x + 1] =
+          (uint8_t)gv_dbf_model_get_sample(GV_DBF_PLANE_CR, x, y);
+    }
+  }
+}
+
+/* noise floor from the histogram of the committed MBs */
+static void update_floor(gv_model_state_t *st, const gv_enc_picture_t *pic) {
+  const gv_enc_params_t *prm = &pic->prm;
+  st->prev_sad_sum = pic->sad_sum;
+  if (pic->counted == 0 || pic->still_count == pic->counted) return;
+  long long running = 0;
+  for (int bin = 0; bin < GV_ENC_HIST_BINS; bin++) {
+    running += pic->hist[bin];
+    if (running * 64 >= (long long)pic->counted * prm->percentile) {
+      st->noise_floor = (uint32_t)min_int(64 * (bin + 1), prm->floor_max);
+      return;
+    }
+  }
+}
+
+static uint32_t state_word(const gv_model_state_t *st) {
+  return (uint32_t)(st->ref_valid & 1) | (uint32_t)(st->ref_buf & 1) << 1 |
+         (uint32_t)(st->ref_damaged & 1) << 2 | (uint32_t)(st->skip_next & 1) << 3 |
+         (uint32_t)(st->prev_qp & 63) << 8 | (st->frame_num & 0xffffu) << 16;
+}
+
+static uint32_t advance_pointer(uint32_t pointer, uint32_t bytes, uint32_t ring_size) {
+  uint32_t wrap = pointer >> 31;
+  uint64_t offset = (uint64_t)(pointer & 0x7fffffffu) + bytes;
+  while (ring_size != 0 && offset >= ring_size) {
+    offset -= ring_size;
+    wrap ^= 1;
+  }
+  return (wrap << 31) | (uint32_t)offset;
+}
+
+static int prepare_buffers(gv_model_stream_t *s, const gv_enc_params_t *prm) {
+  int width = 16 * prm->mb_cols;
+  int height = 16 * prm->mb_rows;
+  size_t luma = (size_t)width * height;
+  size_t mmap_size = (size_t)((prm->mb_cols + 15) / 16 * 16) * prm->mb_rows;
+
+  if (reserve_mbs(s, prm->mb_count)) return -1;
+  if (s->src.width != width || s->src.height != height) {
+    if (gv_enc_pic_alloc(&s->src, width, height) || gv_enc_pic_alloc(&s->rec, width, height))
+      return -1;
+  }
+  if (!s->mmap) {
+    s->mmap = (uint8_t *)malloc(MMAP_BYTES_MAX);
+    s->mmap_written = (uint8_t *)malloc(MMAP_BYTES_MAX);
+    if (!s->mmap || !s->mmap_written) return -1;
+  }
+  if ((int)luma > s->recon_capacity) {
+    free(s->recon_luma);
+    free(s->recon_chroma);
+    s->recon_luma = (uint8_t *)malloc(luma);
+    s->recon_chroma = (uint8_t *)malloc(luma / 2);
+    s->recon_capacity = (int)luma;
+    if (!s->recon_luma || !s->recon_chroma) return -1;
+  }
+  memset(s->rec.plane[0], 0, luma);
+  memset(s->rec.plane[1], 0, luma / 4);
+  memset(s->rec.plane[2], 0, luma / 4);
+  memset(s->recon_luma, 0, luma);
+  memset(s->recon_chroma, 0, luma / 2);
+  memset(s->mmap, 0, mmap_size);
+  memset(s->mmap_written, 0, mmap_size);
+  memset(s->mbs, 0, (size_t)prm->mb_count * sizeof(gv_model_mb_t));
+  memset(s->nbr, 0, (size_t)prm->mb_count * sizeof(gv_enc_nbr_t));
+  memset(s->dbf_nz, 0, (size_t)prm->mb_count * sizeof(int));
+  s->commit_count = 0;
+  return 0;
+}
+
+/* MBs after an early close reach deblocking as intra fillers of QP 0 with every sample 128,
+   while the stream codes them as a skip run or as I16x16 fillers */
+static void mark_fillers(gv_model_stream_t *s, const gv_enc_picture_t *pic, int first_mb) {
+  gv_enc_pic_t *rec = &s->rec;
+  int half_width = rec->width / 2;
+  for (int m = first_mb; m < pic->prm.mb_count; m++) {
+    int mb_x = m % pic->prm.mb_cols;
+    int mb_y = m / pic->prm.mb_cols;
+    gv_model_mb_t *info = &s->mbs[m];
+    memset(info, 0, sizeof(*info));
+    info->kind = pic->idr ? GV_MB_I16 : GV_MB_P_SKIP;
+    info->i16_mode = pic->idr ? 2 : 0;
+    info->qp = pic->prm.qp;
+    info->slice = -1;
+    info->flags = GV_MODEL_MB_FILLER;
+    s->dbf_nz[m] = 0;
+    for (int y = 0; y < 16; y++)
+      memset(&rec->plane[0][(size_t)(16 * mb_y + y) * rec->width + 16 * mb_x], 128, 16);
+    for (int comp = 0; comp < 2; comp++)
+      for (int y = 0; y < 8; y++)
+        memset(&rec->plane[1 + comp][(size_t)(8 * mb_y + y) * half_width + 8 * mb_x], 128, 8);
+  }
+}
+
+int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_out_t *out) {
+  gv_model_state_t *st = &s->state;
+  gv_enc_writer_t *w = &s->writer;
+  gv_enc_picture_t pic;
+  const gv_enc_params_t *prm = &pic.prm;
+  int status = GV_MODEL_STATUS_OK;
+  int fillers = 0;
+  int committed;
+
+  memset(out, 0, sizeof(*out));
+  out->pic_type = GV_MODEL_PIC_NONE;
+  out->ref_buf = st->ref_buf;
+  out->ring_start = job->ring_wrptr;
+  out->ring_wrptr = job->ring_wrptr;
+  out->state = state_word(st);
+  out->noise_floor = st->noise_floor;
+  out->bucket_level = st->bucket_level;
+  out->recon_buf = -1;
+
+  int reject = gv_model_check(job);
+  if (reject) {
+    out->status = reject;
+    return reject;
+  }
+
+  /* picture setup */
+  memset(&pic, 0, sizeof(pic));
+  decode_params(job, &pic.prm);
+  int geometry_same = st->ref_valid && st->ref_width == (uint32_t)prm->width &&
+                      st->ref_height == (uint32_t)prm->height &&
+                      st->ref_recon_stride == (uint32_t)prm->recon_stride &&
+                      st->ref_recon_base0 == job->recon_base0 &&
+                      st->ref_recon_base1 == job->recon_base1;
+  pic.idr = !st->ref_valid || prm->force_idr || st->ref_damaged ||
+            (prm->idr_period != 0 && st->pics_since_idr + 1 >= (uint32_t)prm->idr_period) ||
+            !geometry_same;
+  pic.pic_type =
+      pic.idr ? GV_MODEL_PIC_IDR : (st->skip_next ? GV_MODEL_PIC_P_SKIP : GV_MODEL_PIC_P);
+  pic.zero_only = pic.idr && geometry_same;
+  pic.analysed = pic.pic_type == GV_MODEL_PIC_P || (pic.idr && st->ref_valid);
+  pic.still_threshold =
+      (int)(((long long)st->noise_floor * prm->still_gain) >> 4) + prm->still_offset;
+  pic.motion_threshold =
+      (int)(((long long)st->noise_floor * prm->motion_gain) >> 4) + prm->motion_offset;
+  pic.roi_mask = job->roi_mask;
+  if (prm->roi_enable && !job->roi_mask) return -1;
+  pic.roi_row_bytes = 16 * ((prm->mb_cols + 127) / 128);
+
+  long long start_need =
+      (pic.idr ? IDR_CLOSE_COST + IDR_CLOSE_PER_MB * (long long)prm->mb_count : P_CLOSE_COST) +
+      (prm->cap ? prm->cap : START_CAP_UNCAPPED);
+  if (prm->ring_free < start_need) {
+    out->status = GV_MODEL_STATUS_RING_NO_ROOM;
+    return out->status;
+  }
+
+  if (prepare_buffers(s, prm)) return -1;
+  load_source(s, job, prm);
+  if (pic.pic_type != GV_MODEL_PIC_IDR &&
+      (s->ref.width != s->src.width || s->ref.height != s->src.height))
+    return -1;
+
+  w->idr = pic.idr;
+  w->mb_cols = prm->mb_cols;
+  w->mb_rows = prm->mb_rows;
+  w->mb_count = prm->mb_count;
+  w->crop_right = 16 * prm->mb_cols - prm->width;
+  w->crop_bottom = 16 * prm->mb_rows - prm->height;
+  w->frame_num = pic.idr ? 0 : (int)((st->frame_num + 1) & 0xffffu);
+  w->idr_pic_id = (int)st->idr_pic_id;
+  w->pic_qp = prm->qp;
+  w->cap = prm->cap;
+  w->ring_free = prm->ring_free;
+  gv_enc_writer_start(w);
+  if (pic.idr) gv_enc_writer_param_sets(w);
+
+  /* MBs in raster order, with the writer's replays */
+  gv_enc_mb_t *mb = &s->pass;
+  int m = 0;
+  int force_pcm = 0;
+  int first_in_slice = 1;
+  while (m < prm->mb_count) {
+    int at_abort = job->abort_after >= 0 && m >= job->abort_after;
+    if (at_abort && !(job->abort_at_replay && m == job->abort_after)) {
+      status = GV_MODEL_STATUS_ABORTED;
+      break;
+    }
+    mb->mb_addr = m;
+    mb->mb_x = m % prm->mb_cols;
+    mb->mb_y = m / prm->mb_cols;
+    mb->qp = prm->qp;
+    mb->first_in_slice = first_in_slice;
+    mb->force_pcm = force_pcm;
+    gv_enc_picture_t before = pic;
+    gv_enc_writer_mark_t writer_before;
+    gv_enc_writer_save(w, &writer_before);
+    gv_enc_run_mb(s, &pic, mb);
+
+    int decision = gv_enc_writer_mb(w, m, mb->kind == GV_MB_P_SKIP, mb->bits, mb->nbits,
+                                    mb->align_pos, mb->qp);
+
+    /* an abort taken at the writer's decision on this MB: only a cap replay has closed the
+       slice by then, any other outcome leaves the picture as it was before the MB */
+    if (at_abort && decision != GV_MODEL_COMMIT_REPLAY_PCM) {
+      if (decision == GV_MODEL_COMMIT_REPLAY_CAP) {
+        note_commit(s, m, decision);
+      } else {
+        gv_enc_writer_load(w, &writer_before);
+        pic = before;
+      }
+      status = GV_MODEL_STATUS_ABORTED;
+      break;
+    }
+
+    note_commit(s, m, decision);
+    if (decision == GV_MODEL_COMMIT_OK) {
+      gv_enc_commit_mb(s, &pic, mb);
+      m++;
+      force_pcm = 0;
+      first_in_slice = 0;
+      continue;
+    }
+    if (decision == GV_MODEL_COMMIT_CLOSED) {
+      pic = before;
+      status = GV_MODEL_STATUS_RING_FULL;
+      break;
+    }
+
+    /* a replay flushes the pipeline, so S2 forgets its left neighbour */
+    pic.fme_left_inter = 0;
+    pic.fme_left_x = 0;
+    pic.fme_left_y = 0;
+    force_pcm = decision == GV_MODEL_COMMIT_REPLAY_PCM;
+    if (decision == GV_MODEL_COMMIT_REPLAY_CAP) {
+      first_in_slice = 1;
+      pic.slice_first_mb = m;
+      pic.slice_index++;
+    }
+  }
+  committed = m;
+
+  /* early close */
+  if (m < prm->mb_count) {
+    fillers = gv_enc_writer_close(w, m);
+    mark_fillers(s, &pic, m);
+  }
+
+  /* deblocking and the new reference */
+  int recon_buf = st->ref_valid ? !st->ref_buf : 0;
+  deblock(s, &pic);
+  if (s->ref.width != s->rec.width || s->ref.height != s->rec.height)
+    gv_enc_pic_alloc(&s->ref, s->rec.width, s->rec.height);
+  int width = s->rec.width;
+  for (int y = 0; y < s->rec.height; y++)
+    memcpy(&s->ref.plane[0][(size_t)y * width], &s->recon_luma[(size_t)y * width], (size_t)width);
+  for (int y = 0; y < s->rec.height / 2; y++) {
+    for (int x = 0; x < width / 2; x++) {
+      s->ref.plane[1][(size_t)y * width / 2 + x] = s->recon_chroma[(size_t)y * width + 2 * x];
+      s->ref.plane[2][(size_t)y * width / 2 + x] = s->recon_chroma[(size_t)y * width + 2 * x + 1];
+    }
+  }
+
+  /* stream state */
+  if (pic.analysed) update_floor(st, &pic);
+  st->ref_valid = 1;
+  st->ref_buf = recon_buf;
+  st->ref_damaged = status != GV_MODEL_STATUS_OK;
+  st->prev_qp = prm->qp;
+  st->prev_bytes = (uint32_t)w->out_size;
+  st->frame_num = (uint32_t)w->frame_num;
+  if (pic.idr) st->idr_pic_id = (st->idr_pic_id + 1) & 0xffffu;
+  st->pics_since_idr = pic.idr ? 0 : st->pics_since_idr + 1;
+  st->ref_width = (uint32_t)prm->width;
+  st->ref_height = (uint32_t)prm->height;
+  st->ref_recon_stride = (uint32_t)prm->recon_stride;
+  st->ref_recon_base0 = job->recon_base0;
+  st->ref_recon_base1 = job->recon_base1;
+
+  /* completion */
+  out->status = status;
+  out->pic_type = pic.pic_type;
+  out->ref_buf = st->ref_buf;
+  out->wake = pic.wake;
+  out->bytes = (uint32_t)w->out_size;
+  out->ring_wrptr = advance_pointer(job->ring_wrptr, out->bytes, job->ring_size);
+  out->slices = w->slices;
+  out->fillers = fillers;
+  out->committed_mbs = committed;
+  out->state = state_word(st);
+  out->noise_floor = st->noise_floor;
+  out->bucket_level = st->bucket_level;
+  out->nal = w->out;
+  out->recon_written = 1;
+  out->recon_complete = status == GV_MODEL_STATUS_OK;
+  out->recon_buf = recon_buf;
+  out->coded_width = s->rec.width;
+  out->coded_height = s->rec.height;
+  out->recon_luma = s->recon_luma;
+  out->recon_chroma = s->recon_chroma;
+  out->mmap_pitch = (prm->mb_cols + 15) / 16 * 16;
+  out->mmap_rows = prm->mb_rows;
+  out->mmap = s->mmap;
+  out->mmap_written = s->mmap_written;
+  out->moving_count = pic.moving_count;
+  out->mb_count = prm->mb_count;
+  out->mbs = s->mbs;
+  out->commit_count = s->commit_count;
+  out->commits = s->commits;
+  return status;
+}

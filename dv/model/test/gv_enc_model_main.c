@@ -1,0 +1,637 @@
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "gv_cavlc_model.h"
+#include "gv_enc_internal.h"
+#include "gv_enc_model.h"
+#include "gv_ep_model.h"
+#include "gv_fme_model.h"
+#include "gv_ime_model.h"
+#include "gv_intra_ref.h"
+#include "gv_s3_ref.h"
+
+enum {
+  SRC_LUMA_BASE = 0x10000000,
+  SRC_CHROMA_BASE = 0x14000000,
+  RECON_BASE0 = 0x20000000,
+  RECON_BASE1 = 0x24000000,
+  MMAP_BASE = 0x30000000,
+  ROI_BASE = 0x31000000,
+  RING_BASE = 0x40000000,
+  RING_SIZE = 1 << 24,
+  MAX_ABORTS = 64
+};
+
+typedef struct {
+  const char *input;
+  const char *stream;
+  const char *recon;
+  const char *mmap;
+  int width;
+  int height;
+  int frames;
+  int qp;
+  int idr_period;
+  int cap;
+  int still_gain;
+  int motion_gain;
+  int still_offset;
+  int motion_offset;
+  int percentile;
+  int floor_max;
+  int wake;
+  int quiet;
+  int abort_pic[MAX_ABORTS];
+  int abort_mbs[MAX_ABORTS];
+  int abort_replay[MAX_ABORTS];
+  int aborts;
+  int force_idr_pic[MAX_ABORTS];
+  int force_idrs;
+  int ring_pic[MAX_ABORTS];
+  int ring_free[MAX_ABORTS];
+  int ring_limits;
+  int skip_pic[MAX_ABORTS];
+  int skips;
+  int roi_half;
+  int replays;
+} options_t;
+
+static void usage(void) {
+  fprintf(stderr,
+          "usage: gv_enc_model_main --input FILE.nv12 --size WxH [--frames N] [--qp Q]\n"
+          "         [--idr-period N] [--cap BYTES] [--stream OUT.264] [--recon OUT.yuv]\n"
+          "         [--mmap OUT.bin] [--pre STILL_GAIN,MOTION_GAIN,STILL_OFFSET,MOTION_OFFSET]\n"
+          "         [--floor PERCENTILE,FLOOR_MAX] [--wake N] [--abort PIC:MBS]\n"
+          "         [--abort-at-replay PIC:MBS] [--idr PIC]\n"
+          "         [--ring-free PIC:BYTES] [--skip-next PIC] [--roi-half] [--replays] [--quiet]\n"
+          "       gv_enc_model_main --selftest [TRIALS]\n");
+  exit(2);
+}
+
+/* cross-checks of the whole model's search and refinement against the unit models */
+
+static unsigned rand_state = 12345;
+
+static unsigned next_rand(void) {
+  rand_state ^= rand_state << 13;
+  rand_state ^= rand_state >> 17;
+  rand_state ^= rand_state << 5;
+  return rand_state;
+}
+
+static int rand_range(int low, int high) {
+  return low + (int)(next_rand() % (unsigned)(high - low + 1));
+}
+
+static void random_nbr(int *field, int range) {
+  field[0] = (int)(next_rand() % 4 != 0);
+  field[1] = (int)(next_rand() % 3 != 0);
+  field[2] = rand_range(-range, range);
+  field[3] = rand_range(-range, range);
+}
+
+static int check_ime(int trials) {
+  int errors = 0;
+  gv_enc_pic_t ref = {0};
+  gv_enc_pic_t src = {0};
+  int row[GV_IME_MAX_WIDTH];
+
+  for (int trial = 0; trial < trials; trial++) {
+    int width = 16 * rand_range(4, 16);
+    int height = 16 * rand_range(2, 8);
+    int style = rand_range(0, 2);
+    int shift_x = rand_range(-20, 20);
+    int shift_y = rand_range(-12, 12);
+    gv_enc_pic_alloc(&ref, width, height);
+    gv_enc_pic_alloc(&src, width, height);
+    gv_ime_model_size(width, height);
+    for (int y = 0; y < height; y++) {
+      for (int x = 0; x < width; x++) {
+        int value = style == 0 ? (int)(next_rand() & 255)
+                               : 128 + ((x * 5 + y * 3) % 90) - 45 + (int)(next_rand() % 7) - 3;
+        ref.plane[0][y * width + x] = (uint8_t)(value < 0 ? 0 : (value > 255 ? 255 : value));
+      }
+    }
+    for (int y = 0; y < height; y++) {
+      for (int x = 0; x < width; x++) {
+        int value =
+            style == 2 ? gv_enc_luma_at(&ref, x - shift_x, y - shift_y) + (int)(next_rand() % 5) - 2
+                       : gv_enc_luma_at(&ref, x + 1, y) + (int)(next_rand() % 9) - 4;
+        src.plane[0][y * width + x] = (uint8_t)(value < 0 ? 0 : (value > 255 ? 255 : value));
+      }
+    }
+    for (int y = 0; y < height; y++) {
+      for (int x = 0; x < GV_IME_MAX_WIDTH; x++)
+        row[x] = x < width ? ref.plane[0][y * width + x] : 0;
+      gv_ime_model_row(GV_IME_PLANE_REF, y, row);
+      for (int x = 0; x < GV_IME_MAX_WIDTH; x++)
+        row[x] = x < width ? src.plane[0][y * width + x] : 0;
+      gv_ime_model_row(GV_IME_PLANE_SRC, y, row);
+    }
+
+    for (int mb = 0; mb < 20; mb++) {
+      int args[GV_IME_ARGS];
+      int expected[GV_IME_RESULTS];
+      int seen[GV_IME_RESULTS];
+      int trace[2 * GV_IME_TRACE_MAX];
+      static const int compared[] = {GV_IME_RES_ZERO_SAD, GV_IME_RES_MV_X,      GV_IME_RES_MV_Y,
+                                     GV_IME_RES_COST,     GV_IME_RES_SAD,       GV_IME_RES_MVP_X,
+                                     GV_IME_RES_MVP_Y,    GV_IME_RES_CANDIDATES};
+      args[GV_IME_ARG_MB_X] = rand_range(0, width / 16 - 1);
+      args[GV_IME_ARG_MB_Y] = rand_range(0, height / 16 - 1);
+      args[GV_IME_ARG_MB_ADDR] = args[GV_IME_ARG_MB_Y] * (width / 16) + args[GV_IME_ARG_MB_X];
+      args[GV_IME_ARG_SLICE_FIRST] = next_rand() % 4 == 0 ? args[GV_IME_ARG_MB_ADDR] : 0;
+      args[GV_IME_ARG_QP] = rand_range(0, 51);
+      args[GV_IME_ARG_MODE] = next_rand() % 5 == 0 ? GV_IME_ZERO_ONLY : GV_IME_SEARCH;
+      args[GV_IME_ARG_STILL] = next_rand() % 6 == 0;
+      args[GV_IME_ARG_LEFT_X] = 4 * rand_range(-61, 61);
+      args[GV_IME_ARG_LEFT_Y] = 4 * rand_range(-37, 37);
+      random_nbr(&args[GV_IME_ARG_B], 250);
+      random_nbr(&args[GV_IME_ARG_C], 250);
+      random_nbr(&args[GV_IME_ARG_D], 250);
+      gv_ime_model_mb(args, expected, trace);
+      gv_enc_ime(&ref, &src, args, seen);
+      for (size_t k = 0; k < sizeof(compared) / sizeof(compared[0]); k++) {
+        if (expected[compared[k]] != seen[compared[k]]) {
+          if (errors < 10)
+            fprintf(stderr, "ime trial %d mb %d result %d: unit model %d, whole model %d\n", trial,
+                    mb, compared[k], expected[compared[k]], seen[compared[k]]);
+          errors++;
+        }
+      }
+    }
+  }
+  gv_enc_pic_free(&ref);
+  gv_enc_pic_free(&src);
+  return errors;
+}
+
+static int check_fme(int trials) {
+  int errors = 0;
+  gv_enc_pic_t ref = {0};
+  gv_enc_pic_t src = {0};
+  uint8_t pred[48][16];
+
+  for (int trial = 0; trial < trials; trial++) {
+    int width = 16 * rand_range(4, 16);
+    int height = 16 * rand_range(2, 8);
+    int kind = rand_range(0, 3);
+    gv_fme_model_picture(width, height, kind, trial + 1, rand_range(-40, 40), rand_range(-24, 24));
+    gv_enc_pic_alloc(&ref, width, height);
+    gv_enc_pic_alloc(&src, width, height);
+    for (int y = 0; y < height; y++) {
+      for (int x = 0; x < width; x++) {
+        ref.plane[0][y * width + x] = (uint8_t)gv_fme_model_sample(GV_FME_PLANE_LUMA, x, y);
+        src.plane[0][y * width + x] = (uint8_t)gv_fme_model_sample(GV_FME_PLANE_SRC, x, y);
+      }
+    }
+    for (int y = 0; y < height / 2; y++) {
+      for (int x = 0; x < width / 2; x++) {
+        ref.plane[1][y * width / 2 + x] = (uint8_t)gv_fme_model_sample(GV_FME_PLANE_CB, x, y);
+        ref.plane[2][y * width / 2 + x] = (uint8_t)gv_fme_model_sample(GV_FME_PLANE_CR, x, y);
+      }
+    }
+
+    for (int mb = 0; mb < 8; mb++) {
+      int args[GV_FME_ARG_COUNT];
+      int expected[GV_FME_RES_COUNT];
+      int seen[GV_FME_RES_COUNT];
+      args[GV_FME_ARG_MB_X] = rand_range(0, width / 16 - 1);
+      args[GV_FME_ARG_MB_Y] = rand_range(0, height / 16 - 1);
+      args[GV_FME_ARG_QP] = rand_range(0, 51);
+      args[GV_FME_ARG_WORK] = next_rand() % 5 == 0 ? rand_range(1, 2) : GV_FME_WORK_REFINE;
+      args[GV_FME_ARG_IME_X] = 4 * rand_range(-61, 61);
+      args[GV_FME_ARG_IME_Y] = 4 * rand_range(-37, 37);
+      for (int n = 0; n < 4; n++) random_nbr(&args[GV_FME_ARG_NBR + 4 * n], 240);
+      gv_fme_model_mb(args, expected);
+      gv_enc_fme(&ref, &src, args, seen, pred);
+      for (int k = 0; k < GV_FME_RES_COUNT; k++) {
+        if (expected[k] != seen[k]) {
+          if (errors < 10)
+            fprintf(stderr, "fme trial %d mb %d result %d: unit model %d, whole model %d\n", trial,
+                    mb, k, expected[k], seen[k]);
+          errors++;
+        }
+      }
+      for (int word = 0; word < 48; word++) {
+        for (int sample = 0; sample < 16; sample++) {
+          if (gv_fme_model_pred(word, sample) != pred[word][sample]) {
+            if (errors < 10)
+              fprintf(stderr, "fme trial %d mb %d word %d sample %d differs\n", trial, mb, word,
+                      sample);
+            errors++;
+          }
+        }
+      }
+    }
+  }
+  gv_enc_pic_free(&ref);
+  gv_enc_pic_free(&src);
+  return errors;
+}
+
+static int check_intra(int trials) {
+  int errors = 0;
+  gv_enc_pic_t src = {0};
+  gv_enc_pic_t rec = {0};
+
+  for (int trial = 0; trial < trials; trial++) {
+    int width = 16 * rand_range(4, 16);
+    int height = 16 * rand_range(2, 8);
+    int mb_cols = width / 16;
+    gv_intra_ref_picture(width, height, rand_range(0, 4), trial + 1);
+    gv_enc_pic_alloc(&src, width, height);
+    gv_enc_pic_alloc(&rec, width, height);
+    for (int plane = 0; plane < 3; plane++) {
+      int w = plane ? width / 2 : width;
+      for (int y = 0; y < (plane ? height / 2 : height); y++) {
+        for (int x = 0; x < w; x++) {
+          src.plane[plane][y * w + x] = (uint8_t)gv_intra_ref_sample(GV_INTRA_SRC_Y + plane, x, y);
+          rec.plane[plane][y * w + x] = (uint8_t)gv_intra_ref_sample(GV_INTRA_REC_Y + plane, x, y);
+        }
+      }
+    }
+
+    for (int mb = 0; mb < 16; mb++) {
+      int mb_x = rand_range(0, mb_cols - 1);
+      int mb_y = rand_range(0, height / 16 - 1);
+      int mb_addr = mb_y * mb_cols + mb_x;
+      int slice_first = next_rand() % 3 == 0 ? rand_range(0, mb_addr) : 0;
+      int qp = rand_range(0, 51);
+      int i16_mode = 0;
+      int chroma_mode = 0;
+      gv_intra_ref_mb(mb_addr, mb_x, mb_y, slice_first, mb_cols, qp, GV_INTRA_PIC_IDR, 0, 0, 0);
+      int satd16 = gv_enc_intra_choice(
+          &src, &rec, mb_x, mb_y, mb_x > 0 && mb_addr - 1 >= slice_first,
+          mb_y > 0 && mb_addr - mb_cols >= slice_first,
+          mb_x > 0 && mb_y > 0 && mb_addr - mb_cols - 1 >= slice_first, &i16_mode, &chroma_mode);
+      int intra_cost = satd16 + 8 * gv_ime_model_lambda(qp);
+      if (satd16 != gv_intra_ref_res(GV_INTRA_RES_SATD16) ||
+          intra_cost != gv_intra_ref_res(GV_INTRA_RES_INTRA_COST) ||
+          i16_mode != gv_intra_ref_res(GV_INTRA_RES_I16_MODE) ||
+          chroma_mode != gv_intra_ref_res(GV_INTRA_RES_CHROMA_MODE)) {
+        if (errors < 10)
+          fprintf(stderr, "intra trial %d mb %d: modes %d %d satd %d, reference %d %d %d\n", trial,
+                  mb_addr, i16_mode, chroma_mode, satd16, gv_intra_ref_res(GV_INTRA_RES_I16_MODE),
+                  gv_intra_ref_res(GV_INTRA_RES_CHROMA_MODE),
+                  gv_intra_ref_res(GV_INTRA_RES_SATD16));
+        errors++;
+      }
+    }
+  }
+  gv_enc_pic_free(&src);
+  gv_enc_pic_free(&rec);
+  return errors;
+}
+
+static int check_residual(int trials) {
+  static gv_enc_mb_t mb;
+  int errors = 0;
+  int src[384];
+  int pred[384];
+  int levels[GV_LVL_SIZE];
+  int recon[384];
+  int totals[27];
+  int cbp[2];
+  int nz[16];
+
+  for (int trial = 0; trial < trials; trial++) {
+    int intra16 = next_rand() & 1;
+    int style = rand_range(0, 3);
+    mb.qp = rand_range(0, 51);
+    for (int k = 0; k < 384; k++) {
+      int base = (int)(next_rand() & 255);
+      src[k] = base;
+      if (style == 0) pred[k] = (int)(next_rand() & 255);
+      if (style == 1) {
+        int near = base + rand_range(-6, 6);
+        pred[k] = near < 0 ? 0 : (near > 255 ? 255 : near);
+      }
+      if (style == 2) pred[k] = ((k + k / 16) & 1) ? 0 : 255;
+      if (style == 3) pred[k] = base;
+      if (style == 2) src[k] = 255 - pred[k];
+    }
+    gv_s3_ref_mb(intra16 ? GV_S3_KIND_I16 : GV_S3_KIND_INTER, mb.qp, src, pred, levels, recon,
+                 totals, cbp, nz);
+    gv_enc_residual(&mb, intra16, src, pred);
+    int differ = mb.cbp_luma != cbp[0] || mb.cbp_chroma != cbp[1];
+    for (int k = 0; k < GV_LVL_SIZE; k++) differ |= mb.lvl[k] != levels[k];
+    for (int k = 0; k < 256; k++) differ |= mb.luma[k >> 4][k & 15] != recon[k];
+    for (int k = 0; k < 128; k++)
+      differ |= mb.chroma[k >> 6][(k >> 3) & 7][k & 7] != recon[256 + k];
+    for (int k = 0; k < 16 && !intra16; k++) differ |= ((mb.nz >> k) & 1) != nz[k];
+    if (differ) {
+      if (errors < 10)
+        fprintf(stderr, "residual trial %d (%s, qp %d) differs from the S3 reference\n", trial,
+                intra16 ? "I16x16" : "inter", mb.qp);
+      errors++;
+    }
+  }
+  return errors;
+}
+
+static int selftest(int trials) {
+  int ime_errors = check_ime(trials);
+  int fme_errors = check_fme(trials);
+  int intra_errors = check_intra(trials);
+  int residual_errors = check_residual(20 * trials);
+  printf("selftest: %d integer search trials, %d mismatches\n", trials, ime_errors);
+  printf("selftest: %d sub-pel trials, %d mismatches\n", trials, fme_errors);
+  printf("selftest: %d intra decision trials, %d mismatches\n", trials, intra_errors);
+  printf("selftest: %d residual trials, %d mismatches\n", 20 * trials, residual_errors);
+  return ime_errors || fme_errors || intra_errors || residual_errors;
+}
+
+/* sequence encoding */
+
+static int parse_pair(const char *text, char separator, int *first, int *second) {
+  char *end;
+  *first = (int)strtol(text, &end, 0);
+  if (*end != separator) return -1;
+  *second = (int)strtol(end + 1, &end, 0);
+  return *end ? -1 : 0;
+}
+
+static void parse_options(int argc, char **argv, options_t *opt) {
+  memset(opt, 0, sizeof(*opt));
+  opt->qp = 26;
+  opt->frames = -1;
+  opt->still_gain = 16;
+  opt->motion_gain = 48;
+  opt->still_offset = 256;
+  opt->motion_offset = 1024;
+  opt->percentile = 32;
+  opt->floor_max = 2048;
+  for (int i = 1; i < argc; i++) {
+    const char *name = argv[i];
+    const char *value = i + 1 < argc ? argv[i + 1] : NULL;
+    if (!strcmp(name, "--quiet")) {
+      opt->quiet = 1;
+      continue;
+    }
+    if (!strcmp(name, "--replays")) {
+      opt->replays = 1;
+      continue;
+    }
+    if (!strcmp(name, "--roi-half")) {
+      opt->roi_half = 1;
+      continue;
+    }
+    if (!value) usage();
+    i++;
+    if (!strcmp(name, "--input")) {
+      opt->input = value;
+    } else if (!strcmp(name, "--size")) {
+      if (parse_pair(value, 'x', &opt->width, &opt->height)) usage();
+    } else if (!strcmp(name, "--frames")) {
+      opt->frames = atoi(value);
+    } else if (!strcmp(name, "--qp")) {
+      opt->qp = atoi(value);
+    } else if (!strcmp(name, "--idr-period")) {
+      opt->idr_period = atoi(value);
+    } else if (!strcmp(name, "--cap")) {
+      opt->cap = atoi(value);
+    } else if (!strcmp(name, "--stream")) {
+      opt->stream = value;
+    } else if (!strcmp(name, "--recon")) {
+      opt->recon = value;
+    } else if (!strcmp(name, "--mmap")) {
+      opt->mmap = value;
+    } else if (!strcmp(name, "--pre")) {
+      if (sscanf(value, "%d,%d,%d,%d", &opt->still_gain, &opt->motion_gain, &opt->still_offset,
+                 &opt->motion_offset) != 4)
+        usage();
+    } else if (!strcmp(name, "--floor")) {
+      if (parse_pair(value, ',', &opt->percentile, &opt->floor_max)) usage();
+    } else if (!strcmp(name, "--wake")) {
+      opt->wake = atoi(value);
+    } else if (!strcmp(name, "--abort") || !strcmp(name, "--abort-at-replay")) {
+      if (opt->aborts == MAX_ABORTS ||
+          parse_pair(value, ':', &opt->abort_pic[opt->aborts], &opt->abort_mbs[opt->aborts]))
+        usage();
+      opt->abort_replay[opt->aborts++] = !strcmp(name, "--abort-at-replay");
+    } else if (!strcmp(name, "--idr")) {
+      if (opt->force_idrs == MAX_ABORTS) usage();
+      opt->force_idr_pic[opt->force_idrs++] = atoi(value);
+    } else if (!strcmp(name, "--skip-next")) {
+      if (opt->skips == MAX_ABORTS) usage();
+      opt->skip_pic[opt->skips++] = atoi(value);
+    } else if (!strcmp(name, "--ring-free")) {
+      if (opt->ring_limits == MAX_ABORTS || parse_pair(value, ':', &opt->ring_pic[opt->ring_limits],
+                                                       &opt->ring_free[opt->ring_limits]))
+        usage();
+      opt->ring_limits++;
+    } else {
+      usage();
+    }
+  }
+  if (!opt->input || opt->width <= 0 || opt->height <= 0) usage();
+}
+
+/* every NAL unit free of start code emulation, and every slice NAL unit within the cap */
+static int check_nal_units(const gv_model_out_t *out, int cap, int pic) {
+  int errors = 0;
+  uint32_t at = 0;
+  while (at + 5 <= out->bytes) {
+    const uint8_t *nal = &out->nal[at];
+    if (nal[0] || nal[1] || nal[2] || nal[3] != 1) {
+      fprintf(stderr, "picture %d: no start code at byte %u\n", pic, at);
+      return errors + 1;
+    }
+    uint32_t end = at + 4;
+    while (end < out->bytes && !(end + 4 <= out->bytes && !out->nal[end] && !out->nal[end + 1] &&
+                                 !out->nal[end + 2] && out->nal[end + 3] == 1))
+      end++;
+    int type = nal[4] & 31;
+    if (gv_ref_ep_check(&nal[5], (int)(end - at - 5))) {
+      fprintf(stderr, "picture %d: emulation prevention fault in the NAL unit at byte %u\n", pic,
+              at);
+      errors++;
+    }
+    if (cap && (type == 1 || type == 5) && end - at > (uint32_t)cap) {
+      fprintf(stderr, "picture %d: slice NAL unit of %u bytes over the cap of %d\n", pic, end - at,
+              cap);
+      errors++;
+    }
+    at = end;
+  }
+  return errors;
+}
+
+/* cropped reconstruction as planar 4:2:0, the layout of a decoder's raw output */
+static void write_recon(FILE *file, const gv_model_out_t *out, int width, int height) {
+  int coded_width = out->coded_width;
+  for (int y = 0; y < height; y++)
+    fwrite(&out->recon_luma[(size_t)y * coded_width], 1, (size_t)width, file);
+  for (int comp = 0; comp < 2; comp++) {
+    for (int y = 0; y < height / 2; y++) {
+      for (int x = 0; x < width / 2; x++)
+        fputc(out->recon_chroma[(size_t)y * coded_width + 2 * x + comp], file);
+    }
+  }
+}
+
+int main(int argc, char **argv) {
+  options_t opt;
+  if (argc >= 2 && !strcmp(argv[1], "--selftest")) return selftest(argc >= 3 ? atoi(argv[2]) : 200);
+  parse_options(argc, argv, &opt);
+
+  FILE *input = fopen(opt.input, "rb");
+  if (!input) {
+    fprintf(stderr, "cannot open %s\n", opt.input);
+    return 1;
+  }
+  FILE *stream = opt.stream ? fopen(opt.stream, "wb") : NULL;
+  FILE *recon = opt.recon ? fopen(opt.recon, "wb") : NULL;
+  FILE *mmap_file = opt.mmap ? fopen(opt.mmap, "wb") : NULL;
+  if ((opt.stream && !stream) || (opt.recon && !recon) || (opt.mmap && !mmap_file)) {
+    fprintf(stderr, "cannot open an output file\n");
+    return 1;
+  }
+
+  int stride = (opt.width + 15) / 16 * 16;
+  int mb_cols = (opt.width + 15) / 16;
+  int mb_rows = (opt.height + 15) / 16;
+  size_t frame_size = (size_t)opt.width * opt.height * 3 / 2;
+  uint8_t *frame = (uint8_t *)malloc(frame_size);
+  uint8_t *luma = (uint8_t *)calloc((size_t)stride * opt.height, 1);
+  uint8_t *chroma = (uint8_t *)calloc((size_t)stride * opt.height / 2, 1);
+  uint8_t roi[16 * 2 * 128];
+  memset(roi, 0xff, sizeof(roi));
+  if (opt.roi_half) {
+    int row_bytes = 16 * ((mb_cols + 127) / 128);
+    memset(roi, 0, sizeof(roi));
+    for (int r = 0; r < mb_rows; r++)
+      for (int x = 0; x < mb_cols / 2; x++) roi[r * row_bytes + x / 8] |= (uint8_t)(1 << (x % 8));
+  }
+
+  gv_model_stream_t *s = gv_model_stream_new();
+  gv_model_job_t job;
+  memset(&job, 0, sizeof(job));
+  job.size = (uint32_t)opt.width | (uint32_t)opt.height << 16;
+  job.src_stride = (uint32_t)stride;
+  job.recon_stride = (uint32_t)(16 * mb_cols);
+  job.recon_base0 = RECON_BASE0;
+  job.recon_base1 = RECON_BASE1;
+  job.mmap_base = MMAP_BASE;
+  job.roi_base = ROI_BASE;
+  job.ring_base = RING_BASE;
+  job.ring_size = RING_SIZE;
+  job.slice_cap = (uint32_t)opt.cap;
+  job.idr_period = (uint32_t)opt.idr_period;
+  job.mode = opt.roi_half ? 3 : 1;
+  job.qp_limits = 51u << 8;
+  job.pre_gain = (uint32_t)opt.still_gain | (uint32_t)opt.motion_gain << 8;
+  job.pre_still_offset = (uint32_t)opt.still_offset;
+  job.pre_motion_offset = (uint32_t)opt.motion_offset;
+  job.pre_floor = (uint32_t)opt.percentile | (uint32_t)opt.floor_max << 16;
+  job.wake_threshold = (uint32_t)opt.wake;
+  job.job_src_luma = SRC_LUMA_BASE;
+  job.job_src_chroma = SRC_CHROMA_BASE;
+  job.src_luma = luma;
+  job.src_chroma = chroma;
+  job.roi_mask = roi;
+
+  int failures = 0;
+  long total_mbs = 0;
+  long total_skip = 0;
+  long total_moving = 0;
+  for (int pic = 0; opt.frames < 0 || pic < opt.frames; pic++) {
+    if (fread(frame, 1, frame_size, input) != frame_size) break;
+    for (int y = 0; y < opt.height; y++)
+      memcpy(&luma[(size_t)y * stride], &frame[(size_t)y * opt.width], (size_t)opt.width);
+    for (int y = 0; y < opt.height / 2; y++)
+      memcpy(&chroma[(size_t)y * stride],
+             &frame[(size_t)opt.width * opt.height + (size_t)y * opt.width], (size_t)opt.width);
+
+    job.job_ctrl = (uint32_t)opt.qp << 8;
+    for (int k = 0; k < opt.force_idrs; k++)
+      if (opt.force_idr_pic[k] == pic) job.job_ctrl |= 2;
+    job.abort_after = -1;
+    job.abort_at_replay = 0;
+    for (int k = 0; k < opt.aborts; k++) {
+      if (opt.abort_pic[k] == pic) {
+        job.abort_after = opt.abort_mbs[k];
+        job.abort_at_replay = opt.abort_replay[k];
+      }
+    }
+
+    /* the host has read everything before each job unless a free space is given */
+    int ring_free = RING_SIZE;
+    for (int k = 0; k < opt.ring_limits; k++)
+      if (opt.ring_pic[k] == pic) ring_free = opt.ring_free[k];
+    job.ring_rdptr = job.ring_wrptr;
+    if (ring_free < RING_SIZE) {
+      long long offset = (long long)(job.ring_wrptr & 0x7fffffffu) - (RING_SIZE - ring_free);
+      uint32_t wrap = job.ring_wrptr >> 31;
+      if (offset < 0) {
+        offset += RING_SIZE;
+        wrap ^= 1;
+      }
+      job.ring_rdptr = (wrap << 31) | (uint32_t)offset;
+    }
+
+    /* a skip-only picture, as rate control would ask for one */
+    gv_model_state_t state;
+    gv_model_stream_get_state(s, &state);
+    state.skip_next = 0;
+    for (int k = 0; k < opt.skips; k++)
+      if (opt.skip_pic[k] == pic) state.skip_next = 1;
+    gv_model_stream_set_state(s, &state);
+
+    gv_model_out_t out;
+    int status = gv_model_encode(s, &job, &out);
+    if (status < 0 || status >= GV_MODEL_REJ_QUEUE_FULL) {
+      fprintf(stderr, "picture %d: encode returned %d\n", pic, status);
+      failures++;
+      break;
+    }
+    job.ring_wrptr = out.ring_wrptr;
+    failures += check_nal_units(&out, opt.cap, pic);
+
+    int skipped = 0;
+    int pcm = 0;
+    int intra = 0;
+    for (int m = 0; m < out.mb_count; m++) {
+      skipped += out.mbs[m].kind == GV_MB_P_SKIP && (out.mbs[m].flags & GV_MODEL_MB_COMMITTED);
+      pcm += out.mbs[m].kind == GV_MB_I_PCM;
+      intra += out.mbs[m].kind == GV_MB_I16;
+    }
+    int replays = out.commit_count - out.committed_mbs - (status == GV_MODEL_STATUS_RING_FULL);
+    total_mbs += out.mb_count;
+    total_skip += skipped;
+    total_moving += out.moving_count;
+    if (!opt.quiet)
+      printf(
+          "pic %d type %d status %d bytes %u slices %d skip %d i16 %d pcm %d replays %d moving %d "
+          "floor %u wake %d mbs %d fillers %d\n",
+          pic, out.pic_type, status, out.bytes, out.slices, skipped, intra, pcm, replays,
+          out.moving_count, out.noise_floor, out.wake, out.committed_mbs, out.fillers);
+
+    if (opt.replays) {
+      static const char *const kinds[] = {"ok", "cap replay", "pcm replay", "closed"};
+      for (int k = 0; k < out.commit_count; k++)
+        if (out.commits[k].kind != GV_MODEL_COMMIT_OK)
+          printf("pic %d mb %d %s\n", pic, out.commits[k].mb_addr, kinds[out.commits[k].kind]);
+    }
+    if (stream) fwrite(out.nal, 1, out.bytes, stream);
+    if (recon && out.recon_written) write_recon(recon, &out, opt.width, opt.height);
+    if (mmap_file) {
+      for (int r = 0; r < mb_rows; r++)
+        fwrite(&out.mmap[(size_t)r * out.mmap_pitch], 1, (size_t)mb_cols, mmap_file);
+    }
+  }
+  printf("summary: %ld MBs, %ld P_Skip, %ld moving inside the ROI\n", total_mbs, total_skip,
+         total_moving);
+
+  gv_model_stream_free(s);
+  free(frame);
+  free(luma);
+  free(chroma);
+  fclose(input);
+  if (stream) fclose(stream);
+  if (recon) fclose(recon);
+  if (mmap_file) fclose(mmap_file);
+  return failures ? 1 : 0;
+}
