@@ -500,10 +500,11 @@ and once from random initial state.
 Synthesis
 ---------
 
-The unit build (``gv_buf``, the three modules with the queue writing the row
-buffer) was synthesized for the slow corner of the ASAP7 library (RVT cells)
-at 1,667 ps with 500 ps input and output delays, the RAM wrappers as black
-boxes, slack taken from ideal clocks and fan-out wire loads.
+The three modules, with the queue writing the row buffer, were synthesized
+together before they joined the top, for the slow corner of the ASAP7
+library (RVT cells) at 1,667 ps with 500 ps input and output delays, the RAM
+wrappers as black boxes, and slack taken from ideal clocks and fan-out wire
+loads.
 
 .. list-table::
    :header-rows: 1

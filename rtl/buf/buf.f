@@ -6,4 +6,3 @@ rtl/buf/gv_srcbuf_lookup.sv
 rtl/buf/gv_srcbuf.sv
 rtl/buf/gv_rowbuf.sv
 rtl/buf/gv_recq.sv
-rtl/buf/gv_buf.sv

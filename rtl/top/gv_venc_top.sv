@@ -1,5 +1,8 @@
 module gv_venc_top
   import gv_pkg::*;
+  import gv_ime_pkg::*;
+  import gv_fme_pkg::*;
+  import gv_dbf_pkg::*;
 (
     input  logic                clk,
     input  logic                rst_n,
@@ -129,6 +132,124 @@ module gv_venc_top
   logic rdma_idle;
   logic wdma_idle;
 
+  // picture setup, runs, flush and commit
+  gv_pic_if pic_pre ();
+  gv_pic_if pic_bsw ();
+  gv_pic_if pic_dbf ();
+  gv_flush_if flush ();
+  gv_commit_if commit ();
+  gv_picdone_if pic_done ();
+  gv_acct_if acct ();
+  gv_rowqp_if row_qp ();
+  logic                           run_start;
+  gv_pic_t                        run_pic;
+  logic             [MbAddrW-1:0] run_mb_addr;
+  logic             [   MbXW-1:0] run_mb_x;
+  logic             [   MbYW-1:0] run_mb_y;
+  logic                           run_first_in_slice;
+  logic                           run_force_pcm;
+  logic                           run_window;
+  logic                           run_stop;
+  logic                           close_req;
+  logic                           recq_close_fill;
+
+  // pre-analysis and rate state
+  gv_stream_state_t               pre_state_in;
+  logic                           pre_pic_end;
+  logic                           pre_state_valid;
+  logic                           pre_state_ready;
+  gv_stream_state_t               pre_state_out;
+  logic             [MbAddrW-1:0] pre_moving_count;
+  logic                           pre_pic_wake;
+  logic                           pre_wake;
+  stream_e                        pre_wake_stream;
+  logic                           pre_idle;
+  logic                           rc_state_valid;
+  stream_e                        rc_state_stream;
+  gv_stream_state_t               rc_state_out;
+  gv_stream_state_t               rc_state_in;
+
+  // S1
+  gv_mb_if s1_mb ();
+  gv_ime_ctx_t s1_ctx;
+  gv_mb_if ime_out ();
+  gv_ime_res_t ime_res;
+  gv_win_rd_if s1_win ();
+  gv_src_rd_if ime_src ();
+  logic                  pa_sad_valid;
+  logic       [SadW-1:0] pa_sad;
+  gv_mb_rec_t            pa_rec;
+  logic                  pa_ans_valid;
+  logic                  pa_ans_ready;
+  logic                  pa_still;
+  logic                  pa_moving;
+  logic                  pa_roi;
+  gv_ime_pa_t            pa_ans;
+  logic                  s1_adv_valid;
+  logic                  s1_adv_ready;
+  logic                  s1_bad;
+  logic                  src_next_ready;
+  logic                  ime_idle;
+
+  // S2
+  gv_mb_if s2_mb ();
+  gv_ime_res_t s2_ime_res;
+  gv_fme_ctx_t s2_ctx;
+  gv_mb_if fme_out ();
+  gv_fme_res_t fme_res;
+  logic        fme_dec_valid;
+  gv_fme_dec_t fme_dec;
+  gv_win_rd_if s2_win ();
+  gv_win_crd_if s2_cwin ();
+  gv_src_rd_if fme_src ();
+  gv_fme_pred_if fme_pred ();
+  logic s2_adv_valid;
+  logic s2_adv_ready;
+  logic s2_release;
+  logic s2_bad;
+  logic fme_idle;
+  gv_srcbuf_rd_if intra_src ();
+  gv_rowbuf_rd_if intra_row ();
+  gv_s2dec_if s2_dec ();
+  logic intra_idle;
+  logic issue_idle;
+
+  // S3 and S4
+  gv_srcbuf_rd_if s3_src ();
+  gv_rowbuf_rd_if s3_row ();
+  gv_nbr_rd_if nbr_issue ();
+  gv_nbr_rd_if nbr_s3 ();
+  gv_mbsyn_if mb_syntax ();
+  gv_bits_if mb_bits ();
+  logic                          src_release;
+  logic       [MbAddrW-1:0]      src_release_mb_addr;
+  logic                          s3_idle;
+  logic                          srcbuf_bad;
+  logic                          srcbuf_idle;
+
+  // reconstruction queue and deblocking
+  logic                          recq_ready;
+  logic                          recq_begin;
+  logic       [MbAddrW-1:0]      recq_begin_addr;
+  logic       [ EpochW-1:0]      recq_begin_epoch;
+  logic                          recq_blk_valid;
+  logic       [        1:0]      recq_blk_plane;
+  logic       [        3:0]      recq_blk_pos;
+  logic       [       15:0][7:0] recq_blk_pix;
+  logic                          recq_end;
+  gv_dbf_mb_t                    recq_dbf;
+  logic                          row_wr_valid;
+  logic       [   MbXW-1:0]      row_wr_mb_x;
+  logic       [   MbYW-1:0]      row_wr_mb_y;
+  logic       [       15:0][7:0] row_wr_luma;
+  logic       [       15:0][7:0] row_wr_chroma;
+  gv_dbf_in_if dbf_in ();
+  logic recq_idle;
+  logic dbf_pic_done;
+  logic dbf_pic_err;
+  logic dbf_idle;
+  logic pipe_idle;
+
   // register file and job queue
   gv_regs u_regs (
       .clk   (clk),
@@ -168,108 +289,345 @@ module gv_venc_top
       .idle    (wdma_idle)
   );
 
-  // idle ties in place of the sequencer, pipeline, writer and deblocking filter
-  assign regs_job.ready = 1'b0;
+  // picture sequencer
+  gv_seq u_seq (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .job               (regs_job),
+      .cpl               (regs_cpl),
+      .ctl               (regs_ctl),
+      .state             (regs_state),
+      .pic_pre           (pic_pre),
+      .pic_bsw           (pic_bsw),
+      .pic_dbf           (pic_dbf),
+      .pre_state_in      (pre_state_in),
+      .run_start         (run_start),
+      .run_pic           (run_pic),
+      .run_mb_addr       (run_mb_addr),
+      .run_mb_x          (run_mb_x),
+      .run_mb_y          (run_mb_y),
+      .run_first_in_slice(run_first_in_slice),
+      .run_force_pcm     (run_force_pcm),
+      .run_window        (run_window),
+      .run_stop          (run_stop),
+      .flush             (flush),
+      .commit            (commit),
+      .done              (pic_done),
+      .close_req         (close_req),
+      .recq_close_fill   (recq_close_fill),
+      .pre_pic_end       (pre_pic_end),
+      .pre_state_valid   (pre_state_valid),
+      .pre_state_ready   (pre_state_ready),
+      .pre_state_out     (pre_state_out),
+      .pre_moving_count  (pre_moving_count),
+      .pre_pic_wake      (pre_pic_wake),
+      .pre_wake          (pre_wake),
+      .pre_wake_stream   (pre_wake_stream),
+      .rc_state_valid    (rc_state_valid),
+      .rc_state_stream   (rc_state_stream),
+      .rc_state_out      (rc_state_out),
+      .rc_state_in       (rc_state_in),
+      .dbf_pic_done      (dbf_pic_done),
+      .dbf_pic_err       (dbf_pic_err),
+      .rd_err_valid      (rd_err.valid),
+      .rd_err            (rd_err.err),
+      .wr_err_valid      (wr_err.valid),
+      .wr_err            (wr_err.err),
+      .pipe_idle         (pipe_idle),
+      .rdma_idle         (rdma_idle),
+      .wdma_idle         (wdma_idle)
+  );
 
-  assign regs_cpl.valid = 1'b0;
-  assign regs_cpl.cpl = '0;
+  // rate control
+  gv_rc u_rc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .pic_in      (pic_bsw),
+      .acct        (acct),
+      .row_qp      (row_qp),
+      .state_in    (rc_state_in),
+      .state_valid (rc_state_valid),
+      .state_stream(rc_state_stream),
+      .state_out   (rc_state_out)
+  );
 
-  assign regs_ctl.busy = 1'b0;
-  assign regs_ctl.running = 1'b0;
-  assign regs_ctl.running_job_id = '0;
-  assign regs_ctl.running_stream = STREAM_MAIN;
-  assign regs_ctl.wake = 1'b0;
-  assign regs_ctl.wake_stream = STREAM_MAIN;
+  // MB issue and neighbour store
+  gv_issue u_issue (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .run_start         (run_start),
+      .run_pic           (run_pic),
+      .run_mb_addr       (run_mb_addr),
+      .run_mb_x          (run_mb_x),
+      .run_mb_y          (run_mb_y),
+      .run_first_in_slice(run_first_in_slice),
+      .run_force_pcm     (run_force_pcm),
+      .run_window        (run_window),
+      .run_stop          (run_stop),
+      .flush             (flush),
+      .commit            (commit),
+      .row_qp            (row_qp),
+      .nbr_rd            (nbr_issue),
+      .s1_adv_valid      (s1_adv_valid),
+      .s1_adv_ready      (s1_adv_ready),
+      .src_next_ready    (src_next_ready),
+      .s1_mb             (s1_mb),
+      .s1_ctx            (s1_ctx),
+      .ime_out           (ime_out),
+      .ime_res           (ime_res),
+      .s2_adv_valid      (s2_adv_valid),
+      .s2_adv_ready      (s2_adv_ready),
+      .s2_release        (s2_release),
+      .s2_mb             (s2_mb),
+      .s2_ime_res        (s2_ime_res),
+      .s2_ctx            (s2_ctx),
+      .idle              (issue_idle)
+  );
 
-  assign regs_state.wr_valid = 1'b0;
-  assign regs_state.wr_stream = STREAM_MAIN;
-  assign regs_state.wr_state = '0;
+  gv_nbr u_nbr (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .commit  (commit),
+      .rd_issue(nbr_issue),
+      .rd_s3   (nbr_s3)
+  );
 
-  assign regs_ring.publish = 1'b0;
-  assign regs_ring.publish_stream = STREAM_MAIN;
-  assign regs_ring.publish_ptr = '0;
+  // source buffer
+  gv_srcbuf u_srcbuf (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .run_start         (run_start),
+      .run_pic           (run_pic),
+      .run_mb_addr       (run_mb_addr),
+      .flush             (flush),
+      .rd                (src_rd),
+      .src_next_ready    (src_next_ready),
+      .ime_take          (s1_mb.valid && s1_mb.ready),
+      .ime_src           (ime_src),
+      .fme_take          (s2_mb.valid && s2_mb.ready),
+      .fme_src           (fme_src),
+      .intra_rd          (intra_src),
+      .s3_rd             (s3_src),
+      .s3_release        (src_release),
+      .s3_release_mb_addr(src_release_mb_addr),
+      .bad               (srcbuf_bad),
+      .idle              (srcbuf_idle)
+  );
 
-  assign src_rd.req_valid = 1'b0;
-  assign src_rd.req = '0;
-  assign src_rd.flush = 1'b0;
-  assign ref_rd.req_valid = 1'b0;
-  assign ref_rd.req = '0;
-  assign ref_rd.flush = 1'b0;
-  assign roi_rd.req_valid = 1'b0;
-  assign roi_rd.req = '0;
-  assign roi_rd.flush = 1'b0;
+  // reference window
+  gv_refwin u_refwin (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (run_start && run_window),
+      .start_pic   (run_pic),
+      .start_mb_x  (run_mb_x),
+      .start_mb_y  (run_mb_y),
+      .s1_adv_valid(s1_adv_valid),
+      .s1_adv_ready(s1_adv_ready),
+      .s1_bad      (s1_bad),
+      .s1_win      (s1_win),
+      .s2_adv_valid(s2_adv_valid),
+      .s2_adv_ready(s2_adv_ready),
+      .s2_release  (s2_release),
+      .s2_bad      (s2_bad),
+      .s2_win      (s2_win),
+      .s2_cwin     (s2_cwin),
+      .rd          (ref_rd)
+  );
 
-  assign recon_wr.req_valid = 1'b0;
-  assign recon_wr.req = '0;
-  assign recon_wr.wvalid = 1'b0;
-  assign recon_wr.wdata = '0;
-  assign recon_wr.wstrb = '0;
-  assign recon_wr.wlast = 1'b0;
-  assign ring_wr.req_valid = 1'b0;
-  assign ring_wr.req = '0;
-  assign ring_wr.wvalid = 1'b0;
-  assign ring_wr.wdata = '0;
-  assign ring_wr.wstrb = '0;
-  assign ring_wr.wlast = 1'b0;
-  assign mmap_wr.req_valid = 1'b0;
-  assign mmap_wr.req = '0;
-  assign mmap_wr.wvalid = 1'b0;
-  assign mmap_wr.wdata = '0;
-  assign mmap_wr.wstrb = '0;
-  assign mmap_wr.wlast = 1'b0;
+  // pre-analysis
+  gv_pre u_pre (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pic            (pic_pre),
+      .state_in       (pre_state_in),
+      .pic_end        (pre_pic_end),
+      .state_out_valid(pre_state_valid),
+      .state_out_ready(pre_state_ready),
+      .state_out      (pre_state_out),
+      .moving_count   (pre_moving_count),
+      .pic_wake       (pre_pic_wake),
+      .pa_sad_valid   (pa_sad_valid),
+      .pa_sad         (pa_sad),
+      .pa_rec         (pa_rec),
+      .pa_ans_valid   (pa_ans_valid),
+      .pa_ans_ready   (pa_ans_ready),
+      .pa_still       (pa_still),
+      .pa_moving      (pa_moving),
+      .pa_roi         (pa_roi),
+      .commit         (commit),
+      .flush          (flush),
+      .roi_rd         (roi_rd),
+      .mmap_wr        (mmap_wr),
+      .wake           (pre_wake),
+      .wake_stream    (pre_wake_stream),
+      .idle           (pre_idle)
+  );
 
-  // outputs kept for the pipeline units that will read them
+  assign pa_ans = '{still: pa_still, moving: pa_moving, roi: pa_roi};
+
+  // S1 integer search
+  gv_ime u_ime (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .mb_in       (s1_mb),
+      .ctx_in      (s1_ctx),
+      .mb_out      (ime_out),
+      .res_out     (ime_res),
+      .win         (s1_win),
+      .src         (ime_src),
+      .pa_sad_valid(pa_sad_valid),
+      .pa_sad      (pa_sad),
+      .pa_rec      (pa_rec),
+      .pa_ans_valid(pa_ans_valid),
+      .pa_ans_ready(pa_ans_ready),
+      .pa_ans      (pa_ans),
+      .flush       (flush),
+      .idle        (ime_idle)
+  );
+
+  // S2 sub-pel refinement and motion compensation
+  gv_fme u_fme (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .mb_in    (s2_mb),
+      .ime_in   (s2_ime_res),
+      .ctx_in   (s2_ctx),
+      .mb_out   (fme_out),
+      .res_out  (fme_res),
+      .dec_valid(fme_dec_valid),
+      .dec      (fme_dec),
+      .win      (s2_win),
+      .cwin     (s2_cwin),
+      .src      (fme_src),
+      .pred     (fme_pred),
+      .flush    (flush),
+      .idle     (fme_idle)
+  );
+
+  // S2 intra costs and MB type decision
+  gv_intra u_intra (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .fme_take    (s2_mb.valid && s2_mb.ready),
+      .fme_take_rec(s2_mb.rec),
+      .fme_out     (fme_out),
+      .fme_res     (fme_res),
+      .dec_valid   (fme_dec_valid),
+      .dec         (fme_dec),
+      .src_rd      (intra_src),
+      .row_rd      (intra_row),
+      .s2_out      (s2_dec),
+      .idle        (intra_idle)
+  );
+
+  // S3 prediction, transform and reconstruction
+  gv_s3 u_s3 (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .flush              (flush),
+      .s2_in              (s2_dec),
+      .pred               (fme_pred),
+      .src_rd             (s3_src),
+      .src_release        (src_release),
+      .src_release_mb_addr(src_release_mb_addr),
+      .row_rd             (s3_row),
+      .nbr_rd             (nbr_s3),
+      .recq_ready         (recq_ready),
+      .recq_begin         (recq_begin),
+      .recq_begin_addr    (recq_begin_addr),
+      .recq_begin_epoch   (recq_begin_epoch),
+      .recq_blk_valid     (recq_blk_valid),
+      .recq_blk_plane     (recq_blk_plane),
+      .recq_blk_pos       (recq_blk_pos),
+      .recq_blk_pix       (recq_blk_pix),
+      .recq_end           (recq_end),
+      .recq_dbf           (recq_dbf),
+      .syn_out            (mb_syntax),
+      .idle               (s3_idle)
+  );
+
+  // S4 CAVLC and bitstream writer
+  gv_cavlc u_cavlc (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .syn_in  (mb_syntax),
+      .bits_out(mb_bits)
+  );
+
+  gv_bsw u_bsw (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pic_in    (pic_bsw),
+      .bits_in   (mb_bits),
+      .commit_out(commit),
+      .ring_wr   (ring_wr),
+      .ring      (regs_ring),
+      .acct      (acct),
+      .done      (pic_done),
+      .close_req (close_req)
+  );
+
+  // intra row buffer and reconstruction queue
+  gv_rowbuf u_rowbuf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .wr_valid (row_wr_valid),
+      .wr_mb_x  (row_wr_mb_x),
+      .wr_mb_y  (row_wr_mb_y),
+      .wr_luma  (row_wr_luma),
+      .wr_chroma(row_wr_chroma),
+      .rd_intra (intra_row),
+      .rd_s3    (s3_row)
+  );
+
+  gv_recq u_recq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run_start     (run_start),
+      .run_pic       (run_pic),
+      .flush         (flush),
+      .commit        (commit),
+      .mb_ready      (recq_ready),
+      .mb_begin      (recq_begin),
+      .mb_begin_addr (recq_begin_addr),
+      .mb_begin_epoch(recq_begin_epoch),
+      .blk_valid     (recq_blk_valid),
+      .blk_plane     (recq_blk_plane),
+      .blk_pos       (recq_blk_pos),
+      .blk_pix       (recq_blk_pix),
+      .mb_end        (recq_end),
+      .mb_dbf        (recq_dbf),
+      .row_wr_valid  (row_wr_valid),
+      .row_wr_mb_x   (row_wr_mb_x),
+      .row_wr_mb_y   (row_wr_mb_y),
+      .row_wr_luma   (row_wr_luma),
+      .row_wr_chroma (row_wr_chroma),
+      .close_fill    (recq_close_fill),
+      .dbf           (dbf_in),
+      .idle          (recq_idle)
+  );
+
+  // deblocking filter
+  gv_dbf u_dbf (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .pic     (pic_dbf),
+      .mb      (dbf_in),
+      .wr      (recon_wr),
+      .pic_done(dbf_pic_done),
+      .pic_err (dbf_pic_err),
+      .idle    (dbf_idle)
+  );
+
+  assign pipe_idle = issue_idle && ime_idle && fme_idle && intra_idle && s3_idle && srcbuf_idle
+      && recq_idle && dbf_idle && pre_idle;
+
+  // status outputs not used yet
   // verilator lint_off UNUSEDSIGNAL
-  logic unused_outputs;
-  assign unused_outputs = ^{
-          regs_job.valid,
-          regs_job.job,
-          regs_cpl.ready,
-          regs_ctl.enable,
-          regs_ctl.abort,
-          regs_ctl.abort_job_id,
-          regs_state.state,
-          regs_ring.rd_ptr,
-          regs_ring.wr_ptr,
-          src_rd.req_ready,
-          src_rd.data_valid,
-          src_rd.data,
-          src_rd.data_bad,
-          src_rd.data_last,
-          src_rd.data_tag,
-          src_rd.flush_done,
-          ref_rd.req_ready,
-          ref_rd.data_valid,
-          ref_rd.data,
-          ref_rd.data_bad,
-          ref_rd.data_last,
-          ref_rd.data_tag,
-          ref_rd.flush_done,
-          roi_rd.req_ready,
-          roi_rd.data_valid,
-          roi_rd.data,
-          roi_rd.data_bad,
-          roi_rd.data_last,
-          roi_rd.data_tag,
-          roi_rd.flush_done,
-          recon_wr.req_ready,
-          recon_wr.wready,
-          recon_wr.bvalid,
-          recon_wr.berr,
-          recon_wr.idle,
-          ring_wr.req_ready,
-          ring_wr.wready,
-          ring_wr.bvalid,
-          ring_wr.berr,
-          ring_wr.idle,
-          mmap_wr.req_ready,
-          mmap_wr.wready,
-          mmap_wr.bvalid,
-          mmap_wr.berr,
-          mmap_wr.idle,
-          rdma_idle,
-          wdma_idle
-      };
+  logic unused_status;
+  assign unused_status = ^{s1_bad, s2_bad, srcbuf_bad};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
