@@ -42,6 +42,13 @@ Verilator. A run passes only when it exits cleanly and prints
 ``TB_RESULT: PASS``. Runs listed in ``dv/known_issues.txt`` are reported but
 do not fail the target.
 
+Each run gets a folder of its own below the test output folder, named after
+the testbench, the kind of run and the seed (for example ``s4/sim.2``), and
+the runner passes it to the testbench as ``+out_dir=FOLDER``. A testbench
+writes every file only there, so the runs of one seed in the simulator, from
+random state and in Verilator, which run at the same time, never share a
+file. A testbench that writes a file fails when it is given no folder.
+
 .. list-table::
    :header-rows: 1
    :widths: 12 88
@@ -60,17 +67,23 @@ do not fail the target.
      - random 2D requests from three clients, 4 KB crossings, read latency up
        to 150 cycles with gaps, AR backpressure, SLVERR and DECERR in
        mid-burst with the drain checked, flush per client in mid-traffic,
-       reset in mid-traffic, a request in the first cycle after reset, and
-       the sustained number of outstanding reads (16 reached)
+       resets in mid-traffic with every valid and ready output checked low in
+       every reset cycle, a request held through reset and accepted in the
+       second cycle out of it, and the sustained number of outstanding reads
+       (16 reached)
    * - ``wdma``
      - three clients with random bursts and strobes, 10% and 50% write
        backpressure, B latency, error routing per client, idle, reset in
        mid-traffic and a request in the first cycle after reset, against a
-       scoreboard of the memory image
+       scoreboard of the memory image. One client withholds the data of its
+       accepted bursts until the other two have had 150 bursts each answered,
+       under 10% backpressure
    * - ``top``
-     - register access through the top's flat ports, job submission,
-       interrupt, ports quiet during reset, an APB access in the first cycle
-       after reset
+     - the whole block through its ports, one case per seed (see
+       `Top-level testbench`_): registers and submission checks, encoded
+       sequences decoded by ffmpeg and compared with the reconstruction and
+       the C reference model, aborts, reset in mid-picture, bus latency and
+       errors, and the throughput measurement
    * - ``cavlc``
      - about 3,000 MBs a seed of every type, every nC range, level escapes
        at plus or minus 2063, all coded_block_pattern codes, total_zeros and
@@ -85,14 +98,19 @@ do not fail the target.
      - emulation prevention on adversarial payloads, parameter sets and
        slice headers parsed back, the slice cap swept by one byte over coded
        MBs followed by 40 skipped MBs, replay and I_PCM replay requests, ring
-       wrap, single and repeated ring write errors, aborts, no room at
-       picture start and the ring filling in mid-picture
+       wrap, single and repeated ring write errors, no room at picture start
+       and the ring filling in mid-picture. Early closes of P and IDR
+       pictures by abort and ring exhaustion, in mid-slice, right after a cap
+       or PCM replay and with the open slice within a few bytes of its cap,
+       with I16x16 fillers over many capped slices, every slice checked
+       against the cap
    * - ``s4``
      - the CAVLC coder, the writer, the write DMA and the AXI memory model
        together on random legal MBs with cap and I_PCM replays, ring wrap and
-       a lagging host read pointer. The published stream is decoded by
-       ffmpeg, every slice is parsed back and its MB bits compared with the
-       C writer, and no NAL unit may exceed the cap
+       a lagging host read pointer, and a 640x384 IDR picture aborted after a
+       few MBs, whose rest is I16x16 fillers in capped slices. The published
+       stream is decoded by ffmpeg, every slice is parsed back and its MB
+       bits compared with the C writer, and no NAL unit may exceed the cap
    * - ``rc``
      - row and picture bit totals, the two-row lag of the row QP, QP limits
        and interleaved streams, against the testbench's own model
@@ -103,8 +121,10 @@ do not fail the target.
        MBs, the wake event, replays not counted twice
    * - ``refwin``
      - reads over the whole search range past every edge and corner at 4 and
-       160 MBs wide, 150-cycle reads with bad beats, replay from mid-row and
-       reset in mid-fill, against an edge-replicated reference picture
+       160 MBs wide, 150-cycle reads with bad beats, replay from mid-row,
+       reset in mid-fill and with reads in flight, every valid and ready
+       output checked low in every reset cycle, and a start in the first
+       cycle out of reset, against an edge-replicated reference picture
    * - ``fme``
      - random, smooth and flat pictures and a source shifted by a known
        quarter-pel vector, neighbours with random availability, vectors at
@@ -122,6 +142,137 @@ do not fail the target.
        copies at the range limits and past the picture corners, the iteration
        bound, ties, flushes and resets in mid-search, against the C model of
        the search, window read by window read
+
+Top-level testbench
+-------------------
+
+``tb_top`` drives ``gv_venc_top`` through its ports only, and its expected
+values come from this specification and from the C reference model. A host
+model (``tb_top_host``) holds the APB bus-functional model, the AXI memory and
+a register-level driver. The driver programs a stream context, writes the
+source picture into memory at the job's source addresses, submits the job,
+checks SUBMIT_STATUS and services the interrupt by popping every completion
+entry. A case is chosen with ``+case=NAME``, or else by the seed modulo 100,
+and the ``seeds`` file lists one seed per case. Pictures come from the
+testbench's own seeded generator (gradients, a value-noise texture, noise and
+squares), and each source is also written to the run folder as raw NV12.
+With ``+content=NAME`` the cases that show a moving square take their
+pictures from that sequence of the content generator in ``dv/tests/cases``
+instead.
+
+Every completion entry is checked as follows.
+
+- JOB_ID, STREAM and the order of entries, the status, PIC_TYPE and REF_BUF
+  against the testbench's model of the stream state (the picture setup rules
+  of :doc:`units/pipeline`), CPL_MBS and CPL_FILLERS.
+- CPL_RING_START against the end of the previous picture of the stream.
+- The picture's bytes, read out of the ring with the wrap: 4-byte start codes,
+  no forbidden three-byte pattern, SPS and PPS ahead of the slices of an IDR
+  picture, the NAL type and ``slice_type`` of each slice, increasing
+  ``first_mb_in_slice``, no slice NAL unit over the cap, the SPS profile, size
+  and cropping, and the number of slices against CPL_SLICES.
+- STATE and RING_WRPTR, when no later job of the stream is queued. The driver
+  then writes RING_RDPTR to the end of the picture.
+- The job, with the same registers and source, in the C reference model
+  (``gv_enc_model.h``). The completion fields, STATE, the stream bytes, the
+  reconstruction at coded size and every motion map byte that the model
+  writes must be equal.
+
+The bytes of each stream are appended to a file of their own, and ffmpeg
+decodes it at the end of the case. Every decoded frame of a picture with
+status OK must equal, inside the crop window, the reconstruction buffer that
+REF_BUF named when the picture completed. The motion map is overwritten with
+0xEE after it is read, so a byte that the next picture does not write is
+seen as such.
+
+A monitor fails every AXI burst outside the buffers of the queued jobs, every
+burst while no job is queued, and every attribute other than the fixed values
+of :doc:`interface`. The ports must be quiet in reset, RREADY high from the
+second cycle after it, and an APB access starts in the first cycle after
+every reset. A watchdog fails the run when the oldest job gets no completion
+within 20,000 cycles plus 5,000 per MB, and reports STATUS and the bus
+traffic it saw. A covergroup samples the picture type, status, size, QP and
+stream of every completion.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 12 48 34
+
+   * - Seed
+     - Case
+     - Stimulus
+     - Checks beyond the above
+   * - 1
+     - ``regs``
+     - Reset values of every register, RW fields written with ones, a
+       pattern and zero, byte strobes, unmapped addresses, writes to
+       read-only registers, every rejection code and five pairs of faults,
+       four accepted jobs at the limits of the checks (a ring past the top of
+       the address space, the smallest ring for a cap of 800), a full queue,
+       aborts, RESET_STATE, the interrupt, and a reset with the queue full
+     - 7 wait states on JOB_SUBMIT and none elsewhere, no AXI traffic with
+       ENABLE clear, JOB_ID 0 after the reset
+   * - 2
+     - ``idr_p``
+     - 64x64, an IDR and three P pictures of a moving textured square at
+       QP 26, slice cap 1000, motion map on
+     -
+   * - 3
+     - ``static``
+     - 64x64 at QP 30, four pictures of a still texture with noise, then
+       three with a 24x24 figure moving 8 pixels a picture
+     - P_Skip on at least 97% and the moving flag on at most 1% of the MBs
+       of pictures 2 and 3, the moving flag on at least 95% of the MBs that
+       the figure overlaps in pictures 4 to 6
+   * - 4
+     - ``crop``
+     - 100x70, three pictures
+     - cropping in the SPS and in the decoded frames
+   * - 5
+     - ``qp``
+     - 64x32 gradients at QP 0 and 51, then noise at QP 0 (an IDR picture)
+       and QP 51, slice cap 1200, a 4 KB ring that wraps
+     -
+   * - 6
+     - ``interleave``
+     - main 64x64 and preview 64x32 jobs in turn, four queued with ENABLE
+       clear, the second preview job aborted in the queue
+     - ABORTED_QUEUED with no bytes and no read of its source, the preview
+       state unchanged by it
+   * - 7
+     - ``abort``
+     - a P and then a forced IDR picture of noise at QP 0, each aborted 1,500
+       to 4,000 cycles after it starts, each followed by another picture
+     - ABORT_STATUS 2, status ABORTED, CPL_MBS plus CPL_FILLERS equal to the
+       MB count, REF_DAMAGED, an IDR picture next
+   * - 8
+     - ``reset``
+     - a reset of 2 to 10 cycles after the first writes of the second
+       picture, then a new job
+     - no completion for the picture cut off, registers cleared, JOB_ID 0
+   * - 9
+     - ``latency``
+     - three 64x32 pictures with 1-cycle reads, then RESET_STATE and the same
+       pictures with reads of 1 to 150 cycles, 10% read gaps, write
+       backpressure of 10% and of 0 to 40% changed every 500 cycles, and
+       write responses after up to 40 cycles
+     - bytes and motion maps equal between the two passes
+   * - 10
+     - ``throughput``
+     - 176x144, an IDR and three P pictures queued together, 150-cycle
+       reads and 10% write backpressure
+     - prints ``TB_METRIC: cycles_per_mb=N`` over the P pictures, at most 900
+   * - 11
+     - ``read_error``
+     - SLVERR on one source read in the second MB row of a P picture
+     - READ_ERROR, 1 to ``mb_cols`` filler MBs, BUS_ERROR with its address
+       and client, a picture after it
+
+The model has no input for a bus error, so pictures of a stream from a read
+error on are not compared with the model, and the log says how many. The
+testbench is built for the top as the pipeline joins it. Until then every
+case except ``regs`` ends at the watchdog, and :doc:`known_issues` lists those
+runs.
 
 Proofs
 ------
@@ -165,24 +316,18 @@ outside CI because each proof takes minutes.
 Planned top-level tests
 -----------------------
 
-These tests need the sequencer and the rest of the pipeline. They are listed
-in :doc:`known_issues` until they run.
+These tests are not written yet. They are listed in :doc:`known_issues`.
 
-- IDR then P sequences of a moving figure, a pan and a static scene with
-  sensor noise at 176x144, 64x1080 (cropping), 2560x32 (full-width line
-  buffers) and 640x480, with main and preview jobs interleaved. Bytes and
-  reconstruction equal to the model, and the decoder's frames equal to the
-  reconstruction inside the crop window.
-- QP 0 and QP 51 on noise and flare, with every MB's bit count checked.
-- A static porch with noise (at least 97% P_Skip, at most 1% motion-map false
-  positives) and a moving figure over the same noise (at least 95% of its MBs
-  flagged).
-- Faults: an AXI error in mid-picture, an abort in mid-slice, ring
-  exhaustion, an all-zero and a saturated frame, and illegal parameters, each
-  leaving a decodable stream and an IDR after reference damage.
+- Sequences at 64x1080 (cropping), 2560x32 (full-width line buffers) and
+  640x480, and a pan.
+- Flare, all-zero and saturated pictures at QP 0 and 51, with every MB's
+  bit count checked.
+- Faults: AXI write errors on the reconstruction, the motion map and the
+  ring, a reference read error, and ring exhaustion, each leaving a
+  decodable stream and an IDR picture after reference damage.
 - Rate: no slice over the cap, recovery within five pictures after an
   illumination step, and total size within 5% over 60 pictures.
 - Two illumination steps in consecutive pictures (noise floor clamp), two
-  queued jobs with the ring not read, I_PCM after skipped rows at high QP, and
-  an abort next to the slice cap.
-- Throughput at 176x144 with 150-cycle reads and 10% write backpressure.
+  queued jobs with the ring not read, I_PCM after skipped rows at high QP, an
+  abort next to the slice cap, and the ROI mask with the wake event.
+- Throughput with a slice cap.

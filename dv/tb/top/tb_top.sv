@@ -1,70 +1,77 @@
 module tb_top;
-  import gv_pkg::*;
-  import gv_regs_pkg::*;
+  import tb_top_pkg::*;
 
-  localparam int unsigned WatchdogCycles = 20_000;
-  localparam int unsigned ResetCycles = 20;
-  localparam logic [11:0] MainPage = {CtxMainPage, 8'h00};
+  localparam int ResetCycles = 20;
+  localparam longint unsigned MaxRunCycles = 4_000_000;
+  localparam int CycleTarget = 900;
+  localparam int unsigned MainBase = 32'h1000_0000;
+  localparam int unsigned PreviewBase = 32'h2000_0000;
+  localparam int unsigned LargeRing = 32'h0001_1000;
+  localparam logic [31:0] IrqServiced = 32'(1) << IrqDone | 32'(1) << IrqError;
+  localparam int StaticPictures = 7;
+  localparam int FigureFrom = 4;
+  localparam int FigureSize = 24;
+  localparam int LatencyPictures = 3;
+  localparam int ThroughputPictures = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  int unsigned seed = 1;
-  int unsigned errors = 0;
-  longint unsigned cycle = 0;
+  int seed = 1;
+  string case_name;
 
   always #5 clk = ~clk;
 
   // APB
-  logic                psel;
-  logic                penable;
-  logic                pwrite;
-  logic [ApbAddrW-1:0] paddr;
-  logic [ApbDataW-1:0] pwdata;
-  logic [         3:0] pstrb;
-  logic [         2:0] pprot;
-  logic [ApbDataW-1:0] prdata;
-  logic                pready;
-  logic                pslverr;
+  logic         psel;
+  logic         penable;
+  logic         pwrite;
+  logic [ 11:0] paddr;
+  logic [ 31:0] pwdata;
+  logic [  3:0] pstrb;
+  logic [  2:0] pprot;
+  logic [ 31:0] prdata;
+  logic         pready;
+  logic         pslverr;
 
   // AXI
-  logic [  AxiIdW-1:0] awid;
-  logic [   AddrW-1:0] awaddr;
-  logic [ AxiLenW-1:0] awlen;
-  logic [         2:0] awsize;
-  logic [         1:0] awburst;
-  logic                awlock;
-  logic [         3:0] awcache;
-  logic [         2:0] awprot;
-  logic [         3:0] awqos;
-  logic                awvalid;
-  logic                awready;
-  logic [AxiDataW-1:0] wdata;
-  logic [AxiStrbW-1:0] wstrb;
-  logic                wlast;
-  logic                wvalid;
-  logic                wready;
-  logic [  AxiIdW-1:0] bid;
-  logic [         1:0] bresp;
-  logic                bvalid;
-  logic                bready;
-  logic [  AxiIdW-1:0] arid;
-  logic [   AddrW-1:0] araddr;
-  logic [ AxiLenW-1:0] arlen;
-  logic [         2:0] arsize;
-  logic [         1:0] arburst;
-  logic                arlock;
-  logic [         3:0] arcache;
-  logic [         2:0] arprot;
-  logic [         3:0] arqos;
-  logic                arvalid;
-  logic                arready;
-  logic [  AxiIdW-1:0] rid;
-  logic [AxiDataW-1:0] rdata;
-  logic [         1:0] rresp;
-  logic                rlast;
-  logic                rvalid;
-  logic                rready;
-  logic                irq;
+  logic [  3:0] awid;
+  logic [ 31:0] awaddr;
+  logic [  7:0] awlen;
+  logic [  2:0] awsize;
+  logic [  1:0] awburst;
+  logic         awlock;
+  logic [  3:0] awcache;
+  logic [  2:0] awprot;
+  logic [  3:0] awqos;
+  logic         awvalid;
+  logic         awready;
+  logic [127:0] wdata;
+  logic [ 15:0] wstrb;
+  logic         wlast;
+  logic         wvalid;
+  logic         wready;
+  logic [  3:0] bid;
+  logic [  1:0] bresp;
+  logic         bvalid;
+  logic         bready;
+  logic [  3:0] arid;
+  logic [ 31:0] araddr;
+  logic [  7:0] arlen;
+  logic [  2:0] arsize;
+  logic [  1:0] arburst;
+  logic         arlock;
+  logic [  3:0] arcache;
+  logic [  2:0] arprot;
+  logic [  3:0] arqos;
+  logic         arvalid;
+  logic         arready;
+  logic [  3:0] rid;
+  logic [127:0] rdata;
+  logic [  1:0] rresp;
+  logic         rlast;
+  logic         rvalid;
+  logic         rready;
+  logic         irq;
 
   gv_venc_top u_dut (
       .clk          (clk),
@@ -119,9 +126,19 @@ module tb_top;
       .irq          (irq)
   );
 
-  gv_axi_mem u_mem (
+  tb_top_host u_host (
       .clk          (clk),
       .rst_n        (rst_n),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .paddr        (paddr),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .prdata       (prdata),
+      .pready       (pready),
+      .pslverr      (pslverr),
       .m_axi_awid   (awid),
       .m_axi_awaddr (awaddr),
       .m_axi_awlen  (awlen),
@@ -158,172 +175,486 @@ module tb_top;
       .m_axi_rresp  (rresp),
       .m_axi_rlast  (rlast),
       .m_axi_rvalid (rvalid),
-      .m_axi_rready (rready)
+      .m_axi_rready (rready),
+      .irq          (irq)
   );
 
-  gv_apb_bfm u_apb (
-      .clk    (clk),
-      .psel   (psel),
-      .penable(penable),
-      .pwrite (pwrite),
-      .paddr  (paddr),
-      .pwdata (pwdata),
-      .pstrb  (pstrb),
-      .pprot  (pprot),
-      .prdata (prdata),
-      .pready (pready),
-      .pslverr(pslverr)
-  );
+  tb_top_regs u_regs ();
 
-  function automatic void fail(input string message);
-    errors++;
-    $display("ERROR at %0t: %s", $time, message);
-  endfunction
-
-  // no port takes a transfer in reset, and the first cycle after it carries an access
+  // ports quiet in reset, an access in the first cycle after it, fixed AXI fields
   logic in_reset = 1'b1;
+  int   cycles_out_of_reset = 0;
 
   always @(posedge clk) begin
     in_reset <= !rst_n;
-    if (rst_n && in_reset && !psel) fail("no APB access in the first cycle after reset");
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("ERROR: watchdog expired");
-      $display("TB_RESULT: FAIL %0d errors", errors + 1);
-      $fatal(1);
-    end
+    cycles_out_of_reset <= rst_n ? cycles_out_of_reset + 1 : 0;
+    if (rst_n && in_reset && !psel) u_host.fail("no APB access in the first cycle after reset");
     if (!rst_n && (awvalid || wvalid || bready || arvalid || rready || pready)) begin
-      fail($sformatf(
-           "handshake in reset: aw %0b w %0b b %0b ar %0b r %0b pready %0b",
-           awvalid,
-           wvalid,
-           bready,
-           arvalid,
-           rready,
-           pready
-           ));
+      u_host.fail($sformatf(
+                  "in reset: AWVALID %0b WVALID %0b BREADY %0b ARVALID %0b RREADY %0b PREADY %0b, expected all 0",
+                  awvalid,
+                  wvalid,
+                  bready,
+                  arvalid,
+                  rready,
+                  pready
+                  ));
     end
+    if (rst_n && cycles_out_of_reset >= 2 && rready !== 1'b1)
+      u_host.fail("RREADY low outside reset");
+    if (rst_n && awvalid && (awid != 0 || awsize != 3'd4 || awburst != 2'b01 || awlock ||
+                             awcache != 4'b0011 || awprot != 0 || awqos != 0 || awlen > 15))
+      u_host.fail($sformatf(
+                  "AW at %08h: id %0d len %0d size %0d burst %0d lock %0b cache %0h prot %0d qos %0d",
+                  awaddr,
+                  awid,
+                  awlen,
+                  awsize,
+                  awburst,
+                  awlock,
+                  awcache,
+                  awprot,
+                  awqos
+                  ));
+    if (rst_n && arvalid && (arid != 0 || arsize != 3'd4 || arburst != 2'b01 || arlock ||
+                             arcache != 4'b0011 || arprot != 0 || arqos != 0 || arlen > 3))
+      u_host.fail($sformatf(
+                  "AR at %08h: id %0d len %0d size %0d burst %0d lock %0b cache %0h prot %0d qos %0d",
+                  araddr,
+                  arid,
+                  arlen,
+                  arsize,
+                  arburst,
+                  arlock,
+                  arcache,
+                  arprot,
+                  arqos
+                  ));
+    if (u_host.enabled && u_host.pending.size() != 0 && u_host.cycle > u_host.deadline)
+      u_host.watchdog_expired();
+    if (u_host.cycle > MaxRunCycles)
+      u_host.fatal($sformatf("run longer than %0d cycles", MaxRunCycles));
   end
 
-  task automatic wait_cycles(input int unsigned count);
-    repeat (count) @(posedge clk);
+  task automatic reset_block(input int cycles);
+    u_host.servicing = 1'b0;
+    u_host.apb_lock.get(1);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    u_host.forget_all();
+    u_host.apb_lock.put(1);
+    u_host.expect_reg(RegId, '1, IdValue, "first access after reset");
   endtask
 
-  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
-    logic slverr;
-    u_apb.write(addr, data, 4'hf, slverr);
-    if (slverr) fail($sformatf("write to %03h answered with PSLVERR", addr));
+  // every case starts the same way
+  task automatic open_stream(input int stream, input tb_stream_cfg cfg);
+    u_host.program_stream(stream, cfg);
+    u_host.reg_write(RegIrqEnable, IrqServiced);
   endtask
 
-  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
-    logic slverr;
-    u_apb.read(addr, data, slverr);
-    if (slverr) fail($sformatf("read of %03h answered with PSLVERR", addr));
+  function automatic tb_stream_cfg stream_cfg(input int stream, input int width, input int height,
+                                              input int unsigned ring);
+    tb_stream_cfg cfg = new();
+    cfg.width  = width;
+    cfg.height = height;
+    cfg.place(stream ? PreviewBase : MainBase, ring);
+    return cfg;
+  endfunction
+
+  // a textured square moving over a pan, or frame index of the generated sequence named by
+  // +content=NAME
+  string content = "";
+
+  function automatic tb_picture scene(input int width, input int height, input int index);
+    tb_picture pic = new(width, height);
+    if (content != "") return u_host.generated(content, width, height, index, seed);
+    pic.texture(2 * index, index, 3);
+    pic.square(6 + 5 * index, 10 + 3 * index, 16, 1'b1);
+    return pic;
+  endfunction
+
+  task automatic encode(input int stream, input tb_picture pic, input int qp, input bit force_idr,
+                        input string label, output tb_job job);
+    job = u_host.new_job(stream, pic, qp, label);
+    job.force_idr = force_idr;
+    u_host.submit(job);
+    u_host.wait_job(job);
   endtask
 
-  task automatic expect_reg(input logic [11:0] addr, input logic [31:0] mask,
-                            input logic [31:0] expected);
-    logic [31:0] data;
-    reg_read(addr, data);
-    if ((data & mask) !== expected) begin
-      fail($sformatf(
-           "register %03h reads %08h, expected %08h under mask %08h", addr, data, expected, mask));
+  // IDR and three P pictures of a moving square under a slice cap
+  task automatic case_idr_p();
+    tb_stream_cfg cfg = stream_cfg(0, 64, 64, 4096);
+    tb_job job;
+    cfg.slice_cap = 1000;
+    cfg.mode = 1 << ModeMmapEn;
+    open_stream(0, cfg);
+    u_host.enable(1'b1);
+    for (int k = 0; k < 4; k++)
+      encode(0, scene(64, 64, k), 26, 1'b0, $sformatf("moving square picture %0d", k), job);
+    u_host.close_streams();
+  endtask
+
+  // static noisy scene, then a figure walking over it
+  task automatic case_static();
+    tb_stream_cfg cfg = stream_cfg(0, 64, 64, LargeRing);
+    tb_rng rng = new(seed);
+    tb_job jobs[StaticPictures];
+    int still_mbs = 0;
+    int skipped = 0;
+    int false_moving = 0;
+    int figure_mbs = 0;
+    int flagged = 0;
+    cfg.mode = 1 << ModeMmapEn;
+    cfg.pre_gain = 32'h0000_3020;
+    cfg.pre_motion_offset = 512;
+    open_stream(0, cfg);
+    u_host.enable(1'b1);
+    for (int k = 0; k < StaticPictures; k++) begin
+      tb_picture pic = new(64, 64);
+      pic.texture(0, 0, 11);
+      if (k >= FigureFrom) pic.square(8 * (k - FigureFrom), 20, FigureSize, 1'b1);
+      pic.add_noise(rng, 3);
+      encode(0, pic, 30, 1'b0, $sformatf("static scene picture %0d", k), jobs[k]);
+    end
+    u_host.close_streams();
+
+    // the porch figures of the requirements, from the motion map
+    for (int k = 2; k < StaticPictures; k++) begin
+      if (jobs[k].mmap.size() != 16) begin
+        u_host.fail(
+            $sformatf(
+            "%s: motion map of %0d bytes, expected 16", jobs[k].describe(), jobs[k].mmap.size()));
+        continue;
+      end
+      for (int mb = 0; mb < 16; mb++) begin
+        int x0 = 16 * (mb % 4);
+        int y0 = 16 * (mb / 4);
+        int fx = 8 * (k - FigureFrom);
+        bit overlap = k >= FigureFrom && fx < x0 + 16 && fx + FigureSize > x0 && 20 < y0 + 16 &&
+            20 + FigureSize > y0;
+        if (k < FigureFrom) begin
+          still_mbs++;
+          skipped += jobs[k].mmap[mb][2];
+          false_moving += jobs[k].mmap[mb][0];
+        end else if (overlap) begin
+          figure_mbs++;
+          flagged += jobs[k].mmap[mb][0];
+        end
+      end
+    end
+    $display("TB_METRIC: static_skip_percent=%0d", still_mbs ? 100 * skipped / still_mbs : 0);
+    $display("TB_METRIC: static_false_moving_percent=%0d",
+             still_mbs ? 100 * false_moving / still_mbs : 0);
+    $display("TB_METRIC: figure_flagged_percent=%0d", figure_mbs ? 100 * flagged / figure_mbs : 0);
+    if (still_mbs != 0 && 100 * skipped < 97 * still_mbs)
+      u_host.fail(
+          $sformatf(
+          "static noisy pictures 2 to 3: %0d of %0d MBs P_Skip, expected 97%%", skipped, still_mbs
+          ));
+    if (still_mbs != 0 && 100 * false_moving > still_mbs)
+      u_host.fail($sformatf(
+                  "static noisy pictures 2 to 3: %0d of %0d MBs moving, expected 1%% at most",
+                  false_moving,
+                  still_mbs
+                  ));
+    if (figure_mbs != 0 && 100 * flagged < 95 * figure_mbs)
+      u_host.fail($sformatf(
+                  "moving figure pictures 4 to 6: %0d of %0d overlapped MBs moving, expected 95%%",
+                  flagged,
+                  figure_mbs
+                  ));
+  endtask
+
+  // 100x70 needs cropping on both axes
+  task automatic case_crop();
+    tb_stream_cfg cfg = stream_cfg(0, 100, 70, LargeRing);
+    tb_job job;
+    open_stream(0, cfg);
+    u_host.enable(1'b1);
+    for (int k = 0; k < 3; k++)
+      encode(0, scene(100, 70, k), 28, 1'b0, $sformatf("100x70 picture %0d", k), job);
+    u_host.close_streams();
+  endtask
+
+  // QP 0 and 51 on smooth content, then on noise, which needs level escapes, I_PCM and a
+  // capped slice, through a ring that wraps
+  task automatic case_qp();
+    localparam int Qps[6] = '{0, 0, 51, 51, 0, 51};
+    tb_stream_cfg cfg = stream_cfg(0, 64, 32, 4096);
+    tb_rng rng = new(seed);
+    tb_job job;
+    cfg.slice_cap = 1200;
+    open_stream(0, cfg);
+    u_host.enable(1'b1);
+    for (int k = 0; k < 6; k++) begin
+      tb_picture pic = new(64, 32);
+      if (k < 4) pic.gradient(k, k / 2);
+      else pic.noise_fill(rng);
+      encode(0, pic, Qps[k], k == 2 || k == 4, $sformatf(
+             "%s picture %0d at QP %0d", pick(k < 4, "smooth", "noise"), k, Qps[k]), job);
+    end
+    u_host.close_streams();
+  endtask
+
+  // main and preview jobs interleaved, one preview job aborted in the queue
+  task automatic case_interleave();
+    tb_stream_cfg main_cfg = stream_cfg(0, 64, 64, LargeRing);
+    tb_stream_cfg preview_cfg = stream_cfg(1, 64, 32, LargeRing);
+    tb_job jobs[6];
+    open_stream(0, main_cfg);
+    open_stream(1, preview_cfg);
+    for (int k = 0; k < 6; k++) begin
+      int stream = k % 2;
+      jobs[k] = u_host.new_job(
+          stream,
+          scene(
+              64, stream ? 32 : 64, k / 2
+          ),
+          26 + 4 * stream,
+          $sformatf(
+              "%s picture %0d", pick(stream, "preview", "main"), k / 2)
+      );
+    end
+    for (int k = 0; k < 4; k++) u_host.submit(jobs[k]);
+    u_host.expect_reg(RegStatus, 32'hF << StatusQueueCountLsb | 32'(1) << StatusQueueFull,
+                      32'(4) << StatusQueueCountLsb | 32'(1) << StatusQueueFull, "four queued");
+    u_host.abort(jobs[3], AbortQueued);
+    u_host.enable(1'b1);
+    u_host.wait_job(jobs[0]);
+    u_host.submit(jobs[4]);
+    u_host.wait_job(jobs[1]);
+    u_host.submit(jobs[5]);
+    u_host.drain();
+    u_host.close_streams();
+  endtask
+
+  // aborts of a running P picture and of a running IDR picture
+  task automatic case_abort();
+    tb_stream_cfg cfg = stream_cfg(0, 64, 64, LargeRing);
+    tb_rng rng = new(seed);
+    tb_job job;
+    open_stream(0, cfg);
+    u_host.enable(1'b1);
+    encode(0, scene(64, 64, 0), 26, 1'b0, "picture before the abort", job);
+    for (int k = 0; k < 2; k++) begin
+      tb_picture noise = new(64, 64);
+      noise.noise_fill(rng);
+      job = u_host.new_job(0, noise, 0,
+                           pick(k, "IDR noise aborted running", "P noise aborted running"));
+      job.force_idr = k;
+      u_host.submit(job);
+      u_host.wait_busy(job, 4000);
+      repeat (rng.range(1500, 4000)) @(posedge clk);
+      u_host.abort(job, AbortRunning);
+      u_host.wait_job(job);
+      encode(0, scene(64, 64, 1 + k), 26, 1'b0, $sformatf("picture %0d after an abort", k), job);
+    end
+    u_host.close_streams();
+  endtask
+
+  // reset while a picture runs, then a new job from a clean state
+  task automatic case_reset();
+    tb_stream_cfg cfg = stream_cfg(0, 64, 64, LargeRing);
+    tb_job job;
+    int writes;
+    open_stream(0, cfg);
+    u_host.enable(1'b1);
+    encode(0, scene(64, 64, 0), 26, 1'b0, "picture before the reset", job);
+    job = u_host.new_job(0, scene(64, 64, 1), 26, "picture cut by the reset");
+    u_host.submit(job);
+    writes = int'(u_host.u_mem.wr_bursts);
+    for (int waited = 0; waited < 3000 && int'(u_host.u_mem.wr_bursts) < writes + 4; waited++)
+      @(posedge clk);
+    repeat ($urandom_range(0, 200)) @(posedge clk);
+    u_host.close_streams();
+    reset_block($urandom_range(2, 10));
+    u_host.expect_reg(RegStatus, '1, '0, "STATUS after a reset in mid-picture");
+    u_host.expect_reg(RegCplInfo, '1, '0, "CPL_INFO after a reset in mid-picture");
+    u_host.expect_reg(ctx_addr(0, CtxState), '1, '0, "STATE after a reset in mid-picture");
+    u_host.expect_reg(ctx_addr(0, CtxRingWrptr), '1, '0, "RING_WRPTR after a reset in mid-picture");
+    u_host.expect_reg(ctx_addr(0, CtxSize), '1, '0, "SIZE after a reset in mid-picture");
+    open_stream(0, cfg);
+    u_host.enable(1'b1);
+    encode(0, scene(64, 64, 2), 26, 1'b0, "picture after the reset", job);
+    if (job.id != 0) u_host.fail($sformatf("first job after reset got JOB_ID %0d", job.id));
+    u_host.close_streams();
+  endtask
+
+  // the same pictures at 1-cycle and at up to 150-cycle reads with write backpressure
+  bit vary_backpressure = 1'b0;
+
+  always @(posedge clk) begin
+    if (vary_backpressure && u_host.cycle % 500 == 0)
+      u_host.u_mem.set_write_backpressure((u_host.cycle % 1500 == 0) ? 10 : $urandom_range(0, 40));
+  end
+
+  function automatic bit same_bytes(input byte unsigned a[$], input byte unsigned b[$]);
+    if (a.size() != b.size()) return 1'b0;
+    foreach (a[i]) if (a[i] != b[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic case_latency();
+    tb_stream_cfg cfg = stream_cfg(0, 64, 32, LargeRing);
+    tb_job jobs[2][LatencyPictures];
+    cfg.mode = 1 << ModeMmapEn;
+    open_stream(0, cfg);
+    u_host.enable(1'b1);
+    for (int pass = 0; pass < 2; pass++) begin
+      if (pass == 1) begin
+        u_host.close_streams();
+        u_host.reg_write(ctx_addr(0, CtxStreamCmd), 32'h1);
+        u_host.forget_stream(0);
+        u_host.u_mem.set_read_latency(1, 150);
+        u_host.u_mem.set_read_gaps(10);
+        u_host.u_mem.set_b_latency(1, 40);
+        u_host.u_mem.set_write_backpressure(10);
+        vary_backpressure = 1'b1;
+      end
+      for (int k = 0; k < LatencyPictures; k++)
+      encode(0, scene(64, 32, k), 30, 1'b0, $sformatf("pass %0d picture %0d", pass, k),
+             jobs[pass][k]);
+    end
+    vary_backpressure = 1'b0;
+    u_host.close_streams();
+    for (int k = 0; k < LatencyPictures; k++) begin
+      if (!same_bytes(
+              jobs[0][k].stream_bytes, jobs[1][k].stream_bytes
+          ) || !same_bytes(
+              jobs[0][k].mmap, jobs[1][k].mmap
+          ))
+        u_host.fail($sformatf(
+                    "picture %0d: %0d bytes at 1-cycle reads, %0d bytes at up to 150 cycles; bytes or motion map differ",
+                    k,
+                    jobs[0][k].bytes,
+                    jobs[1][k].bytes
+                    ));
     end
   endtask
 
-  // a legal 176x144 main-stream picture
-  task automatic program_main();
-    reg_write(MainPage | 12'(CtxSize), 32'(144) << SizeHeightLsb | 32'(176) << SizeWidthLsb);
-    reg_write(MainPage | 12'(CtxSrcStride), 32'd176);
-    reg_write(MainPage | 12'(CtxReconStride), 32'd176);
-    reg_write(MainPage | 12'(CtxReconBase0), 32'h0100_0000);
-    reg_write(MainPage | 12'(CtxReconBase1), 32'h0110_0000);
-    reg_write(MainPage | 12'(CtxRingBase), 32'h0200_0000);
-    reg_write(MainPage | 12'(CtxRingSize), 32'h0002_0000);
-    reg_write(MainPage | 12'(CtxQpLimits), 32'(51) << QpMaxLsb);
-    reg_write(RegJobSrcLuma, 32'h0300_0000);
-    reg_write(RegJobSrcChroma, 32'h0310_0000);
+  // cycles per MB over P pictures at 176x144
+  task automatic case_throughput();
+    tb_stream_cfg cfg = stream_cfg(0, 176, 144, 32'h0004_0000);
+    tb_job jobs[ThroughputPictures];
+    longint unsigned cycles;
+    int mbs;
+    open_stream(0, cfg);
+    u_host.u_mem.set_read_latency(150, 150);
+    u_host.u_mem.set_write_backpressure(10);
+    u_host.enable(1'b1);
+    for (int k = 0; k < ThroughputPictures; k++) begin
+      jobs[k] = u_host.new_job(0, scene(176, 144, k), 28, $sformatf("176x144 picture %0d", k));
+      u_host.submit(jobs[k]);
+    end
+    u_host.drain();
+    u_host.close_streams();
+    cycles = jobs[ThroughputPictures-1].done_cycle - jobs[0].done_cycle;
+    mbs = (ThroughputPictures - 1) * cfg.mb_cols() * cfg.mb_rows();
+    for (int k = 1; k < ThroughputPictures; k++) begin
+      if (jobs[k].pic_type != PicP || jobs[k].status != StOk) begin
+        u_host.fail("throughput not measured: a picture after the first is not an OK P picture");
+        return;
+      end
+    end
+    $display("TB_METRIC: cycles_per_mb=%0d", cycles / mbs);
+    if (cycles > CycleTarget * mbs)
+      u_host.fail($sformatf(
+                  "%0d cycles per MB over %0d P MBs with 150-cycle reads, expected %0d at most",
+                  cycles / mbs,
+                  mbs,
+                  CycleTarget
+                  ));
   endtask
 
-  task automatic submit(input logic [QpW-1:0] qp);
-    reg_write(RegJobCtrl, 32'(qp) << JobCtrlQpLsb);
-    reg_write(RegJobSubmit, 32'(1) << JobSubmitBit);
+  // a failed source read in the second MB row of a P picture
+  task automatic case_read_error();
+    tb_stream_cfg cfg = stream_cfg(0, 64, 64, LargeRing);
+    tb_job job;
+    logic [31:0] info;
+    logic [31:0] address;
+    int unsigned lo;
+    open_stream(0, cfg);
+    u_host.enable(1'b1);
+    encode(0, scene(64, 64, 0), 26, 1'b0, "picture before the read error", job);
+    job = u_host.new_job(0, scene(64, 64, 1), 26, "picture with a source read error");
+    job.expect_status = StReadError;
+    lo = job.src_luma + 16 * cfg.src_stride;
+    u_host.u_mem.add_error(1'b0, lo, lo + 16 * cfg.src_stride - 1, RespSlverr, 1'b0);
+    u_host.submit(job);
+    u_host.wait_job(job);
+    if (job.fillers < 1 || job.fillers > cfg.mb_cols())
+      u_host.fail(
+          $sformatf(
+          "%s: CPL_FILLERS %0d, expected 1 to %0d", job.describe(), job.fillers, cfg.mb_cols()));
+    u_host.reg_read(RegBusErrAddr, address);
+    u_host.reg_read(RegBusErrInfo, info);
+    if (!u_host.bus_error_irq_seen)
+      u_host.fail("read error injected, IRQ_STATUS.BUS_ERROR never seen");
+    if (address < lo || address >= lo + 16 * cfg.src_stride ||
+        info !== (32'h8000_0000 | 32'(RespSlverr)))
+      u_host.fail($sformatf(
+                  "BUS_ERR_ADDR %08h BUS_ERR_INFO %08h, expected a source SLVERR in %08h..%08h",
+                  address,
+                  info,
+                  lo,
+                  lo + 16 * cfg.src_stride - 1
+                  ));
+    u_host.reg_write(RegIrqStatus, 32'(1) << IrqBusError);
+    u_host.expect_reg(RegBusErrInfo, '1, '0, "BUS_ERR_INFO after clearing BUS_ERROR");
+    encode(0, scene(64, 64, 2), 26, 1'b0, "picture after the read error", job);
+    u_host.close_streams();
   endtask
 
-  task automatic apply_reset(input int unsigned cycles);
-    rst_n <= 1'b0;
-    wait_cycles(cycles);
-    rst_n <= 1'b1;
-  endtask
+  function automatic string case_of_seed(input int value);
+    string names[11] = '{
+        "regs",
+        "idr_p",
+        "static",
+        "crop",
+        "qp",
+        "interleave",
+        "abort",
+        "reset",
+        "latency",
+        "throughput",
+        "read_error"
+    };
+    int index = value % 100;
+    return (index >= 1 && index <= 11) ? names[index-1] : "unknown";
+  endfunction
 
   initial begin
-    logic [31:0] data;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("case=%s", case_name)) case_name = case_of_seed(seed);
+    void'($value$plusargs("content=%s", content));
     process::self().srandom(seed);
-    u_mem.set_seed(seed);
-    $display("seed %0d", seed);
+    u_host.u_mem.set_seed(seed);
+    u_host.setup(case_name);
+    $display("tb_top: case %s, seed %0d, output in %s", case_name, seed, u_host.out_dir);
 
     // reset from an arbitrary state, then an access in the first cycle after it
-    wait_cycles(ResetCycles);
+    repeat (ResetCycles) @(posedge clk);
     rst_n <= 1'b1;
-    expect_reg(RegId, '1, IdValue);
-    expect_reg(RegStatus, '1, '0);
-    expect_reg(RegIrqStatus, '1, '0);
-    if (irq) fail("irq set after reset");
+    u_host.expect_reg(RegId, '1, IdValue, "first access after reset");
 
-    // register access through the top
-    reg_write(RegIrqEnable, 32'h0000_002a);
-    expect_reg(RegIrqEnable, '1, 32'h0000_002a);
-    program_main();
-    expect_reg(MainPage | 12'(CtxSize), '1, 32'(144) << SizeHeightLsb | 32'(176));
-    expect_reg(MainPage | 12'(CtxReconBase1), '1, 32'h0110_0000);
-
-    // a legal job waits in the queue, with nothing on the bus
-    reg_write(RegCtrl, '0);
-    submit(26);
-    expect_reg(RegSubmitStatus, 32'(1) << SubmitAcceptedBit | 32'hf << SubmitStatusLsb,
-               32'(1) << SubmitAcceptedBit | 32'(STATUS_OK) << SubmitStatusLsb);
-    expect_reg(RegStatus, 32'h7 << StatusQueueCountLsb | 32'(1) << StatusBusyBit,
-               32'(1) << StatusQueueCountLsb);
-    submit(30);
-    expect_reg(RegStatus, 32'h7 << StatusQueueCountLsb, 32'(2) << StatusQueueCountLsb);
-    if (u_mem.rd_bursts != 0 || u_mem.wr_bursts != 0) fail("bus traffic without a running job");
-
-    // a rejected job raises IRQ_STATUS, which drives irq only when enabled
-    reg_write(MainPage | 12'(CtxSize), 32'(144) << SizeHeightLsb | 32'(175));
-    reg_write(RegIrqEnable, '0);
-    submit(26);
-    expect_reg(RegSubmitStatus, 32'(1) << SubmitAcceptedBit | 32'hf << SubmitStatusLsb,
-               32'(STATUS_REJ_SIZE) << SubmitStatusLsb);
-    expect_reg(RegIrqStatus, 32'(1) << IrqRejectBit, 32'(1) << IrqRejectBit);
-    expect_reg(RegStatus, 32'h7 << StatusQueueCountLsb, 32'(2) << StatusQueueCountLsb);
-    if (irq) fail("irq set with IRQ_ENABLE clear");
-    reg_write(RegIrqEnable, 32'(1) << IrqRejectBit);
-    wait_cycles(1);
-    if (!irq) fail("irq clear with the reject interrupt pending and enabled");
-    reg_write(RegIrqStatus, 32'(1) << IrqRejectBit);
-    wait_cycles(1);
-    if (irq) fail("irq still set after IRQ_STATUS was cleared");
-    expect_reg(RegIrqStatus, 32'(1) << IrqRejectBit, '0);
-
-    // reset in the middle: queue and registers clear, first access right after
-    reg_write(RegIrqEnable, 32'(1) << IrqRejectBit);
-    apply_reset(ResetCycles + $urandom % 10);
-    expect_reg(RegStatus, '1, '0);
-    expect_reg(RegIrqEnable, '1, '0);
-    expect_reg(MainPage | 12'(CtxSize), '1, '0);
-    expect_reg(RegId, '1, IdValue);
-    if (irq) fail("irq set after the second reset");
-    if (u_mem.rd_bursts != 0 || u_mem.wr_bursts != 0) fail("bus traffic without a running job");
-
-    errors += gv_chk_pkg::failures + u_apb.timeouts;
-    if (errors == 0) begin
-      $display("TB_RESULT: PASS");
-      $finish;
-    end else begin
-      $display("TB_RESULT: FAIL %0d errors", errors);
-      $fatal(1);
-    end
+    case (case_name)
+      "regs": u_regs.run();
+      "idr_p": case_idr_p();
+      "static": case_static();
+      "crop": case_crop();
+      "qp": case_qp();
+      "interleave": case_interleave();
+      "abort": case_abort();
+      "reset": case_reset();
+      "latency": case_latency();
+      "throughput": case_throughput();
+      "read_error": case_read_error();
+      default: u_host.fail($sformatf("no case named %s (seed %0d)", case_name, seed));
+    endcase
+    u_host.final_checks();
+    u_host.finish_run();
   end
 
 endmodule

@@ -1,0 +1,198 @@
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "../../model/gv_enc_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* job words in the order of tb_top_host's model_params */
+enum {
+  P_SIZE,
+  P_SRC_STRIDE,
+  P_RECON_STRIDE,
+  P_RECON_BASE0,
+  P_RECON_BASE1,
+  P_MMAP_BASE,
+  P_ROI_BASE,
+  P_RING_BASE,
+  P_RING_SIZE,
+  P_SLICE_CAP,
+  P_IDR_PERIOD,
+  P_MODE,
+  P_QP_LIMITS,
+  P_RC_TARGET,
+  P_RC_BUCKET,
+  P_RC_CTRL,
+  P_PRE_GAIN,
+  P_PRE_STILL_OFFSET,
+  P_PRE_MOTION_OFFSET,
+  P_PRE_FLOOR,
+  P_WAKE_THRESHOLD,
+  P_RING_RDPTR,
+  P_RING_WRPTR,
+  P_JOB_SRC_LUMA,
+  P_JOB_SRC_CHROMA,
+  P_JOB_CTRL,
+  P_ABORT_AFTER,
+  P_COUNT
+};
+
+/* result words read back by tb_top_model_field */
+enum {
+  R_STATUS,
+  R_PIC_TYPE,
+  R_REF_BUF,
+  R_WAKE,
+  R_BYTES,
+  R_RING_START,
+  R_RING_WRPTR,
+  R_SLICES,
+  R_FILLERS,
+  R_COMMITTED_MBS,
+  R_STATE,
+  R_NOISE_FLOOR,
+  R_BUCKET_LEVEL,
+  R_RECON_WRITTEN,
+  R_RECON_COMPLETE,
+  R_RECON_BUF,
+  R_CODED_WIDTH,
+  R_CODED_HEIGHT,
+  R_MMAP_PITCH,
+  R_MMAP_ROWS
+};
+
+static gv_model_stream_t *streams[2];
+static gv_model_out_t result;
+static int have_result;
+
+/* reads a displayed-size NV12 file into planes with rows stride bytes apart */
+static int read_source(const char *path, int width, int height, int stride, uint8_t **luma,
+                       uint8_t **chroma) {
+  FILE *file = fopen(path, "rb");
+  int ok = file != NULL;
+  *luma = (uint8_t *)calloc((size_t)stride * height, 1);
+  *chroma = (uint8_t *)calloc((size_t)stride * height / 2, 1);
+  for (int row = 0; ok && row < height; row++)
+    ok = fread(*luma + (size_t)row * stride, 1, width, file) == (size_t)width;
+  for (int row = 0; ok && row < height / 2; row++)
+    ok = fread(*chroma + (size_t)row * stride, 1, width, file) == (size_t)width;
+  if (file) fclose(file);
+  if (!ok) printf("tb_top: model input %s is not a %dx%d NV12 picture\n", path, width, height);
+  return ok ? 0 : -1;
+}
+
+/* returns the completion status of the job, or -1 when the model could not run it */
+int tb_top_model_encode(int stream, const int *params, const char *source) {
+  gv_model_job_t job;
+  uint8_t *luma;
+  uint8_t *chroma;
+  int width = params[P_SIZE] & 0xfff;
+  int height = (params[P_SIZE] >> 16) & 0xfff;
+  int status;
+
+  have_result = 0;
+  if (stream < 0 || stream > 1) return -1;
+  if (read_source(source, width, height, params[P_SRC_STRIDE], &luma, &chroma) != 0) {
+    free(luma);
+    free(chroma);
+    return -1;
+  }
+  memset(&job, 0, sizeof(job));
+  job.size = (uint32_t)params[P_SIZE];
+  job.src_stride = (uint32_t)params[P_SRC_STRIDE];
+  job.recon_stride = (uint32_t)params[P_RECON_STRIDE];
+  job.recon_base0 = (uint32_t)params[P_RECON_BASE0];
+  job.recon_base1 = (uint32_t)params[P_RECON_BASE1];
+  job.mmap_base = (uint32_t)params[P_MMAP_BASE];
+  job.roi_base = (uint32_t)params[P_ROI_BASE];
+  job.ring_base = (uint32_t)params[P_RING_BASE];
+  job.ring_size = (uint32_t)params[P_RING_SIZE];
+  job.slice_cap = (uint32_t)params[P_SLICE_CAP];
+  job.idr_period = (uint32_t)params[P_IDR_PERIOD];
+  job.mode = (uint32_t)params[P_MODE];
+  job.qp_limits = (uint32_t)params[P_QP_LIMITS];
+  job.rc_target = (uint32_t)params[P_RC_TARGET];
+  job.rc_bucket = (uint32_t)params[P_RC_BUCKET];
+  job.rc_ctrl = (uint32_t)params[P_RC_CTRL];
+  job.pre_gain = (uint32_t)params[P_PRE_GAIN];
+  job.pre_still_offset = (uint32_t)params[P_PRE_STILL_OFFSET];
+  job.pre_motion_offset = (uint32_t)params[P_PRE_MOTION_OFFSET];
+  job.pre_floor = (uint32_t)params[P_PRE_FLOOR];
+  job.wake_threshold = (uint32_t)params[P_WAKE_THRESHOLD];
+  job.ring_rdptr = (uint32_t)params[P_RING_RDPTR];
+  job.ring_wrptr = (uint32_t)params[P_RING_WRPTR];
+  job.job_src_luma = (uint32_t)params[P_JOB_SRC_LUMA];
+  job.job_src_chroma = (uint32_t)params[P_JOB_SRC_CHROMA];
+  job.job_ctrl = (uint32_t)params[P_JOB_CTRL];
+  job.src_luma = luma;
+  job.src_chroma = chroma;
+  job.roi_mask = NULL;
+  job.abort_after = params[P_ABORT_AFTER];
+
+  if (!streams[stream]) streams[stream] = gv_model_stream_new();
+  status = gv_model_encode(streams[stream], &job, &result);
+  have_result = 1;
+  free(luma);
+  free(chroma);
+  return status;
+}
+
+int tb_top_model_field(int index) {
+  if (!have_result) return -1;
+  switch (index) {
+    case R_STATUS: return result.status;
+    case R_PIC_TYPE: return result.pic_type;
+    case R_REF_BUF: return result.ref_buf;
+    case R_WAKE: return result.wake;
+    case R_BYTES: return (int)result.bytes;
+    case R_RING_START: return (int)result.ring_start;
+    case R_RING_WRPTR: return (int)result.ring_wrptr;
+    case R_SLICES: return result.slices;
+    case R_FILLERS: return result.fillers;
+    case R_COMMITTED_MBS: return result.committed_mbs;
+    case R_STATE: return (int)result.state;
+    case R_NOISE_FLOOR: return (int)result.noise_floor;
+    case R_BUCKET_LEVEL: return (int)result.bucket_level;
+    case R_RECON_WRITTEN: return result.recon_written;
+    case R_RECON_COMPLETE: return result.recon_complete;
+    case R_RECON_BUF: return result.recon_buf;
+    case R_CODED_WIDTH: return result.coded_width;
+    case R_CODED_HEIGHT: return result.coded_height;
+    case R_MMAP_PITCH: return result.mmap_pitch;
+    case R_MMAP_ROWS: return result.mmap_rows;
+    default: return -1;
+  }
+}
+
+int tb_top_model_nal(int index) {
+  if (!have_result || !result.nal || index < 0 || (uint32_t)index >= result.bytes) return -1;
+  return result.nal[index];
+}
+
+/* plane 0 luma, 1 interleaved CbCr, rows coded_width bytes apart */
+int tb_top_model_recon(int plane, int index) {
+  int size = result.coded_width * result.coded_height;
+  const uint8_t *data = plane ? result.recon_chroma : result.recon_luma;
+  if (!have_result || !result.recon_written || !data || index < 0) return -1;
+  if (index >= (plane ? size / 2 : size)) return -1;
+  return data[index];
+}
+
+/* a byte of the motion map, or -1 where the model writes none */
+int tb_top_model_mmap(int index) {
+  if (!have_result || !result.mmap || !result.mmap_written || index < 0 ||
+      index >= result.mmap_pitch * result.mmap_rows)
+    return -1;
+  return result.mmap_written[index] ? result.mmap[index] : -1;
+}
+
+void tb_top_model_reset(int stream) {
+  if (stream >= 0 && stream < 2 && streams[stream]) gv_model_stream_reset(streams[stream]);
+}
+
+#ifdef __cplusplus
+}
+#endif
