@@ -16,97 +16,93 @@ Units
 
 Each unit is a directory under ``rtl/`` with one module per file, and units
 connect through the SystemVerilog interfaces of ``rtl/common``. The top level
-``gv_venc_top`` has flat ports only. The last column gives the state of each
-unit in this release.
+``gv_venc_top`` has flat ports only and instantiates every unit below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 14 12 40 12
+   :widths: 24 16 12 48
 
    * - Unit
      - Module
      - Place
      - Job
-     - State
    * - Register file and job queue
      - ``gv_regs``
      - control
      - APB4 registers, two stream contexts, submission checks, 4-entry job
        queue, 8-entry completion FIFO, interrupt
-     - in the top
+   * - Picture sequencer
+     - ``gv_seq``
+     - control
+     - Runs one job at a time, sets up pictures, starts runs and replays,
+       flushes, closes and completes pictures, writes the stream state
+   * - MB issue and neighbour store
+     - ``gv_issue``, ``gv_nbr``
+     - control
+     - Issues MB records in raster order with the commit interlock, the
+       neighbours B, C and D, the window advances and the S2 context queue
+   * - Rate control
+     - ``gv_rc``
+     - control
+     - Picture and row QP, leaky bucket, scene change, skip-only pictures
    * - Read DMA
      - ``gv_rdma``
      - memory
      - All AXI reads: source, reference window, ROI mask
-     - in the top
    * - Write DMA
      - ``gv_wdma``
      - memory
      - All AXI writes: reconstruction, byte stream, motion map
-     - in the top
+   * - Source buffer
+     - ``gv_srcbuf``
+     - S1 to S3
+     - Source MBs fetched ahead of S1 with edge repetition, held until S3
+       releases them
+   * - Reference window cache
+     - ``gv_refwin``
+     - S1, S2
+     - Sliding luma and chroma window with edge replication
+   * - Pre-analysis
+     - ``gv_pre``
+     - S1
+     - Still and moving decision, noise floor, ROI, motion map, wake event
+   * - Integer motion estimation
+     - ``gv_ime``
+     - S1
+     - Diamond search
+   * - Sub-pel refinement and MC
+     - ``gv_fme``
+     - S2
+     - Half and quarter-pel search on SATD, luma and chroma prediction
+   * - Intra cost and MB type decision
+     - ``gv_intra``
+     - S2
+     - Intra16x16 and chroma costs on estimated neighbours, the MB type
+       decision
+   * - Residual and reconstruction stage
+     - ``gv_s3``, ``gv_tq``
+     - S3
+     - Exact intra prediction, residual through transform and quantization,
+       level buffer, MB syntax, reconstruction hand-off
    * - CAVLC MB coder
      - ``gv_cavlc``
      - S4
      - MB layer syntax
-     - unit only
    * - Bitstream writer
      - ``gv_bsw``
      - S4
      - Parameter sets, slice headers, emulation prevention, NAL framing,
        output ring, commit decision, bit accounting
-     - unit only
-   * - Rate control
-     - ``gv_rc``
-     - control
-     - Picture and row QP, leaky bucket, scene change, skip-only pictures
-     - unit only, first form
-   * - Transform and quantization
-     - ``gv_tq``
-     - S3
-     - Forward and inverse transforms, Hadamard DC, quantization,
-       reconstruction
-     - unit only
-   * - Picture sequencer
-     - ``gv_seq``
-     - control
-     - Runs jobs, issues MBs, slice starts, replay, fillers, error policy
-     - not built
-   * - Pre-analysis
-     - ``gv_pre``
-     - S1
-     - Still and moving decision, noise floor, ROI, motion map, wake event
-     - unit only
-   * - Reference window cache
-     - ``gv_refwin``
-     - S1, S2
-     - Sliding luma and chroma window with edge replication
-     - unit only
-   * - Integer motion estimation
-     - ``gv_ime``
-     - S1
-     - Diamond search
-     - unit only
-   * - Sub-pel refinement and MC
-     - ``gv_fme``
-     - S2
-     - Half and quarter-pel search on SATD, luma and chroma prediction
-     - unit only
-   * - Intra prediction and mode decision
-     - ``gv_intra``
-     - S2, S3
-     - Intra cost estimates and the MB decision, exact intra predictors
-     - not built
-   * - Neighbor context
-     - ``gv_nbr``
-     - shared
-     - Per-column store of committed neighbor data
-     - not built
+   * - Intra row buffer and reconstruction queue
+     - ``gv_rowbuf``, ``gv_recq``
+     - after commit
+     - Committed bottom rows for intra prediction, reconstructed MBs held
+       until commit and handed to the deblocking filter
    * - Deblocking filter
      - ``gv_dbf``
      - after commit
      - Boundary strength, edge filters, line buffers, reconstruction
        write-back
-     - unit only
 
 Shared definitions
 ------------------
@@ -184,6 +180,24 @@ ends and a monitor modport for checkers.
    * - ``gv_picdone_if``
      - writer and sequencer
      - the end-of-picture report
+   * - ``gv_srcbuf_rd_if``
+     - source buffer and S2, S3
+     - rows of a held source MB by address
+   * - ``gv_rowbuf_rd_if``
+     - intra row buffer and S2, S3
+     - committed bottom rows of the MB above
+   * - ``gv_nbr_rd_if``
+     - neighbour store and issue path, S3
+     - the committed entry of one MB column
+   * - ``gv_s2dec_if``
+     - S2 and S3
+     - MB records with the S2 decision
+   * - ``gv_fme_pred_if``
+     - sub-pel unit and S3
+     - prediction buffer reads and release
+   * - ``gv_dbf_in_if``
+     - reconstruction queue and deblocking filter
+     - committed MB records and their samples
 
 Macroblock pipeline
 -------------------
