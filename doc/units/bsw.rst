@@ -63,6 +63,9 @@ Ports
    * - ``done``
      - ``gv_picdone_if.src``
      - Picture end report, valid until ``ready``
+   * - ``flush``
+     - ``gv_flush_if.dst``
+     - The sequencer's current epoch. Chunks of another epoch are dropped
    * - ``close_req``
      - input
      - Early close of the running picture (abort). Sampled while a picture
@@ -333,7 +336,9 @@ After a replay the writer drops every chunk whose record carries the epoch of
 the replayed MB, until a record with another epoch arrives. The sequencer
 replays the MB with a new epoch and, after a cap replay, with
 ``first_in_slice`` set. A new slice starts with the first MB that arrives while
-no slice is open.
+no slice is open. Chunks whose record epoch differs from the sequencer's
+current epoch are dropped too, also between pictures, so MBs that were still
+in the CAVLC coder when a picture closed early never reach the next picture.
 
 The last MB of the picture closes the slice: the pending ``mb_skip_run`` if
 nonzero, then the trailing bits.
@@ -470,7 +475,9 @@ several capped slices.
 The bound checker ``gv_bsw_chk`` holds the same properties as concurrent
 assertions in simulation: no forbidden three-byte pattern, accounted bits equal
 to emitted bits at every commit point, slice NAL units within the cap, chunk,
-burst and response handshakes, and publication only with no write outstanding.
+burst and response handshakes, publication only with no write outstanding,
+marks below 32,768 bytes, and a start pointer and ring base that hold still
+over the two cycles before the ring starts.
 
 Two properties are proved with SymbiYosys on ``gv_bsw_pack`` with free inputs,
 commit points only when the packer is quiet, and restores at any commit point.
@@ -501,7 +508,14 @@ meets the clock with a worst setup slack of 5 ps. The worst paths run through
 the start address of the first beat in the ring and through the slice byte
 count. The picture and slice byte counts are updated in a block of their own at
 every commit point, so the filler states add no multiplexer in front of their
-adders.
+adders. Each count adds the mark in its low 16 bits and takes its upper half
+plus one from a register when the low half carries. That register lags a
+change of the count by one cycle, which is harmless because a mark is below
+32,768 bytes, so a count that has just carried or restarted cannot carry again
+at once. The slice check takes the new slice count from the same sum. The
+picture count takes each mark one cycle late, from registers, so the commit
+decision stays off its adder. It is steady during every check window, and the
+completion report follows the last mark by at least two cycles.
 
 Synthesis builds adders as ripple chains of about 55 ps per bit at this corner,
 so the wide differences of the ring space check are taken in 16-bit halves, the
@@ -519,8 +533,9 @@ the window 8 bits lower when a byte leaves in the same cycle, so the pop only
 drives the last multiplexer. The header builder keeps the code word (value plus
 one) of each ``ue(v)`` field in its syntax tables, and registers the coded
 ``slice_qp_delta`` and ``first_mb_in_slice``, which are steady while a slice
-header is sent. The ring adds the start pointer to ``ring_base`` in two halves,
-with the upper half formed for both carries.
+header is sent. The ring sums the start pointer and ``ring_base`` over two
+cycles, low half first, and starts in the third cycle of the picture setup,
+when the sum is ready. Both inputs are steady from the first setup cycle.
 
 Known limitations
 -----------------

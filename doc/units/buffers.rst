@@ -219,7 +219,8 @@ Each slot has a flag that is cleared when the slot is reserved and set by any
 beat written to it with ``data_bad``. ``bad`` shows the flag of the next MB
 for S1 while ``src_next_ready`` is high. A burst holds up to four MB columns
 and the DMA marks the whole burst, so the MBs next to the failing one in its
-group can be marked too.
+group can be marked too. The issue unit codes a marked MB and the rest of its
+row as fillers, whose reconstruction never uses the source.
 
 Throughput
 ~~~~~~~~~~
@@ -361,6 +362,9 @@ MB that is not committed. It commits that MB when its address and epoch
 equal ``commit.rec.mb_addr`` and ``commit.rec.epoch``, which may happen before
 the MB's ``mb_end``. Every other report is ignored, in particular the
 replay kinds and the commits of MBs that the writer coded as fillers.
+Every report must carry the current epoch (``flush.epoch``). A report of an
+older epoch is ignored here, so the queue and the writer would no longer
+agree on the MBs of the picture.
 
 Each committed MB, once it has ended, is written to the row buffer, one MB
 per cycle in commit order: ``row_wr_valid`` comes one cycle after the commit,
@@ -448,6 +452,8 @@ assertions. ``gv_srcbuf_chk`` counts the rows written to each slot itself.
        filler
    * - ``a_ptr_order`` (queue)
      - handed < row written < committed < written, at most ``Slots`` held
+   * - ``a_commit_epoch``
+     - every commit report carries the current epoch
    * - ``a_begin_ready``, ``a_blocks_in_mb``, ``a_mb_complete``
      - S3 begins only with ``mb_ready``, writes blocks only inside an MB, and
        writes each of the 24 blocks once

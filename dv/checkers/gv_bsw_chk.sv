@@ -9,7 +9,10 @@ module gv_bsw_chk
     input logic [          7:0] pack_out_byte,
     input logic                 pack_out_raw,
     input logic                 pic_start,
+    input logic [         31:0] start_ptr,
+    input logic [    AddrW-1:0] ring_base,
     input logic                 mark,
+    input logic [         15:0] mark_bytes,
     input logic                 restore,
     input logic [          2:0] carry_bits,
     input logic                 acct_valid,
@@ -112,6 +115,23 @@ module gv_bsw_chk
 
   a_acct_on_mark :
   assert property (@(posedge clk) disable iff (!rst_n) mark == acct_valid);
+
+  // the ring sums its start address from the inputs of two cycles before
+  logic [1:0][31:0] start_ptr_q;
+  logic [1:0][AddrW-1:0] ring_base_q;
+
+  always_ff @(posedge clk) begin
+    start_ptr_q <= {start_ptr_q[0], start_ptr};
+    ring_base_q <= {ring_base_q[0], ring_base};
+  end
+
+  a_ring_start_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pic_start |-> (start_ptr_q[1] == start_ptr) && (ring_base_q[1] == ring_base));
+
+  // the byte counts rely on this bound for their registered high half
+  a_mark_bytes_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) mark |-> (mark_bytes < 16'd32768));
 
   a_acct_equals_emitted :
   assert property (@(posedge clk) disable iff (!rst_n)

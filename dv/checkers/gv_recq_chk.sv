@@ -9,6 +9,10 @@ module gv_recq_chk
     input logic                     clk,
     input logic                     rst_n,
     input logic                     flush,
+    input logic       [ EpochW-1:0] flush_epoch,
+    input logic                     commit_valid,
+    input logic       [ EpochW-1:0] commit_epoch,
+    input logic       [MbAddrW-1:0] commit_mb_addr,
     input logic                     mb_ready,
     input logic                     mb_begin,
     input logic                     blk_valid,
@@ -141,6 +145,25 @@ module gv_recq_chk
       commit_ptr - dbf_ptr
   ) && PtrW'(commit_ptr - dbf_ptr) <= held && held <= PtrW'(Slots))
   else gv_chk_pkg::fail($sformatf("%m"));
+
+  // the writer reports only MBs of the current epoch. The queue ignores an
+  // older report, so the writer's MB count and its own would part
+  a_commit_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (commit_valid) |-> commit_epoch ==
+      flush_epoch)
+  else
+    gv_chk_pkg::fail($sformatf(
+                     "%m: report for MB %0d of epoch %0d, current epoch %0d",
+                     $sampled(
+                         commit_mb_addr
+                     ),
+                     $sampled(
+                         commit_epoch
+                     ),
+                     $sampled(
+                         flush_epoch
+                     )
+                     ));
 
   a_begin_ready :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && (mb_begin && !flush) |-> mb_ready)

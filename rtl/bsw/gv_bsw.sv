@@ -11,11 +11,13 @@ module gv_bsw
           gv_ring_if.writer ring,
           gv_acct_if.src    acct,
           gv_picdone_if.src done,
+          gv_flush_if.dst   flush,
     input logic             close_req
 );
 
   localparam int unsigned SetupCycles = 12;
   localparam int unsigned CheckCycles = 8;
+  localparam int unsigned RingStartCycle = 2;
   localparam int unsigned WaitW = 4;
   localparam int unsigned MbLayerW = 16;
 
@@ -80,6 +82,7 @@ module gv_bsw
   // slice
   logic in_slice;
   logic [31:0] slice_bytes;
+  logic [31:0] slice_sum;
   logic [MbAddrW:0] pending_run;
 
   // current macroblock
@@ -137,7 +140,8 @@ module gv_bsw
   assign p_pic = (pic.pic_type != PIC_IDR);
   assign last_mb = (cur_rec.mb_addr == total_mbs - 1'b1);
   assign row_end = (cur_rec.mb_x == pic.mb_cols - 1'b1);
-  assign stale_mb = drop_valid && (bits_in.rec.epoch == drop_epoch);
+  assign stale_mb = (drop_valid && (bits_in.rec.epoch == drop_epoch)) ||
+      (bits_in.rec.epoch != flush.epoch);
 
   // macroblock chunks reach the packer only in ST_MB_BITS
   always_comb begin
@@ -160,6 +164,8 @@ module gv_bsw
       end
     end else if (state == ST_DROP) begin
       bits_in.ready = 1'b1;
+    end else if (state == ST_IDLE) begin
+      bits_in.ready = running && bits_in.valid && (bits_in.rec.epoch != flush.epoch);
     end else if (state == ST_FILL_MB) begin
       pack_in_valid = 1'b1;
       pack_in_chunk = '{bits: FillerBits, len: FillerLen, align: 1'b0, raw: 1'b0, mb: 1'b0};
@@ -188,6 +194,45 @@ module gv_bsw
   assign pic_in.ready = running && (state == ST_IDLE);
 
   // byte counts, advanced at every commit point
+  logic [16:0] pic_low_sum;
+  logic [16:0] slice_low_sum;
+  logic [15:0] pic_high_next;
+  logic [15:0] slice_high_next;
+  logic [31:0] pic_sum;
+  logic mark_q;
+  logic [ByteCountW-1:0] mark_bytes_q;
+
+  // The high half plus one comes from a register, to keep a 32-bit carry
+  // chain out of the cycle. It lags a change of the count by one cycle, which
+  // is harmless: a count that has just carried or restarted holds less than
+  // one mark in its low half, and a mark is below 32,768 bytes, so the count
+  // cannot carry again at once.
+  always_ff @(posedge clk) begin
+    pic_high_next   <= pic_bytes[31:16] + 16'd1;
+    slice_high_next <= slice_bytes[31:16] + 16'd1;
+  end
+
+  // The picture count takes each mark a cycle late, from registers, to keep the
+  // commit decision off its adder. The ring check needs it steady only in its
+  // check cycles, and the completion comes at least two cycles after a mark.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mark_q <= 1'b0;
+    end else begin
+      mark_q <= mark;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    mark_bytes_q <= mark_bytes;
+  end
+
+  assign pic_low_sum = {1'b0, pic_bytes[15:0]} + 17'(mark_bytes_q);
+  assign slice_low_sum = {1'b0, slice_bytes[15:0]} + 17'(mark_bytes);
+  assign pic_sum = {pic_low_sum[16] ? pic_high_next : pic_bytes[31:16], pic_low_sum[15:0]};
+  assign slice_sum = !in_slice ? 32'(mark_bytes) :
+      {slice_low_sum[16] ? slice_high_next : slice_bytes[31:16], slice_low_sum[15:0]};
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pic_bytes   <= '0;
@@ -195,11 +240,11 @@ module gv_bsw
     end else begin
       if (pic_in.valid && pic_in.ready) begin
         pic_bytes <= '0;
-      end else if (mark) begin
-        pic_bytes <= pic_bytes + 32'(mark_bytes);
+      end else if (mark_q) begin
+        pic_bytes <= pic_sum;
       end
       if (commit_now || filler_commit) begin
-        slice_bytes <= in_slice ? slice_bytes + 32'(mark_bytes) : 32'(mark_bytes);
+        slice_bytes <= slice_sum;
       end
     end
   end
@@ -561,7 +606,8 @@ module gv_bsw
       .out_chunk(hdr_chunk)
   );
 
-  assign ring_start_pulse = (state == ST_SETUP) && (wait_count == '0);
+  // the ring sums its start address in the first two setup cycles
+  assign ring_start_pulse = (state == ST_SETUP) && (wait_count == WaitW'(RingStartCycle));
   assign ring_flush = (state == ST_FLUSH) && stage_empty;
 
   gv_bsw_bytes u_bytes (
@@ -599,8 +645,7 @@ module gv_bsw
       .mb_addr    (cur_rec.mb_addr),
       .skip       (cur_skip),
       .pending_run(pending_run),
-      .in_slice   (in_slice),
-      .slice_bytes(slice_bytes),
+      .slice_sum  (slice_sum),
       .mb_bytes   (mark_bytes),
       .carry_bits (carry_bits),
       .slice_cap  (pic.cfg.slice_cap),

@@ -9,8 +9,7 @@ module gv_bsw_check
     input  logic [   MbAddrW-1:0] mb_addr,
     input  logic                  skip,
     input  logic [     MbAddrW:0] pending_run,
-    input  logic                  in_slice,
-    input  logic [          31:0] slice_bytes,
+    input  logic [          31:0] slice_sum,
     input  logic [ByteCountW-1:0] mb_bytes,
     input  logic [           2:0] carry_bits,
     input  logic [          15:0] slice_cap,
@@ -90,7 +89,7 @@ module gv_bsw_check
       // stage 1
       remaining <= total_mbs - mb_addr - 1'b1;
       pending_after <= skip ? pending_run + 1'b1 : '0;
-      base_bytes <= in_slice ? slice_bytes + 32'(mb_bytes) : 32'(mb_bytes);
+      base_bytes <= slice_sum;
 
       // stage 2: the P reserve is a skip run to the end of the picture
       run_to_end <= p_slice ? pending_after + RunW'(remaining) : '0;

@@ -51,7 +51,6 @@ module gv_bsw_ring
   logic [AddrW-1:0] start_offset;
   logic [HalfW:0] start_low;
   logic [AddrW-HalfW-1:0] start_high;
-  logic [AddrW-HalfW-1:0] start_high_carry;
   logic [AddrW-1:0] start_addr;
 
   // beat being assembled
@@ -120,12 +119,16 @@ module gv_bsw_ring
     end
   end
 
-  // the start pointer arrives late, so its sum is split into two carry-select halves
+  // The start address is summed over two cycles, low half first, because the
+  // ring base has a high fan-out. Both inputs hold still for two cycles before
+  // the start pulse, which comes in the third cycle of the picture setup.
   assign start_offset = AddrW'({start_ptr[OffsetW-1:4], 4'h0});
-  assign start_low = {1'b0, ring_base[HalfW-1:0]} + {1'b0, start_offset[HalfW-1:0]};
-  assign start_high = ring_base[AddrW-1:HalfW] + start_offset[AddrW-1:HalfW];
-  assign start_high_carry = ring_base[AddrW-1:HalfW] + start_offset[AddrW-1:HalfW] + 1'b1;
-  assign start_addr = {start_low[HalfW] ? start_high_carry : start_high, start_low[HalfW-1:0]};
+
+  always_ff @(posedge clk) begin
+    start_low  <= {1'b0, ring_base[HalfW-1:0]} + {1'b0, start_offset[HalfW-1:0]};
+    start_high <= ring_base[AddrW-1:HalfW] + start_offset[AddrW-1:HalfW];
+    start_addr <= {start_high + (AddrW - HalfW)'(start_low[HalfW]), start_low[HalfW-1:0]};
+  end
 
   assign next_beat_addr = (offset == last_offset) ? ring_base : beat_addr + AddrW'(AxiStrbW);
   assign push_index = open ? desc_beats[fill_slot] : '0;

@@ -22,6 +22,7 @@ module tb_bsw;
   gv_ring_if ring_if ();
   gv_acct_if acct_if ();
   gv_picdone_if done_if ();
+  gv_flush_if flush_if ();
 
   gv_bsw dut (
       .clk       (clk),
@@ -33,6 +34,7 @@ module tb_bsw;
       .ring      (ring_if.writer),
       .acct      (acct_if.src),
       .done      (done_if.src),
+      .flush     (flush_if.dst),
       .close_req (close_req)
   );
 
@@ -408,6 +410,10 @@ module tb_bsw;
   int unsigned next_to_send;
   int unsigned committed;
   int unsigned epoch;
+
+  // the writer drops chunks of another epoch, as after a sequencer flush
+  assign flush_if.flush = 1'b0;
+  assign flush_if.epoch = EpochW'(epoch);
   bit sending;
   bit stop_sending;
   int window = 2;

@@ -98,6 +98,7 @@ module tb_s4;
   gv_picdone_if done_if ();
   gv_axi_wr_if axi ();
   gv_err_if err ();
+  gv_flush_if flush_if ();
   logic close_req;
   logic wdma_idle;
 
@@ -118,6 +119,7 @@ module tb_s4;
       .ring      (ring_if.writer),
       .acct      (acct_if.src),
       .done      (done_if.src),
+      .flush     (flush_if.dst),
       .close_req (close_req)
   );
 
@@ -385,6 +387,10 @@ module tb_s4;
   int slice_first;
   int qp_now;
   int epoch;
+
+  // the writer drops chunks of another epoch, as after a sequencer flush
+  assign flush_if.flush = 1'b0;
+  assign flush_if.epoch = EpochW'(epoch);
   int pic_tc[][TcSize];
 
   // neighbour totals and availability as the decoder derives them, inside the slice
