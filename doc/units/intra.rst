@@ -200,7 +200,9 @@ first that applies:
      - I16x16
 
 The "no costs" case arises only for records that the sub-pel unit never
-refines without forcing them. An I16x16 MB without costs takes the DC modes.
+refines without forcing them. An I16x16 MB without costs takes the DC modes,
+and so does a filler of an IDR picture, whose costs are computed but not
+used. A filler of a P picture is always forced to P_Skip by the sub-pel unit.
 
 .. list-table:: ``gv_s2_dec_t`` on ``s2_out``
    :header-rows: 1
@@ -268,7 +270,8 @@ Verification
        order
    * - rules
      - I_PCM exactly for ``force_pcm``, I16x16 for every other MB of an IDR
-       picture, a prediction for every inter MB
+       picture, a prediction for every inter MB, DC modes for a filler of an
+       IDR picture and P_Skip for a filler of a P picture
    * - modes available
      - vertical needs ``mb_y`` above 0 and ``mb_addr - slice_first_mb``
        above ``mb_x``, horizontal needs ``mb_x`` above 0 and ``mb_addr``
@@ -279,7 +282,8 @@ The testbench (``dv/tb/intra``) replaces the sub-pel unit, the source buffer
 and the row buffer with models. The C reference model of the decision,
 written from the pipeline rules and H.264 clauses 8.3.3 and 8.3.4, gives the
 availability, the SATD of every mode, the chosen modes, the intra cost and the
-MB type. The testbench compares every mode SATD and cost entry inside the
+MB type, and the testbench replaces the modes of an IDR filler with DC as the
+decision rules require. The testbench compares every mode SATD and cost entry inside the
 unit, every ``dec`` and every MB on ``s2_out`` with the model. It runs IDR, P,
 skip-only and bypassed pictures of random, smooth, striped, flat and extreme
 content, refinement costs at and next to the intra cost, short refinements

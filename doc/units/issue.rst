@@ -67,6 +67,13 @@ Ports of gv_issue
    * - ``src_next_ready``
      - input
      - the source buffer holds the next MB
+   * - ``src_bad``
+     - input
+     - valid with ``src_next_ready``, the next MB's source came from a failed
+       read
+   * - ``s1_bad``
+     - input
+     - valid after an S1 advance, the current S1 window holds failed data
    * - ``s1_mb``
      - ``gv_mb_if.src``
      - MB record to the integer search
@@ -79,6 +86,9 @@ Ports of gv_issue
    * - ``s2_adv_valid``, ``s2_adv_ready``
      - output, input
      - S2 advance of the reference window
+   * - ``s2_bad``
+     - input
+     - valid after an S2 advance, the current S2 window holds failed data
    * - ``s2_release``
      - output
      - S2 release of the reference window, always 0
@@ -119,6 +129,8 @@ each MB is:
      - set on the first MB of a run started with ``run_first_in_slice``
    * - ``force_pcm``
      - set on the first MB of a run started with ``run_force_pcm``
+   * - ``filler``
+     - set as the section Fillers gives, at S1 and again at S2
    * - ``qp``
      - QP of the MB row from rate control
    * - ``pic_type``, ``stream``
@@ -202,6 +214,26 @@ cycle, and the queue is popped at the S2 handshake.
 the advance of the next one. The last MB of a run stays current in the
 window, which needs no further slot for that run, and the next run's start
 clears the window.
+
+Fillers
+-------
+
+The rules are those of the section Filler MBs of the document Picture and
+macroblock rules. An MB needs failed data at S1 when ``src_bad`` is set, or
+``s1_bad`` in a run with a window, while it is offered. It needs failed data
+at S2 when ``s2_bad`` is set in a run with a window while it is offered, or
+when it already arrives from S1 as a filler. Each stage keeps the position of
+the first such MB of a row, and every later MB of that row is a filler at that
+stage. ``filler`` is set on the record offered at S1 and passed on at S2,
+unless ``force_pcm`` is set. The bad inputs reach ``s1_mb.rec`` and
+``s2_mb.rec`` without a register, and both are stable while the MB is offered.
+
+A stage keeps one position for each row parity. The interlock holds every MB
+between the next one to commit and S1 within two rows, so a replay never
+returns to a row whose position was overwritten. The positions survive
+flushes and run starts, and a run start at MB 0 without ``run_force_pcm``
+(a new picture) clears them. A cap replay never starts at MB 0, because the
+first MB of a slice always commits.
 
 Timing
 ------
@@ -298,10 +330,10 @@ Synthesis
 ---------
 
 Synthesis of ``gv_issue`` alone for ASAP7 at the slow corner and 1667 ps,
-with the project's port budgets, gives about 2,830 cells, 612 of them
-registers, and a worst setup slack of 97 ps (4 ps by the layout estimate).
-The worst path runs from ``run_start`` through the withdrawal of the S1 offer
-into the position registers. The interlock and availability comparisons are
+with the project's port budgets, gives about 3,150 cells, 675 of them
+registers, and a worst setup slack of 91 ps (86 ps by the layout estimate).
+The worst path runs from ``run_start`` through the S1 handshake into the
+context queue. The interlock and availability comparisons are
 registered, and the first subtraction of a run is made from the latched
 fields one cycle after ``run_start``, because a 17-bit comparison followed by
 the record enables did not fit the cycle.
@@ -340,6 +372,10 @@ the ports, with its own run position and commit pointer:
      - no push into a full queue, no pop from an empty one, every S1 result
        has a context, ``s2_ctx`` is the context given to S1 for that MB, and
        the queue is empty at ``run_start``
+   * - fillers
+     - ``filler`` at S1 and at S2 follows the section Fillers, checked
+       against a table of the first marked MB of every row of the picture,
+       and S2 changes no other field of the record
 
 ``gv_nbr_chk`` keeps a shadow of the store written by the rules above and
 checks every answer of both ports against the entry as it was at the
@@ -355,6 +391,9 @@ stages around them:
   to 80 cycles, and now and then held low from a flush until a few cycles
   after the next start, so that a pending advance completes in the new run,
 * a source buffer with random delays,
+* read errors in a third of the pictures, each MB marked bad at random in
+  its source, its S1 window and its S2 window, the same marks at every
+  refetch, with random values on the bad inputs where they have no meaning,
 * a writer that commits in order after a random latency, with random MB
   types, vectors and coefficient counts, and now and then a cap or PCM replay,
 * rate control that answers once the row two above has ended, with a random
@@ -363,8 +402,9 @@ stages around them:
   pictures with ``run_stop`` and a flush, and starts some pictures while the
   previous one still commits.
 
-A model written from the picture and macroblock rules checks every record,
-search mode and neighbour (from the committed MBs by address, not from a
+A model written from the picture and macroblock rules checks every record
+(with ``filler`` at S1 and at S2 worked out from the marks of the MBs to the
+left in the row), search mode and neighbour (from the committed MBs by address, not from a
 column store), the interlock, the window and source positions at each
 handshake, the S2 context and every S3 read. A row QP asked for twice in one
 run is an error, and so are 5,000 cycles of a run without an issue or a

@@ -60,7 +60,8 @@ reference geometry and buffer addresses of this job, ``frame_num`` of this
 picture, ``idr_pic_id`` plus 1 after an IDR picture, ``pics_since_idr`` 0
 after an IDR picture and plus 1 otherwise, ``prev_qp`` and ``prev_bytes`` of
 this picture, and ``ref_damaged`` set when the writer reported
-``idr_next`` or a write error hit the reconstruction or the motion map. A
+``idr_next``, a write error hit the reconstruction or the motion map, or a
+read of the reference window failed in a picture other than IDR. A
 job that ends with ``STATUS_RING_NO_ROOM`` or ``STATUS_ABORTED_QUEUED`` leaves the state
 unchanged.
 
@@ -86,6 +87,8 @@ to ``mb_cols * mb_rows - 1``. Each record (``gv_mb_rec_t``) holds:
      - the row QP from rate control
    * - ``force_pcm``
      - set for an MB replayed after ``COMMIT_REPLAY_PCM``
+   * - ``filler``
+     - set by the issue unit after a failed read (section Filler MBs)
    * - ``still``, ``moving``, ``roi``, ``zero_sad``
      - set in S1 from pre-analysis
    * - ``mv_x``, ``mv_y``
@@ -101,6 +104,39 @@ picture and its address is at least ``slice_first_mb``. The neighbours are A
 The sequencer issues an MB only after the MB at address ``mb_addr -
 mb_cols + 1`` has committed (or when that address is below the slice's first
 MB), so B, C and D are committed and final when any stage works on the MB.
+
+Filler MBs
+----------
+
+An MB needs failed data when a beat of its source, or of the reference window
+around it, came back from the bus with an error. Such an MB and every later MB
+of its row are filler MBs. The source buffer marks the MB as S1 takes it, the
+window marks it at the S1 advance (luma) and at the S2 advance (luma and
+chroma), and the issue unit sets ``filler`` in the record. An MB forced to
+I_PCM is never a filler, because its reconstruction is its source, but it
+still makes the rest of its row fillers. The marks follow the picture across
+replays, so a replayed MB inside the marked part of a row stays a filler.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Picture
+     - Filler
+   * - ``PIC_P``, ``PIC_P_SKIP``
+     - P_Skip with the P_Skip vector, forced by the sub-pel unit
+   * - ``PIC_IDR``
+     - I16x16 with DC luma and chroma prediction and no residual
+
+Both reconstruct exactly as the decoder does when they pass through the
+pipeline, except a P_Skip filler whose window held failed data. That
+prediction differs from the decoder's, so a failed window read in a picture
+other than IDR damages the reference, and the next picture of the stream is
+IDR. A failed source read loses no reference data. Fillers commit like any
+other MB, pre-analysis leaves them out of its statistics, and the completion
+counts them with the fillers of an early close. The reference model has no
+bus errors, so these rules are checked by the unit testbenches and by the
+top-level read error case.
 
 Search mode
 -----------
@@ -136,7 +172,7 @@ MB type decision (S2)
 The decision is made on each MB after sub-pel refinement, in this order:
 
 #. ``force_pcm``: I_PCM.
-#. An IDR picture: I16x16.
+#. An IDR picture: I16x16, with DC modes for a filler.
 #. A P picture with ``forced`` in the refinement result (still, filler or
    skip-only MB): ``forced_kind`` with the refinement's vector.
 #. Otherwise P_L0_16x16 with the refined vector when its ``cost`` is at

@@ -230,8 +230,9 @@ replaced.
    * - ``ref_valid``, ``ref_buf``
      - 1, the reconstruction buffer of the picture
    * - ``ref_damaged``
-     - ``done.idr_next``, or a write error on the reconstruction or the
-       motion map during the picture
+     - ``done.idr_next``, a write error on the reconstruction or the
+       motion map during the picture, or a read error of the reference
+       window client (``RD_CLIENT_REF``) in a picture other than IDR
    * - ``ref_width``, ``ref_height``, ``ref_recon_stride``,
        ``ref_recon_base0``, ``ref_recon_base1``
      - From the job
@@ -249,14 +250,20 @@ replaced.
 
 A write error counts when ``wr_err_valid`` reports a client other than the
 ring, or ``dbf_pic_done`` comes with ``dbf_pic_err``, while the job is held.
-Ring write errors are handled by the writer.
+Ring write errors are handled by the writer. Every read error reported while
+the job is held counts for the status, and one of ``RD_CLIENT_REF`` also for
+``ref_damaged``, because a P_Skip filler predicted from a failed window read
+differs from the decoder's picture. A failed source or ROI read loses no
+reference data. The fillers themselves are made by the issue unit.
 
 Completion
 ~~~~~~~~~~
 
 ``job_id`` and ``stream`` are those of the job. ``bytes``, ``ring_start``,
-``slices``, ``fillers`` and ``committed_mbs`` are copied from the report and
-``wake`` is ``pre_pic_wake``. ``pic_type`` is the picture's type, or
+``slices`` and ``committed_mbs`` are copied from the report and ``wake`` is
+``pre_pic_wake``. ``fillers`` is the report's count, which covers the MBs
+coded by an early close, plus the ``COMMIT_OK`` reports of records with
+``filler`` set while the job is held, which are the fillers of a read error. ``pic_type`` is the picture's type, or
 ``PIC_NONE`` with ``STATUS_RING_NO_ROOM``. ``ref_buf`` is the buffer of the
 reference after the job, which is the picture's buffer whenever the state was
 written and the stream's previous ``ref_buf`` otherwise. The status is the
@@ -293,11 +300,14 @@ Synthesis
 
 Synthesis of the unit alone for ASAP7 (RVT cells) at the slow corner and a
 1,667 ps clock, with 500 ps input and output delays on every port, gives
-7,228 cells, 1,311 of them registers, an area of 874 um\ :sup:`2` and a worst
-setup slack of 252 ps. The picture record and the state written back are not
+7,365 cells, 1,342 of them registers, an area of 892 um\ :sup:`2` and a worst
+setup slack of 243 ps. The picture record and the state written back are not
 registered again. They are formed from the job, the captured state and the
 setup registers, which hold still for the whole job. The job registers load
-without the reset term, which arrives late at the port.
+without the reset term, which arrives late at the port. The completion's
+filler sum is registered every cycle on its own, because synthesis otherwise
+shares its adder with the filler count, whose enable arrives late through the
+idle inputs.
 
 Not built
 ---------
@@ -305,11 +315,6 @@ Not built
 * The setup of the next job does not overlap the drain of the previous one.
   A job is taken only after the completion of the one before it, so every
   picture pays its drain and setup time in full.
-* The read error policy of the interface (filler MBs from the first MB that
-  needs the failed data to the end of its row, and an IDR picture next when
-  reference data was lost) is not built. A read error only sets
-  ``STATUS_READ_ERROR``, and the picture is coded from whatever data the
-  read returned.
 * The MB issue itself, with the commit interlock, is the job of ``gv_issue``.
   The sequencer only gives the run start, the stop and the flushes.
 
@@ -388,8 +393,15 @@ damaged references), and one picture of the largest size.
    * - Ring error in mid-picture and at the end, no room at start
      - Fill, no rate state, state unchanged for no room
    * - Write errors on the reconstruction, the motion map and the ring, an
-       error from deblocking, a read error
+       error from deblocking, a read error of the source or ROI client
      - Status and ``ref_damaged`` as above, ring errors ignored
+   * - A read error of the reference window client, in P and IDR pictures
+       (the stream is given a reference of the job's geometry first)
+     - ``STATUS_READ_ERROR``, ``ref_damaged`` only after a P picture, so
+       the next picture of the stream is IDR
+   * - Commit reports with ``filler`` set, most in the read error pictures
+       and a few in any picture, some of them replays
+     - ``fillers`` counts the committed ones on top of the report's count
    * - Reset during setup, during the run, during the drain and with the
        completion waiting for room
      - No output while in reset, the job dropped, a job taken in the first

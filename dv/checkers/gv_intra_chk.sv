@@ -180,6 +180,13 @@ module gv_intra_chk
   ) |-> s2_dec.pred_valid)
   else gv_chk_pkg::fail($sformatf("%m"));
 
+  // fillers: DC modes in an IDR picture, P_Skip in a P picture
+  a_filler_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) s2_valid && s2_rec.filler &&
+      !s2_rec.force_pcm |-> ((s2_rec.pic_type == PIC_IDR) ?
+      ((s2_dec.i16_mode == 2'd2) && (s2_dec.chroma_mode == 2'd0)) : (s2_dec.kind == MB_P_SKIP)))
+  else gv_chk_pkg::fail($sformatf("%m"));
+
   // chosen modes use available neighbours only
   a_i16_mode_available :
   assert property (@(posedge clk) disable iff (!rst_n) s2_valid && (s2_dec.kind == MB_I16) |->

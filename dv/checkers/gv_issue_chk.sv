@@ -28,11 +28,15 @@ module gv_issue_chk
     input logic                       nbr_req_valid,
     input logic                       s1_adv_valid,
     input logic                       s1_adv_ready,
+    input logic                       src_bad,
+    input logic                       s1_bad,
+    input logic                       s2_bad,
     input logic                       s1_valid,
     input logic                       s1_ready,
     input gv_mb_rec_t                 s1_rec,
     input gv_ime_ctx_t                s1_ctx,
     input logic                       ime_out_valid,
+    input gv_mb_rec_t                 ime_rec,
     input logic                       ime_out_ready,
     input logic                       s2_adv_valid,
     input logic                       s2_adv_ready,
@@ -77,6 +81,48 @@ module gv_issue_chk
   int unsigned s2_passed;
   gv_fme_ctx_t pending_ctx[$];
   int pending_addr[$];
+
+  // first MB of each row that needed failed data at S1 and at S2, since the
+  // picture started
+  localparam int NoFiller = MaxMbCols;
+  int first_s1[MaxMbRows];
+  int first_s2[MaxMbRows];
+  logic pic_start;
+  logic s1_needs;
+  logic s2_needs;
+  logic s1_rest;
+  logic s2_rest;
+  gv_mb_rec_t s2_in;
+  gv_mb_rec_t s2_out;
+
+  assign pic_start = run_start && (run_mb_addr == '0) && !run_force_pcm;
+  assign s1_needs  = src_bad || (window && s1_bad);
+  assign s2_needs  = (window && s2_bad) || ime_rec.filler;
+  assign s1_rest   = int'(s1_rec.mb_x) >= first_s1[s1_rec.mb_y];
+  assign s2_rest   = int'(ime_rec.mb_x) >= first_s2[ime_rec.mb_y];
+
+  always_comb begin
+    s2_in = ime_rec;
+    s2_out = s2_rec;
+    s2_in.filler = 1'b0;
+    s2_out.filler = 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || pic_start) begin
+      for (int row = 0; row < MaxMbRows; row++) begin
+        first_s1[row] <= NoFiller;
+        first_s2[row] <= NoFiller;
+      end
+    end else begin
+      if (s1_fire && s1_needs && int'(s1_rec.mb_x) < first_s1[s1_rec.mb_y]) begin
+        first_s1[s1_rec.mb_y] <= int'(s1_rec.mb_x);
+      end
+      if (s2_fire && s2_needs && int'(ime_rec.mb_x) < first_s2[ime_rec.mb_y]) begin
+        first_s2[ime_rec.mb_y] <= int'(ime_rec.mb_x);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -227,7 +273,7 @@ module gv_issue_chk
   a_s1_record :
   assert property (s1_fire |-> s1_rec.epoch == epoch && int'(s1_rec.slice_first_mb) == slice_first &&
                    s1_rec.first_in_slice == (first_mb && first_in_slice) &&
-                   s1_rec.force_pcm == (first_mb && force_pcm) && !s1_rec.filler && !s1_rec.still &&
+                   s1_rec.force_pcm == (first_mb && force_pcm) && !s1_rec.still &&
                    !s1_rec.moving && !s1_rec.roi && s1_rec.zero_sad == '0 && s1_rec.mv_x == '0 &&
                    s1_rec.mv_y == '0)
   else gv_chk_pkg::fail($sformatf("%m: a_s1_record"));
@@ -240,6 +286,18 @@ module gv_issue_chk
       s1_ctx.above_left, avail_d
   ))
   else gv_chk_pkg::fail($sformatf("%m: a_s1_avail, MB %0d", s1_rec.mb_addr));
+
+  // fillers: an MB that needs failed data and the rest of its row, never a
+  // forced I_PCM MB; S2 adds its own window to what S1 found
+  a_s1_filler :
+  assert property (s1_fire |-> s1_rec.filler == (!s1_rec.force_pcm && (s1_needs || s1_rest)))
+  else gv_chk_pkg::fail($sformatf("%m: a_s1_filler, MB %0d", s1_rec.mb_addr));
+  a_s2_filler :
+  assert property (s2_fire |-> s2_rec.filler == (!ime_rec.force_pcm && (s2_needs || s2_rest)))
+  else gv_chk_pkg::fail($sformatf("%m: a_s2_filler, MB %0d", s2_rec.mb_addr));
+  a_s2_record :
+  assert property (s2_fire |-> s2_out == s2_in)
+  else gv_chk_pkg::fail($sformatf("%m: a_s2_record, MB %0d", s2_rec.mb_addr));
 
   // commit interlock
   a_interlock :
@@ -299,5 +357,9 @@ module gv_issue_chk
   cover property (pending_ctx.size() == 3);
   c_flush_adv :
   cover property (flush && s1_adv_valid);
+  c_s1_filler_rest :
+  cover property (s1_fire && s1_rec.filler && !s1_needs);
+  c_s2_filler_new :
+  cover property (s2_fire && s2_rec.filler && !ime_rec.filler);
 
 endmodule

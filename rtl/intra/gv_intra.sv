@@ -192,9 +192,10 @@ module gv_intra
       decision.mv_x = fme_res.mv_x;
       decision.mv_y = fme_res.mv_y;
     end
+    // a filler of an IDR picture predicts DC from its neighbours alone
     if (decision.kind == MB_I16) begin
-      decision.i16_mode = head.i16_mode;
-      decision.chroma_mode = head.chroma_mode;
+      decision.i16_mode = fme_out.rec.filler ? I16Dc : head.i16_mode;
+      decision.chroma_mode = fme_out.rec.filler ? ChromaDc : head.chroma_mode;
     end
   end
 

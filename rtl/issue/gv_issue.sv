@@ -24,12 +24,15 @@ module gv_issue
     output logic                             s1_adv_valid,
     input  logic                             s1_adv_ready,
     input  logic                             src_next_ready,
+    input  logic                             src_bad,
+    input  logic                             s1_bad,
            gv_mb_if.src                      s1_mb,
     output gv_ime_ctx_t                      s1_ctx,
            gv_mb_if.dst                      ime_out,
     input  gv_ime_res_t                      ime_res,
     output logic                             s2_adv_valid,
     input  logic                             s2_adv_ready,
+    input  logic                             s2_bad,
     output logic                             s2_release,
            gv_mb_if.src                      s2_mb,
     output gv_ime_res_t                      s2_ime_res,
@@ -126,6 +129,10 @@ module gv_issue
   logic                       s2_busy;
   gv_mb_rec_t                 rec_next;
   ime_mode_e                  mode_next;
+  logic                       pic_start;
+  logic                       row_filler;
+  logic                       s1_needs;
+  gv_mb_rec_t                 s1_rec;
 
   function automatic gv_ime_nbr_t masked(input logic avail, input gv_ime_nbr_t data);
     gv_ime_nbr_t result;
@@ -189,6 +196,7 @@ module gv_issue
     rec_next.stream = stream_q;
     rec_next.first_in_slice = run_first_q && first_in_slice_q;
     rec_next.force_pcm = run_first_q && force_pcm_q;
+    rec_next.filler = row_filler && !rec_next.force_pcm;
     rec_next.epoch = flush.epoch;
 
     if (rec_next.force_pcm) begin
@@ -218,7 +226,7 @@ module gv_issue
   assign s1_adv_valid = rst_n && s1_adv_q;
   assign s1_adv_fire = s1_adv_valid && s1_adv_ready;
   assign s1_mb.valid = rst_n && (state == IS_OFFER) && !stop && !run_start;
-  assign s1_mb.rec = rec_q;
+  assign s1_mb.rec = s1_rec;
   assign s1_ctx = '{mode: mode_q, above: nb_b_q, above_right: nb_c_q, above_left: nb_d_q};
   assign s1_fire = s1_mb.valid && s1_mb.ready;
 
@@ -432,6 +440,29 @@ module gv_issue
     end
   end
 
+  // an MB whose source or S1 window holds failed data is a filler, and so is
+  // the rest of its row. A forced I_PCM MB codes its source as it is and
+  // stays one, but still marks the row.
+  assign pic_start = run_start && (run_mb_addr == '0) && !run_force_pcm;
+  assign s1_needs  = src_bad || (window_q && s1_bad);
+
+  always_comb begin
+    s1_rec = rec_q;
+    s1_rec.filler = rec_q.filler || (!rec_q.force_pcm && s1_needs);
+  end
+
+  gv_issue_fill u_s1_fill (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (pic_start),
+      .look_x (cur_x_q),
+      .look_y (cur_y_q),
+      .covered(row_filler),
+      .mark   (s1_fire && s1_needs),
+      .mark_x (rec_q.mb_x),
+      .mark_y (rec_q.mb_y)
+  );
+
   gv_issue_qp u_qp (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -455,6 +486,7 @@ module gv_issue
       .flush       (flush.flush),
       .run_start   (run_start),
       .run_window  (run_window),
+      .pic_start   (pic_start),
       .ctx_push    (s1_fire),
       .ctx_in      ('{above: nb_b_q, above_right: nb_c_q, above_left: nb_d_q}),
       .ctx_room    (ctx_room),
@@ -462,6 +494,7 @@ module gv_issue
       .ime_res     (ime_res),
       .s2_adv_valid(s2_adv_valid),
       .s2_adv_ready(s2_adv_ready),
+      .s2_bad      (s2_bad),
       .s2_release  (s2_release),
       .s2_mb       (s2_mb),
       .s2_ime_res  (s2_ime_res),

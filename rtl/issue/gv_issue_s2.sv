@@ -10,6 +10,7 @@ module gv_issue_s2
     input  logic        flush,
     input  logic        run_start,
     input  logic        run_window,
+    input  logic        pic_start,
     // contexts of the MBs issued to S1
     input  logic        ctx_push,
     input  gv_fme_ctx_t ctx_in,
@@ -18,6 +19,7 @@ module gv_issue_s2
     input  gv_ime_res_t ime_res,
     output logic        s2_adv_valid,
     input  logic        s2_adv_ready,
+    input  logic        s2_bad,
     output logic        s2_release,
            gv_mb_if.src s2_mb,
     output gv_ime_res_t s2_ime_res,
@@ -28,24 +30,27 @@ module gv_issue_s2
   localparam int unsigned CtxW = $bits(gv_fme_ctx_t);
   localparam int unsigned CountW = $clog2(CtxDepth + 1);
 
-  logic              window_q;
-  logic              adv_q;
-  logic              adv_for_head_q;
-  logic              advanced_q;
-  logic              banked_q;
-  logic              bank_ok_q;
+  logic                    window_q;
+  logic                    adv_q;
+  logic                    adv_for_head_q;
+  logic                    advanced_q;
+  logic                    banked_q;
+  logic                    bank_ok_q;
 
-  logic              ctx_valid;
-  logic              ctx_pop;
-  logic              ctx_in_ready;
-  logic [  CtxW-1:0] ctx_out;
-  logic [CountW-1:0] ctx_count;
+  logic                    ctx_valid;
+  logic                    ctx_pop;
+  logic                    ctx_in_ready;
+  logic       [  CtxW-1:0] ctx_out;
+  logic       [CountW-1:0] ctx_count;
 
-  logic              head;
-  logic              open;
-  logic              need_adv;
-  logic              adv_fire;
-  logic              mb_fire;
+  logic                    head;
+  logic                    open;
+  logic                    need_adv;
+  logic                    adv_fire;
+  logic                    mb_fire;
+  logic                    needs;
+  logic                    row_filler;
+  gv_mb_rec_t              rec;
 
   // contexts wait here from the S1 handshake to the S2 handshake
   gv_fifo #(
@@ -74,7 +79,7 @@ module gv_issue_s2
   assign adv_fire = adv_q && s2_adv_ready;
 
   assign s2_mb.valid = rst_n && head && open && !flush;
-  assign s2_mb.rec = ime_out.rec;
+  assign s2_mb.rec = rec;
   assign s2_ime_res = ime_res;
   assign ime_out.ready = rst_n && s2_mb.ready && ctx_valid && open && !flush;
   assign mb_fire = s2_mb.valid && s2_mb.ready;
@@ -84,6 +89,26 @@ module gv_issue_s2
   // every MB of S2 is released by the advance of the next one, and the window
   // never needs the last MB of a run released (its start clears the slots)
   assign s2_release = 1'b0;
+
+  // read errors of the S2 window, and the rest of the row after a filler
+  assign needs = window_q && s2_bad;
+
+  always_comb begin
+    rec = ime_out.rec;
+    rec.filler = ime_out.rec.filler || (!ime_out.rec.force_pcm && (needs || row_filler));
+  end
+
+  gv_issue_fill u_fill (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (pic_start),
+      .look_x (ime_out.rec.mb_x),
+      .look_y (ime_out.rec.mb_y),
+      .covered(row_filler),
+      .mark   (mb_fire && (needs || ime_out.rec.filler)),
+      .mark_x (ime_out.rec.mb_x),
+      .mark_y (ime_out.rec.mb_y)
+  );
 
   assign busy = adv_q || advanced_q || (ctx_count != '0);
 

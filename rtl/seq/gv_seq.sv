@@ -498,19 +498,34 @@ module gv_seq
     end
   end
 
+  // window read errors, and fillers that commit
+  logic               ref_err_q;
+  logic [MbAddrW-1:0] err_fillers_q;
+  logic [MbAddrW-1:0] fillers_q;
+
   // results of the other units, and errors while the job is held
   always_ff @(posedge clk) begin
     if (!rst_n || job_fire) begin
-      dbf_done_q <= 1'b0;
-      rd_err_q   <= 1'b0;
-      wr_err_q   <= 1'b0;
-      rc_seen_q  <= 1'b0;
+      dbf_done_q    <= 1'b0;
+      rd_err_q      <= 1'b0;
+      ref_err_q     <= 1'b0;
+      err_fillers_q <= '0;
+      wr_err_q      <= 1'b0;
+      rc_seen_q     <= 1'b0;
     end else begin
       if (dbf_pic_done && collect) begin
         dbf_done_q <= 1'b1;
       end
       if (rd_err_valid && collect) begin
         rd_err_q <= 1'b1;
+      end
+      if (rd_err_valid && collect && (rd_err.client == 2'(RD_CLIENT_REF))) begin
+        ref_err_q <= 1'b1;
+      end
+      // fillers of a read error pass through the pipeline and commit
+      if (collect && commit.valid && (commit.commit.kind == COMMIT_OK) &&
+          commit.commit.rec.filler) begin
+        err_fillers_q <= err_fillers_q + 1'b1;
       end
       if (collect && ((wr_err_valid && wr_err.client != 2'(WR_CLIENT_RING)) ||
                      (dbf_pic_done && dbf_pic_err))) begin
@@ -520,6 +535,12 @@ module gv_seq
         rc_seen_q <= 1'b1;
       end
     end
+  end
+
+  // summed every cycle, so that synthesis does not share this adder with the
+  // count, whose operands arrive late through the idle inputs
+  always_ff @(posedge clk) begin
+    fillers_q <= done_fillers_q + err_fillers_q;
   end
 
   always_ff @(posedge clk) begin
@@ -556,7 +577,9 @@ module gv_seq
     next_state = stream_q;
     next_state.ref_valid = 1'b1;
     next_state.ref_buf = recon_buf_q;
-    next_state.ref_damaged = done_idr_next_q || wr_err_q;
+    // a P_Skip filler predicted from a failed window read differs from what
+    // the decoder predicts, so a failed reference read in a P picture damages it
+    next_state.ref_damaged = done_idr_next_q || wr_err_q || (ref_err_q && !idr_q);
     next_state.ref_width = job_q.cfg.width;
     next_state.ref_height = job_q.cfg.height;
     next_state.ref_recon_stride = job_q.cfg.recon_stride;
@@ -608,7 +631,7 @@ module gv_seq
       cpl_q.bytes <= done_bytes_q;
       cpl_q.ring_start <= done_ring_start_q;
       cpl_q.slices <= done_slices_q;
-      cpl_q.fillers <= done_fillers_q;
+      cpl_q.fillers <= fillers_q;
       cpl_q.committed_mbs <= done_committed_q;
       cpl_q.wake <= pic_wake_q;
     end

@@ -340,9 +340,10 @@ module tb_intra;
       out.dec.mv_x = mb.res.mv_x;
       out.dec.mv_y = mb.res.mv_y;
     end
+    // a filler takes DC modes whatever its costs found
     if (kind == int'(MB_I16)) begin
-      out.dec.i16_mode = 2'(mb.i16_mode);
-      out.dec.chroma_mode = 2'(mb.chroma_mode);
+      out.dec.i16_mode = mb.rec.filler ? 2'd2 : 2'(mb.i16_mode);
+      out.dec.chroma_mode = mb.rec.filler ? 2'd0 : 2'(mb.chroma_mode);
     end
     return out;
   endfunction
@@ -712,7 +713,7 @@ module tb_intra;
     reset_hold = 5;
     repeat (8) @(posedge clk);
 
-    // IDR pictures: every MB costed, decisions wait for the costs
+    // IDR pictures: every MB costed, decisions wait for the costs, fillers take DC
     scenario("idr_random", 64, 48, PicRandom, PIC_IDR, MIX_ALL, -1);
     scenario("idr_smooth", 96, 64, PicSmooth, PIC_IDR, MIX_ALL, -1);
     scenario("idr_stripes", 128, 64, PicStripes, PIC_IDR, MIX_ALL, -1);

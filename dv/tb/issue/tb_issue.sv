@@ -41,6 +41,9 @@ module tb_issue;
   logic                      s1_adv_valid;
   logic                      s1_adv_ready;
   logic                      src_next_ready;
+  logic                      src_bad;
+  logic                      s1_bad;
+  logic                      s2_bad;
   gv_ime_ctx_t               s1_ctx;
   gv_ime_res_t               ime_res;
   logic                      s2_adv_valid;
@@ -78,12 +81,15 @@ module tb_issue;
       .s1_adv_valid      (s1_adv_valid),
       .s1_adv_ready      (s1_adv_ready),
       .src_next_ready    (src_next_ready),
+      .src_bad           (src_bad),
+      .s1_bad            (s1_bad),
       .s1_mb             (s1_if),
       .s1_ctx            (s1_ctx),
       .ime_out           (ime_out_if),
       .ime_res           (ime_res),
       .s2_adv_valid      (s2_adv_valid),
       .s2_adv_ready      (s2_adv_ready),
+      .s2_bad            (s2_bad),
       .s2_release        (s2_release),
       .s2_mb             (s2_if),
       .s2_ime_res        (s2_ime_res),
@@ -218,6 +224,15 @@ module tb_issue;
   int unsigned commit_latency = 20;
   int unsigned replay_percent = 2;
 
+  // failed reads of the picture, by MB: the source, the S1 window and the S2
+  // window (chroma), the same at every refetch
+  bit bad_src[];
+  bit bad_s1[];
+  bit bad_s2[];
+  int unsigned fillers_s1 = 0;
+  int unsigned fillers_s2 = 0;
+  int unsigned bad_pictures = 0;
+
   // reset in mid-traffic
   int unsigned reset_picture = 0;
   int reset_mb = 0;
@@ -256,8 +271,8 @@ module tb_issue;
   task automatic finish_test();
     errors += gv_chk_pkg::failures;
     $display(
-        "tb_issue: %0d pictures (%0d aborted), %0d runs, %0d replays, overhead %0d.%01d cycles per MB over %0d MBs, %0d interlock waits, %0d advances kept across a flush",
-        pictures_done, pictures_aborted, runs, replays,
+        "tb_issue: %0d pictures (%0d aborted, %0d with read errors), %0d runs, %0d replays, %0d fillers at S1 and %0d at S2, overhead %0d.%01d cycles per MB over %0d MBs, %0d interlock waits, %0d advances kept across a flush",
+        pictures_done, pictures_aborted, bad_pictures, runs, replays, fillers_s1, fillers_s2,
         (overhead_count == 0) ? 0 : overhead_sum / overhead_count,
         (overhead_count == 0) ? 0 : ((overhead_sum * 10) / overhead_count) % 10, overhead_count,
         interlock_waits, stale_banks);
@@ -379,6 +394,7 @@ module tb_issue;
     if (pictures_started == reset_picture) begin
       reset_mb = pick(0, total - 1);
     end
+    draw_bad();
 
     // the rate control answers for this picture from now on
     rc_active = 1'b1;
@@ -387,6 +403,34 @@ module tb_issue;
     slice_first = 0;
     drive_run_start(0, 1'b1, 1'b0);
   endtask
+
+  // a third of the pictures meet read errors, in a few MBs each
+  task automatic draw_bad();
+    int unsigned percent;
+    percent = (!fast_mode && chance(35)) ? pick(1, 12) : 0;
+    if (percent != 0) bad_pictures++;
+    bad_src = new[total];
+    bad_s1  = new[total];
+    bad_s2  = new[total];
+    for (int k = 0; k < total; k++) begin
+      bad_src[k] = chance(percent);
+      bad_s1[k]  = chance(percent);
+      bad_s2[k]  = bad_s1[k] || chance(percent);
+    end
+  endtask
+
+  // an MB is a filler when it or an MB to its left in its row needs failed
+  // data, unless it is forced to I_PCM; S1 knows the source and its own window
+  function automatic logic expected_filler(input int addr, input logic force_pcm,
+                                           input logic with_s2);
+    int row_start;
+    if (force_pcm) return 1'b0;
+    row_start = addr - addr % cols;
+    for (int m = row_start; m <= addr; m++) begin
+      if (bad_src[m] || (pic_window && (bad_s1[m] || (with_s2 && bad_s2[m])))) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   task automatic drive_run_start(input int addr, input logic first_in_slice, input logic force_pcm);
     run_start = 1'b1;
@@ -539,6 +583,11 @@ module tb_issue;
     // source buffer
     src_next_ready = src_active && (src_delay == 0) && (src_held < total);
 
+    // bad marks, random where they have no meaning
+    src_bad = src_next_ready ? bad_src[src_held] : chance(50);
+    s1_bad = (win_started && s1_pos >= 0 && s1_pos < total) ? bad_s1[s1_pos] : chance(50);
+    s2_bad = (win_started && s2_pos >= 0 && s2_pos < total) ? bad_s2[s2_pos] : chance(50);
+
     // rate control: a row is final once the row two above it has ended
     rowqp_if.req_ready = rc_active && (int'(rowqp_if.row) < rc_rows_ended + int'(RowLead));
     rowqp_if.qp = QpW'(qp_table[rowqp_if.row]);
@@ -604,6 +653,9 @@ module tb_issue;
       s1_adv_ready = chance(50);
       s2_adv_ready = chance(50);
       src_next_ready = chance(50);
+      src_bad = chance(50);
+      s1_bad = chance(50);
+      s2_bad = chance(50);
       rowqp_if.req_ready = chance(50);
       commit_if.valid = 1'b0;
       nbr_s3_if.req_valid = 1'b0;
@@ -664,10 +716,12 @@ module tb_issue;
     want.stream = picture.stream;
     want.first_in_slice = run_first && run_fis;
     want.force_pcm = run_first && run_pcm;
+    want.filler = expected_filler(addr, want.force_pcm, 1'b0);
     want.epoch = epoch;
+    if (want.filler) fillers_s1++;
     if (s1_if.rec !== want) begin
       report($sformatf(
-             "record of MB %0d (%0d, %0d) slice %0d qp %0d pcm %b first %b epoch %0d, expected MB %0d slice %0d qp %0d pcm %b first %b epoch %0d",
+             "record of MB %0d (%0d, %0d) slice %0d qp %0d pcm %b first %b filler %b epoch %0d, expected MB %0d slice %0d qp %0d pcm %b first %b filler %b epoch %0d",
              s1_if.rec.mb_addr,
              s1_if.rec.mb_x,
              s1_if.rec.mb_y,
@@ -675,12 +729,14 @@ module tb_issue;
              s1_if.rec.qp,
              s1_if.rec.force_pcm,
              s1_if.rec.first_in_slice,
+             s1_if.rec.filler,
              s1_if.rec.epoch,
              addr,
              slice_first,
              qp_table[y],
              want.force_pcm,
              want.first_in_slice,
+             want.filler,
              epoch
              ));
     end
@@ -721,13 +777,26 @@ module tb_issue;
   task automatic check_s2();
     gv_fme_ctx_t want_ctx;
     ime_result_t head;
+    gv_mb_rec_t  want;
     if (ime_buffer.size() == 0 || s1_contexts.size() == 0) begin
       report($sformatf("MB %0d passed to S2 with nothing in S1", s2_if.rec.mb_addr));
       return;
     end
     head = ime_buffer[0];
     want_ctx = s1_contexts[0];
-    if (s2_if.rec !== head.rec || s2_ime_res !== head.res) begin
+    want = head.rec;
+    want.filler = expected_filler(int'(want.mb_addr), want.force_pcm, 1'b1);
+    if (want.filler) fillers_s2++;
+    if (s2_if.rec.filler !== want.filler) begin
+      report($sformatf(
+             "MB %0d passed to S2 with filler %b, expected %b (S1 gave %b)",
+             want.mb_addr,
+             s2_if.rec.filler,
+             want.filler,
+             head.rec.filler
+             ));
+    end
+    if (s2_if.rec !== want || s2_ime_res !== head.res) begin
       report($sformatf(
              "MB %0d passed to S2 as MB %0d or with another result",
              head.rec.mb_addr,
@@ -979,6 +1048,9 @@ module tb_issue;
     s1_adv_ready = 1'b0;
     s2_adv_ready = 1'b0;
     src_next_ready = 1'b0;
+    src_bad = 1'b0;
+    s1_bad = 1'b0;
+    s2_bad = 1'b0;
     rowqp_if.req_ready = 1'b0;
     rowqp_if.qp = '0;
 

@@ -27,6 +27,7 @@ module tb_seq;
     SC_DBF_ERROR,
     SC_RING_WRITE_ERROR,
     SC_READ_ERROR,
+    SC_REF_ERROR,
     SC_STRAY_ABORT,
     SC_COUNT
   } scenario_e;
@@ -56,6 +57,7 @@ module tb_seq;
     gv_job_t     job;
     scenario_e   scenario;
     int unsigned event_mb;
+    logic        primed;
   } tb_job_t;
 
   logic clk = 1'b0;
@@ -237,12 +239,15 @@ module tb_seq;
   logic             [MbAddrW-1:0] h_done_committed;
   logic                           h_done_idr_next;
   logic                           h_rc_reported;
+  logic                           s_rc_armed;
   gv_stream_state_t               h_rc_report;
   logic                           h_pre_result;
   logic             [   SadW-1:0] h_pre_floor;
   logic             [       31:0] h_pre_sad;
   logic                           h_pre_wake;
   logic                           h_rd_err;
+  logic                           h_ref_err;
+  int unsigned                    h_err_fillers;
   logic                           h_wr_err;
   logic                           h_dbf_done;
   logic                           h_stopped;
@@ -322,6 +327,9 @@ module tb_seq;
   int unsigned                    cap_replays = 0;
   int unsigned                    pcm_replays = 0;
   int unsigned                    idr_pictures = 0;
+  int unsigned                    ref_errors_p = 0;
+  int unsigned                    ref_errors_idr = 0;
+  int unsigned                    read_fillers = 0;
   int unsigned                    skip_pictures = 0;
   int unsigned                    wakes = 0;
   int unsigned                    largest = 0;
@@ -432,7 +440,7 @@ module tb_seq;
     next = h_state;
     next.ref_valid = 1'b1;
     next.ref_buf = h_buffer;
-    next.ref_damaged = h_done_idr_next || h_wr_err;
+    next.ref_damaged = h_done_idr_next || h_wr_err || (h_ref_err && !h_idr);
     next.ref_width = hj.job.cfg.width;
     next.ref_height = hj.job.cfg.height;
     next.ref_recon_stride = hj.job.cfg.recon_stride;
@@ -485,7 +493,7 @@ module tb_seq;
     cpl.bytes = h_done_bytes;
     cpl.ring_start = h_done_ring_start;
     cpl.slices = h_done_slices;
-    cpl.fillers = h_done_fillers;
+    cpl.fillers = h_done_fillers + MbAddrW'(h_err_fillers);
     cpl.committed_mbs = h_done_committed;
     cpl.wake = h_pre_wake;
     return cpl;
@@ -502,6 +510,10 @@ module tb_seq;
              taken_count, cpl_count, resets_done, idr_pictures, skip_pictures);
     $display("tb_seq: %0d cap and %0d PCM replays, %0d wake events, largest picture %0d MBs",
              cap_replays, pcm_replays, wakes, largest);
+    $display(
+        "tb_seq: %0d window read errors in P pictures and %0d in IDR pictures, %0d fillers committed",
+        ref_errors_p, ref_errors_idr, read_fillers);
+    if (ref_errors_p == 0) report("no window read error in a P picture");
     for (int s = 0; s < 16; s++) begin
       if (status_count[s] != 0) begin
         $display("tb_seq: status %0d: %0d completions", s, status_count[s]);
@@ -536,6 +548,7 @@ module tb_seq;
     end
     if (chance(5)) stream_cfg[stream].idr_period = 16'(pick(0, 5));
     t.job = '0;
+    t.primed = 1'b0;
     t.job.job_id = next_job_id;
     t.job.stream = stream;
     t.job.src_luma = aligned_address();
@@ -554,6 +567,12 @@ module tb_seq;
     if (jobs_made < 2 * int'(SC_COUNT)) t.scenario = scenario_e'(jobs_made % int'(SC_COUNT));
     else if (chance(35)) t.scenario = SC_NORMAL;
     else t.scenario = scenario_e'(pick(1, int'(SC_COUNT) - 1));
+    // a scenario whose jobs a reset dropped is tried again
+    if (jobs_made >= 2 * int'(SC_COUNT) && chance(50)) begin
+      for (int k = int'(SC_COUNT) - 1; k > 0; k--) begin
+        if (scenario_count[k] == 0) t.scenario = scenario_e'(k);
+      end
+    end
     if (t.scenario == SC_QUEUED_ABORT) t.job.abort = 1'b1;
 
     total = ((int'(t.job.cfg.width) + 15) / 16) * ((int'(t.job.cfg.height) + 15) / 16);
@@ -589,6 +608,8 @@ module tb_seq;
   endtask
 
   task automatic sample ();
+    // rate state counts only once the writer took the picture in an earlier cycle
+    s_rc_armed = held && h_bsw_taken_pic;
     s_job_ready = job_if.ready;
     s_cpl_valid = cpl_if.valid;
     s_cpl = cpl_if.cpl;
@@ -692,6 +713,8 @@ module tb_seq;
       h_rc_reported = 1'b0;
       h_pre_result = 1'b0;
       h_rd_err = 1'b0;
+      h_ref_err = 1'b0;
+      h_err_fillers = 0;
       h_wr_err = 1'b0;
       h_dbf_done = 1'b0;
       h_stopped = 1'b0;
@@ -909,7 +932,7 @@ module tb_seq;
       h_dbf_done = 1'b1;
       if (dbf_pic_err) h_wr_err = 1'b1;
     end
-    if (rc_state_valid && rc_state_stream == w_pic.stream && held) begin
+    if (rc_state_valid && rc_state_stream == hj.job.stream && s_rc_armed && held) begin
       h_rc_reported = 1'b1;
       h_rc_report   = rc_state_out;
     end
@@ -983,6 +1006,24 @@ module tb_seq;
 
     while (waiting.size() < 2 && jobs_made < NumJobs) make_job();
 
+    // a window read error wants a P picture, so the stream gets a sound
+    // reference of the job's geometry before the job is first offered
+    if (!job_if.valid && !held && waiting.size() != 0 && waiting[0].scenario == SC_REF_ERROR &&
+        !waiting[0].primed) begin
+      stream_e s;
+      s = waiting[0].job.stream;
+      waiting[0].primed = 1'b1;
+      waiting[0].job.force_idr = 1'b0;
+      waiting[0].job.cfg.idr_period = '0;
+      store[s].ref_valid = 1'b1;
+      store[s].ref_damaged = 1'b0;
+      store[s].ref_width = waiting[0].job.cfg.width;
+      store[s].ref_height = waiting[0].job.cfg.height;
+      store[s].ref_recon_stride = waiting[0].job.cfg.recon_stride;
+      store[s].ref_recon_base0 = waiting[0].job.cfg.recon_base0;
+      store[s].ref_recon_base1 = waiting[0].job.cfg.recon_base1;
+    end
+
     if (first_after_reset) begin
       ctl_if.enable = 1'b1;
       job_if.valid  = waiting.size() != 0;
@@ -1021,7 +1062,7 @@ module tb_seq;
     state_if.state[STREAM_PREVIEW] = store[STREAM_PREVIEW];
 
     // history that a long run would leave, while no job of the stream is held
-    if (!held && !job_if.valid && chance(2)) begin
+    if (!held && !job_if.valid && !(waiting.size() != 0 && waiting[0].primed) && chance(2)) begin
       stream_e s;
       s = stream_e'($urandom % NumStreams);
       case ($urandom % 6)
@@ -1098,6 +1139,9 @@ module tb_seq;
     c.rec.qp = w_pic.qp;
     c.mb_kind = mb_kind_e'(pick(0, 4));
     c.mb_bits = MbBitsW'($urandom);
+    // fillers of a read error, and now and then elsewhere, counted only when they commit
+    c.rec.filler = (hj.scenario inside {SC_READ_ERROR, SC_REF_ERROR} && h_error_sent) ? chance(60) :
+        chance(3);
     w_mb_busy = 1'b0;
 
     if (hj.scenario == SC_RING_FULL && next_mb == hj.event_mb) begin
@@ -1145,6 +1189,10 @@ module tb_seq;
           close_picture(STATUS_OK, 1'b1);
         end
       end
+    end
+    if (c.kind == COMMIT_OK && c.rec.filler) begin
+      h_err_fillers++;
+      read_fillers++;
     end
     commit_if.valid  = 1'b1;
     commit_if.commit = c;
@@ -1307,7 +1355,19 @@ module tb_seq;
       case (hj.scenario)
         SC_READ_ERROR: begin
           rd_err_valid = 1'b1;
+          rd_err.is_write = 1'b0;
+          rd_err.client = chance(50) ? 2'(RD_CLIENT_SRC) : 2'(pick(2, 3));
           h_rd_err = 1'b1;
+        end
+        // a failed window read damages the reference of a P picture only
+        SC_REF_ERROR: begin
+          rd_err_valid = 1'b1;
+          rd_err.is_write = 1'b0;
+          rd_err.client = 2'(RD_CLIENT_REF);
+          h_rd_err = 1'b1;
+          h_ref_err = 1'b1;
+          if (h_idr) ref_errors_idr++;
+          else ref_errors_p++;
         end
         SC_RECON_ERROR: begin
           wr_err_valid = 1'b1;
