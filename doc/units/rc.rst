@@ -1,18 +1,261 @@
 Rate control
 ============
 
-Rate control (``gv_rc``) sets the QP of every MB row and keeps the per-stream rate
-state between pictures. In its present form the picture QP comes from the job
-(``pic.qp``), every row QP equals it, and the unit counts the committed bits per
-row and per picture from the writer's accounting events. The full controller
-(picture target, leaky bucket, row steps, scene change and skip-only pictures)
-adds logic behind the same ports.
+Rate control (``gv_rc``) chooses the QP of every MB row and keeps the rate
+state of each stream from one picture to the next. At picture start it
+derives the picture QP from the previous picture of the same stream, its size
+against the stream's target and the level of a leaky bucket. While the
+picture is coded it counts the bits of every accounting event of the writer,
+and at the end of row ``r`` it sets the QP of row ``r + 2`` from the bits
+committed so far. At picture end it updates the bucket, detects a scene
+change from the zero-vector SADs of the committed MBs and returns the new
+rate state, which the sequencer writes back to the stream context. The state
+asks for a skip-only picture next when the bucket passes its high mark.
+
+Every result is a function of the picture setup, the stream state, the
+stream configuration, the accounted bits and the committed MBs, never of the
+cycles at which they arrive. The comparisons use products of small integers
+and no divider.
+
+Rate rules
+----------
+
+The rules use these names. Every quantity is an unsigned integer unless it
+is called signed, and every product and sum is exact (no wrap and no
+rounding).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Name
+     - Value
+   * - ``s``
+     - The stream state ``state_in`` sampled at the picture setup handshake
+   * - ``T``
+     - ``cfg.rc_target``, target bytes per picture (RC_TARGET)
+   * - ``B``
+     - ``cfg.rc_bucket_size``, bucket size in bytes (RC_BUCKET)
+   * - ``H``
+     - ``cfg.rc_bucket_high``, high mark in percent (RC_CTRL.BUCKET_HIGH)
+   * - ``S``
+     - ``cfg.scene_threshold``, SAD per MB (RC_CTRL.SCENE_THRESHOLD)
+   * - ``Qmin``, ``Qmax``, ``Step``
+     - ``cfg.qp_min``, ``cfg.qp_max``, ``cfg.qp_row_step`` (QP_LIMITS)
+   * - ``R``
+     - ``pic.mb_rows``
+   * - ``clip(x)``
+     - ``Qmin`` when ``x < Qmin``, otherwise ``Qmax`` when ``x > Qmax``,
+       otherwise ``x``
+   * - ``count(c, M)``
+     - the number of entries ``m`` of the list ``M`` for which the
+       condition ``c(m)`` holds
+
+Rate control is on when ``cfg.rc_enable`` (MODE.RC_EN) is set. The rules of
+this section up to Rate control off apply only then.
+
+Effective target
+~~~~~~~~~~~~~~~~
+
+The bucket holds the bytes sent above target and not yet paid back. A
+picture aims at a target lowered by an eighth of the bucket level, and by at
+most a sixteenth of the target, so that the bucket drains over the following
+pictures while every picture stays close to the target:
+
+.. code-block:: none
+
+   D  = min(s.bucket_level >> 3, T >> 4)
+   Te = T - D
+
+Picture QP
+~~~~~~~~~~
+
+The picture QP ``Q`` is the first of these that applies:
+
+#. A skip-only picture (``pic.pic_type`` is ``PIC_P_SKIP``):
+   ``Q = clip(s.prev_qp)``.
+#. The first picture of the stream (``s.ref_valid`` clear):
+   ``Q = clip(pic.qp)``, the QP of the job.
+#. The picture after an IDR picture (``s.pics_since_idr`` is 0):
+   ``Q = clip(s.prev_qp)``, because the size of an IDR picture says little
+   about the pictures that follow it.
+#. Any other picture, IDR or P: ``Q = clip(s.prev_qp + d)``, with ``d`` a
+   signed step from the table below.
+
+The step compares ``P = s.prev_bytes`` with multiples of ``Te`` in 32nds:
+
+.. code-block:: none
+
+   d = count(32 * P >= m * Te, U) - count(32 * P < m * Te, N)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Table
+     - ``U`` (raise)
+     - ``N`` (lower)
+   * - Normal, ``s.scene_change`` clear
+     - 33, 44, 64
+     - 31, 24, 16
+   * - Recompute, ``s.scene_change`` set
+     - 34, 38, 43, 48, 54, 60, 68, 76, 85, 96, 108, 121
+     - 30, 27, 24, 21, 19, 17, 15, 13, 12, 11, 10, 8
+
+The normal table moves the QP by at most 3, about half of what the size
+ratio asks for, and leaves it unchanged while ``P`` lies within 1/32 of
+``Te``. The recompute table steps by ``6 * log2(P / Te)`` rounded to the
+nearest integer and limited to plus or minus 12, which is the QP change that
+brings a picture of size ``P`` to ``Te`` when the size halves every 6 QP. With
+``Te`` equal to 0 every raise entry holds, so ``d`` is 3 or 12.
+
+Row QP
+~~~~~~
+
+Rows 0 and 1 are coded with ``Q``. The QP ``q[r + 2]`` of each further row is
+set at the accounting event that ends row ``r``, for ``r`` from 0 to
+``R - 3``. With ``A`` the bits of the picture accounted up to and including
+that event, the committed bits are compared with the target's share of rows
+0 to ``r``:
+
+.. code-block:: none
+
+   V = A * R
+   W = 8 * Te * (r + 1)
+   o = count(16 * V >= m * W, {17, 18, 20, 24, 32, 48, 64})
+       - count(16 * V < m * W, {15, 12, 10})
+   u = min(max(Q + o, q[r + 1] - Step), q[r + 1] + Step)      (signed)
+   q[r + 2] = clip(u)
+
+The offset ``o`` runs from -3 (below 5/8 of the share) to +7 (four times the
+share or more) and is taken from the picture QP, so the row QP follows the
+running error without winding up. The first entries lie 1/16 from the
+share, so the rows also trim the error left by the whole-QP steps of the
+picture QP. Because ``q[r + 1]`` lies within the limits, every
+row differs from the row above it by at most ``Step``. A ``Step`` of 0 keeps
+every row at ``Q``. A skip-only picture codes every row with ``Q``.
+
+Bucket and skip-only pictures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the accounting event with ``pic_end``, ``Pb`` is the picture's size in
+bytes (the sum of ``bits`` over its events, shifted right by 3). The bit sum
+of a picture, here and in ``A`` above, is kept in 32 bits, which no picture
+fills. The bucket level becomes:
+
+.. code-block:: none
+
+   L = min(max(s.bucket_level + Pb - T, 0), B)      (signed)
+
+A P picture that is complete and not skip-only asks for a skip-only picture
+next when the level passes the high mark:
+
+.. code-block:: none
+
+   skip_next = (H != 0) and (100 * L > H * B)
+
+A BUCKET_HIGH of 0 therefore turns skip-only pictures off. An IDR picture
+never asks for one, because its size is expected to be large, and a
+skip-only picture never asks for another, so at most every other picture is
+skip-only. The sequencer makes the next picture skip-only when ``skip_next``
+is set and the picture is not IDR for any other reason.
+
+A skip-only picture leaves the picture QP, the size and the scene flag of
+the state unchanged, so the next picture steps from the picture before it.
+Its bytes still enter the bucket.
+
+Scene change
+~~~~~~~~~~~~
+
+The SAD sum ``Z`` and the MB count ``Nz`` of a picture are counted from the
+commit broadcast exactly as pre-analysis counts its statistics: every commit
+of kind ``COMMIT_OK`` with ``rec.filler`` clear and ``rec.stream`` equal to
+the picture's stream, between the setup handshake and the ``pic_end`` event
+(a commit in the cycle of that event included), adds ``rec.zero_sad`` to the
+32-bit ``Z`` and 1 to ``Nz``. Only an analysed picture counts, which is a P
+picture or an IDR picture with ``s.ref_valid`` set. ``s.prev_sad_sum`` holds
+the sum of the last analysed picture, written by pre-analysis.
+
+.. code-block:: none
+
+   scene_sad   = analysed and (S != 0) and (|Z - s.prev_sad_sum| > S * Nz)
+   after_idr   = (pic.pic_type == PIC_P) and (s.pics_since_idr == 0)
+   scene_change = scene_sad or after_idr
+
+A threshold of 0 turns the SAD test off. ``after_idr`` makes the first P
+picture after an IDR picture a reference for the recompute table, because
+the step after an IDR picture is skipped. After an illumination step the SAD
+sum jumps in the picture of the step and falls back in the next one, so both
+are flagged and the QP is recomputed twice, once up and once down.
+
+Picture end and early close
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A picture is complete when the ``pic_end`` event ends its last row, that is
+when ``R`` row ends were accounted. A picture closed early (abort or full
+ring) ends with fewer. It keeps its QP in the state, so that the IDR picture
+that follows steps from it, but not its size, which says nothing about the
+QP. The fields of the state returned at picture end are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 28 26 26
+
+   * - Field
+     - Complete IDR or P picture
+     - Picture closed early
+     - Skip-only picture
+   * - ``prev_qp``
+     - ``Q``
+     - ``Q``
+     - ``s.prev_qp``
+   * - ``prev_bytes``
+     - ``Pb``
+     - ``s.prev_bytes``
+     - ``s.prev_bytes``
+   * - ``bucket_level``
+     - ``L``
+     - ``L``
+     - ``L``
+   * - ``scene_change``
+     - ``scene_change``
+     - ``s.scene_change``
+     - ``s.scene_change``
+   * - ``skip_next``
+     - as above (P only)
+     - 0
+     - 0
+
+Every other field is returned as ``s``. A skip-only picture closed early
+takes the skip-only column. A picture without a ``pic_end`` event before the
+next setup handshake (no room in the ring at its start) returns no state.
+
+Rate control off
+~~~~~~~~~~~~~~~~
+
+With ``cfg.rc_enable`` clear the picture QP is ``pic.qp`` without clipping
+and every row is coded with it. The state is still returned, as ``s`` with
+``prev_qp`` set to ``pic.qp``, ``prev_bytes`` to ``Pb`` (also after an early
+close), ``bucket_level`` unchanged, and ``scene_change`` and ``skip_next``
+cleared, so that a stream never stays skip-only after rate control is turned
+off.
+
+Limits of the rules
+~~~~~~~~~~~~~~~~~~~
+
+The bucket only counts bytes above target, so the long-run size follows the
+target through the picture steps and the row offsets. A picture pays back at
+most a sixteenth of the target, so an excess of more than about 3.7 targets
+(a large first IDR picture and an illumination step together) is not fully
+paid back within 60 pictures. A bucket that is smaller than the excess of a
+picture loses the part of it above ``B``, which is never paid back.
 
 Ports
 -----
 
 .. list-table::
    :header-rows: 1
+   :widths: 26 26 48
 
    * - Port
      - Type
@@ -22,31 +265,78 @@ Ports
      - Clock and synchronous active-low reset
    * - ``pic_in``
      - ``gv_pic_if.mon``
-     - The sequencer's picture setup, observed at its handshake with the writer
+     - The sequencer's picture setup, observed at its handshake with the
+       writer
    * - ``acct``
      - ``gv_acct_if.dst``
      - Bit accounting from the writer
+   * - ``commit``
+     - ``gv_commit_if.dst``
+     - Commit broadcast of the writer, for the zero-vector SADs
    * - ``row_qp``
      - ``gv_rowqp_if.ctl``
-     - Row QP requests from the pipeline
+     - Row QP requests from the MB issue
    * - ``state_in``
-     - ``gv_stream_state_t``
-     - Rate state of the picture's stream, sampled at picture start
+     - input ``gv_stream_state_t``
+     - Rate state of the picture's stream, sampled at the setup handshake
    * - ``state_valid``, ``state_stream``, ``state_out``
      - output
-     - Updated rate state, one cycle at picture end
+     - Returned rate state, valid for one cycle
+
+Timing
+------
+
+The unit registers the accounting events and the commits at its ports and
+drops those of the cycle of a setup handshake, which belong to no picture.
+Every latency below is counted from the cycle in which the event is on the
+port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Result
+     - Available
+   * - QP of rows 0 and 1
+     - 21 cycles after the setup handshake
+   * - QP of row ``r + 2``
+     - 8 cycles after the accounting event that ends row ``r``
+   * - Returned state
+     - ``state_valid`` 9 cycles after the ``pic_end`` event, or 29 cycles
+       after the setup handshake when that is later
+
+The picture QP is found by walking both lists of the step table, one raise
+and one lower factor per cycle, through two multipliers. Row ``r + 2`` is set
+by a six-stage pipeline that takes one row end per cycle, and the state by a
+seven-stage pipeline. Every multiplier has two register stages.
+
+The next setup handshake must come after the state report of the picture
+before, or in the cycle of that report, and the sequencer must take the
+report before it writes the stream state back. Both hold because the
+sequencer writes the state after the writer's picture end report and the
+pre-analysis results, which follow the ``pic_end`` event by more than 9
+cycles, and takes the next job only after that.
 
 Row QP
 ------
 
-A stage asks for the QP of MB row ``r`` by driving ``req_valid`` and ``row``.
-``req_ready`` is asserted, and ``qp`` is valid, once ``r - 2`` rows of the picture
-have ended (rows 0 and 1 at once). The sequencer's commit interlock ensures that
-a request never waits on a row that cannot end. A row ends with the accounting
-event of its last MB (``row_end``).
+A stage asks for the QP of MB row ``r`` by driving ``req_valid`` and ``row``,
+held until ``req_ready``. ``qp`` is valid with ``req_ready``. The answer comes
+once the QP of row ``r`` is final, which is never before ``r - 2`` rows of
+the picture have ended (rows 0 and 1 need none). A row ends with the
+accounting event of its last MB (``row_end``).
+
+The unit answers for the rows of the last picture set up until the next setup
+handshake, also after its ``pic_end`` event, so that a request left over by an
+early close is answered. It keeps the QPs of four rows, so a request must
+name a row at or after the first row that has not ended, which the commit
+interlock of the MB issue guarantees also for a request made again after a
+replay. A request for row 0 made before the first setup after reset waits
+for that setup.
 
 .. list-table::
    :header-rows: 1
+   :widths: 20 20 60
 
    * - Signal
      - Direction (stage)
@@ -64,34 +354,70 @@ event of its last MB (``row_end``).
      - input
      - Row QP, valid with ``req_ready``
 
-Rate state
-----------
+Reset
+-----
 
-At picture start the unit copies ``state_in`` and counts the picture's committed
-bits from every accounting event of its stream. At the event with ``pic_end``
-it returns the copied state with ``prev_qp`` set to the picture QP and
-``prev_bytes`` to the picture's size in bytes. The bucket level, the zero-vector
-statistics and the skip and scene flags pass through unchanged in this form.
+Reset clears the picture, the pipelines and the row counts. ``req_ready`` and
+``state_valid`` are gated with ``rst_n``, so they are low from the first cycle
+of reset. The setup fields, the sums and the pipeline data registers are not
+reset, because they are written before they are read.
 
-Full controller interface
--------------------------
+Synthesis
+---------
 
-The full controller keeps these ports and adds the following behaviour.
-
-* The picture QP is derived from ``prev_qp``, ``prev_bytes`` against the stream's
-  ``rc_target`` and ``bucket_level`` through comparison tables.
-* The QP of row ``r + 2`` is stepped from the bits committed up to the end of row
-  ``r``, by at most ``qp_row_step`` and within ``qp_min`` and ``qp_max``.
-* ``bucket_level`` is updated with the picture size against the target, and
-  ``skip_next`` is set when it passes ``rc_bucket_high``.
-* ``scene_change`` is set when the zero-vector SAD sum differs from
-  ``prev_sad_sum`` by more than ``scene_threshold``.
+Synthesis of the unit alone for ASAP7 (RVT cells) at the slow corner and a
+1,667 ps clock, with 500 ps input and output delays on every port, gives
+10,312 cells, 2,429 of them registers, and an area of 1,542
+um\ :sup:`2`. The clock is met by the synthesis estimate of the layout, with
+2 ps to spare after synthesis has traded the remaining slack for area (its
+estimate of a build for speed leaves about 476 ps). The latest paths are the
+first stages of the multipliers and the multiples of the row share. About a
+third of the registers hold the stream state, which is kept at the setup and
+again with the report data.
 
 Verification
 ------------
 
-The unit testbench (``make test-rc``) drives random pictures of 4 to 160 MBs
-by 2 to 128 rows for both streams, committed MB bits in raster order with
-gaps, and row QP requests as a stage makes them under the interlock. A bound
-checker compares the row and picture totals, the two-row lag, the QP limits
-and the quiet outputs in reset with its own model of this document.
+The bound checker ``gv_rc_chk`` holds these properties.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Rule
+   * - Reset
+     - ``req_ready`` and ``state_valid`` are low while ``rst_n`` is low
+   * - Handshakes
+     - The picture setup and the row request are held until taken
+   * - Lag
+     - A row is answered only after ``r - 2`` rows have ended, and a request
+       that the lag allows is answered within 32 cycles
+   * - Limits
+     - With rate control on every row QP lies within ``qp_min`` and
+       ``qp_max``, and with it off every row QP is the job's QP
+   * - Row steps
+     - Rows 0 and 1 have the same QP, and every later row differs from the
+       row above by at most ``qp_row_step``, or not at all in a skip-only
+       picture or with rate control off. A row answered twice has one QP
+   * - State report
+     - At most one report per picture, only after its ``pic_end`` event and
+       for its stream, with every field that rate control does not own
+       unchanged, the level within the bucket, ``skip_next`` only after a P
+       picture, and with rate control off the bucket unchanged and both flags
+       clear
+
+The testbench ``tb_rc`` checks every row QP, every readiness cycle and every
+returned state against the C reference of the rules above, called through
+DPI, and it keeps the stream contexts as the sequencer does. Each seed runs
+300 pictures of both streams. The first 60 sweep both sides of every factor
+of the two picture QP tables from a state that takes the step. The rest have
+random sizes, limits, targets, buckets, high marks and thresholds, rate
+control on and off, IDR, P and skip-only pictures, illumination steps, and
+pictures that end complete, early, at once before the picture QP is known,
+or never. MB sizes follow the row QP (halving every 6 QP), and a third of
+the row ends, picture ends and last SADs are set next to a boundary of the
+row table, the high mark or the scene threshold. Requests for a row come up
+to two rows ahead of the lag where the picture completes, and are repeated
+for rows that have not ended. The other stream's events and commits, replay
+and filler commits and a reset in mid-picture are mixed in.

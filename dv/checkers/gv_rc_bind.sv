@@ -8,7 +8,6 @@ bind gv_rc gv_rc_chk u_rc_chk (
     .acct_stream (acct.stream),
     .acct_row_end(acct.row_end),
     .acct_pic_end(acct.pic_end),
-    .acct_bits   (acct.bits),
     .req_valid   (row_qp.req_valid),
     .req_ready   (row_qp.req_ready),
     .row         (row_qp.row),
@@ -16,7 +15,5 @@ bind gv_rc gv_rc_chk u_rc_chk (
     .state_in    (state_in),
     .state_valid (state_valid),
     .state_stream(state_stream),
-    .state_out   (state_out),
-    .row_bits    (last_row_bits),
-    .pic_bits    (pic_bits)
+    .state_out   (state_out)
 );

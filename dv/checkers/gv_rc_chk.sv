@@ -1,108 +1,115 @@
 module gv_rc_chk
   import gv_pkg::*;
 #(
-    localparam int unsigned BitsW = 32,
-    localparam int unsigned AcctBitsW = 19
+    localparam int unsigned MaxAnswerWait = 32
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             pic_valid,
-    input logic                             pic_ready,
-    input gv_pic_t                          pic,
-    input logic                             acct_valid,
-    input stream_e                          acct_stream,
-    input logic                             acct_row_end,
-    input logic                             acct_pic_end,
-    input logic             [AcctBitsW-1:0] acct_bits,
-    input logic                             req_valid,
-    input logic                             req_ready,
-    input logic             [     MbYW-1:0] row,
-    input logic             [      QpW-1:0] qp,
-    input gv_stream_state_t                 state_in,
-    input logic                             state_valid,
-    input stream_e                          state_stream,
-    input gv_stream_state_t                 state_out,
-    input logic             [    BitsW-1:0] row_bits,
-    input logic             [    BitsW-1:0] pic_bits
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        pic_valid,
+    input logic                        pic_ready,
+    input gv_pic_t                     pic,
+    input logic                        acct_valid,
+    input stream_e                     acct_stream,
+    input logic                        acct_row_end,
+    input logic                        acct_pic_end,
+    input logic                        req_valid,
+    input logic                        req_ready,
+    input logic             [MbYW-1:0] row,
+    input logic             [ QpW-1:0] qp,
+    input gv_stream_state_t            state_in,
+    input logic                        state_valid,
+    input stream_e                     state_stream,
+    input gv_stream_state_t            state_out
 );
 
   localparam int RowLead = 2;
 
   // picture in flight, from the setup handshake and the accounting events
-  logic                         active;
-  stream_e                      stream;
-  logic             [  QpW-1:0] pic_qp;
-  logic             [  QpW-1:0] qp_min;
-  logic             [  QpW-1:0] qp_max;
-  int unsigned                  rows_ended;
-  logic             [BitsW-1:0] row_sum;
-  logic             [BitsW-1:0] pic_sum;
-  logic             [BitsW-1:0] ended_row_sum;
-  logic                         row_done;
-  gv_stream_state_t             start_state;
-  logic                         state_due;
-  stream_e                      state_due_stream;
-  gv_stream_state_t             state_due_value;
+  logic                             active;
+  logic                             seen;
+  logic                             ended;
+  logic                             reported;
+  gv_pic_t                          setup;
+  gv_stream_state_t                 start_state;
+  int unsigned                      rows_ended;
+  int unsigned                      wait_cycles;
+  logic             [MaxMbRows-1:0] answered;
+  logic             [      QpW-1:0] answered_qp [MaxMbRows];
 
-  logic                         pic_fire;
-  logic                         acct_own;
-  logic             [BitsW-1:0] event_bits;
+  logic                             pic_fire;
+  logic                             acct_own;
+  logic                             answer;
+  logic                             held_flat;
+  gv_stream_state_t                 carried;
+  gv_stream_state_t                 returned;
 
-  assign pic_fire   = pic_valid && pic_ready;
-  assign acct_own   = active && acct_valid && acct_stream == stream && !pic_fire;
-  assign event_bits = BitsW'(acct_bits);
+  assign pic_fire = pic_valid && pic_ready;
+  assign acct_own = active && acct_valid && acct_stream == setup.stream && !pic_fire;
+  assign answer = req_valid && req_ready;
+  assign held_flat = !setup.cfg.rc_enable || setup.pic_type == PIC_P_SKIP;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active <= 1'b0;
-      stream <= STREAM_MAIN;
-      pic_qp <= '0;
-      qp_min <= '0;
-      qp_max <= '0;
+      seen <= 1'b0;
+      ended <= 1'b0;
+      reported <= 1'b0;
       rows_ended <= 0;
-      row_sum <= '0;
-      pic_sum <= '0;
-      ended_row_sum <= '0;
-      row_done <= 1'b0;
-      start_state <= '0;
-      state_due <= 1'b0;
-      state_due_stream <= STREAM_MAIN;
-      state_due_value <= '0;
+      wait_cycles <= 0;
+      answered <= '0;
     end else begin
-      row_done  <= 1'b0;
-      state_due <= 1'b0;
-
       if (pic_fire) begin
         active <= 1'b1;
-        stream <= pic.stream;
-        pic_qp <= pic.qp;
-        qp_min <= pic.cfg.qp_min;
-        qp_max <= pic.cfg.qp_max;
-        rows_ended <= 0;
-        row_sum <= '0;
-        pic_sum <= '0;
+        seen <= 1'b1;
+        ended <= 1'b0;
+        setup <= pic;
         start_state <= state_in;
+        rows_ended <= 0;
+        answered <= '0;
       end else if (acct_own) begin
-        pic_sum <= pic_sum + event_bits;
         if (acct_row_end) begin
           rows_ended <= rows_ended + 1;
-          ended_row_sum <= row_sum + event_bits;
-          row_sum <= '0;
-          row_done <= 1'b1;
-        end else begin
-          row_sum <= row_sum + event_bits;
         end
-
         if (acct_pic_end) begin
           active <= 1'b0;
-          state_due <= 1'b1;
-          state_due_stream <= stream;
-          state_due_value <= start_state;
-          state_due_value.prev_qp <= pic_qp;
-          state_due_value.prev_bytes <= (pic_sum + event_bits) >> 3;
+          ended  <= 1'b1;
         end
       end
+
+      // a report in the cycle of the next setup belongs to the picture before
+      if (pic_fire) begin
+        reported <= 1'b0;
+      end else if (state_valid) begin
+        reported <= 1'b1;
+      end
+
+      if (answer && !pic_fire && int'(row) < MaxMbRows) begin
+        answered[row] <= 1'b1;
+        answered_qp[row] <= qp;
+      end
+
+      if (req_valid && !req_ready && seen && int'(row) < int'(rows_ended) + RowLead) begin
+        wait_cycles <= wait_cycles + 1;
+      end else begin
+        wait_cycles <= 0;
+      end
     end
+  end
+
+  // the fields rate control leaves alone
+  always_comb begin
+    carried = start_state;
+    returned = state_out;
+    carried.prev_qp = '0;
+    carried.prev_bytes = '0;
+    carried.bucket_level = '0;
+    carried.scene_change = 1'b0;
+    carried.skip_next = 1'b0;
+    returned.prev_qp = '0;
+    returned.prev_bytes = '0;
+    returned.bucket_level = '0;
+    returned.scene_change = 1'b0;
+    returned.skip_next = 1'b0;
   end
 
   // quiet in reset
@@ -122,37 +129,74 @@ module gv_rc_chk
   ))
   else gv_chk_pkg::fail($sformatf("%m: row QP request changed before it was answered"));
 
-  // two-row lag
+  // two-row lag, and a bounded wait once the lag allows the answer
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && req_valid && req_ready |-> active && int'(row) < int'(rows_ended) + RowLead)
+      rst_n && answer |-> seen && int'(row) < int'(rows_ended) + RowLead)
   else gv_chk_pkg::fail($sformatf("%m: row %0d answered with %0d rows ended", row, rows_ended));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && req_valid && active && int'(row) < int'(rows_ended) + RowLead |-> req_ready)
-  else gv_chk_pkg::fail($sformatf("%m: row %0d held with %0d rows ended", row, rows_ended));
-
-  // flat row QP inside the stream limits
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && req_valid && req_ready |-> qp == pic_qp && qp >= qp_min && qp <= qp_max)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> wait_cycles < MaxAnswerWait)
   else
     gv_chk_pkg::fail(
-        $sformatf("%m: row QP %0d, picture QP %0d, limits %0d to %0d", qp, pic_qp, qp_min, qp_max));
+        $sformatf("%m: row %0d held %0d cycles with %0d rows ended", row, wait_cycles, rows_ended));
 
-  // rate state at picture end
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> state_valid == state_due)
+  // row QPs inside the limits, stepped by at most the row step
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && answer && setup.cfg.rc_enable |->
+      qp >= setup.cfg.qp_min && qp <= setup.cfg.qp_max)
   else
-    gv_chk_pkg::fail($sformatf("%m: state_valid %0b, picture end seen %0b", state_valid, state_due
+    gv_chk_pkg::fail(
+        $sformatf(
+        "%m: row %0d QP %0d outside %0d to %0d", row, qp, setup.cfg.qp_min, setup.cfg.qp_max));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && answer && !setup.cfg.rc_enable |-> qp == setup.qp)
+  else
+    gv_chk_pkg::fail($sformatf(
+                     "%m: row %0d QP %0d with rate control off, job QP %0d", row, qp, setup.qp));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && answer && row != '0 && answered[row-1] |->
+      (held_flat || row == MbYW'(1) ? qp == answered_qp[row-1] :
+       (qp <= answered_qp[row-1] + setup.cfg.qp_row_step) &&
+       (qp + setup.cfg.qp_row_step >= answered_qp[row-1])))
+  else
+    gv_chk_pkg::fail($sformatf(
+                     "%m: row %0d QP %0d after %0d, row step %0d",
+                     row,
+                     qp,
+                     answered_qp[row-1],
+                     setup.cfg.qp_row_step
                      ));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && state_valid |-> state_stream == state_due_stream && state_out == state_due_value)
-  else gv_chk_pkg::fail($sformatf("%m: returned rate state differs from the accounted one"));
+      rst_n && answer && answered[row] |-> qp == answered_qp[row])
+  else
+    gv_chk_pkg::fail($sformatf("%m: row %0d answered %0d, before %0d", row, qp, answered_qp[row]));
 
-  // bit totals
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && row_done |-> row_bits == ended_row_sum)
-  else gv_chk_pkg::fail($sformatf("%m: row total %0d, accounted %0d", row_bits, ended_row_sum));
+  // one state report per picture, after its end, carrying the other fields
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && state_valid |-> ended && !reported && state_stream == setup.stream)
+  else gv_chk_pkg::fail($sformatf("%m: state report without a picture end, or a second one"));
 
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && active |-> pic_bits == pic_sum)
-  else gv_chk_pkg::fail($sformatf("%m: picture total %0d, accounted %0d", pic_bits, pic_sum));
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && state_valid |-> returned == carried)
+  else gv_chk_pkg::fail($sformatf("%m: state report changed a field rate control does not own"));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && state_valid && setup.cfg.rc_enable |->
+      state_out.bucket_level <= 32'(setup.cfg.rc_bucket_size) &&
+      (setup.pic_type == PIC_P || !state_out.skip_next))
+  else
+    gv_chk_pkg::fail($sformatf(
+                     "%m: bucket level %0d over %0d, or skip asked after type %0d",
+                     state_out.bucket_level,
+                     setup.cfg.rc_bucket_size,
+                     setup.pic_type
+                     ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && state_valid && !setup.cfg.rc_enable |->
+      state_out.prev_qp == setup.qp && state_out.bucket_level == start_state.bucket_level &&
+      !state_out.scene_change && !state_out.skip_next)
+  else gv_chk_pkg::fail($sformatf("%m: state report with rate control off changed the bucket"));
 
 endmodule

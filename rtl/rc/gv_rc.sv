@@ -1,10 +1,12 @@
 module gv_rc
   import gv_pkg::*;
+  import gv_rc_pkg::*;
 (
     input  logic             clk,
     input  logic             rst_n,
            gv_pic_if.mon     pic_in,
            gv_acct_if.dst    acct,
+           gv_commit_if.dst  commit,
            gv_rowqp_if.ctl   row_qp,
     input  gv_stream_state_t state_in,
     output logic             state_valid,
@@ -12,77 +14,282 @@ module gv_rc
     output gv_stream_state_t state_out
 );
 
-  localparam int unsigned RowLead = 2;
-  localparam int unsigned PicBitsW = 32;
+  localparam int unsigned SlotW = $clog2(QpSlots);
 
-  logic active;
-  stream_e stream;
-  logic [QpW-1:0] pic_qp;
-  logic [MbYW:0] rows_ended;
-  logic [PicBitsW-1:0] row_bits;
-  logic [PicBitsW-1:0] pic_bits;
-  logic [PicBitsW-1:0] last_row_bits;
-  gv_stream_state_t carried;
+  // picture setup, held from the handshake to the next one
+  logic                           pic_fire;
+  logic                           active;
+  stream_e                        stream;
+  pic_type_e                      pic_type;
+  logic             [    QpW-1:0] job_qp;
+  logic             [MbRowsW-1:0] mb_rows;
+  logic                           rc_enable;
+  logic             [    QpW-1:0] qp_min;
+  logic             [    QpW-1:0] qp_max;
+  logic             [  StepW-1:0] row_step;
+  logic             [TargetW-1:0] target;
+  logic             [BucketW-1:0] bucket_size;
+  logic             [  HighW-1:0] bucket_high;
+  logic             [ SceneW-1:0] scene_threshold;
+  gv_stream_state_t               start_state;
+  logic                           analysed;
+  logic                           after_idr;
 
-  // the full controller replaces the flat picture QP here
-  assign row_qp.qp = pic_qp;
-  logic state_valid_q;
+  assign pic_fire = pic_in.valid && pic_in.ready;
 
-  // gated with the reset itself, so nothing is offered in the first reset cycle
-  assign state_valid = rst_n && state_valid_q;
-  assign row_qp.req_ready = rst_n && active && ({1'b0, row_qp.row} < rows_ended + (MbYW + 1)'(RowLead));
+  always_ff @(posedge clk) begin
+    if (pic_fire) begin
+      stream <= pic_in.pic.stream;
+      pic_type <= pic_in.pic.pic_type;
+      job_qp <= pic_in.pic.qp;
+      mb_rows <= pic_in.pic.mb_rows;
+      rc_enable <= pic_in.pic.cfg.rc_enable;
+      qp_min <= pic_in.pic.cfg.qp_min;
+      qp_max <= pic_in.pic.cfg.qp_max;
+      row_step <= pic_in.pic.cfg.qp_row_step;
+      target <= pic_in.pic.cfg.rc_target;
+      bucket_size <= pic_in.pic.cfg.rc_bucket_size;
+      bucket_high <= pic_in.pic.cfg.rc_bucket_high;
+      scene_threshold <= pic_in.pic.cfg.scene_threshold;
+      start_state <= state_in;
+      analysed <= (pic_in.pic.pic_type == PIC_P) ||
+          (pic_in.pic.pic_type == PIC_IDR && state_in.ref_valid);
+      after_idr <= state_in.pics_since_idr == '0;
+    end
+  end
+
+  // picture QP
+  logic               pic_start;
+  logic               pic_done;
+  logic [    QpW-1:0] pic_qp;
+  logic [TargetW-1:0] target_eff;
+  logic               qp_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pic_start <= 1'b0;
+    end else begin
+      pic_start <= pic_fire;
+    end
+  end
+
+  gv_rc_pic u_pic (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (pic_start),
+      .rc_enable   (rc_enable),
+      .pic_type    (pic_type),
+      .job_qp      (job_qp),
+      .qp_min      (qp_min),
+      .qp_max      (qp_max),
+      .target      (target),
+      .ref_valid   (start_state.ref_valid),
+      .after_idr   (after_idr),
+      .scene_change(start_state.scene_change),
+      .prev_qp     (start_state.prev_qp),
+      .prev_bytes  (start_state.prev_bytes),
+      .bucket_level(start_state.bucket_level),
+      .done        (pic_done),
+      .qp          (pic_qp),
+      .target_eff  (target_eff)
+  );
+
+  // accounting events and commits, registered at the ports; those of the
+  // setup cycle belong to no picture
+  logic                    event_valid;
+  stream_e                 event_stream;
+  logic                    event_row_end;
+  logic                    event_pic_end;
+  logic    [AcctBitsW-1:0] event_bits;
+  logic                    counted_valid;
+  stream_e                 counted_stream;
+  logic    [     SadW-1:0] counted_sad;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_valid   <= 1'b0;
+      counted_valid <= 1'b0;
+    end else begin
+      event_valid <= acct.valid && !pic_fire;
+      counted_valid <= commit.valid && !pic_fire && commit.commit.kind == COMMIT_OK &&
+          !commit.commit.rec.filler;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    event_stream <= acct.stream;
+    event_row_end <= acct.row_end;
+    event_pic_end <= acct.pic_end;
+    event_bits <= acct.bits;
+    counted_stream <= commit.commit.rec.stream;
+    counted_sad <= commit.commit.rec.zero_sad;
+  end
+
+  // accounting of the picture's own stream
+  logic               acct_own;
+  logic [  BitsW-1:0] pic_bits;
+  logic [MbRowsW-1:0] rows_ended;
+  logic               row_event;
+  logic [   MbYW-1:0] row_event_row;
+  logic [MbRowsW-1:0] row_event_done;
+  logic               end_pending;
+  logic               end_go;
+
+  assign acct_own = active && event_valid && event_stream == stream && !pic_fire;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active <= 1'b0;
-      stream <= STREAM_MAIN;
-      pic_qp <= '0;
       rows_ended <= '0;
-      row_bits <= '0;
       pic_bits <= '0;
-      last_row_bits <= '0;
-      carried <= '0;
-      state_valid_q <= 1'b0;
-      state_stream <= STREAM_MAIN;
-      state_out <= '0;
+      row_event <= 1'b0;
+      end_pending <= 1'b0;
+      end_go <= 1'b0;
     end else begin
-      state_valid_q <= 1'b0;
+      row_event <= 1'b0;
+      end_go <= 1'b0;
 
-      if (pic_in.valid && pic_in.ready) begin
+      if (pic_fire) begin
         active <= 1'b1;
-        stream <= pic_in.pic.stream;
-        pic_qp <= pic_in.pic.qp;
         rows_ended <= '0;
-        row_bits <= '0;
         pic_bits <= '0;
-        carried <= state_in;
-      end else if (active && acct.valid && acct.stream == stream) begin
-        pic_bits <= pic_bits + PicBitsW'(acct.bits);
-        if (acct.row_end) begin
-          rows_ended <= rows_ended + 1'b1;
-          last_row_bits <= row_bits + PicBitsW'(acct.bits);
-          row_bits <= '0;
-        end else begin
-          row_bits <= row_bits + PicBitsW'(acct.bits);
+        end_pending <= 1'b0;
+      end else begin
+        if (acct_own) begin
+          pic_bits <= pic_bits + BitsW'(event_bits);
+          if (event_row_end) begin
+            rows_ended <= rows_ended + 1'b1;
+            row_event  <= (rows_ended + MbRowsW'(RowLead)) < mb_rows;
+          end
+          if (event_pic_end) begin
+            active <= 1'b0;
+            end_pending <= !qp_ready;
+            end_go <= qp_ready;
+          end
         end
 
-        // picture end: the new state goes back to the stream context
-        if (acct.pic_end) begin
-          active <= 1'b0;
-          state_valid_q <= 1'b1;
-          state_stream <= stream;
-          state_out <= carried;
-          state_out.prev_qp <= pic_qp;
-          state_out.prev_bytes <= (pic_bits + PicBitsW'(acct.bits)) >> 3;
+        // the report waits for the picture QP, which a picture closed at
+        // once can end before
+        if (end_pending && qp_ready) begin
+          end_pending <= 1'b0;
+          end_go <= 1'b1;
         end
       end
     end
   end
 
-  // verilator lint_off UNUSEDSIGNAL
-  // kept for the full controller's row step
-  logic [PicBitsW-1:0] unused_row_bits;
-  assign unused_row_bits = last_row_bits;
-  // verilator lint_on UNUSEDSIGNAL
+  always_ff @(posedge clk) begin
+    if (acct_own && event_row_end) begin
+      row_event_row  <= MbYW'(rows_ended);
+      row_event_done <= rows_ended + 1'b1;
+    end
+  end
+
+  // zero-vector SAD sum of the committed MBs, counted as pre-analysis does
+  logic                 commit_own;
+  logic [  SadSumW-1:0] sad_sum;
+  logic [SadCountW-1:0] sad_count;
+
+  assign commit_own = active && analysed && counted_valid && counted_stream == stream && !pic_fire;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sad_sum   <= '0;
+      sad_count <= '0;
+    end else if (pic_fire) begin
+      sad_sum   <= '0;
+      sad_count <= '0;
+    end else if (commit_own) begin
+      sad_sum   <= sad_sum + SadSumW'(counted_sad);
+      sad_count <= sad_count + 1'b1;
+    end
+  end
+
+  // row QP
+  logic            row_done;
+  logic [MbYW-1:0] row_done_row;
+  logic [ QpW-1:0] row_done_qp;
+  logic            hold;
+
+  assign hold = !rc_enable || pic_type == PIC_P_SKIP;
+
+  gv_rc_row u_row (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (pic_fire),
+      .load        (pic_done),
+      .hold        (hold),
+      .pic_qp      (pic_qp),
+      .qp_min      (qp_min),
+      .qp_max      (qp_max),
+      .row_step    (row_step),
+      .mb_rows     (mb_rows),
+      .target_eff  (target_eff),
+      .in_valid    (row_event),
+      .in_row      (row_event_row),
+      .in_rows_done(row_event_done),
+      .in_bits     (pic_bits),
+      .out_valid   (row_done),
+      .out_row     (row_done_row),
+      .out_qp      (row_done_qp)
+  );
+
+  // final row QPs, one slot per row modulo 4
+  logic [MbRowsW-1:0] rows_final;
+  logic [    QpW-1:0] slot_qp    [QpSlots];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      qp_ready   <= 1'b0;
+      rows_final <= '0;
+    end else if (pic_fire) begin
+      qp_ready   <= 1'b0;
+      rows_final <= '0;
+    end else if (pic_done) begin
+      qp_ready   <= 1'b1;
+      rows_final <= (mb_rows < MbRowsW'(RowLead)) ? mb_rows : MbRowsW'(RowLead);
+    end else if (row_done) begin
+      rows_final <= MbRowsW'(row_done_row) + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pic_done) begin
+      slot_qp[0] <= pic_qp;
+      slot_qp[1] <= pic_qp;
+    end else if (row_done) begin
+      slot_qp[row_done_row[SlotW-1:0]] <= row_done_qp;
+    end
+  end
+
+  // the rows of a picture are answered until the next setup, so a request left
+  // by an early close is never stranded
+  assign row_qp.req_ready = rst_n && qp_ready && (MbRowsW'(row_qp.row) < rows_final);
+  assign row_qp.qp = slot_qp[row_qp.row[SlotW-1:0]];
+
+  // rate state at picture end
+  gv_rc_end u_end (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .go             (end_go),
+      .rc_enable      (rc_enable),
+      .pic_type       (pic_type),
+      .stream         (stream),
+      .complete       (rows_ended == mb_rows),
+      .analysed       (analysed),
+      .after_idr      (after_idr),
+      .pic_qp         (pic_qp),
+      .pic_bits       (pic_bits),
+      .sad_sum        (sad_sum),
+      .sad_count      (sad_count),
+      .target         (target),
+      .bucket_size    (bucket_size),
+      .bucket_high    (bucket_high),
+      .scene_threshold(scene_threshold),
+      .state_in       (start_state),
+      .state_valid    (state_valid),
+      .state_stream   (state_stream),
+      .state_out      (state_out)
+  );
 
 endmodule

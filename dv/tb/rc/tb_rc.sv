@@ -1,20 +1,36 @@
 module tb_rc;
   import gv_pkg::*;
+  import tb_rc_dpi::*;
 
-  localparam int unsigned WatchdogCycles = 1000000;
-  localparam int unsigned NumPictures = 16;
+  localparam int unsigned WatchdogCycles = 4000000;
+  localparam int unsigned NumPictures = 300;
   localparam int unsigned MinCols = 4;
   localparam int unsigned MaxCols = 160;
   localparam int unsigned MinRows = 2;
   localparam int unsigned MaxRows = 128;
-  localparam int unsigned SmallCols = 24;
-  localparam int unsigned SmallRows = 16;
+  localparam int unsigned SmallCols = 12;
+  localparam int unsigned SmallRows = 12;
   localparam int unsigned RowLead = 2;
   localparam int unsigned QpLimit = 51;
+  localparam int unsigned MaxEventBits = 19'h7ffff;
   localparam int unsigned InitResetCycles = 5;
   localparam int unsigned MaxResetCycles = 4;
   localparam int unsigned MaxSetupGap = 4;
-  localparam int unsigned MaxEventBits = 19'h7ffff;
+  localparam int unsigned NormalFactors = 6;
+  localparam int unsigned SweepPictures = 60;
+
+  // latencies of the unit document, counted from the cycle of the event
+  localparam int unsigned QpReadyCycles = 21;
+  localparam int unsigned RowReadyCycles = 8;
+  localparam int unsigned StateCycles = 9;
+
+  // ways a picture ends
+  typedef enum int {
+    END_COMPLETE,
+    END_EARLY,
+    END_AT_ONCE,
+    END_NONE
+  } end_e;
 
   logic             clk = 1'b0;
   logic             rst_n = 1'b0;
@@ -25,6 +41,7 @@ module tb_rc;
 
   gv_pic_if pic_if ();
   gv_acct_if acct_if ();
+  gv_commit_if commit_if ();
   gv_rowqp_if rowqp_if ();
 
   gv_rc u_dut (
@@ -32,6 +49,7 @@ module tb_rc;
       .rst_n       (rst_n),
       .pic_in      (pic_if),
       .acct        (acct_if),
+      .commit      (commit_if),
       .row_qp      (rowqp_if),
       .state_in    (state_in),
       .state_valid (state_valid),
@@ -41,52 +59,82 @@ module tb_rc;
 
   always #5 clk = ~clk;
 
-  int unsigned      seed = 1;
-  int unsigned      errors = 0;
-  int unsigned      cycle = 0;
+  int unsigned seed = 1;
+  logic verbose = 1'b0;
+  int unsigned errors = 0;
+  int unsigned cycle = 0;
 
-  // rate state of each stream, kept here in place of the stream context
-  gv_stream_state_t context_state                [NumStreams];
+  // stream contexts, as the sequencer keeps them
+  gv_stream_state_t context_state[NumStreams];
+  gv_stream_cfg_t stream_cfg[NumStreams];
+  int unsigned stream_cols[NumStreams];
+  int unsigned stream_rows[NumStreams];
+  real complexity[NumStreams];
+  int unsigned sad_level[NumStreams];
+  int unsigned lit_pictures[NumStreams];
 
-  // picture sequence
-  gv_pic_t          picture;
-  int unsigned      pictures_started = 0;
-  int unsigned      pictures_done = 0;
-  int unsigned      setup_gap = 0;
-  logic             setup_pending = 1'b0;
-  int unsigned      event_percent = 100;
+  // picture in flight
+  gv_pic_t picture;
+  end_e picture_end;
+  int unsigned end_after_mbs;
+  int unsigned pictures_started = 0;
+  int unsigned pictures_done = 0;
+  int unsigned setup_gap = 0;
+  logic setup_pending = 1'b0;
+  int unsigned event_percent = 100;
+  int unsigned handshake_cycle = 0;
+  longint unsigned counted_sad_sum = 0;
+  longint unsigned counted_mbs = 0;
+  longint unsigned bits_sent = 0;
+  int unsigned aimed = 0;
+  logic analysed = 1'b0;
+  logic stale_picture = 1'b0;
+  logic picture_seen = 1'b0;
 
-  // model of the unit
-  logic             model_active = 1'b0;
-  int unsigned      model_rows_ended = 0;
-  longint unsigned  model_pic_bits = 0;
-  gv_stream_state_t model_start_state;
-  logic             expect_state = 1'b0;
-  stream_e          expected_stream;
+  // expected behaviour from the reference model
+  logic model_active = 1'b0;
+  int model_qp = 0;
+  int unsigned model_rows_ended = 0;
+  int unsigned ready_rows = 0;
+  int unsigned ready_rows_at[$];
+  int unsigned ready_cycle_at[$];
+  logic expect_state = 1'b0;
+  int unsigned state_cycle = 0;
+  stream_e expected_stream;
   gv_stream_state_t expected_state;
 
   // requesting stage
-  int unsigned      rows_answered = 0;
-  logic             request_repeat = 1'b0;
-  logic             sampled_req_ready = 1'b0;
-  int unsigned      requests = 0;
-  int unsigned      request_waits = 0;
-  int unsigned      repeats = 0;
-  int unsigned      early_requests = 0;
+  int unsigned rows_answered = 0;
+  int answered_qp[MaxRows];
+  logic request_repeat = 1'b0;
+  logic sampled_req_ready = 1'b0;
+  int unsigned requests = 0;
+  int unsigned request_waits = 0;
+  int unsigned repeats = 0;
+  int unsigned early_requests = 0;
 
-  // writer accounting
-  int unsigned      next_x = 0;
-  int unsigned      next_y = 0;
-  int unsigned      mbs_sent = 0;
-  logic             all_sent = 1'b1;
-  logic             header_pending = 1'b0;
-  int unsigned      foreign_events = 0;
+  // writer accounting and commits
+  int unsigned next_x = 0;
+  int unsigned next_y = 0;
+  int unsigned mbs_sent = 0;
+  logic all_sent = 1'b1;
+  logic header_pending = 1'b0;
+  int unsigned foreign_events = 0;
+
+  // coverage of the rules
+  int unsigned rc_pictures = 0;
+  int unsigned skip_pictures = 0;
+  int unsigned idr_pictures = 0;
+  int unsigned early_pictures = 0;
+  int unsigned scene_reports = 0;
+  int unsigned skip_reports = 0;
+  int unsigned row_changes = 0;
 
   // mid-picture reset
-  int unsigned      reset_picture = 0;
-  int unsigned      reset_mb = 0;
-  int unsigned      reset_hold = InitResetCycles;
-  logic             reset_done = 1'b0;
+  int unsigned reset_picture = 0;
+  int unsigned reset_mb = 0;
+  int unsigned reset_hold = InitResetCycles;
+  logic reset_done = 1'b0;
 
   function automatic int unsigned pick(input int unsigned low, input int unsigned high);
     return low + ($urandom % (high - low + 1));
@@ -94,6 +142,109 @@ module tb_rc;
 
   function automatic logic chance(input int unsigned percent);
     return ($urandom % 100) < percent;
+  endfunction
+
+  // effective target of a stream state, as the unit document defines it
+  function automatic longint unsigned target_of(input gv_stream_cfg_t cfg,
+                                                input gv_stream_state_t state);
+    longint unsigned drain;
+    drain = longint'(state.bucket_level) >> 3;
+    if (drain > (longint'(cfg.rc_target) >> 4)) drain = longint'(cfg.rc_target) >> 4;
+    return longint'(cfg.rc_target) - drain;
+  endfunction
+
+  function automatic int unsigned table_factor(input logic recompute);
+    int unsigned factors[$];
+    if (recompute) begin
+      factors = '{
+          34,
+          38,
+          43,
+          48,
+          54,
+          60,
+          68,
+          76,
+          85,
+          96,
+          108,
+          121,
+          30,
+          27,
+          24,
+          21,
+          19,
+          17,
+          15,
+          13,
+          12,
+          11,
+          10,
+          8
+      };
+    end else begin
+      factors = '{33, 44, 64, 31, 24, 16};
+    end
+    return factors[$urandom%factors.size()];
+  endfunction
+
+  // every factor of both picture QP tables, normal first
+  function automatic int unsigned sweep_factor(input int unsigned index);
+    int unsigned factors[$] = '{
+        33,
+        44,
+        64,
+        31,
+        24,
+        16,
+        34,
+        38,
+        43,
+        48,
+        54,
+        60,
+        68,
+        76,
+        85,
+        96,
+        108,
+        121,
+        30,
+        27,
+        24,
+        21,
+        19,
+        17,
+        15,
+        13,
+        12,
+        11,
+        10,
+        8
+    };
+    return factors[index];
+  endfunction
+
+  function automatic int unsigned row_factor();
+    int unsigned factors[$] = '{10, 12, 15, 17, 18, 20, 24, 32, 48, 64};
+    return factors[$urandom%factors.size()];
+  endfunction
+
+  // a size next to a boundary: the least value that reaches factor * base /
+  // divisor, or one less
+  function automatic longint unsigned boundary(
+      input longint unsigned factor, input longint unsigned base, input longint unsigned divisor);
+    longint unsigned value;
+    value = (factor * base + divisor - 1) / divisor;
+    if (value > 0 && chance(50)) value--;
+    return value;
+  endfunction
+
+  function automatic gv_commit_t random_commit();
+    logic [$bits(gv_commit_t)-1:0] raw;
+    raw = '0;
+    for (int i = 0; i < $bits(gv_commit_t); i += 32) raw = (raw << 32) | $urandom;
+    return raw;
   endfunction
 
   function automatic gv_stream_state_t random_state();
@@ -110,16 +261,6 @@ module tb_rc;
     return raw;
   endfunction
 
-  // mostly ordinary MB sizes, with empty, large and full-width events
-  function automatic int unsigned random_bits();
-    int unsigned kind;
-    kind = $urandom % 256;
-    if (kind < 16) return 0;
-    if (kind < 32) return pick(4096, 131071);
-    if (kind == 255) return MaxEventBits;
-    return pick(1, 4095);
-  endfunction
-
   task automatic report(input string text);
     errors++;
     $display("ERROR at cycle %0d: %s", cycle, text);
@@ -127,10 +268,19 @@ module tb_rc;
 
   task automatic finish_test();
     errors += gv_chk_pkg::failures;
+    $display("tb_rc: %0d pictures started, %0d reported, %0d with rate control, %0d skip-only,",
+             pictures_started, pictures_done, rc_pictures, skip_pictures);
     $display(
-        "tb_rc: %0d pictures started, %0d completed, %0d row requests (%0d wait cycles, %0d repeated, %0d early), %0d foreign events",
-        pictures_started, pictures_done, requests, request_waits, repeats, early_requests,
-        foreign_events);
+        "tb_rc: %0d IDR, %0d closed early, %0d scene changes, %0d skip requests, %0d row QP changes",
+        idr_pictures, early_pictures, scene_reports, skip_reports, row_changes);
+    $display(
+        "tb_rc: %0d row requests (%0d wait cycles, %0d repeated, %0d early), %0d foreign events",
+        requests, request_waits, repeats, early_requests, foreign_events);
+    $display("tb_rc: %0d values aimed at a boundary", aimed);
+    if (rc_pictures == 0 || skip_pictures == 0 || early_pictures == 0 || scene_reports == 0 ||
+        row_changes == 0) begin
+      report("a rule was never exercised");
+    end
     if (errors == 0) begin
       $display("TB_RESULT: PASS");
       $finish;
@@ -140,61 +290,233 @@ module tb_rc;
     end
   endtask
 
-  // picture of random size, stream and QP
-  task automatic new_picture();
-    int unsigned cols;
-    int unsigned rows;
-    int unsigned size_kind;
-    int unsigned qp_kind;
+  // stream configuration: limits, target, bucket and thresholds
+  task automatic new_config(input stream_e stream);
+    gv_stream_cfg_t cfg;
+    gv_pic_t raw;
+    int unsigned kind;
+    int unsigned mbs;
 
-    size_kind = $urandom % 4;
-    if (pictures_started == 0) begin
-      cols = MaxCols;
-      rows = MaxRows;
-    end else if (pictures_started == 1) begin
-      cols = MinCols;
-      rows = MinRows;
-    end else if (size_kind == 0) begin
-      cols = pick(MinCols, MaxCols);
-      rows = pick(MinRows, MaxRows);
+    raw = random_picture();
+    cfg = raw.cfg;
+    cfg.rc_enable = chance(85);
+    kind = $urandom % 8;
+    if (kind == 0) begin
+      cfg.qp_min = '0;
+      cfg.qp_max = QpW'(QpLimit);
+    end else if (kind == 1) begin
+      cfg.qp_min = QpW'(pick(0, QpLimit));
+      cfg.qp_max = cfg.qp_min;
     end else begin
-      cols = pick(MinCols, SmallCols);
-      rows = pick(MinRows, SmallRows);
+      cfg.qp_min = QpW'(pick(0, 30));
+      cfg.qp_max = QpW'(pick(int'(cfg.qp_min), QpLimit));
     end
+    cfg.qp_row_step = 3'($urandom);
+
+    if (chance(50)) begin
+      stream_cols[stream] = pick(MinCols, SmallCols);
+      stream_rows[stream] = pick(MinRows, SmallRows);
+    end else if (chance(90)) begin
+      stream_cols[stream] = pick(MinCols, 40);
+      stream_rows[stream] = pick(MinRows, 30);
+    end else begin
+      stream_cols[stream] = pick(MinCols, MaxCols);
+      stream_rows[stream] = pick(MinRows, MaxRows);
+    end
+    mbs  = stream_cols[stream] * stream_rows[stream];
+
+    // the target fits some QP inside the limits, now and then none
+    kind = $urandom % 16;
+    if (kind == 0) begin
+      cfg.rc_target = '0;
+    end else if (kind == 1) begin
+      cfg.rc_target = 24'($urandom);
+    end else begin
+      cfg.rc_target = 24'(mbs * pick(20, 600) / 8 + 1);
+    end
+    complexity[stream] = real'(pick(10, 4000));
+
+    kind = $urandom % 8;
+    if (kind == 0) begin
+      cfg.rc_bucket_size = '0;
+    end else if (kind == 1) begin
+      cfg.rc_bucket_size = 28'($urandom);
+    end else begin
+      cfg.rc_bucket_size = 28'(int'(cfg.rc_target) * pick(1, 12));
+    end
+    kind = $urandom % 6;
+    cfg.rc_bucket_high = (kind == 0) ? 7'd0 : (kind == 1) ? 7'd100 : 7'(pick(20, 99));
+    kind = $urandom % 5;
+    cfg.scene_threshold = (kind == 0) ? 16'd0 : (kind == 1) ? 16'($urandom) : 16'(pick(1, 600));
+    sad_level[stream] = pick(0, 2000);
+    stream_cfg[stream] = cfg;
+  endtask
+
+  // picture of the stream's size, typed as the sequencer would
+  task automatic new_picture();
+    stream_e stream;
+    gv_stream_state_t state;
+    int unsigned kind;
+
+    if (pictures_started < 4) begin
+      stream = stream_e'(pictures_started % NumStreams);
+    end else begin
+      stream = stream_e'(chance(75) ? 0 : 1);
+    end
+    if (pictures_started < 2 || chance(4)) new_config(stream);
+
+    // first a sweep of both sides of every picture QP table entry, from a
+    // state that takes the step
+    if (pictures_started < SweepPictures) begin
+      stream = STREAM_MAIN;
+      if (pictures_started == 0) new_config(stream);
+      stream_cfg[stream].rc_enable = 1'b1;
+      stream_cfg[stream].qp_min = '0;
+      stream_cfg[stream].qp_max = QpW'(QpLimit);
+      stream_cfg[stream].rc_target = 24'(pick(1, 2 ** 24 - 1));
+      context_state[stream].ref_valid = 1'b1;
+      context_state[stream].ref_damaged = 1'b0;
+      context_state[stream].skip_next = 1'b0;
+      context_state[stream].pics_since_idr = 16'(pick(1, 1000));
+      context_state[stream].prev_qp = QpW'(pick(12, 39));
+      context_state[stream].bucket_level = chance(50) ? '0 : $urandom;
+      context_state[stream].scene_change = pictures_started >= 2 * NormalFactors;
+      context_state[stream].prev_bytes = 32'
+          ((longint'(sweep_factor(pictures_started / 2)) *
+            target_of(stream_cfg[stream], context_state[stream]) + 31) / 32 - pictures_started % 2);
+    end
+
+    // stream history: reset, random and damaged states now and then
+    kind = (pictures_started < SweepPictures) ? 50 : $urandom % 50;
+    if (kind == 0) begin
+      context_state[stream] = '0;
+    end else if (kind == 1) begin
+      context_state[stream] = random_state();
+    end else if (kind == 2) begin
+      context_state[stream].scene_change = ~context_state[stream].scene_change;
+    end
+    // previous size next to a step of the picture QP table
+    if (pictures_started >= SweepPictures && chance(30)) begin
+      context_state[stream].prev_bytes = 32'(boundary(
+          table_factor(
+              context_state[stream].scene_change
+          ),
+          target_of(
+              stream_cfg[stream], context_state[stream]
+          ),
+          32
+      ));
+      aimed++;
+    end
+    state = context_state[stream];
 
     picture = random_picture();
-    picture.mb_cols = MbXW'(cols);
-    picture.mb_rows = MbRowsW'(rows);
-    if (pictures_started < 4) begin
-      picture.stream = stream_e'(pictures_started % NumStreams);
+    picture.stream = stream;
+    picture.cfg = stream_cfg[stream];
+    picture.mb_cols = MbXW'(stream_cols[stream]);
+    picture.mb_rows = MbRowsW'(stream_rows[stream]);
+    if (!state.ref_valid || state.ref_damaged || pictures_started >= SweepPictures && chance(
+            4
+        )) begin
+      picture.pic_type = PIC_IDR;
+    end else if (state.skip_next) begin
+      picture.pic_type = PIC_P_SKIP;
     end else begin
-      picture.stream = stream_e'($urandom % NumStreams);
+      picture.pic_type = PIC_P;
+    end
+    picture.qp = QpW'(pick(0, QpLimit));
+
+    // illumination steps and scene cuts
+    if (chance(5)) begin
+      lit_pictures[stream] = 1;
+      complexity[stream]   = complexity[stream] * 1.5;
+    end else if (lit_pictures[stream] > 0) begin
+      lit_pictures[stream]--;
     end
 
-    // QP 0 and 51 at the limits, otherwise anywhere inside random limits
-    qp_kind = $urandom % 8;
-    if (qp_kind == 0) begin
-      picture.cfg.qp_min = '0;
-      picture.cfg.qp_max = QpW'(pick(0, QpLimit));
-      picture.qp = '0;
-    end else if (qp_kind == 1) begin
-      picture.cfg.qp_min = QpW'(pick(0, QpLimit));
-      picture.cfg.qp_max = QpW'(QpLimit);
-      picture.qp = QpW'(QpLimit);
+    kind = (pictures_started < SweepPictures) ? 40 : $urandom % 40;
+    if (kind == 0) begin
+      picture_end = END_NONE;
+    end else if (kind == 1) begin
+      picture_end   = END_AT_ONCE;
+      end_after_mbs = pick(1, 30);
+    end else if (kind < 5) begin
+      picture_end   = END_EARLY;
+      end_after_mbs = pick(0, stream_cols[stream] * stream_rows[stream] - 1);
     end else begin
-      picture.cfg.qp_min = QpW'(pick(0, QpLimit));
-      picture.cfg.qp_max = QpW'(pick(int'(picture.cfg.qp_min), QpLimit));
-      picture.qp = QpW'(pick(int'(picture.cfg.qp_min), int'(picture.cfg.qp_max)));
+      picture_end = END_COMPLETE;
     end
 
     event_percent = pick(30, 100);
     if (pictures_started == reset_picture) begin
-      reset_mb = cols + ($urandom % (cols * (rows - 1)));
+      reset_mb = stream_cols[stream] + ($urandom % (stream_cols[stream] *
+                                                   (stream_rows[stream] - 1)));
     end
     pictures_started++;
   endtask
 
-  // effects of the last clock edge on the model
+  // start of the picture in the model
+  task automatic model_start();
+    gv_stream_state_t s;
+    gv_stream_cfg_t   cfg;
+    s   = context_state[picture.stream];
+    cfg = picture.cfg;
+    gv_rc_ref_config(int'(cfg.rc_enable), int'(cfg.rc_target), int'(cfg.rc_bucket_size),
+                     int'(cfg.rc_bucket_high), int'(cfg.scene_threshold), int'(cfg.qp_min),
+                     int'(cfg.qp_max), int'(cfg.qp_row_step));
+    gv_rc_ref_state(int'(s.ref_valid), int'(s.pics_since_idr), int'(s.prev_qp), int'(s.prev_bytes),
+                    int'(s.prev_sad_sum), int'(s.bucket_level), int'(s.scene_change));
+    model_qp = gv_rc_ref_start(int'(picture.pic_type), int'(picture.qp), int'(picture.stream),
+                               int'(picture.mb_rows));
+    analysed = picture.pic_type == PIC_P || (picture.pic_type == PIC_IDR && s.ref_valid);
+    counted_sad_sum = 0;
+    counted_mbs = 0;
+    bits_sent = 0;
+    if (verbose) begin
+      $display("tb_rc: cycle %0d picture %0d stream %0d type %0d %0dx%0d end %s, QP %0d",
+               handshake_cycle, pictures_started, picture.stream, picture.pic_type,
+               picture.mb_cols, picture.mb_rows, picture_end.name(), model_qp);
+    end
+    if (cfg.rc_enable) rc_pictures++;
+    if (picture.pic_type == PIC_P_SKIP) skip_pictures++;
+    if (picture.pic_type == PIC_IDR) idr_pictures++;
+    if (picture_end == END_EARLY || picture_end == END_AT_ONCE) early_pictures++;
+  endtask
+
+  // the picture end: expected state, and the write-back of the sequencer
+  task automatic model_end();
+    gv_stream_state_t s;
+    s = context_state[picture.stream];
+    expected_state = s;
+    expected_state.prev_qp = QpW'(gv_rc_ref_result(ResPrevQp));
+    expected_state.prev_bytes = gv_rc_ref_result(ResPrevBytes);
+    expected_state.bucket_level = gv_rc_ref_result(ResBucketLevel);
+    expected_state.scene_change = gv_rc_ref_result(ResSceneChange) != 0;
+    expected_state.skip_next = gv_rc_ref_result(ResSkipNext) != 0;
+    expected_stream = picture.stream;
+    expect_state = 1'b1;
+    state_cycle = ((cycle - 1 >= handshake_cycle + QpReadyCycles - 1) ? cycle - 1 :
+                   handshake_cycle + QpReadyCycles - 1) + StateCycles;
+    if (verbose) begin
+      $display("tb_rc: cycle %0d picture end, %0d rows, state due at %0d", cycle - 1,
+               model_rows_ended, state_cycle);
+    end
+    if (expected_state.scene_change) scene_reports++;
+    if (expected_state.skip_next) skip_reports++;
+  endtask
+
+  task automatic write_back();
+    gv_stream_state_t state;
+    state = expected_state;
+    state.ref_valid = 1'b1;
+    state.ref_damaged = chance(3);
+    state.pics_since_idr = (picture.pic_type == PIC_IDR) ? '0 : state.pics_since_idr + 1'b1;
+    if (analysed) state.prev_sad_sum = 32'(counted_sad_sum);
+    context_state[expected_stream] = state;
+  endtask
+
+  // effects of the last clock edge on the model, in the order the unit
+  // takes them: setup, then commits, then accounting
   task automatic model_edge();
     if (!rst_n) begin
       model_active = 1'b0;
@@ -202,6 +524,11 @@ module tb_rc;
       setup_pending = 1'b0;
       all_sent = 1'b1;
       rows_answered = 0;
+      ready_rows = 0;
+      ready_rows_at.delete();
+      ready_cycle_at.delete();
+      stale_picture = 1'b0;
+      picture_seen  = 1'b0;
       foreach (context_state[s]) context_state[s] = random_state();
       return;
     end
@@ -209,64 +536,99 @@ module tb_rc;
     if (pic_if.valid && pic_if.ready) begin
       setup_pending = 1'b0;
       model_active = 1'b1;
+      handshake_cycle = cycle - 1;
       model_rows_ended = 0;
-      model_pic_bits = 0;
-      model_start_state = context_state[picture.stream];
       rows_answered = 0;
+      ready_rows = 0;
+      ready_rows_at.delete();
+      ready_cycle_at.delete();
+      ready_rows_at.push_back(int'(picture.mb_rows) < RowLead ? picture.mb_rows : RowLead);
+      ready_cycle_at.push_back(handshake_cycle + QpReadyCycles);
       next_x = 0;
       next_y = 0;
       mbs_sent = 0;
-      all_sent = 1'b0;
+      all_sent = picture_end == END_NONE;
       header_pending = 1'b1;
-    end else if (model_active && acct_if.valid && acct_if.stream == picture.stream) begin
-      model_pic_bits += acct_if.bits;
-      if (acct_if.row_end) model_rows_ended++;
-      if (acct_if.pic_end) begin
-        expected_state = model_start_state;
-        expected_state.prev_qp = picture.qp;
-        expected_state.prev_bytes = 32'(model_pic_bits >> 3);
-        expected_stream = picture.stream;
-        expect_state = 1'b1;
-        model_active = 1'b0;
+      model_start();
+      stale_picture = picture_end == END_NONE;
+      picture_seen  = 1'b1;
+    end else if (model_active) begin
+      if (commit_if.valid) begin
+        gv_rc_ref_commit(int'(commit_if.commit.kind), int'(commit_if.commit.rec.filler),
+                         int'(commit_if.commit.rec.stream), int'(commit_if.commit.rec.zero_sad));
+        if (commit_if.commit.kind == COMMIT_OK && !commit_if.commit.rec.filler &&
+            commit_if.commit.rec.stream == picture.stream && analysed) begin
+          counted_sad_sum += commit_if.commit.rec.zero_sad;
+          counted_mbs++;
+        end
+      end
+      if (acct_if.valid && acct_if.stream == picture.stream) begin
+        gv_rc_ref_acct(int'(acct_if.bits), int'(acct_if.row_end), int'(acct_if.pic_end));
+        bits_sent += acct_if.bits;
+        if (acct_if.row_end) begin
+          if (model_rows_ended + RowLead < picture.mb_rows) begin
+            ready_rows_at.push_back(model_rows_ended + RowLead + 1);
+            ready_cycle_at.push_back(cycle - 1 + RowReadyCycles);
+          end
+          model_rows_ended++;
+        end
+        if (acct_if.pic_end) begin
+          model_active = 1'b0;
+          model_end();
+        end
       end
     end
 
     if (rowqp_if.req_valid && sampled_req_ready) begin
       requests++;
-      if (!request_repeat) rows_answered++;
+      if (!request_repeat) begin
+        answered_qp[rows_answered] = int'(rowqp_if.qp);
+        if (rows_answered > 0 && answered_qp[rows_answered] != answered_qp[rows_answered-1]) begin
+          row_changes++;
+        end
+        rows_answered++;
+      end
       rowqp_if.req_valid = 1'b0;
     end
   endtask
 
   // rate state returned at picture end
   task automatic check_state();
-    if (state_valid !== expect_state) begin
-      report($sformatf("state_valid %b, expected %b", state_valid, expect_state));
-    end else if (expect_state) begin
+    logic due;
+    due = expect_state && cycle == state_cycle;
+    if (state_valid !== due) begin
+      report($sformatf(
+             "state_valid %b, expected %b (due at cycle %0d)", state_valid, due, state_cycle));
+    end else if (due) begin
       if (state_stream !== expected_stream) begin
         report($sformatf("state for stream %0d, expected %0d", state_stream, expected_stream));
       end
       if (state_out !== expected_state) begin
         report($sformatf(
-               "state prev_qp %0d prev_bytes %0d, expected %0d and %0d",
+               "state prev_qp %0d prev_bytes %0d level %0d scene %b skip %b, expected %0d %0d %0d %b %b",
                state_out.prev_qp,
                state_out.prev_bytes,
+               state_out.bucket_level,
+               state_out.scene_change,
+               state_out.skip_next,
                expected_state.prev_qp,
-               expected_state.prev_bytes
+               expected_state.prev_bytes,
+               expected_state.bucket_level,
+               expected_state.scene_change,
+               expected_state.skip_next
                ));
-        $display("  returned %h", state_out);
-        $display("  expected %h", expected_state);
       end
       pictures_done++;
+      write_back();
+      expect_state = 1'b0;
     end
-    if (expect_state) context_state[expected_stream] = expected_state;
-    expect_state = 1'b0;
   endtask
 
   task automatic drive_idle();
     pic_if.valid = 1'b0;
     pic_if.ready = 1'b0;
     acct_if.valid = 1'b0;
+    commit_if.valid = 1'b0;
     rowqp_if.req_valid = 1'b0;
     state_in = ~context_state[picture.stream];
   endtask
@@ -274,10 +636,12 @@ module tb_rc;
   task automatic drive_setup();
     if (setup_pending) begin
       pic_if.ready = chance(60);
-    end else if (!model_active && !expect_state && pictures_started < NumPictures) begin
+    end else if ((!model_active || picture_end == END_NONE && cycle > handshake_cycle + 30) &&
+                 !expect_state && !rowqp_if.req_valid && pictures_started < NumPictures) begin
       if (setup_gap > 0) begin
         setup_gap--;
       end else begin
+        model_active = 1'b0;
         new_picture();
         setup_gap = pick(0, MaxSetupGap);
         setup_pending = 1'b1;
@@ -288,43 +652,109 @@ module tb_rc;
     if (setup_pending) begin
       pic_if.pic = picture;
     end else begin
-      pic_if.pic.qp = QpW'($urandom);
-      pic_if.pic.stream = stream_e'($urandom % NumStreams);
+      pic_if.pic   = random_picture();
       pic_if.ready = chance(50);
     end
     // the wrong stream's state outside the handshake
-    state_in = (pic_if.valid && pic_if.ready) ? context_state[picture.stream] :
-        context_state[~picture.stream];
+    state_in = (pic_if.valid && pic_if.ready) ? context_state[picture.stream] : random_state();
   endtask
 
   // a stage asks for the next row no earlier than one row ahead of the lag,
-  // and now and then for a row it already has
+  // and now and then again for a row that has not ended
   task automatic drive_stage();
+    int unsigned ahead;
     if (rowqp_if.req_valid) return;
     rowqp_if.row = MbYW'($urandom);
 
-    // row 0 asked for before the picture setup is taken must wait for it
-    if (!model_active && setup_pending && chance(20)) begin
+    // row 0 asked for before the first setup after reset must wait for it
+    if (!picture_seen && setup_pending && chance(20)) begin
       rowqp_if.req_valid = 1'b1;
       rowqp_if.row = '0;
-      request_repeat = 1'b0;
+      request_repeat = 1'b1;
       early_requests++;
       return;
     end
 
+    // beyond the lag only where the rows will end, as in a stage whose
+    // picture is never closed early
     if (!model_active || all_sent) return;
-    if (rows_answered < int'(picture.mb_rows) && rows_answered <= model_rows_ended + RowLead + 1 &&
+    ahead = picture_end == END_COMPLETE ? 2 : 0;
+    if (rows_answered < int'(picture.mb_rows) && rows_answered < model_rows_ended + RowLead + ahead &&
         chance(
             40
         )) begin
       rowqp_if.req_valid = 1'b1;
       rowqp_if.row = MbYW'(rows_answered);
       request_repeat = 1'b0;
-    end else if (rows_answered > 0 && chance(5)) begin
+    end else if (rows_answered > model_rows_ended && chance(5)) begin
       rowqp_if.req_valid = 1'b1;
-      rowqp_if.row = MbYW'($urandom % rows_answered);
+      rowqp_if.row = MbYW'(pick(model_rows_ended, rows_answered - 1));
       request_repeat = 1'b1;
       repeats++;
+    end
+  endtask
+
+  // size of a coded MB at the row's QP, halving every 6 QP
+  function automatic int unsigned mb_bits(input stream_e stream, input int qp);
+    real size;
+    int unsigned kind;
+    kind = $urandom % 256;
+    if (kind < 40) return 0;
+    if (kind == 255) return MaxEventBits;
+    size = complexity[stream] * (2.0 ** ((26.0 - real'(qp)) / 6.0));
+    if (lit_pictures[stream] > 0) size = size * 6.0;
+    size = size * real'(pick(25, 175)) / 100.0;
+    if (size > real'(MaxEventBits)) return MaxEventBits;
+    return int'(size);
+  endfunction
+
+  function automatic logic [SadW-1:0] mb_sad(input stream_e stream);
+    int unsigned level;
+    level = sad_level[stream];
+    if (lit_pictures[stream] > 0) level = level * 8 + 4000;
+    return SadW'(pick(level / 2, level + level / 2 + 1));
+  endfunction
+
+  task automatic drive_commit(input logic own);
+    commit_if.valid = 1'b1;
+    commit_if.commit.kind = chance(85) ? COMMIT_OK : commit_kind_e'($urandom % 4);
+    commit_if.commit.rec.filler = chance(5);
+    commit_if.commit.rec.stream = own ? picture.stream : stream_e'(~picture.stream);
+    commit_if.commit.rec.zero_sad = mb_sad(picture.stream);
+  endtask
+
+  // bits or SAD of a row's last MB next to a boundary of the row table, the
+  // high mark or the scene threshold
+  task automatic aim_event();
+    gv_stream_state_t state;
+    gv_stream_cfg_t cfg;
+    longint unsigned wanted;
+    longint signed sad;
+    state = context_state[picture.stream];
+    cfg   = picture.cfg;
+    if (!acct_if.pic_end) begin
+      wanted = boundary(row_factor(), target_of(cfg, state) * (next_y + 1), 2 * picture.mb_rows);
+      if (wanted >= bits_sent && wanted - bits_sent <= MaxEventBits) begin
+        acct_if.bits = 19'(wanted - bits_sent);
+        aimed++;
+      end
+      return;
+    end
+    if (chance(50)) begin
+      wanted = (longint'(cfg.rc_bucket_high) * cfg.rc_bucket_size) / 100 + $urandom % 2;
+      wanted = 8 * (wanted + cfg.rc_target - state.bucket_level);
+      if (wanted >= bits_sent && wanted - bits_sent <= MaxEventBits) begin
+        acct_if.bits = 19'(wanted - bits_sent);
+        aimed++;
+      end
+    end else if (commit_if.commit.kind == COMMIT_OK && !commit_if.commit.rec.filler &&
+                 commit_if.commit.rec.stream == picture.stream) begin
+      sad = longint'(state.prev_sad_sum) - longint'(counted_sad_sum) - 1 + $urandom % 3;
+      sad += (chance(50) ? 1 : -1) * longint'(cfg.scene_threshold) * (counted_mbs + 1);
+      if (sad >= 0 && sad < 2 ** SadW) begin
+        commit_if.commit.rec.zero_sad = SadW'(sad);
+        aimed++;
+      end
     end
   endtask
 
@@ -343,25 +773,60 @@ module tb_rc;
     acct_if.mb_y = MbYW'($urandom);
     acct_if.bytes = 16'($urandom);
     acct_if.bits = 19'($urandom);
+    commit_if.valid = 1'b0;
+    commit_if.commit = random_commit();
 
-    // slice headers, then MBs in raster order once their row has a QP
     if (model_active && !all_sent && chance(event_percent)) begin
+      // closed at once, before the rows have a QP
+      if (picture_end == END_AT_ONCE && cycle >= handshake_cycle + end_after_mbs) begin
+        acct_if.valid = 1'b1;
+        acct_if.stream = picture.stream;
+        acct_if.bits = 19'(pick(0, 4000));
+        acct_if.pic_end = 1'b1;
+        all_sent = 1'b1;
+        if (chance(50)) drive_commit(1'b1);
+        return;
+      end
+      if (picture_end == END_AT_ONCE) return;
+
+      // an early close codes the rest of the picture in one last event
+      if (picture_end == END_EARLY && mbs_sent == end_after_mbs) begin
+        acct_if.valid = 1'b1;
+        acct_if.stream = picture.stream;
+        acct_if.bits = 19'(pick(0, 60000));
+        acct_if.pic_end = 1'b1;
+        all_sent = 1'b1;
+        return;
+      end
+
+      // parameter sets and slice headers
       if (header_pending || chance(2)) begin
         acct_if.valid  = 1'b1;
         acct_if.stream = picture.stream;
         acct_if.bits   = 19'(pick(0, 2000));
         header_pending = 1'b0;
+        if (chance(30)) drive_commit(1'b1);
         return;
       end
+
+      // replays and commits that carry no MB bits
+      if (chance(3)) begin
+        drive_commit(chance(90));
+        return;
+      end
+
+      // MBs in raster order once their row has a QP
       if (rows_answered > next_y) begin
         acct_if.valid = 1'b1;
         acct_if.stream = picture.stream;
         acct_if.mb_valid = 1'b1;
         acct_if.mb_addr = MbAddrW'(next_y * cols + next_x);
         acct_if.mb_y = MbYW'(next_y);
-        acct_if.bits = 19'(random_bits());
+        acct_if.bits = 19'(mb_bits(picture.stream, answered_qp[next_y]));
         acct_if.row_end = next_x == cols - 1;
         acct_if.pic_end = acct_if.row_end && next_y == rows - 1;
+        drive_commit(chance(97));
+        if (acct_if.row_end && chance(30)) aim_event();
         mbs_sent++;
         if (acct_if.pic_end) all_sent = 1'b1;
         if (acct_if.row_end) begin
@@ -374,8 +839,9 @@ module tb_rc;
       end
     end
 
-    // the other stream's events pass by, with any flags
-    if (chance(4)) begin
+    // the other stream's events pass by, with any flags, but none reach a
+    // picture that never ends
+    if (!stale_picture && chance(4)) begin
       acct_if.valid = 1'b1;
       acct_if.stream = stream_e'(~picture.stream);
       acct_if.mb_valid = chance(50);
@@ -383,9 +849,10 @@ module tb_rc;
       acct_if.pic_end = chance(20);
       foreign_events++;
     end
+    if (chance(4)) drive_commit(1'b0);
   endtask
 
-  // drive one cycle, then check the answer to the row request
+  // drive one cycle
   task automatic drive_cycle();
     logic reset_now;
     if (reset_hold > 0) begin
@@ -394,21 +861,20 @@ module tb_rc;
       if (reset_hold > 0) begin
         rst_n = 1'b0;
       end else begin
-        // picture setup in the first cycle after reset
+        // picture setup offered in the first cycle after reset
         rst_n = 1'b1;
         new_picture();
         setup_gap = pick(0, MaxSetupGap);
         setup_pending = 1'b1;
         pic_if.valid = 1'b1;
-        pic_if.ready = 1'b1;
+        pic_if.ready = chance(50);
         pic_if.pic = picture;
         state_in = context_state[picture.stream];
       end
       return;
     end
 
-    // the reset waits for a cycle with no request held, so that it meets an
-    // answerable request for row 0
+    // the reset waits for a cycle with no request held
     reset_now = !reset_done && model_active && pictures_started == reset_picture + 1 &&
         mbs_sent >= reset_mb && !rowqp_if.req_valid;
 
@@ -424,14 +890,17 @@ module tb_rc;
       rowqp_if.req_valid = 1'b1;
       rowqp_if.row = '0;
       request_repeat = 1'b1;
+      early_requests++;
       reset_done = 1'b1;
       $display("tb_rc: reset at cycle %0d after %0d MBs of %0dx%0d", cycle, mbs_sent,
                picture.mb_cols, picture.mb_rows);
     end
   endtask
 
+  // answer to the row request in the cycle just driven
   task automatic check_request();
     logic expected_ready;
+    int   expected_qp;
     sampled_req_ready = rowqp_if.req_ready;
     if (!rst_n) begin
       if (rowqp_if.req_ready !== 1'b0 || state_valid !== 1'b0) begin
@@ -441,8 +910,14 @@ module tb_rc;
       end
       return;
     end
+
+    while (ready_cycle_at.size() > 0 && ready_cycle_at[0] <= cycle) begin
+      ready_rows = ready_rows_at.pop_front();
+      void'(ready_cycle_at.pop_front());
+    end
+
     if (!rowqp_if.req_valid) return;
-    expected_ready = model_active && int'(rowqp_if.row) < model_rows_ended + RowLead;
+    expected_ready = picture_seen && int'(rowqp_if.row) < ready_rows;
     if (rowqp_if.req_ready !== expected_ready) begin
       report($sformatf(
              "row %0d req_ready %b with %0d rows ended, expected %b",
@@ -453,16 +928,31 @@ module tb_rc;
              ));
     end
     if (!expected_ready) request_waits++;
-    if (rowqp_if.req_ready && rowqp_if.qp !== picture.qp) begin
-      report($sformatf("row %0d QP %0d, expected %0d", rowqp_if.row, rowqp_if.qp, picture.qp));
+    if (verbose && !expected_ready && request_waits % 1000 == 0) begin
+      $display("tb_rc: cycle %0d row %0d waits, %0d ready, %0d ended, %0d answered, active %b",
+               cycle, rowqp_if.row, ready_rows, model_rows_ended, rows_answered, model_active);
+    end
+    if (rowqp_if.req_ready) begin
+      expected_qp = gv_rc_ref_row_qp(int'(rowqp_if.row));
+      if (int'(rowqp_if.qp) != expected_qp) begin
+        report($sformatf(
+               "row %0d QP %0d, expected %0d (picture QP %0d)",
+               rowqp_if.row,
+               rowqp_if.qp,
+               expected_qp,
+               model_qp
+               ));
+      end
     end
   endtask
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    verbose = $test$plusargs("verbose");
     void'($urandom(seed));
     reset_picture = pick(3, NumPictures - 3);
     foreach (context_state[s]) context_state[s] = random_state();
+    foreach (lit_pictures[s]) lit_pictures[s] = 0;
     picture = '0;
     pic_if.pic = '0;
     rowqp_if.row = '0;
@@ -474,6 +964,7 @@ module tb_rc;
     acct_if.pic_end = 1'b0;
     acct_if.bytes = '0;
     acct_if.bits = '0;
+    commit_if.commit = '0;
     drive_idle();
 
     forever begin
@@ -481,12 +972,8 @@ module tb_rc;
       cycle++;
       model_edge();
       check_state();
-      if (pictures_started >= NumPictures && !model_active && !setup_pending && !expect_state &&
+      if (pictures_started >= NumPictures && (!model_active || picture_end == END_NONE) && !setup_pending && !expect_state &&
           reset_hold == 0 && rst_n) begin
-        if (pictures_done + 1 != pictures_started) begin
-          report($sformatf("%0d pictures completed of %0d started", pictures_done, pictures_started
-                 ));
-        end
         finish_test();
       end
       drive_cycle();
@@ -498,7 +985,8 @@ module tb_rc;
   // watchdog
   always @(posedge clk) begin
     if (cycle > WatchdogCycles) begin
-      report($sformatf("watchdog expired, %0d of %0d pictures done", pictures_done, NumPictures));
+      report($sformatf("watchdog expired, %0d of %0d pictures reported", pictures_done, NumPictures
+             ));
       finish_test();
     end
   end

@@ -1,0 +1,224 @@
+module gv_rc_end
+  import gv_pkg::*;
+  import gv_rc_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             go,
+    input  logic                             rc_enable,
+    input  pic_type_e                        pic_type,
+    input  stream_e                          stream,
+    input  logic                             complete,
+    input  logic                             analysed,
+    input  logic                             after_idr,
+    input  logic             [      QpW-1:0] pic_qp,
+    input  logic             [    BitsW-1:0] pic_bits,
+    input  logic             [  SadSumW-1:0] sad_sum,
+    input  logic             [SadCountW-1:0] sad_count,
+    input  logic             [  TargetW-1:0] target,
+    input  logic             [  BucketW-1:0] bucket_size,
+    input  logic             [    HighW-1:0] bucket_high,
+    input  logic             [   SceneW-1:0] scene_threshold,
+    input  gv_stream_state_t                 state_in,
+    output logic                             state_valid,
+    output stream_e                          state_stream,
+    output gv_stream_state_t                 state_out
+);
+
+  localparam int unsigned SumW = BucketLevelW + 2;
+  localparam int unsigned DiffW = SadSumW + 1;
+  localparam int unsigned HundredW = BucketW + 7;
+  localparam int unsigned MarkW = BucketW + HighW;
+  localparam int unsigned SceneProductW = SceneW + SadCountW;
+  localparam int unsigned Stages = 6;
+
+  // report context, taken at go and carried to the output
+  typedef enum logic [1:0] {
+    REPORT_OFF,
+    REPORT_SKIP_ONLY,
+    REPORT_CLOSED,
+    REPORT_COMPLETE
+  } report_e;
+
+  logic             [   Stages-1:0] valid;
+  report_e                          kind;
+  stream_e                          stream_q;
+  logic                             p_picture;
+  logic                             analysed_q;
+  logic                             after_idr_q;
+  logic             [      QpW-1:0] pic_qp_q;
+  logic             [         31:0] bytes;
+  logic             [  TargetW-1:0] target_q;
+  logic             [  BucketW-1:0] bucket_size_q;
+  logic             [    HighW-1:0] bucket_high_q;
+  logic             [   SceneW-1:0] scene_threshold_q;
+  logic             [SadCountW-1:0] sad_count_q;
+  gv_stream_state_t                 state_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid <= '0;
+    end else begin
+      valid <= {valid[Stages-2:0], go};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (go) begin
+      if (!rc_enable) begin
+        kind <= REPORT_OFF;
+      end else if (pic_type == PIC_P_SKIP) begin
+        kind <= REPORT_SKIP_ONLY;
+      end else if (!complete) begin
+        kind <= REPORT_CLOSED;
+      end else begin
+        kind <= REPORT_COMPLETE;
+      end
+      stream_q <= stream;
+      p_picture <= pic_type == PIC_P;
+      analysed_q <= analysed;
+      after_idr_q <= after_idr;
+      pic_qp_q <= pic_qp;
+      bytes <= pic_bits >> 3;
+      target_q <= target;
+      bucket_size_q <= bucket_size;
+      bucket_high_q <= bucket_high;
+      scene_threshold_q <= scene_threshold;
+      sad_count_q <= sad_count;
+      state_q <= state_in;
+    end
+  end
+
+  // bucket level: add the bytes, take the target, clamp to 0 and the size
+  logic signed [SumW-1:0] level_sum;
+  logic signed [SumW-1:0] level_raw;
+  logic [BucketLevelW-1:0] level;
+
+  always_ff @(posedge clk) begin
+    if (valid[0]) begin
+      level_sum <= SumW'(state_q.bucket_level) + SumW'(bytes);
+    end
+    if (valid[1]) begin
+      level_raw <= level_sum - SumW'(target_q);
+    end
+    if (valid[2]) begin
+      if (level_raw < 0) begin
+        level <= '0;
+      end else if (level_raw > $signed(SumW'(bucket_size_q))) begin
+        level <= BucketLevelW'(bucket_size_q);
+      end else begin
+        level <= BucketLevelW'(level_raw);
+      end
+    end
+  end
+
+  // high mark: 100 times the level against the high percentage of the size
+  logic [HundredW-1:0] level_x64;
+  logic [HundredW-1:0] level_x36;
+  logic [HundredW-1:0] level_x100;
+  logic [   MarkW-1:0] mark;
+  logic                over_mark;
+
+  always_ff @(posedge clk) begin
+    if (valid[3]) begin
+      level_x64 <= HundredW'(level) << 6;
+      level_x36 <= (HundredW'(level) << 5) + (HundredW'(level) << 2);
+    end
+    if (valid[4]) begin
+      level_x100 <= level_x64 + level_x36;
+    end
+  end
+
+  gv_rc_mul #(
+      .AW(BucketW),
+      .BW(HighW)
+  ) u_mark_mul (
+      .clk    (clk),
+      .a      (bucket_size_q),
+      .b      (bucket_high_q),
+      .product(mark)
+  );
+
+  assign over_mark = (bucket_high_q != '0) && (level_x100 > HundredW'(mark));
+
+  // scene change: the SAD sum against the previous one, per counted MB
+  logic signed [        DiffW-1:0] sad_diff;
+  logic        [      SadSumW-1:0] sad_distance;
+  logic        [SceneProductW-1:0] scene_limit;
+  logic                            scene_sad;
+
+  always_ff @(posedge clk) begin
+    if (go) begin
+      sad_diff <= DiffW'(sad_sum) - DiffW'(state_in.prev_sad_sum);
+    end
+    if (valid[0]) begin
+      sad_distance <= SadSumW'((sad_diff < 0) ? -sad_diff : sad_diff);
+    end
+    if (valid[2]) begin
+      scene_sad <= analysed_q && (scene_threshold_q != '0) &&
+          (sad_distance > SadSumW'(scene_limit));
+    end
+  end
+
+  gv_rc_mul #(
+      .AW(SceneW),
+      .BW(SadCountW)
+  ) u_scene_mul (
+      .clk    (clk),
+      .a      (scene_threshold_q),
+      .b      (sad_count_q),
+      .product(scene_limit)
+  );
+
+  // returned state
+  logic             report_valid;
+  stream_e          report_stream;
+  gv_stream_state_t report;
+
+  always_comb begin
+    report = state_q;
+    unique case (kind)
+      REPORT_OFF: begin
+        report.prev_qp = pic_qp_q;
+        report.prev_bytes = bytes;
+        report.scene_change = 1'b0;
+        report.skip_next = 1'b0;
+      end
+      REPORT_SKIP_ONLY: begin
+        report.bucket_level = level;
+        report.skip_next = 1'b0;
+      end
+      REPORT_CLOSED: begin
+        report.prev_qp = pic_qp_q;
+        report.bucket_level = level;
+        report.skip_next = 1'b0;
+      end
+      default: begin
+        report.prev_qp = pic_qp_q;
+        report.prev_bytes = bytes;
+        report.bucket_level = level;
+        report.scene_change = scene_sad || (p_picture && after_idr_q);
+        report.skip_next = p_picture && over_mark;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      report_valid <= 1'b0;
+    end else begin
+      report_valid <= valid[Stages-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid[Stages-1]) begin
+      report_stream <= stream_q;
+      state_out <= report;
+    end
+  end
+
+  assign state_valid  = rst_n && report_valid;
+  assign state_stream = report_stream;
+
+endmodule

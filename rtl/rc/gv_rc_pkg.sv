@@ -1,0 +1,22 @@
+package gv_rc_pkg;
+  import gv_pkg::*;
+
+  // field widths of the stream configuration and state
+  localparam int unsigned TargetW = 24;
+  localparam int unsigned BucketW = 28;
+  localparam int unsigned HighW = 7;
+  localparam int unsigned SceneW = 16;
+  localparam int unsigned StepW = 3;
+  localparam int unsigned BucketLevelW = 32;
+  localparam int unsigned BitsW = 32;
+  localparam int unsigned AcctBitsW = 19;
+  localparam int unsigned SadSumW = 32;
+  localparam int unsigned SadCountW = MbAddrW;
+
+  // signed QP arithmetic: a QP, a step of up to 12 and a row step of up to 7
+  localparam int unsigned SQpW = QpW + 3;
+
+  // rows 0 and 1 take the picture QP, row r + 2 is set at the end of row r
+  localparam int unsigned RowLead = 2;
+  localparam int unsigned QpSlots = 4;
+endpackage
