@@ -305,7 +305,8 @@ writer:
 
 * ``COMMIT_OK`` commits the MB. The neighbour data, the unfiltered
   reconstruction, the QP predictor, the pre-analysis statistics and the
-  motion map byte are updated.
+  motion map byte are updated. The commit of the last MB of a row ends the
+  row for rate control.
 * ``COMMIT_REPLAY_CAP`` closes the slice, and the MB is run again as the
   first MB of a new slice.
 * ``COMMIT_REPLAY_PCM`` runs the MB again with ``force_pcm``.
@@ -395,6 +396,8 @@ object and stay valid until the stream's next encode or free.
      - RING_WRPTR after the picture is published
    * - ``state``, ``noise_floor``, ``bucket_level``
      - the STATE, NOISE_FLOOR and BUCKET_LEVEL registers after the job
+   * - ``pic_qp``, ``row_qp``
+     - the picture QP and the QP of every MB row, as rate control set them
    * - ``nal``
      - the ``bytes`` bytes that the picture writes to the ring, from
        ``ring_start`` on, before the wrap
@@ -437,6 +440,24 @@ reconstructs them that way, so its reconstruction of such a picture equals
 the encoder's buffer and differs from what a decoder shows. ``recon_complete``
 is then clear, and the stream's next picture is IDR.
 
+Rate control
+~~~~~~~~~~~~
+
+``gv_enc_rc.c`` follows the section Rate rules of the Rate control
+document. At picture setup it takes the stream state as the job found it,
+derives the effective target and the picture QP, and gives every row that
+QP. Every MB record of row ``r`` carries ``row_qp[r]``, and the first MB of
+a slice gives the slice its QP. When the last MB of row ``r`` commits, the
+QP of row ``r + 2`` is set from the bits of the picture accounted up to that
+MB. These are 8 times the bytes already written (the parameter sets,
+finished slice NAL units, and the start code, header byte and full RBSP
+bytes of the open slice after emulation prevention) plus the bits of the
+open slice that do not fill a byte yet. The bits of a pending skip run are
+not written yet and do not count. At the end of the picture the rate fields
+of the state are written as the rules give them, with the SAD sum and MB
+count that pre-analysis counted. A picture is complete when it ends with
+status OK.
+
 Rules fixed by the model
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -451,6 +472,11 @@ Where the documents leave a detail open, the model uses the rules below.
   sequencer starts a cap replay with only ``run_first_in_slice``. It is coded
   again and falls back to I_PCM once more if it still exceeds 3,200 bits.
 * ``idr_pic_id`` counts modulo 65536.
+* A slice opened by an early close takes the job's QP (``pic.qp``), also
+  under rate control, because the writer's picture setup holds the job's QP
+  and not the QP that rate control derives.
+* An emulation prevention byte is accounted with the RBSP byte that follows
+  the two zero bytes, because only that byte decides it.
 
 The documents fix these consequences, which the model repeats:
 
@@ -473,13 +499,31 @@ NAL unit against the cap. Options set the QP, the IDR period, forced IDR
 pictures, the slice cap, the pre-analysis gains, offsets, percentile and
 floor clamp, the wake threshold, an ROI mask, aborts (also at a cap replay),
 the ring's free space per picture and skip-only pictures. ``--replays``
-lists the writer's replays.
+lists the writer's replays. ``--rc TARGET,BUCKET,BUCKET_HIGH,SCENE_THRESHOLD``
+sets MODE.RC_EN with RC_TARGET, RC_BUCKET and RC_CTRL, and ``--qp-limits
+MIN,MAX,STEP`` sets QP_LIMITS (0, 51 and 0 by default). The job QP
+(``--qp``) then sets the QP of the first picture and of slices opened by an
+early close. ``--rate-trace``
+prints the picture QP, effective target, row QPs with the bits accounted at
+each row end, and the rate state after every picture.
+
+``--rate-check STEP_PIC`` measures the targets of the rate requirement over
+the pictures encoded and fails when one is missed: the total size must lie
+within 5% of the target times the picture count, and every picture from
+the fifth after the illumination step at ``STEP_PIC`` to the last must lie
+within 15% of the target. Skip-only pictures count like any other. A
+``STEP_PIC`` of -1 checks the total alone. The driver also prints the first
+picture after the step that lies within 15%, and how many pictures lie
+outside 15% before the step (from picture 5) and after it.
 
 ``--selftest N`` compares the encoder model with the other references on N
 random pictures: the integer search and sub-pel refinement with
 ``gv_ime_model_mb`` and ``gv_fme_model_mb``, the intra mode decision with
 ``gv_intra_ref_mb``, and, on 20 N random MBs, the S3 residual path with
-``gv_s3_ref_mb``.
+``gv_s3_ref_mb``. It also checks the rate rules on values worked out by hand:
+the effective target, a normal and a recomputed picture step, a row step
+held to QP_LIMITS.ROW_STEP, a skip-only picture, the bucket at its size with
+a skip-only request, a scene change, an early close and rate control off.
 
 .. code-block:: sh
 
@@ -496,10 +540,15 @@ random pictures: the integer search and sub-pel refinement with
 
 The test content comes from ``dv/tests/cases``. ``gen_cases.py`` writes
 NumPy sequences (a moving figure over a noisy scene, a sub-pel pan, a static
-scene with Gaussian noise, an illumination step, a growing flare, uniform
-noise, all-zero and saturated pictures), and ``lavfi_cases.sh`` writes the
-same kinds of content from ffmpeg's lavfi sources and its noise filter. Both
-take the output folder on the command line.
+scene with Gaussian noise, an illumination step, a whole-pel pan with an
+illumination step, a growing flare, uniform noise, all-zero and saturated
+pictures), and ``lavfi_cases.sh`` writes the same kinds of content from
+ffmpeg's lavfi sources and its noise filter. Both take the output folder on
+the command line. The illumination step comes half way through the
+sequence, or at ``--step-at`` in ``gen_cases.py``. The pans with a step
+(``pan_step`` and ``lavfi_pan_step``) cost bits in every picture, so that
+rate control has something to steer, while the static scenes code almost
+every MB as P_Skip at any QP.
 
 Results
 ~~~~~~~
@@ -537,6 +586,196 @@ all.
      - two skip-only pictures, with an ROI mask and a wake threshold
 
 Sequences of 30 pictures at 176x144 (with and without a cap), 640x480 and
-1920x1080 (with a cap of 4,000 bytes) pass the same check. The self-test
+1920x1080 (with a cap of 4,000 bytes) pass the same check.
+
+With rate control on, the same check passes on 539 runs: the 17 NumPy and
+lavfi contents of 8 pictures at 64x64 and 176x144 (NumPy also at 100x70)
+and of 60 pictures at 64x64 and 176x144, each with the seven settings
+below. Targets and bucket sizes are given in bytes per MB. The smallest
+target drives the QP to its maximum and makes the bucket ask for skip-only
+pictures, and the target of 100,000 bytes drives the QP to its minimum.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 16 14 28
+
+   * - Target, bucket (bytes per MB)
+     - BUCKET_HIGH, SCENE_THRESHOLD
+     - QP limits, row step
+     - First QP
+     - Other options
+   * - 3, 12
+     - 60, 1000
+     - 0 to 51, 2
+     - 30
+     -
+   * - 15, 60
+     - 80, 2000
+     - 10 to 45, 1
+     - 20
+     -
+   * - 0.5 plus 1 byte, 4
+     - 30, 500
+     - 0 to 51, 7
+     - 40
+     -
+   * - 40, 400
+     - 90, 100
+     - 0 to 51, 4
+     - 26
+     - cap 800
+   * - 100,000 and 200,000 bytes
+     - 50, 3000
+     - 0 to 51, 3
+     - 26
+     - cap 1234, IDR period 7
+   * - 8, 8
+     - 50, 0
+     - 20 to 24, 3
+     - 30
+     - cap 900, aborts after 17 MBs and at the cap replay of MB 6, a
+       forced skip-only picture
+   * - 5, 20
+     - 70, 1500
+     - 5 to 40, 2
+     - 30
+     - ring space 705 and 1,300 bytes, a forced IDR picture
+
+The rate targets of the requirements were measured on the model, not on the
+RTL, with 60 pictures and an illumination step at picture 30, a bucket of
+four times the target, BUCKET_HIGH 80, QP limits 10 to 45 with a row step of
+2 and a first QP of 30. The NumPy pans were made with noise of 4 (the
+default) and 8 luma levels. The last column gives, for pictures 5 to 29 at
+a fixed QP of 30, how many differ by more than 15% from their own mean,
+which is the spread of the content itself.
+
+.. code-block:: sh
+
+   python3 dv/tests/cases/gen_cases.py cases --size 176x144 --frames 60 \
+       --case pan_step --sigma 8
+   build/model/gv_enc_model_main --input cases/pan_step_176x144.nv12 \
+       --size 176x144 --qp 30 --rc 1500,6000,80,0 --qp-limits 10,45,2 \
+       --rate-check 30
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 9 9 10 10 10 16 14
+
+   * - Content
+     - Target
+     - Scene
+     - Total
+     - First in 15%
+     - In 15% from
+     - Outside 15% before, after
+     - Fixed QP spread
+   * - ``pan_step`` 176x144, noise 4
+     - 600
+     - 0
+     - +0.09%
+     - 32
+     - 37
+     - 11, 1
+     - 17 of 25
+   * - ``pan_step`` 176x144, noise 4
+     - 600
+     - 2000
+     - -0.40%
+     - 33
+     - 55
+     - 11, 3
+     - 17 of 25
+   * - ``pan_step`` 176x144, noise 8
+     - 1500
+     - 0
+     - -1.34%
+     - 30
+     - 34
+     - 5, 0
+     - 0 of 25
+   * - ``pan_step`` 176x144, noise 8
+     - 1500
+     - 2000
+     - -0.74%
+     - 30
+     - 51
+     - 5, 1
+     - 0 of 25
+   * - ``lavfi_pan_step`` 176x144
+     - 800
+     - 0
+     - -0.08%
+     - 35
+     - never
+     - 8, 5
+     - 4 of 25
+   * - ``lavfi_pan_step`` 176x144
+     - 800
+     - 2000
+     - -0.31%
+     - 35
+     - never
+     - 8, 6
+     - 4 of 25
+   * - ``pan_step`` 64x64, noise 4
+     - 110
+     - 0
+     - -0.23%
+     - 34
+     - 59
+     - 16, 18
+     - 10 of 25
+   * - ``pan_step`` 64x64, noise 4
+     - 110
+     - 2000
+     - +0.15%
+     - 36
+     - never
+     - 16, 14
+     - 10 of 25
+   * - ``pan_step`` 64x64, noise 8
+     - 340
+     - 0
+     - -1.32%
+     - 33
+     - 59
+     - 3, 7
+     - 0 of 25
+   * - ``pan_step`` 64x64, noise 8
+     - 340
+     - 2000
+     - -1.35%
+     - 34
+     - never
+     - 3, 9
+     - 0 of 25
+   * - ``lavfi_pan_step`` 64x64
+     - 160
+     - 0
+     - -3.34%
+     - 36
+     - never
+     - 14, 19
+     - 23 of 25
+   * - ``lavfi_pan_step`` 64x64
+     - 160
+     - 2000
+     - -2.05%
+     - 35
+     - never
+     - 14, 19
+     - 23 of 25
+
+The total stays within 5% of the target in every run. The picture size
+returns to within 15% of the target within five pictures and stays there
+only for the steady NumPy pan at 176x144 without scene detection. In the
+other runs single pictures leave the band before the step as well as after
+it, because the normal table lets the QP alternate between two neighbours
+about 12% apart in size, the row steps add their own spread, and some
+contents vary by more than 15% at a fixed QP. With scene detection on, the
+picture after the step is coded at a QP recomputed from the step picture,
+whose size comes mostly from its intra MBs, so it falls far below the
+target (119 bytes against 600 in the noise 4 run at 176x144), and the
+second recomputation then overshoots (810 bytes). The self-test
 with 500 random pictures (10,000 residual MBs) finds no difference between
 the encoder model and the other references.

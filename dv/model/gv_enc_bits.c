@@ -329,3 +329,8 @@ void gv_enc_writer_load(gv_enc_writer_t *w, const gv_enc_writer_mark_t *mark) {
   w->slices = mark->slices;
   w->out_size = mark->out_size;
 }
+
+long long gv_enc_writer_bits(const gv_enc_writer_t *w) {
+  if (!w->in_slice) return 8LL * w->out_size;
+  return 8LL * (w->out_size + 5 + w->ep_bytes) + (w->bits & 7);
+}

@@ -119,6 +119,10 @@ typedef struct {
 void gv_enc_writer_save(const gv_enc_writer_t *w, gv_enc_writer_mark_t *mark);
 void gv_enc_writer_load(gv_enc_writer_t *w, const gv_enc_writer_mark_t *mark);
 
+/* bits of the picture accounted so far: the bytes written after emulation prevention, and the
+   bits of the open slice that do not fill a byte yet */
+long long gv_enc_writer_bits(const gv_enc_writer_t *w);
+
 /* whole-model state shared by the picture loop and the MB pass */
 enum { GV_ENC_HIST_BINS = 64 };
 
@@ -154,7 +158,49 @@ typedef struct {
   int qp;
   long long ring_size;
   long long ring_free;
+
+  /* rate control */
+  int rc_enable;
+  int qp_min;
+  int qp_max;
+  int row_step;
+  long long rc_target;
+  long long rc_bucket;
+  int bucket_high;
+  int scene_threshold;
 } gv_enc_params_t;
+
+/* rate control of one picture */
+enum { GV_ENC_ROWS_MAX = 128 };
+
+typedef struct {
+  int pic_qp;
+  int fixed_rows;
+  long long effective_target;
+  int rows;
+  int32_t row_qp[GV_ENC_ROWS_MAX];
+  long long row_bits[GV_ENC_ROWS_MAX];
+} gv_enc_rc_t;
+
+void gv_enc_rc_start(gv_enc_rc_t *rc, const gv_enc_params_t *prm, const gv_model_state_t *start,
+                     int pic_type);
+
+/* end of MB row `row`, with the bits of the picture accounted up to and including its last MB */
+void gv_enc_rc_row_end(gv_enc_rc_t *rc, const gv_enc_params_t *prm, int row, long long bits);
+
+/* rate fields of the stream state after the picture; start is the state at picture setup */
+typedef struct {
+  int pic_type;
+  int complete;
+  long long bytes;
+  int analysed;
+  uint32_t sad_sum;
+  int counted;
+} gv_enc_rc_result_t;
+
+void gv_enc_rc_finish(const gv_enc_rc_t *rc, const gv_enc_params_t *prm,
+                      const gv_model_state_t *start, const gv_enc_rc_result_t *result,
+                      gv_model_state_t *st);
 
 /* one pass of one MB through S1 to S4 */
 typedef struct {
@@ -228,6 +274,7 @@ struct gv_model_stream {
   gv_enc_pic_t rec;
   gv_enc_writer_t writer;
   gv_enc_mb_t pass;
+  gv_enc_rc_t rc;
 
   int mb_capacity;
   gv_enc_nbr_t *nbr;

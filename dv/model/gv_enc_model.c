@@ -58,6 +58,14 @@ static void decode_params(const gv_model_job_t *job, gv_enc_params_t *prm) {
   prm->force_idr = field(job->job_ctrl, 1, 1);
   prm->qp = field(job->job_ctrl, 8, 6);
   prm->ring_size = job->ring_size;
+  prm->rc_enable = field(job->mode, 2, 1);
+  prm->qp_min = field(job->qp_limits, 0, 6);
+  prm->qp_max = field(job->qp_limits, 8, 6);
+  prm->row_step = field(job->qp_limits, 16, 3);
+  prm->rc_target = field(job->rc_target, 0, 24);
+  prm->rc_bucket = field(job->rc_bucket, 0, 28);
+  prm->bucket_high = field(job->rc_ctrl, 0, 7);
+  prm->scene_threshold = field(job->rc_ctrl, 16, 16);
 
   /* free space from the pointers, wrap bits included */
   long long read_offset = job->ring_rdptr & 0x7fffffffu;
@@ -82,8 +90,6 @@ static int overlap(range_t a, range_t b) {
 int gv_model_check(const gv_model_job_t *job) {
   gv_enc_params_t prm;
   decode_params(job, &prm);
-  int qp_min = field(job->qp_limits, 0, 6);
-  int qp_max = field(job->qp_limits, 8, 6);
   int coded_width = 16 * prm.mb_cols;
   int coded_height = 16 * prm.mb_rows;
 
@@ -91,7 +97,7 @@ int gv_model_check(const gv_model_job_t *job) {
       prm.height < HEIGHT_MIN || prm.height > HEIGHT_MAX)
     return GV_MODEL_REJ_SIZE;
 
-  if (prm.qp > QP_MAX || qp_min > QP_MAX || qp_max > QP_MAX || qp_min > qp_max)
+  if (prm.qp > QP_MAX || prm.qp_min > QP_MAX || prm.qp_max > QP_MAX || prm.qp_min > prm.qp_max)
     return GV_MODEL_REJ_QP;
 
   uint32_t aligned = job->job_src_luma | job->job_src_chroma | job->recon_base0 | job->recon_base1 |
@@ -356,7 +362,9 @@ static void mark_fillers(gv_model_stream_t *s, const gv_enc_picture_t *pic, int 
 
 int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_out_t *out) {
   gv_model_state_t *st = &s->state;
+  gv_model_state_t start = s->state;
   gv_enc_writer_t *w = &s->writer;
+  gv_enc_rc_t *rc = &s->rc;
   gv_enc_picture_t pic;
   const gv_enc_params_t *prm = &pic.prm;
   int status = GV_MODEL_STATUS_OK;
@@ -366,11 +374,12 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
   memset(out, 0, sizeof(*out));
   out->pic_type = GV_MODEL_PIC_NONE;
   out->ref_buf = st->ref_buf;
-  out->ring_start = job->ring_wrptr;
+  out->ring_start = job->ring_wrptr & 0x7fffffffu;
   out->ring_wrptr = job->ring_wrptr;
   out->state = state_word(st);
   out->noise_floor = st->noise_floor;
   out->bucket_level = st->bucket_level;
+  out->pic_qp = -1;
   out->recon_buf = -1;
 
   int reject = gv_model_check(job);
@@ -415,6 +424,7 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
   if (pic.pic_type != GV_MODEL_PIC_IDR &&
       (s->ref.width != s->src.width || s->ref.height != s->src.height))
     return -1;
+  gv_enc_rc_start(rc, prm, &start, pic.pic_type);
 
   w->idr = pic.idr;
   w->mb_cols = prm->mb_cols;
@@ -424,6 +434,8 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
   w->crop_bottom = 16 * prm->mb_rows - prm->height;
   w->frame_num = pic.idr ? 0 : (int)((st->frame_num + 1) & 0xffffu);
   w->idr_pic_id = (int)st->idr_pic_id;
+  /* slices opened by an early close take the job's QP, because the writer's picture setup never
+     carries the QP of rate control */
   w->pic_qp = prm->qp;
   w->cap = prm->cap;
   w->ring_free = prm->ring_free;
@@ -444,7 +456,7 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
     mb->mb_addr = m;
     mb->mb_x = m % prm->mb_cols;
     mb->mb_y = m / prm->mb_cols;
-    mb->qp = prm->qp;
+    mb->qp = rc->row_qp[mb->mb_y];
     mb->first_in_slice = first_in_slice;
     mb->force_pcm = force_pcm;
     gv_enc_picture_t before = pic;
@@ -471,6 +483,8 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
     note_commit(s, m, decision);
     if (decision == GV_MODEL_COMMIT_OK) {
       gv_enc_commit_mb(s, &pic, mb);
+      if (mb->mb_x == prm->mb_cols - 1)
+        gv_enc_rc_row_end(rc, prm, mb->mb_y, gv_enc_writer_bits(w));
       m++;
       force_pcm = 0;
       first_in_slice = 0;
@@ -517,12 +531,18 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
   }
 
   /* stream state */
+  gv_enc_rc_result_t rate;
+  rate.pic_type = pic.pic_type;
+  rate.complete = status == GV_MODEL_STATUS_OK;
+  rate.bytes = w->out_size;
+  rate.analysed = pic.analysed;
+  rate.sad_sum = pic.sad_sum;
+  rate.counted = pic.counted;
+  gv_enc_rc_finish(rc, prm, &start, &rate, st);
   if (pic.analysed) update_floor(st, &pic);
   st->ref_valid = 1;
   st->ref_buf = recon_buf;
   st->ref_damaged = status != GV_MODEL_STATUS_OK;
-  st->prev_qp = prm->qp;
-  st->prev_bytes = (uint32_t)w->out_size;
   st->frame_num = (uint32_t)w->frame_num;
   if (pic.idr) st->idr_pic_id = (st->idr_pic_id + 1) & 0xffffu;
   st->pics_since_idr = pic.idr ? 0 : st->pics_since_idr + 1;
@@ -545,6 +565,8 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
   out->state = state_word(st);
   out->noise_floor = st->noise_floor;
   out->bucket_level = st->bucket_level;
+  out->pic_qp = rc->pic_qp;
+  out->row_qp = rc->row_qp;
   out->nal = w->out;
   out->recon_written = 1;
   out->recon_complete = status == GV_MODEL_STATUS_OK;

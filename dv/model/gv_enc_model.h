@@ -135,6 +135,10 @@ typedef struct {
   uint32_t noise_floor;
   uint32_t bucket_level;
 
+  /* QP of the picture from rate control, or of the job, and of every MB row */
+  int32_t pic_qp;
+  const int32_t *row_qp;
+
   /* the picture's NAL units as written to the ring, without the wrap */
   const uint8_t *nal;
 
@@ -167,6 +171,7 @@ typedef struct {
   int32_t ref_buf;
   int32_t ref_damaged;
   int32_t skip_next;
+  int32_t scene_change;
   int32_t prev_qp;
   uint32_t frame_num;
   uint32_t idr_pic_id;

@@ -55,6 +55,16 @@ typedef struct {
   int skips;
   int roi_half;
   int replays;
+  int rc_enable;
+  int rc_target;
+  int rc_bucket;
+  int bucket_high;
+  int scene_threshold;
+  int qp_min;
+  int qp_max;
+  int row_step;
+  int rate_step;
+  int rate_trace;
 } options_t;
 
 static void usage(void) {
@@ -65,6 +75,8 @@ static void usage(void) {
           "         [--floor PERCENTILE,FLOOR_MAX] [--wake N] [--abort PIC:MBS]\n"
           "         [--abort-at-replay PIC:MBS] [--idr PIC]\n"
           "         [--ring-free PIC:BYTES] [--skip-next PIC] [--roi-half] [--replays] [--quiet]\n"
+          "         [--rc TARGET,BUCKET,BUCKET_HIGH,SCENE_THRESHOLD] [--qp-limits MIN,MAX,STEP]\n"
+          "         [--rate-check STEP_PIC] [--rate-trace]\n"
           "       gv_enc_model_main --selftest [TRIALS]\n");
   exit(2);
 }
@@ -331,16 +343,92 @@ static int check_residual(int trials) {
   return errors;
 }
 
+/* the Rate rules on values worked out by hand */
+static int check_rate_rules(void) {
+  gv_enc_params_t prm;
+  gv_model_state_t start;
+  gv_model_state_t after;
+  gv_enc_rc_t rc;
+  gv_enc_rc_result_t result;
+  int errors = 0;
+
+  memset(&prm, 0, sizeof(prm));
+  memset(&start, 0, sizeof(start));
+  prm.rc_enable = 1;
+  prm.mb_rows = 9;
+  prm.qp = 20;
+  prm.qp_max = 51;
+  prm.row_step = 2;
+  prm.rc_target = 1000;
+  prm.rc_bucket = 2800;
+  prm.bucket_high = 80;
+  prm.scene_threshold = 2000;
+  start.ref_valid = 1;
+  start.pics_since_idr = 3;
+  start.prev_qp = 30;
+  start.prev_bytes = 1000;
+  start.bucket_level = 2400;
+  start.prev_sad_sum = 100000;
+
+  /* effective target 700, size ratio 1000/700: normal step +2, recompute step +3 */
+  gv_enc_rc_start(&rc, &prm, &start, GV_MODEL_PIC_P);
+  errors += rc.effective_target != 700 || rc.pic_qp != 32;
+  start.scene_change = 1;
+  gv_enc_rc_start(&rc, &prm, &start, GV_MODEL_PIC_P);
+  errors += rc.pic_qp != 33;
+  start.scene_change = 0;
+
+  /* 2,400 bits in the first of 9 rows against a share of 700 bytes: offset +4, held to the step */
+  gv_enc_rc_start(&rc, &prm, &start, GV_MODEL_PIC_P);
+  gv_enc_rc_row_end(&rc, &prm, 0, 2400);
+  errors += rc.row_qp[1] != 32 || rc.row_qp[2] != 34;
+  gv_enc_rc_start(&rc, &prm, &start, GV_MODEL_PIC_P_SKIP);
+  gv_enc_rc_row_end(&rc, &prm, 0, 2400);
+  errors += rc.pic_qp != 30 || rc.row_qp[2] != 30;
+
+  /* bucket 2400 + 1500 - 1000 held at 2800, over 80%, and a SAD change of 200,000 over 99 MBs */
+  gv_enc_rc_start(&rc, &prm, &start, GV_MODEL_PIC_P);
+  result.pic_type = GV_MODEL_PIC_P;
+  result.complete = 1;
+  result.bytes = 1500;
+  result.analysed = 1;
+  result.sad_sum = 300000;
+  result.counted = 99;
+  after = start;
+  gv_enc_rc_finish(&rc, &prm, &start, &result, &after);
+  errors += after.bucket_level != 2800 || !after.skip_next || !after.scene_change ||
+            after.prev_qp != 32 || after.prev_bytes != 1500;
+  result.counted = 101;
+  result.complete = 0;
+  after = start;
+  gv_enc_rc_finish(&rc, &prm, &start, &result, &after);
+  errors +=
+      after.skip_next || after.scene_change || after.prev_qp != 32 || after.prev_bytes != 1000;
+
+  /* rate control off */
+  prm.rc_enable = 0;
+  start.skip_next = 1;
+  gv_enc_rc_start(&rc, &prm, &start, GV_MODEL_PIC_P_SKIP);
+  result.complete = 1;
+  after = start;
+  gv_enc_rc_finish(&rc, &prm, &start, &result, &after);
+  errors += rc.pic_qp != 20 || after.prev_qp != 20 || after.bucket_level != 2400 ||
+            after.skip_next || after.prev_bytes != 1500;
+  return errors;
+}
+
 static int selftest(int trials) {
   int ime_errors = check_ime(trials);
   int fme_errors = check_fme(trials);
   int intra_errors = check_intra(trials);
   int residual_errors = check_residual(20 * trials);
+  int rate_errors = check_rate_rules();
   printf("selftest: %d integer search trials, %d mismatches\n", trials, ime_errors);
   printf("selftest: %d sub-pel trials, %d mismatches\n", trials, fme_errors);
   printf("selftest: %d intra decision trials, %d mismatches\n", trials, intra_errors);
   printf("selftest: %d residual trials, %d mismatches\n", 20 * trials, residual_errors);
-  return ime_errors || fme_errors || intra_errors || residual_errors;
+  printf("selftest: rate rules, %d mismatches\n", rate_errors);
+  return ime_errors || fme_errors || intra_errors || residual_errors || rate_errors;
 }
 
 /* sequence encoding */
@@ -363,6 +451,8 @@ static void parse_options(int argc, char **argv, options_t *opt) {
   opt->motion_offset = 1024;
   opt->percentile = 32;
   opt->floor_max = 2048;
+  opt->qp_max = 51;
+  opt->rate_step = -2;
   for (int i = 1; i < argc; i++) {
     const char *name = argv[i];
     const char *value = i + 1 < argc ? argv[i + 1] : NULL;
@@ -376,6 +466,10 @@ static void parse_options(int argc, char **argv, options_t *opt) {
     }
     if (!strcmp(name, "--roi-half")) {
       opt->roi_half = 1;
+      continue;
+    }
+    if (!strcmp(name, "--rate-trace")) {
+      opt->rate_trace = 1;
       continue;
     }
     if (!value) usage();
@@ -414,6 +508,15 @@ static void parse_options(int argc, char **argv, options_t *opt) {
     } else if (!strcmp(name, "--idr")) {
       if (opt->force_idrs == MAX_ABORTS) usage();
       opt->force_idr_pic[opt->force_idrs++] = atoi(value);
+    } else if (!strcmp(name, "--rc")) {
+      if (sscanf(value, "%d,%d,%d,%d", &opt->rc_target, &opt->rc_bucket, &opt->bucket_high,
+                 &opt->scene_threshold) != 4)
+        usage();
+      opt->rc_enable = 1;
+    } else if (!strcmp(name, "--qp-limits")) {
+      if (sscanf(value, "%d,%d,%d", &opt->qp_min, &opt->qp_max, &opt->row_step) != 3) usage();
+    } else if (!strcmp(name, "--rate-check")) {
+      opt->rate_step = atoi(value);
     } else if (!strcmp(name, "--skip-next")) {
       if (opt->skips == MAX_ABORTS) usage();
       opt->skip_pic[opt->skips++] = atoi(value);
@@ -427,6 +530,7 @@ static void parse_options(int argc, char **argv, options_t *opt) {
     }
   }
   if (!opt->input || opt->width <= 0 || opt->height <= 0) usage();
+  if (opt->rate_step != -2 && !opt->rc_enable) usage();
 }
 
 /* every NAL unit free of start code emulation, and every slice NAL unit within the cap */
@@ -457,6 +561,52 @@ static int check_nal_units(const gv_model_out_t *out, int cap, int pic) {
     at = end;
   }
   return errors;
+}
+
+static int within_band(long size, int target) { return 100 * labs(size - target) <= 15L * target; }
+
+/* total size within 5% of the target, and every picture from the fifth after an illumination step
+   to the end within 15% of it; skip-only pictures count like any other */
+static int check_rate(const long *sizes, int count, int target, int step_pic) {
+  long long total = 0;
+  for (int k = 0; k < count; k++) total += sizes[k];
+  long long goal = (long long)target * count;
+  int failures = 0;
+
+  printf("rate: %d pictures, %lld bytes, target %lld, %+.2f%%\n", count, total, goal,
+         goal ? 100.0 * (double)(total - goal) / (double)goal : 0.0);
+  if (100 * total > 105 * goal || 100 * total < 95 * goal) {
+    printf("rate: total size outside 5%% of the target\n");
+    failures++;
+  }
+  if (step_pic < 0) return failures;
+
+  int first = step_pic;
+  while (first < count && !within_band(sizes[first], target)) first++;
+  int settled = count;
+  while (settled > step_pic && within_band(sizes[settled - 1], target)) settled--;
+  printf("rate: step at picture %d, first picture within 15%% %d, every picture within 15%% "
+         "from %d on\n",
+         step_pic, first, settled);
+
+  /* the same band before the step, from the fifth picture on, tells the content's own spread */
+  int spans[2][2] = {{5, step_pic}, {step_pic + 5, count}};
+  for (int k = 0; k < 2; k++) {
+    int outside = 0;
+    double worst = 0.0;
+    for (int n = spans[k][0]; n < spans[k][1]; n++) {
+      double deviation = 100.0 * (double)(sizes[n] - target) / (double)target;
+      if (deviation * deviation > worst * worst) worst = deviation;
+      outside += !within_band(sizes[n], target);
+    }
+    printf("rate: pictures %d to %d, %d outside 15%%, worst %+.1f%%\n", spans[k][0],
+           spans[k][1] - 1, outside, worst);
+  }
+  if (step_pic + 5 >= count || settled - step_pic > 5) {
+    printf("rate: no recovery within five pictures after the step\n");
+    failures++;
+  }
+  return failures;
 }
 
 /* cropped reconstruction as planar 4:2:0, the layout of a decoder's raw output */
@@ -520,8 +670,12 @@ int main(int argc, char **argv) {
   job.ring_size = RING_SIZE;
   job.slice_cap = (uint32_t)opt.cap;
   job.idr_period = (uint32_t)opt.idr_period;
-  job.mode = opt.roi_half ? 3 : 1;
-  job.qp_limits = 51u << 8;
+  job.mode = (opt.roi_half ? 3u : 1u) | (uint32_t)opt.rc_enable << 2;
+  job.qp_limits =
+      (uint32_t)opt.qp_min | (uint32_t)opt.qp_max << 8 | (uint32_t)opt.row_step << 16;
+  job.rc_target = (uint32_t)opt.rc_target;
+  job.rc_bucket = (uint32_t)opt.rc_bucket;
+  job.rc_ctrl = (uint32_t)opt.bucket_high | (uint32_t)opt.scene_threshold << 16;
   job.pre_gain = (uint32_t)opt.still_gain | (uint32_t)opt.motion_gain << 8;
   job.pre_still_offset = (uint32_t)opt.still_offset;
   job.pre_motion_offset = (uint32_t)opt.motion_offset;
@@ -537,6 +691,8 @@ int main(int argc, char **argv) {
   long total_mbs = 0;
   long total_skip = 0;
   long total_moving = 0;
+  long *sizes = NULL;
+  int pictures = 0;
   for (int pic = 0; opt.frames < 0 || pic < opt.frames; pic++) {
     if (fread(frame, 1, frame_size, input) != frame_size) break;
     for (int y = 0; y < opt.height; y++)
@@ -572,13 +728,15 @@ int main(int argc, char **argv) {
       job.ring_rdptr = (wrap << 31) | (uint32_t)offset;
     }
 
-    /* a skip-only picture, as rate control would ask for one */
-    gv_model_state_t state;
-    gv_model_stream_get_state(s, &state);
-    state.skip_next = 0;
-    for (int k = 0; k < opt.skips; k++)
-      if (opt.skip_pic[k] == pic) state.skip_next = 1;
-    gv_model_stream_set_state(s, &state);
+    /* a skip-only picture, as if rate control had asked for one */
+    for (int k = 0; k < opt.skips; k++) {
+      if (opt.skip_pic[k] == pic) {
+        gv_model_state_t state;
+        gv_model_stream_get_state(s, &state);
+        state.skip_next = 1;
+        gv_model_stream_set_state(s, &state);
+      }
+    }
 
     gv_model_out_t out;
     int status = gv_model_encode(s, &job, &out);
@@ -589,6 +747,15 @@ int main(int argc, char **argv) {
     }
     job.ring_wrptr = out.ring_wrptr;
     failures += check_nal_units(&out, opt.cap, pic);
+    sizes = (long *)realloc(sizes, (size_t)(pictures + 1) * sizeof(long));
+    sizes[pictures++] = (long)out.bytes;
+
+    int row_low = out.pic_qp;
+    int row_high = out.pic_qp;
+    for (int r = 0; r < mb_rows; r++) {
+      if (out.row_qp[r] < row_low) row_low = out.row_qp[r];
+      if (out.row_qp[r] > row_high) row_high = out.row_qp[r];
+    }
 
     int skipped = 0;
     int pcm = 0;
@@ -605,9 +772,23 @@ int main(int argc, char **argv) {
     if (!opt.quiet)
       printf(
           "pic %d type %d status %d bytes %u slices %d skip %d i16 %d pcm %d replays %d moving %d "
-          "floor %u wake %d mbs %d fillers %d\n",
+          "floor %u wake %d mbs %d fillers %d qp %d rows %d-%d bucket %u\n",
           pic, out.pic_type, status, out.bytes, out.slices, skipped, intra, pcm, replays,
-          out.moving_count, out.noise_floor, out.wake, out.committed_mbs, out.fillers);
+          out.moving_count, out.noise_floor, out.wake, out.committed_mbs, out.fillers, out.pic_qp,
+          row_low, row_high, out.bucket_level);
+
+    if (opt.rate_trace) {
+      gv_model_state_t state;
+      gv_model_stream_get_state(s, &state);
+      int analysed = 0;
+      for (int m = 0; m < out.mb_count; m++)
+        analysed += (out.mbs[m].flags & GV_MODEL_MB_ANALYSED) != 0;
+      printf("rate %d type %d status %d bytes %u qp %d target %lld analysed %d rows", pic,
+             out.pic_type, status, out.bytes, out.pic_qp, s->rc.effective_target, analysed);
+      for (int r = 0; r < mb_rows; r++) printf(" %d:%lld", out.row_qp[r], s->rc.row_bits[r]);
+      printf(" state %d %u %u %d %d %u %u\n", state.prev_qp, state.prev_bytes, state.bucket_level,
+             state.scene_change, state.skip_next, state.prev_sad_sum, state.pics_since_idr);
+    }
 
     if (opt.replays) {
       static const char *const kinds[] = {"ok", "cap replay", "pcm replay", "closed"};
@@ -624,8 +805,10 @@ int main(int argc, char **argv) {
   }
   printf("summary: %ld MBs, %ld P_Skip, %ld moving inside the ROI\n", total_mbs, total_skip,
          total_moving);
+  if (opt.rate_step != -2) failures += check_rate(sizes, pictures, opt.rc_target, opt.rate_step);
 
   gv_model_stream_free(s);
+  free(sizes);
   free(frame);
   free(luma);
   free(chroma);

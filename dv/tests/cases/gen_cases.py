@@ -11,6 +11,7 @@ CASES = (
     "pan",
     "static_noise",
     "illumination_step",
+    "pan_step",
     "flare",
     "random_noise",
     "all_zero",
@@ -68,8 +69,13 @@ def shifted(plane, dx, dy):
     return top * (1 - fy) + bottom * fy
 
 
-def frames_of(case, rng, height, width, count, sigma):
-    luma, cb, cr = scene(rng, height, width)
+def frames_of(case, rng, height, width, count, sigma, step_at):
+    if case == "pan_step":
+        # a window moving over a wider scene, so that every picture costs bits
+        margin = 2 * count + 16
+        luma, cb, cr = scene(rng, height + margin, width + 2 * margin)
+    else:
+        luma, cb, cr = scene(rng, height, width)
     y, x = np.mgrid[0:height, 0:width]
     cy, cx = np.mgrid[0 : height // 2, 0 : width // 2]
     shapes = ((height, width), (height // 2, width // 2), (height // 2, width // 2))
@@ -100,7 +106,16 @@ def frames_of(case, rng, height, width, count, sigma):
             frame_cb = shifted(cb, 0.875 * n, 0.25 * n)
             frame_cr = shifted(cr, 0.875 * n, 0.25 * n)
         elif case == "illumination_step":
-            if n >= count // 2:
+            if n >= step_at:
+                frame_y = 40 + 1.5 * frame_y
+        elif case == "pan_step":
+            # whole-pel steps, so that the pictures before the step cost about the same
+            dx = 8 + 2 * n
+            dy = 8 + n
+            frame_y = shifted(luma, -dx, -dy)[:height, :width]
+            frame_cb = shifted(cb, -dx / 2, -dy / 2)[: height // 2, : width // 2]
+            frame_cr = shifted(cr, -dx / 2, -dy / 2)[: height // 2, : width // 2]
+            if n >= step_at:
                 frame_y = 40 + 1.5 * frame_y
         elif case == "flare":
             radius = (0.1 + 0.6 * n / max(count - 1, 1)) * min(height, width)
@@ -117,18 +132,22 @@ def main():
     parser.add_argument("--frames", type=int, default=8)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--sigma", type=float, default=4.0, help="sensor noise, luma levels")
+    parser.add_argument(
+        "--step-at", type=int, help="first brighter picture of the step cases, default: half way"
+    )
     parser.add_argument("--case", action="append", choices=CASES, help="default: every case")
     args = parser.parse_args()
 
     width, height = (int(v) for v in args.size.split("x"))
     if width % 2 or height % 2:
         parser.error("width and height must be even")
+    step_at = args.frames // 2 if args.step_at is None else args.step_at
     args.out.mkdir(parents=True, exist_ok=True)
     for case in args.case or CASES:
         rng = np.random.default_rng(args.seed)
         path = args.out / f"{case}_{width}x{height}.nv12"
         with path.open("wb") as handle:
-            for frame in frames_of(case, rng, height, width, args.frames, args.sigma):
+            for frame in frames_of(case, rng, height, width, args.frames, args.sigma, step_at):
                 handle.write(to_nv12(*frame).tobytes())
         print(path)
 

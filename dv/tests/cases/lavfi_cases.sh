@@ -32,6 +32,8 @@ make_case lavfi_moving_figure \
   "testsrc2=s=${size}:r=25,format=yuv420p,noise=alls=8:allf=t"
 make_case lavfi_pan \
   "mandelbrot=s=${pan_width}x${pan_height}:r=25:maxiter=256:start_scale=0.6:end_scale=0.6:start_x=-0.7436:start_y=0.1318,crop=${width}:${height}:x='32+3*n':y='32+n',format=yuv420p"
+make_case lavfi_pan_step \
+  "mandelbrot=s=${pan_width}x${pan_height}:r=25:maxiter=256:start_scale=0.6:end_scale=0.6:start_x=-0.7436:start_y=0.1318,crop=${width}:${height}:x='32+3*n':y='32+n',format=yuv420p,eq=brightness=0.3:contrast=1.2:enable='gte(n\,${frames}/2)',noise=alls=6:allf=t"
 make_case lavfi_static_noise "${still},noise=alls=12:allf=t"
 make_case lavfi_illumination_step \
   "${still},eq=brightness=0.3:contrast=1.2:enable='gte(n\,${frames}/2)',noise=alls=6:allf=t"
