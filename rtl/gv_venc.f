@@ -9,9 +9,15 @@ rtl/rdma/gv_rdma_client.sv
 rtl/rdma/gv_rdma.sv
 rtl/wdma/gv_wdma.sv
 rtl/seq/gv_seq.sv
+rtl/rc/gv_rc_pkg.sv
+rtl/rc/gv_rc_mul.sv
+rtl/rc/gv_rc_pic.sv
+rtl/rc/gv_rc_row.sv
+rtl/rc/gv_rc_end.sv
 rtl/rc/gv_rc.sv
 rtl/ime/gv_ime_pkg.sv
 rtl/fme/gv_fme_pkg.sv
+rtl/issue/gv_issue_fill.sv
 rtl/issue/gv_issue_qp.sv
 rtl/issue/gv_issue_s2.sv
 rtl/issue/gv_issue.sv

@@ -344,6 +344,7 @@ module gv_venc_top
       .rst_n       (rst_n),
       .pic_in      (pic_bsw),
       .acct        (acct),
+      .commit      (commit),
       .row_qp      (row_qp),
       .state_in    (rc_state_in),
       .state_valid (rc_state_valid),
@@ -371,12 +372,15 @@ module gv_venc_top
       .s1_adv_valid      (s1_adv_valid),
       .s1_adv_ready      (s1_adv_ready),
       .src_next_ready    (src_next_ready),
+      .src_bad           (srcbuf_bad),
+      .s1_bad            (s1_bad),
       .s1_mb             (s1_mb),
       .s1_ctx            (s1_ctx),
       .ime_out           (ime_out),
       .ime_res           (ime_res),
       .s2_adv_valid      (s2_adv_valid),
       .s2_adv_ready      (s2_adv_ready),
+      .s2_bad            (s2_bad),
       .s2_release        (s2_release),
       .s2_mb             (s2_mb),
       .s2_ime_res        (s2_ime_res),
@@ -566,6 +570,7 @@ module gv_venc_top
       .ring      (regs_ring),
       .acct      (acct),
       .done      (pic_done),
+      .flush     (flush),
       .close_req (close_req)
   );
 
@@ -623,11 +628,5 @@ module gv_venc_top
 
   assign pipe_idle = issue_idle && ime_idle && fme_idle && intra_idle && s3_idle && srcbuf_idle
       && recq_idle && dbf_idle && pre_idle;
-
-  // status outputs not used yet
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_status;
-  assign unused_status = ^{s1_bad, s2_bad, srcbuf_bad};
-  // verilator lint_on UNUSEDSIGNAL
 
 endmodule
