@@ -13,8 +13,9 @@ The coder is a pipeline of four parts. The scanner reads the level buffer and
 turns each coded 4x4 block into a compact record of its nonzero levels, its
 zero runs, TotalCoeff, TrailingOnes, total_zeros and the coeff_token table
 chosen by nC. The emitter walks the header fields and the block records and
-issues one syntax element per cycle. The code stage maps each element to its
-code word through the constant VLC tables. The packer gathers the code words
+issues one syntax element per cycle, with the coeff_token and total_zeros code
+words of the block already looked up. The code stage maps each element to its
+code word through the other constant VLC tables. The packer gathers the code words
 into 32-bit chunks in an on-chip chunk buffer and, once the MB is complete,
 drains them to the writer with the MB's total bit count. Because the total is
 only known at the end of the MB, the output of an MB starts after its last
@@ -229,7 +230,9 @@ trailing one signs, each remaining level, total_zeros, and the run_before codes
 two at a time. A 4x4 block with TotalCoeff levels, T of them trailing ones and
 R coded runs therefore takes 2 + TotalCoeff - T + R/2 cycles (rounded up)
 against its 16 read cycles, and the emitter falls behind the scanner only in
-blocks with more than about ten levels. The packer writes one chunk per cycle,
+blocks with more than about ten levels. The emitter takes each item from a
+register behind the scanner's item queue, which adds one cycle of latency but
+no gap. The packer writes one chunk per cycle,
 and the output drains one chunk per cycle with a gap of about two cycles
 between MBs.
 
@@ -240,11 +243,12 @@ two lowest scan positions of every block, so each block codes total_zeros and
 13 runs. It ran at about 595 cycles per MB for Intra4x4 and P_L0_16x16 MBs and
 525 for Intra16x16 MBs.
 
-The chunk buffer holds 512 chunks (16,384 bits) in a ``gv_ram_1r1w``. Every MB
-must fit in it, because the drain of an MB waits for its last code word. The
-largest MB that levels within plus or minus 2063 allow is about 11,400 bits
-(357 chunks), so no MB stalls the coder for lack of space once the previous MBs
-have drained. A descriptor FIFO of four entries carries the MB fields of the
+The chunk buffer holds 512 chunks (16,384 bits) in a ``gv_ram_1r1w``. Its fill
+count follows the writes and reads a cycle late, so one chunk is kept spare and
+at most 511 are held. Every MB must fit in it, because the drain of an MB waits
+for its last code word. The largest MB that levels within plus or minus 2063
+allow is about 11,400 bits (357 chunks), so no MB stalls the coder for lack of
+space once the previous MBs have drained. A descriptor FIFO of four entries carries the MB fields of the
 MBs in the buffer.
 
 Reset

@@ -256,7 +256,9 @@ the line buffer in the next cycle. The stage keeps the tile's row multiplexer
 out of the paths into the line buffer RAMs and the queues. The next row is
 taken in the cycle in which the stage empties, so the stage costs no cycles
 beyond the final one of the picture. A line buffer row is only taken while the
-stage holds no write.
+stage holds no write. The write queue reports its room from its counts rather
+than from the ready outputs of its FIFOs, which carry the reset input, so the
+reset stays off the stage's 128 enables.
 
 Addresses are added in 16-bit halves, to keep every add inside one cycle. The
 carry out of the low half of a row address enters the high half one row later,

@@ -430,6 +430,9 @@ Verification
    * - buffers
      - no more than two buffers handed over and not released, and no
        release without one
+   * - chroma weights
+     - the eight copies of the chroma weights are equal in every cycle in
+       which products are formed
 
 Synthesis
 ---------
@@ -447,4 +450,9 @@ start, while the source rows are still being read. The SATD pipeline keeps a
 negative Hadamard coefficient in one's complement and adds the missing one in
 the adder tree of the next stage, which keeps an incrementer out of the
 vertical transform. The chroma datapath selects the two reference rows of each
-output row one cycle ahead of the multipliers.
+output row one cycle ahead of the multipliers. It holds the weights in eight
+copies, one for each pair of output lanes, each a cycle behind the one before,
+to split their fan-out in the whole design. The last copy follows the start
+by eight cycles, and the first product is formed at least ten cycles after the
+start. Each product is kept as two partial products, of the low four and the
+high three weight bits, and the rounding stage adds all eight.

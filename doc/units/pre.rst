@@ -102,7 +102,7 @@ Picture sequence
 
 ``pic.ready`` is high when the unit holds no picture. The ``pic`` handshake
 captures ``pic.pic`` and ``state_in``. The unit then clears its counters and
-histogram and computes both thresholds, which takes 4 cycles. Decision
+histogram and computes both thresholds, which takes 5 cycles. Decision
 requests that arrive earlier wait for the thresholds.
 
 The sequencer pulses ``pic_end`` once for every picture that was set up,
@@ -290,11 +290,18 @@ is inserted.
    * - worst setup slack
      - +33 ps
 
-Each threshold product is formed from two 16 by 4 bit partial products in one
-cycle and summed in the next, and the floor target is split the same way over
-the percentile, so neither multiply needs retiming. The ROI reader and the
+Each threshold product is formed from four 8 by 4 bit partial products of the
+floor and gain halves in one cycle, summed per floor half in the next and
+summed whole in the third, because the picture setup register that feeds them
+has a high fan-out. The floor target is split into two halves over the
+percentile, so neither multiply needs retiming. The ROI reader and the
 histogram start from the registered picture setup, one cycle after the
-``pic`` handshake, to keep that input off their wide enables and resets.
+``pic`` handshake, to keep that input off their wide enables and resets. The
+mask address of row 1 is added at the handshake itself, so the reader's start
+only loads registers. Each histogram bin has its own incrementer, and the SAD
+sum adds in its low 20 bits and takes its upper bits plus one from a register,
+which lags a change by one cycle. After a carry or a clear the low bits hold
+less than one SAD, so the sum cannot carry again in that cycle.
 
 Reset
 -----

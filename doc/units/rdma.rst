@@ -103,7 +103,10 @@ The splitter of a client works on one request at a time and produces one
 burst per grant. A burst holds the smaller of four beats, the beats left in
 the row, and the beats left before the next 4 KB boundary. The start of the
 next row is added to the start of the current row in the cycle of the row's
-last burst, so moving to a new row costs no cycle.
+last burst, so moving to a new row costs no cycle. The splitter keeps each
+address as two 16-bit halves with the carry out of the low half not yet taken
+by the high half, so that add is 16 bits wide, and the carry is taken when the
+burst address is formed.
 
 The arbiter grants one burst per cycle among the clients that have a burst
 ready, starting with the client after the one granted last (source, reference,

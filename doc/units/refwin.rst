@@ -212,9 +212,9 @@ request.
 
 The address of a request is ``ref_base + row * recon_stride + 16 * column``,
 where ``row`` is the first picture row fetched for luma and ``16 * mb_rows``
-plus the first chroma row for chroma. The multiply is split into two halves
-of the row index with a register stage after each step, so a request is
-presented five cycles after the group starts. The request tag
+plus the first chroma row for chroma. The multiply takes six 2-bit parts of
+the row index and sums them in pairs and then whole, with a register stage
+after each step, so a request is presented six cycles after the group starts. The request tag
 holds the chroma flag in bit 7 and the first slot in bits 3 to 0.
 
 At a read latency of 150 cycles a group in the middle of a picture (576 beats,

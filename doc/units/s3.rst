@@ -254,7 +254,10 @@ withdrawn, and no release, ``recq_end`` or ``src_release`` is sent for it.
 Blocks already given to ``gv_tq`` cannot be withdrawn, because its DC groups
 must close, so the rest of the MB's blocks are fed and all results are thrown
 away before the next MB is taken. An MB on offer on ``syn_out`` stays there
-until the coder takes it. ``s2_in.ready`` is low in the flush cycle.
+until the coder takes it. ``s2_in.ready`` is low in the flush cycle. A source
+or prediction row returned in the flush cycle is still written into its store,
+because the flush arrives late for the stores' wide enables, and the next MB
+writes every row again before it reads one.
 
 Reset clears every control register. While ``rst_n`` is low every valid and
 ready output is low.

@@ -17,5 +17,5 @@ bind gv_cavlc gv_cavlc_chk u_cavlc_chk (
     .item_push      (u_scan.push),
     .item_count     (u_scan.item_count),
     .chunk_we       (u_out.chunk_we),
-    .chunk_occupancy(u_out.occupancy)
+    .chunk_occupancy(u_out.occupancy + 10'(u_out.chunk_we_q) - 10'(u_out.issue_read_q))
 );

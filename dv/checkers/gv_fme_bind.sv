@@ -25,5 +25,7 @@ bind gv_fme gv_fme_chk u_fme_chk (
     .refine        (refine),
     .forced_skip   (forced_skip),
     .ime_x         (ime_x),
-    .ime_y         (ime_y)
+    .ime_y         (ime_y),
+    .chroma_calc   (u_chroma.p_valid),
+    .chroma_weights(u_chroma.weight_copies)
 );

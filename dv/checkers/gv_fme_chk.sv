@@ -29,7 +29,9 @@ module gv_fme_chk
     input logic                          refine,
     input logic                          forced_skip,
     input logic signed [        MvW-1:0] ime_x,
-    input logic signed [        MvW-1:0] ime_y
+    input logic signed [        MvW-1:0] ime_y,
+    input logic                          chroma_calc,
+    input logic        [          223:0] chroma_weights
 );
 
   logic in_kept;
@@ -178,6 +180,25 @@ module gv_fme_chk
   // one result per MB, in order
   a_one_result :
   assert property (@(posedge clk) disable iff (!rst_n || flush) out_fire |-> delivered_match)
+  else gv_chk_pkg::fail($sformatf("%m"));
+
+  // the copies of the chroma weights agree while products are formed
+  localparam int unsigned CopyBits = 28;
+  localparam int unsigned Copies = 8;
+  logic [Copies-1:0][CopyBits-1:0] weight_copies;
+  logic copies_equal;
+
+  assign weight_copies = chroma_weights;
+
+  always_comb begin
+    copies_equal = 1'b1;
+    for (int copy = 1; copy < Copies; copy++) begin
+      copies_equal = copies_equal && (weight_copies[copy] == weight_copies[0]);
+    end
+  end
+
+  a_chroma_weights :
+  assert property (@(posedge clk) disable iff (!rst_n) chroma_calc |-> $past(copies_equal))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   // prediction buffers

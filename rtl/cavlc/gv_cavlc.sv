@@ -8,6 +8,9 @@ module gv_cavlc
           gv_bits_if.src  bits_out
 );
 
+  logic  queue_valid;
+  logic  queue_ready;
+  item_t queue_item;
   logic  item_valid;
   logic  item_ready;
   item_t item;
@@ -22,10 +25,30 @@ module gv_cavlc
       .clk       (clk),
       .rst_n     (rst_n),
       .syn_in    (syn_in),
-      .item_valid(item_valid),
-      .item_ready(item_ready),
-      .item      (item)
+      .item_valid(queue_valid),
+      .item_ready(queue_ready),
+      .item      (queue_item)
   );
+
+  // The emitter takes its item from a register, to keep the read multiplexer
+  // of the item queue out of its cycle.
+  assign queue_ready = !item_valid || item_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      item_valid <= 1'b0;
+    end else if (queue_ready) begin
+      item_valid <= queue_valid;
+    end
+  end
+
+  // the item loads whenever there is room, so the queue's valid, which
+  // carries the reset, stays off its enables
+  always_ff @(posedge clk) begin
+    if (queue_ready) begin
+      item <= queue_item;
+    end
+  end
 
   gv_cavlc_emit u_emit (
       .clk       (clk),

@@ -17,19 +17,13 @@ module gv_cavlc_code
   logic [UeW-1:0] ue_num;
   logic [UeW-1:0] ue_plus;
   logic [3:0] ue_msb;
-  logic [4:0] token_len;
-  logic [15:0] token_bits;
-  logic [3:0] tz_len;
-  logic [8:0] tz_bits;
   logic [3:0] run_len;
   logic [10:0] run_bits;
   logic [3:0] second_len;
   logic [10:0] second_bits;
-  logic [LevelCodeW-1:0] level_threshold;
   logic [LevelCodeW-1:0] level_suffix;
   logic [3:0] level_prefix;
   logic [3:0] level_suffix_size;
-  logic [LevelCodeW-1:0] suffix_mask;
   code_t next_code;
   logic advance;
 
@@ -56,22 +50,6 @@ module gv_cavlc_code
     end
   end
 
-  gv_cavlc_coeff_token u_coeff_token (
-      .token_sel    (sym.token_sel),
-      .total_coeff  (sym.total_coeff),
-      .trailing_ones(sym.trailing_ones),
-      .len          (token_len),
-      .bits         (token_bits)
-  );
-
-  gv_cavlc_total_zeros u_total_zeros (
-      .chroma_dc  (sym.block_class == BLOCK_CHROMA_DC),
-      .total_coeff(sym.total_coeff[3:0]),
-      .total_zeros(sym.total_zeros[3:0]),
-      .len        (tz_len),
-      .bits       (tz_bits)
-  );
-
   gv_cavlc_run_before u_run_before (
       .zeros_left(sym.zeros_left),
       .run       (sym.run),
@@ -86,9 +64,8 @@ module gv_cavlc_code
       .bits      (second_bits)
   );
 
-  // level_prefix and level_suffix from levelCode
-  assign level_threshold = LevelCodeW'(15) << sym.suffix_length;
-  assign suffix_mask = (LevelCodeW'(1) << sym.suffix_length) - 1'b1;
+  // level_prefix and level_suffix from levelCode, with the suffixLength
+  // threshold and mask formed by the emitter
 
   always_comb begin
     if (sym.suffix_length == '0) begin
@@ -105,14 +82,14 @@ module gv_cavlc_code
         level_suffix_size = 4'd12;
         level_suffix = sym.level_code - LevelCodeW'(30);
       end
-    end else if (sym.level_code < level_threshold) begin
+    end else if (sym.level_code < sym.level_threshold) begin
       level_prefix = 4'(sym.level_code >> sym.suffix_length);
       level_suffix_size = {1'b0, sym.suffix_length};
-      level_suffix = sym.level_code & suffix_mask;
+      level_suffix = sym.level_code & sym.suffix_mask;
     end else begin
       level_prefix = 4'd15;
       level_suffix_size = 4'd12;
-      level_suffix = sym.level_code - level_threshold;
+      level_suffix = sym.level_code - sym.level_threshold;
     end
   end
 
@@ -132,17 +109,17 @@ module gv_cavlc_code
         next_code.len  = LenW'({ue_msb, 1'b1});
       end
       SYM_TOKEN: begin
-        next_code.bits = CodeW'({token_bits, 3'b000} >> (2'd3 - sym.trailing_ones))
+        next_code.bits = CodeW'({sym.token_bits, 3'b000} >> (2'd3 - sym.trailing_ones))
             | CodeW'(sym.signs);
-        next_code.len = LenW'(token_len) + LenW'(sym.trailing_ones);
+        next_code.len = LenW'(sym.token_len) + LenW'(sym.trailing_ones);
       end
       SYM_LEVEL: begin
         next_code.bits = CodeW'(level_suffix) | (CodeW'(1) << level_suffix_size);
         next_code.len  = LenW'(level_prefix) + LenW'(level_suffix_size) + 1'b1;
       end
       SYM_TOTAL_ZEROS: begin
-        next_code.bits = CodeW'(tz_bits);
-        next_code.len  = LenW'(tz_len);
+        next_code.bits = CodeW'(sym.tz_bits);
+        next_code.len  = LenW'(sym.tz_len);
       end
       SYM_RUN: begin
         if (sym.run_pair) begin

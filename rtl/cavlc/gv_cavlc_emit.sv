@@ -65,6 +65,10 @@ module gv_cavlc_emit
   logic run_pair;
   logic [CountW-1:0] index_plus_two;
   logic [2:0] signs;
+  logic [4:0] token_len;
+  logic [15:0] token_bits;
+  logic [3:0] tz_len;
+  logic [8:0] tz_bits;
   logic step;
   logic item_done;
   logic out_load;
@@ -118,6 +122,24 @@ module gv_cavlc_emit
     endcase
   end
 
+  // The coeff_token and total_zeros tables are looked up here rather than in
+  // the code stage, because both would follow a high fan-out register there.
+  gv_cavlc_coeff_token u_coeff_token (
+      .token_sel    (block.token_sel),
+      .total_coeff  (block.total_coeff),
+      .trailing_ones(block.trailing_ones),
+      .len          (token_len),
+      .bits         (token_bits)
+  );
+
+  gv_cavlc_total_zeros u_total_zeros (
+      .chroma_dc  (block.block_class == BLOCK_CHROMA_DC),
+      .total_coeff(block.total_coeff[3:0]),
+      .total_zeros(block.total_zeros[3:0]),
+      .len        (tz_len),
+      .bits       (tz_bits)
+  );
+
   // levelCode and the suffixLength that follows it
   assign level_mag = block.mag[index];
   assign level_sign = block.sign[index];
@@ -152,12 +174,12 @@ module gv_cavlc_emit
     sym_next.desc.rec = mb_rec;
     sym_next.desc.kind = mb_kind;
     sym_next.desc.tc = item.tc;
-    sym_next.token_sel = block.token_sel;
-    sym_next.block_class = block.block_class;
-    sym_next.total_coeff = block.total_coeff;
+    sym_next.token_len = token_len;
+    sym_next.token_bits = token_bits;
     sym_next.trailing_ones = block.trailing_ones;
     sym_next.signs = signs;
-    sym_next.total_zeros = block.total_zeros;
+    sym_next.tz_len = tz_len;
+    sym_next.tz_bits = tz_bits;
     sym_next.zeros_left = zeros_left;
     sym_next.run = run_now;
     sym_next.run_pair = run_pair;
@@ -165,6 +187,8 @@ module gv_cavlc_emit
     sym_next.run_second = run_second;
     sym_next.level_code = level_code;
     sym_next.suffix_length = suffix_length;
+    sym_next.level_threshold = LevelCodeW'(15) << suffix_length;
+    sym_next.suffix_mask = (LevelCodeW'(1) << suffix_length) - 1'b1;
     phase_next = phase;
     index_next = index;
     suffix_length_next = suffix_length;

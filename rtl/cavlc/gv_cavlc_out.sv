@@ -45,6 +45,8 @@ module gv_cavlc_out
   logic [ChunkCountW-1:0] chunk_count;
   logic [ChunkAddrW-1:0] wr_ptr;
   logic [ChunkCountW-1:0] occupancy;
+  logic chunk_we_q;
+  logic issue_read_q;
   logic space;
   logic [LenW:0] total;
   logic [WindowW-1:0] window;
@@ -56,7 +58,7 @@ module gv_cavlc_out
   chunk_t chunk_wdata;
   chunk_t partial_chunk;
   logic desc_push;
-  logic desc_in_ready;
+  logic [$clog2(DescDepth+1)-1:0] desc_count;
   mb_entry_t desc_in;
 
   // draining
@@ -80,7 +82,7 @@ module gv_cavlc_out
   logic [SlotCountW-1:0] slot_count;
   logic accept;
 
-  assign space = (occupancy < ChunkCountW'(ChunkDepth));
+  assign space = (occupancy < ChunkCountW'(ChunkDepth - 1));
   assign total = {1'b0, fill} + {1'b0, code.len};
   assign place = ShiftW'(WindowW) - ShiftW'(total);
   assign window = {acc, {CodeW{1'b0}}} | (WindowW'(code.bits) << place);
@@ -98,7 +100,7 @@ module gv_cavlc_out
     consume = 1'b0;
     if (code_valid) begin
       if (code.mb_end) begin
-        consume = desc_in_ready && ((fill == '0) || space);
+        consume = (int'(desc_count) != DescDepth) && ((fill == '0) || space);
       end else if (code.align && fill != '0) begin
         consume = 1'b0;
       end else begin
@@ -177,12 +179,19 @@ module gv_cavlc_out
       .rdata(chunk_rdata)
   );
 
+  // The count takes the writes and reads of the previous cycle, to keep the
+  // packer's write decision off its adder, and the room check above keeps one
+  // chunk spare for the write still on its way in.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      occupancy <= '0;
+      chunk_we_q   <= 1'b0;
+      issue_read_q <= 1'b0;
+      occupancy    <= '0;
     end else begin
+      chunk_we_q   <= chunk_we;
+      issue_read_q <= issue_read;
       case ({
-        chunk_we, issue_read
+        chunk_we_q, issue_read_q
       })
         2'b10:   occupancy <= occupancy + 1'b1;
         2'b01:   occupancy <= occupancy - 1'b1;
@@ -191,7 +200,8 @@ module gv_cavlc_out
     end
   end
 
-  // the packer checks in_ready, the chunk slots are covered by the read credit
+  // The packer checks the count, which keeps the reset term of the queue's ready
+  // off the emitter. The chunk slots are covered by the read credit.
   /* verilator lint_off PINCONNECTEMPTY */
   gv_fifo #(
       .Width($bits(mb_entry_t)),
@@ -201,12 +211,12 @@ module gv_cavlc_out
       .rst_n    (rst_n),
       .clear    (1'b0),
       .in_valid (desc_push),
-      .in_ready (desc_in_ready),
+      .in_ready (),
       .in_data  (desc_in),
       .out_valid(desc_valid),
       .out_ready(desc_pop),
       .out_data (desc_head),
-      .count    ()
+      .count    (desc_count)
   );
 
   // chunk reads, one MB at a time

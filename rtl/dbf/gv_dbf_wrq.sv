@@ -16,8 +16,6 @@ module gv_dbf_wrq
   localparam int unsigned ReqW = $bits(gv_wr_req_t);
   localparam int unsigned OutstandingW = 6;
 
-  logic req_in_ready;
-  logic data_in_ready;
   logic req_out_valid;
   logic data_out_valid;
   logic [ReqW-1:0] req_out;
@@ -27,8 +25,11 @@ module gv_dbf_wrq
   logic [OutstandingW-1:0] outstanding;
   logic push_accept;
 
-  // one-beat bursts, request and data queued together
-  assign push_ready = req_in_ready && data_in_ready;
+  // One-beat bursts, request and data queued together. Room is taken from the
+  // counts, because the ready outputs of the queues carry the reset input into
+  // the output stage. The queues themselves refuse a push in reset.
+  assign push_ready = (req_count != FifoCountW'(FifoDepth)) &&
+      (data_count != FifoCountW'(FifoDepth));
   assign push_accept = push_valid && push_ready;
   assign empty = (req_count == '0) && (data_count == '0) && (outstanding == '0);
 
@@ -43,7 +44,9 @@ module gv_dbf_wrq
       .rst_n    (rst_n),
       .clear    (1'b0),
       .in_valid (push_accept),
-      .in_ready (req_in_ready),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .in_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .in_data  (push_req),
       .out_valid(req_out_valid),
       .out_ready(wr.req_ready),
@@ -59,7 +62,9 @@ module gv_dbf_wrq
       .rst_n    (rst_n),
       .clear    (1'b0),
       .in_valid (push_accept),
-      .in_ready (data_in_ready),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .in_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .in_data  (push_data),
       .out_valid(data_out_valid),
       .out_ready(wr.wready),

@@ -17,8 +17,12 @@ module gv_fme_chroma
 );
 
   localparam int unsigned WeightW = 7;
+  localparam int unsigned WeightCopies = 8;
   localparam int unsigned ProductW = 8 + WeightW;
   localparam int unsigned SumW = ProductW + 2;
+  localparam int unsigned WeightLowW = 4;
+  localparam int unsigned LowProductW = 8 + WeightLowW;
+  localparam int unsigned HighProductW = ProductW - WeightLowW;
   localparam int unsigned ReqW = 3;
   localparam int unsigned Requests = 2 * ChromaGroups;
 
@@ -142,19 +146,22 @@ module gv_fme_chroma
   // weights, clause 8.4.2.2.2
   logic [3:0] inv_x;
   logic [3:0] inv_y;
-  logic [WeightW-1:0] weight_a;
-  logic [WeightW-1:0] weight_b;
-  logic [WeightW-1:0] weight_c;
-  logic [WeightW-1:0] weight_d;
+  logic [3:0][WeightW-1:0] weights;
+  logic [WeightCopies-1:0][3:0][WeightW-1:0] weight_copies;
 
   assign inv_x = 4'd8 - 4'(frac_x);
   assign inv_y = 4'd8 - 4'(frac_y);
+  assign weights[0] = WeightW'(inv_x) * WeightW'(inv_y);
+  assign weights[1] = WeightW'(frac_x) * WeightW'(inv_y);
+  assign weights[2] = WeightW'(inv_x) * WeightW'(frac_y);
+  assign weights[3] = WeightW'(frac_x) * WeightW'(frac_y);
 
+  // The weights are held in eight copies, one for each pair of output lanes,
+  // to split their fan-out. Each copy follows the one before a cycle later,
+  // so synthesis does not merge them. The copies agree before the first
+  // product, because the six reads and their latency come first.
   always_ff @(posedge clk) begin
-    weight_a <= WeightW'(inv_x) * WeightW'(inv_y);
-    weight_b <= WeightW'(frac_x) * WeightW'(inv_y);
-    weight_c <= WeightW'(inv_x) * WeightW'(frac_y);
-    weight_d <= WeightW'(frac_x) * WeightW'(frac_y);
+    weight_copies <= {weight_copies[WeightCopies-2:0], weights};
   end
 
   // rows of the next output row, selected a cycle ahead
@@ -169,10 +176,12 @@ module gv_fme_chroma
     bottom_row <= area[4'(next_row)+4'd1];
   end
 
-  // products, one output row per cycle
+  // Products, one output row per cycle. Each is kept as two partial products
+  // of the weight's low and high bits, which the rounding stage adds.
   logic p_valid;
   logic [2:0] p_row;
-  logic [15:0][3:0][ProductW-1:0] products;
+  logic [15:0][3:0][LowProductW-1:0] products_low;
+  logic [15:0][3:0][HighProductW-1:0] products_high;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -186,10 +195,18 @@ module gv_fme_chroma
     p_row <= calc_row;
     for (int plane = 0; plane < 2; plane++) begin
       for (int i = 0; i < 8; i++) begin
-        products[8*plane+i][0] <= ProductW'(top_row[i][plane]) * ProductW'(weight_a);
-        products[8*plane+i][1] <= ProductW'(top_row[i+1][plane]) * ProductW'(weight_b);
-        products[8*plane+i][2] <= ProductW'(bottom_row[i][plane]) * ProductW'(weight_c);
-        products[8*plane+i][3] <= ProductW'(bottom_row[i+1][plane]) * ProductW'(weight_d);
+        logic [3:0][WeightW-1:0] lane_weights;
+        logic [3:0][7:0] taps;
+        lane_weights = weight_copies[(8*plane+i)/2];
+        taps = {
+          bottom_row[i+1][plane], bottom_row[i][plane], top_row[i+1][plane], top_row[i][plane]
+        };
+        for (int tap = 0; tap < 4; tap++) begin
+          products_low[8*plane+i][tap] <= LowProductW'(taps[tap]) *
+              LowProductW'(lane_weights[tap][WeightLowW-1:0]);
+          products_high[8*plane+i][tap] <= HighProductW'(taps[tap]) *
+              HighProductW'(lane_weights[tap][WeightW-1:WeightLowW]);
+        end
       end
     end
   end
@@ -207,8 +224,10 @@ module gv_fme_chroma
     wr_row <= p_row;
     for (int k = 0; k < 16; k++) begin
       logic [SumW-1:0] sum;
-      sum = SumW'(products[k][0]) + SumW'(products[k][1]) + SumW'(products[k][2])
-          + SumW'(products[k][3]) + SumW'(32);
+      sum = SumW'(32);
+      for (int tap = 0; tap < 4; tap++) begin
+        sum = sum + SumW'(products_low[k][tap]) + (SumW'(products_high[k][tap]) << WeightLowW);
+      end
       wr_pels[k] <= 8'(sum >> 6);
     end
   end

@@ -25,6 +25,7 @@ module gv_fme_fetch
   logic right_half;
   logic [GapW-1:0] gap;
   logic gap_ok;
+  logic req_want;
   logic req_fire;
   logic last_req;
   logic signed [WinOffXW-1:0] base_x;
@@ -36,10 +37,12 @@ module gv_fme_fetch
   assign group_row = (group == GroupW'(PassGroups - 1)) ? WinOffYW'(LastGroupRow)
                                                         : WinOffYW'({group, 2'b00});
   assign gap_ok = (gap >= GapW'(GroupGap));
-  assign win.req_valid = rst_n && active && (!right_half || gap_ok);
+  assign req_want = active && (!right_half || gap_ok);
+  assign win.req_valid = rst_n && req_want;
   assign win.req_x = right_half ? base_x + WinOffXW'(RightReadX) : base_x - WinOffXW'(2);
   assign win.req_y = base_y - WinOffYW'(2) + group_row;
-  assign req_fire = win.req_valid && win.req_ready;
+  // the window is not ready in reset, so the fire leaves out the reset term
+  assign req_fire = req_want && win.req_ready;
   assign last_req = right_half && (group == GroupW'(PassGroups - 1));
   assign pass_ready = !active || (req_fire && last_req);
 

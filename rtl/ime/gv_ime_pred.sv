@@ -40,16 +40,24 @@ module gv_ime_pred
   logic signed [MvW-2:0] full_x;
   logic signed [MvW-2:0] full_y;
 
+  // The three compares run side by side and only select the middle value,
+  // because a chain of compares does not fit the cycle at the top.
   function automatic logic signed [MvW-1:0] median3(input logic signed [MvW-1:0] a,
                                                     input logic signed [MvW-1:0] b,
                                                     input logic signed [MvW-1:0] c);
-    logic signed [MvW-1:0] low;
-    logic signed [MvW-1:0] high;
-    logic signed [MvW-1:0] mid;
-    low  = (a < b) ? a : b;
-    high = (a < b) ? b : a;
-    mid  = (high < c) ? high : c;
-    return (low > mid) ? low : mid;
+    logic a_below_b;
+    logic b_below_c;
+    logic a_below_c;
+    a_below_b = (a < b);
+    b_below_c = (b < c);
+    a_below_c = (a < c);
+    if (a_below_b == b_below_c) begin
+      return b;
+    end else if (a_below_b) begin
+      return a_below_c ? c : a;
+    end else begin
+      return a_below_c ? a : c;
+    end
   endfunction
 
   // neighbour substitution

@@ -34,10 +34,13 @@ module gv_pre
 
   localparam int unsigned DrainCycles = 4;
   localparam int unsigned DrainW = $clog2(DrainCycles + 1);
-  localparam int unsigned ThresholdDelay = 3;
+  localparam int unsigned ThresholdDelay = 4;
   localparam int unsigned EdgeW = BinW + BinShift + 1;
   localparam int unsigned GainHalfW = GainW / 2;
-  localparam int unsigned PartialW = SadW + GainHalfW;
+  localparam int unsigned FloorHalfW = SadW / 2;
+  localparam int unsigned QuarterW = FloorHalfW + GainHalfW;
+  localparam int unsigned HalfProductW = FloorHalfW + GainW;
+  localparam int unsigned SumLowW = 20;
 
   pre_phase_e                                       phase_q;
   // the picture setup is kept whole, only some of its fields are used here
@@ -51,10 +54,10 @@ module gv_pre
   logic                                             start_q;
   logic                                             out_fire;
 
-  logic             [    PartialW-1:0]              still_low_q;
-  logic             [    PartialW-1:0]              still_high_q;
-  logic             [    PartialW-1:0]              motion_low_q;
-  logic             [    PartialW-1:0]              motion_high_q;
+  logic             [    QuarterW-1:0]              still_quarter_q     [2] [2];
+  logic             [    QuarterW-1:0]              motion_quarter_q    [2] [2];
+  logic             [HalfProductW-1:0]              still_half_q        [2];
+  logic             [HalfProductW-1:0]              motion_half_q       [2];
   logic             [    ProductW-1:0]              still_product_q;
   logic             [    ProductW-1:0]              motion_product_q;
   logic             [  ThresholdW-1:0]              still_threshold_q;
@@ -94,6 +97,8 @@ module gv_pre
   logic                                             woke_q;
   logic                                             wake_q;
 
+  logic             [             1:0][  AddrW-1:0] roi_row1_q;
+  logic                                             roi_wide;
   logic                                             mmap_valid;
   logic                                             commit_rec_moving_q;
   logic                                             commit_rec_roi_q;
@@ -188,17 +193,22 @@ module gv_pre
     end
   end
 
-  // thresholds, gain halves multiplied and then summed
+  // thresholds, floor and gain halves multiplied, then summed in two steps
   always_ff @(posedge clk) begin
-    still_low_q <= PartialW'(state_q.noise_floor) * PartialW'(pic_q.cfg.still_gain[GainHalfW-1:0]);
-    still_high_q <= PartialW'(state_q.noise_floor) *
-        PartialW'(pic_q.cfg.still_gain[GainW-1:GainHalfW]);
-    motion_low_q <= PartialW'(state_q.noise_floor) *
-        PartialW'(pic_q.cfg.motion_gain[GainHalfW-1:0]);
-    motion_high_q <= PartialW'(state_q.noise_floor) *
-        PartialW'(pic_q.cfg.motion_gain[GainW-1:GainHalfW]);
-    still_product_q <= ProductW'(still_low_q) + (ProductW'(still_high_q) << GainHalfW);
-    motion_product_q <= ProductW'(motion_low_q) + (ProductW'(motion_high_q) << GainHalfW);
+    for (int f = 0; f < 2; f++) begin
+      for (int g = 0; g < 2; g++) begin
+        still_quarter_q[f][g] <= QuarterW'(state_q.noise_floor[f*FloorHalfW+:FloorHalfW]) *
+            QuarterW'(pic_q.cfg.still_gain[g*GainHalfW+:GainHalfW]);
+        motion_quarter_q[f][g] <= QuarterW'(state_q.noise_floor[f*FloorHalfW+:FloorHalfW]) *
+            QuarterW'(pic_q.cfg.motion_gain[g*GainHalfW+:GainHalfW]);
+      end
+      still_half_q[f] <= HalfProductW'(still_quarter_q[f][0]) +
+          (HalfProductW'(still_quarter_q[f][1]) << GainHalfW);
+      motion_half_q[f] <= HalfProductW'(motion_quarter_q[f][0]) +
+          (HalfProductW'(motion_quarter_q[f][1]) << GainHalfW);
+    end
+    still_product_q <= ProductW'(still_half_q[0]) + (ProductW'(still_half_q[1]) << FloorHalfW);
+    motion_product_q <= ProductW'(motion_half_q[0]) + (ProductW'(motion_half_q[1]) << FloorHalfW);
     still_threshold_q  <= ThresholdW'(still_product_q >> GainFracW) +
         ThresholdW'(pic_q.cfg.still_offset);
     motion_threshold_q <= ThresholdW'(motion_product_q >> GainFracW) +
@@ -260,6 +270,17 @@ module gv_pre
   assign pa_roi = ans_roi_q;
   assign ans_fire = pa_ans_valid && pa_ans_ready;
 
+  // The mask address of row 1 is formed for both row sizes at the picture
+  // handshake, because the reader loads it with the start in the next cycle.
+  always_ff @(posedge clk) begin
+    if (pic_fire) begin
+      roi_row1_q[0] <= pic.pic.cfg.roi_base + AddrW'(AxiDataW / 8);
+      roi_row1_q[1] <= pic.pic.cfg.roi_base + AddrW'(RoiRowBits / 8);
+    end
+  end
+
+  assign roi_wide = (pic_q.mb_cols > MbXW'(RoiColsPerBeat));
+
   // roi rows and histogram, started from the registered picture setup
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -280,6 +301,7 @@ module gv_pre
       .start(start_q),
       .enable(pic_q.cfg.roi_enable && analysed_q),
       .base(pic_q.cfg.roi_base),
+      .base_next(roi_row1_q[roi_wide]),
       .mb_cols(pic_q.mb_cols),
       .mb_rows(pic_q.mb_rows),
       .seen_valid(pa_sad_valid),
@@ -322,9 +344,26 @@ module gv_pre
       hist_q      <= '0;
       committed_q <= '0;
     end else if (c_counted_q) begin
-      hist_q[c_bin_q] <= hist_q[c_bin_q] + MbAddrW'(1);
-      committed_q     <= committed_q + MbAddrW'(1);
+      for (int bin = 0; bin < HistBins; bin++) begin
+        if (c_bin_q == BinW'(bin)) begin
+          hist_q[bin] <= hist_q[bin] + MbAddrW'(1);
+        end
+      end
+      committed_q <= committed_q + MbAddrW'(1);
     end
+  end
+
+  // The SAD sum adds in its low 20 bits and takes its upper bits plus one from
+  // a register when they carry. That register lags the sum by a cycle, which
+  // is harmless: after a carry or a clear the low bits hold less than one SAD,
+  // so the next SAD cannot carry again at once.
+  logic [SumLowW:0] sad_sum_low;
+  logic [31-SumLowW:0] sad_sum_high_next;
+
+  assign sad_sum_low = {1'b0, sad_sum_q[SumLowW-1:0]} + (SumLowW + 1)'(c_sad_q);
+
+  always_ff @(posedge clk) begin
+    sad_sum_high_next <= sad_sum_q[31:SumLowW] + 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -333,8 +372,10 @@ module gv_pre
       still_count_q  <= '0;
       moving_count_q <= '0;
     end else if (c_counted_q) begin
-      sad_sum_q      <= sad_sum_q + 32'(c_sad_q);
-      still_count_q  <= still_count_q + MbAddrW'(c_still_q);
+      sad_sum_q <= {
+        sad_sum_low[SumLowW] ? sad_sum_high_next : sad_sum_q[31:SumLowW], sad_sum_low[SumLowW-1:0]
+      };
+      still_count_q <= still_count_q + MbAddrW'(c_still_q);
       moving_count_q <= moving_count_q + MbAddrW'(c_moving_roi_q);
     end
   end

@@ -40,6 +40,9 @@ module gv_pre_mmap
   logic                         s2_valid_q;
   logic                         s2_counted_q;
   logic        [     AddrW-1:0] s2_addr_q;
+  logic        [GroupAddrW-1:0] s1_index;
+  logic        [GroupAddrW-1:0] s2_index_q;
+  logic                         s2_same_q;
   logic        [     LaneW-1:0] s2_lane_q;
   logic                         s2_last_q;
   gv_pre_map_t                  s2_byte_q;
@@ -47,6 +50,7 @@ module gv_pre_mmap
   // open group
   logic                         open_q;
   logic        [     AddrW-1:0] open_addr_q;
+  logic        [GroupAddrW-1:0] open_index_q;
   logic        [  AxiDataW-1:0] open_data_q;
   logic        [  AxiStrbW-1:0] open_strb_q;
 
@@ -97,6 +101,11 @@ module gv_pre_mmap
     end
   end
 
+  // Groups are told apart by their index, which is compared one stage ahead
+  // with the index that the open group will hold, to keep the compare off the
+  // queue's write path.
+  assign s1_index = s1_row_group_q + GroupAddrW'(s1_group_q);
+
   always_ff @(posedge clk) begin
     s1_counted_q   <= in_counted;
     s1_row_group_q <= GroupAddrW'(in_y) * GroupAddrW'(groups_q);
@@ -106,7 +115,9 @@ module gv_pre_mmap
     s1_byte_q      <= in_byte;
 
     s2_counted_q   <= s1_counted_q;
-    s2_addr_q      <= base_q + (AddrW'(s1_row_group_q + GroupAddrW'(s1_group_q)) << MmapGroupW);
+    s2_addr_q      <= base_q + (AddrW'(s1_index) << MmapGroupW);
+    s2_index_q     <= s1_index;
+    s2_same_q      <= (s1_index == (s2_valid_q ? s2_index_q : open_index_q));
     s2_lane_q      <= s1_lane_q;
     s2_last_q      <= s1_last_q;
     s2_byte_q      <= s1_byte_q;
@@ -118,7 +129,7 @@ module gv_pre_mmap
     lane_strb = '0;
     lane_data[s2_lane_q*8+:8] = s2_byte_q;
     lane_strb[s2_lane_q] = s2_counted_q;
-    new_group = open_q && (open_addr_q != s2_addr_q);
+    new_group = open_q && !s2_same_q;
     if (new_group || !open_q) begin
       merged_data = lane_data;
       merged_strb = lane_strb;
@@ -160,8 +171,9 @@ module gv_pre_mmap
 
   always_ff @(posedge clk) begin
     if (s2_valid_q) begin
-      open_addr_q <= s2_addr_q;
-      open_data_q <= merged_data;
+      open_addr_q  <= s2_addr_q;
+      open_index_q <= s2_index_q;
+      open_data_q  <= merged_data;
     end
   end
 

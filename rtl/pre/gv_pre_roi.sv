@@ -7,6 +7,7 @@ module gv_pre_roi
     input  logic                         start,
     input  logic                         enable,
     input  logic           [  AddrW-1:0] base,
+    input  logic           [  AddrW-1:0] base_next,
     input  logic           [   MbXW-1:0] mb_cols,
     input  logic           [MbRowsW-1:0] mb_rows,
     input  logic                         seen_valid,
@@ -42,7 +43,6 @@ module gv_pre_roi
   logic                                 req_allowed;
   logic      [  RoiSlotW-1:0]           rx_slot;
   logic      [     AddrW-1:0]           row_bytes;
-  logic      [     AddrW-1:0]           start_row_bytes;
   logic      [     AddrW-1:0]           req_addr_after;
   logic      [  RoiSlots-1:0]           match;
   logic      [RoiRowBits-1:0]           match_bits;
@@ -52,9 +52,8 @@ module gv_pre_roi
 
   // The address of the following row is kept in a register of its own, and the
   // one after it is added from the current address, so the request handshake
-  // only selects between registers and stays out of the carry chain.
-  assign start_row_bytes = (mb_cols > MbXW'(RoiColsPerBeat)) ? AddrW'(RoiRowBits / 8) :
-      AddrW'(AxiDataW / 8);
+  // only selects between registers and stays out of the carry chain. The
+  // address of row 1 comes in with the start.
   assign req_addr_after = req_addr_q + (row_bytes << 1);
 
   // request one row ahead of the highest row seen
@@ -93,7 +92,7 @@ module gv_pre_roi
       active_q        <= enable;
       req_row_q       <= '0;
       req_addr_q      <= base;
-      req_addr_next_q <= base + start_row_bytes;
+      req_addr_next_q <= base_next;
       req_slot_q      <= '0;
       row_limit_q     <= RowW'(1);
       wide_q          <= (mb_cols > MbXW'(RoiColsPerBeat));

@@ -58,13 +58,11 @@ module gv_rdma
   burst_tag_t issue_tag;
   burst_addr_t issue_addr;
 
-  logic tag_ready;
   logic tag_valid;
   logic tag_pop;
   burst_tag_t tag_head;
   logic [InflightW-1:0] tag_count;
 
-  logic addr_ready;
   burst_addr_t addr_head;
   // the tag count already covers the bursts waiting in the address queue
   /* verilator lint_off UNUSEDSIGNAL */
@@ -142,9 +140,9 @@ module gv_rdma
     end
   end
 
-  // The grants are formed one-hot, so a flush input passes two gates before it
-  // reaches the splitters and queues.
-  assign issue_ready = tag_ready && addr_ready;
+  // The grants are one-hot and the queue room comes from the counts, so the
+  // flush and reset inputs stay a few gates away from the splitters.
+  assign issue_ready = (int'(tag_count) != Outstanding) && (int'(addr_count) != AddrQueueDepth);
 
   always_comb begin
     for (int c = 0; c < NumRdClients; c++) begin
@@ -186,7 +184,9 @@ module gv_rdma
       .rst_n    (rst_n),
       .clear    (1'b0),
       .in_valid (issue),
-      .in_ready (tag_ready),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .in_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .in_data  (issue_tag),
       .out_valid(tag_valid),
       .out_ready(tag_pop),
@@ -203,7 +203,9 @@ module gv_rdma
       .rst_n    (rst_n),
       .clear    (1'b0),
       .in_valid (issue),
-      .in_ready (addr_ready),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .in_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .in_data  (issue_addr),
       .out_valid(addr_valid),
       .out_ready(axi.arready && rst_n),

@@ -27,6 +27,32 @@ module gv_rdma_client
   localparam int unsigned PageShift = 12;
   localparam int unsigned PageBeatW = PageShift - BeatShift;
   localparam int unsigned PageW = AddrW - PageShift;
+  localparam int unsigned HalfW = AddrW / 2;
+
+  // An address is kept as a low half, a high half and a carry that the high
+  // half has not taken yet, so moving to the next row adds the stride to the
+  // low half alone. The stride is no wider than the low half.
+  typedef struct packed {
+    logic [HalfW-1:0] high;
+    logic             carry;
+    logic [HalfW-1:0] low;
+  } split_addr_t;
+
+  function automatic logic [AddrW-1:0] joined(input split_addr_t value);
+    return {value.high + HalfW'(value.carry), value.low};
+  endfunction
+
+  function automatic split_addr_t split(input logic [AddrW-1:0] value);
+    return '{high: value[AddrW-1:HalfW], carry: 1'b0, low: value[HalfW-1:0]};
+  endfunction
+
+  function automatic split_addr_t add_stride(input split_addr_t value,
+                                             input logic [StrideW-1:0] stride);
+    split_addr_t result;
+    result.high = value.high + HalfW'(value.carry);
+    {result.carry, result.low} = {1'b0, value.low} + (HalfW + 1)'(stride);
+    return result;
+  endfunction
 
   logic queue_ready;
   logic queue_valid;
@@ -36,23 +62,24 @@ module gv_rdma_client
   logic [QueueCountW-1:0] queue_count;
 
   logic active;
-  logic [AddrW-1:0] addr_q;
-  logic [AddrW-1:0] row_q;
+  split_addr_t addr_q;
+  split_addr_t row_q;
+  logic [AddrW-1:0] addr_full;
   logic [StrideW-1:0] stride_q;
   logic [RowBeatsW-1:0] row_beats_q;
   logic [RowBeatsW-1:0] beats_left_q;
   logic [RowsW-1:0] rows_left_q;
   logic [RdTagW-1:0] tag_q;
 
-  logic [AddrW-1:0] idle_addr;
-  logic [AddrW-1:0] idle_row;
+  split_addr_t idle_addr;
+  split_addr_t idle_row;
   logic [StrideW-1:0] idle_stride;
   logic [RowBeatsW-1:0] idle_row_beats;
   logic [RowBeatsW-1:0] idle_beats_left;
   logic [RowsW-1:0] idle_rows_left;
   logic [RdTagW-1:0] idle_tag;
-  logic [AddrW-1:0] granted_addr;
-  logic [AddrW-1:0] granted_row;
+  split_addr_t granted_addr;
+  split_addr_t granted_row;
   logic [StrideW-1:0] granted_stride;
   logic [RowBeatsW-1:0] granted_row_beats;
   logic [RowBeatsW-1:0] granted_beats_left;
@@ -88,7 +115,8 @@ module gv_rdma_client
   assign req_ready = queue_ready && running;
 
   // next burst of the active request
-  assign page_beat = addr_q[BeatShift+:PageBeatW];
+  assign addr_full = joined(addr_q);
+  assign page_beat = addr_q.low[BeatShift+:PageBeatW];
   assign near_page_end = (&page_beat[PageBeatW-1:2]) && (page_beat[1:0] != 2'd0);
 
   always_comb begin
@@ -104,18 +132,18 @@ module gv_rdma_client
   // A burst ends at the latest on the 4 KB boundary, so the page number above it
   // grows by one at most. Its increment is formed apart from the beat count.
   assign page_beat_sum = {1'b0, page_beat} + (PageBeatW + 1)'(beats);
-  assign next_page = addr_q[AddrW-1:PageShift] + PageW'(1);
+  assign next_page = addr_full[AddrW-1:PageShift] + PageW'(1);
   assign burst_next_addr = {
-    page_beat_sum[PageBeatW] ? next_page : addr_q[AddrW-1:PageShift],
+    page_beat_sum[PageBeatW] ? next_page : addr_full[AddrW-1:PageShift],
     page_beat_sum[PageBeatW-1:0],
-    addr_q[BeatShift-1:0]
+    addr_q.low[BeatShift-1:0]
   };
 
   assign row_done = (RowBeatsW'(beats) == beats_left_q);
   assign request_done = row_done && (rows_left_q == RowsW'(1));
 
   assign burst_valid = active && !flush;
-  assign burst_addr = addr_q;
+  assign burst_addr = addr_full;
   assign burst_beats = BeatIdxW'(beats - 3'd1);
   assign burst_req_last = request_done;
   assign burst_tag = tag_q;
@@ -148,8 +176,8 @@ module gv_rdma_client
     idle_rows_left = rows_left_q;
     idle_tag = tag_q;
     if (load_idle) begin
-      idle_addr = queue_head.addr;
-      idle_row = queue_head.addr;
+      idle_addr = split(queue_head.addr);
+      idle_row = split(queue_head.addr);
       idle_stride = queue_head.stride;
       idle_row_beats = queue_head.row_beats;
       idle_beats_left = queue_head.row_beats;
@@ -157,7 +185,7 @@ module gv_rdma_client
       idle_tag = queue_head.tag;
     end
 
-    granted_addr = burst_next_addr;
+    granted_addr = split(burst_next_addr);
     granted_row = row_q;
     granted_stride = stride_q;
     granted_row_beats = row_beats_q;
@@ -165,16 +193,16 @@ module gv_rdma_client
     granted_rows_left = rows_left_q;
     granted_tag = tag_q;
     if (request_done) begin
-      granted_addr = queue_head.addr;
-      granted_row = queue_head.addr;
+      granted_addr = split(queue_head.addr);
+      granted_row = split(queue_head.addr);
       granted_stride = queue_head.stride;
       granted_row_beats = queue_head.row_beats;
       granted_beats_left = queue_head.row_beats;
       granted_rows_left = queue_head.rows;
       granted_tag = queue_head.tag;
     end else if (row_done) begin
-      granted_addr = row_q + AddrW'(stride_q);
-      granted_row = row_q + AddrW'(stride_q);
+      granted_addr = add_stride(row_q, stride_q);
+      granted_row = add_stride(row_q, stride_q);
       granted_beats_left = row_beats_q;
       granted_rows_left = rows_left_q - 1'b1;
     end

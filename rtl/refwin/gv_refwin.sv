@@ -179,6 +179,20 @@ module gv_refwin
   logic [1:0] luma_owner_q;
   logic [1:0] luma_owner_qq;
 
+  // The element indexes of both stages' reads are registered apart and chosen
+  // by the registered owner, which keeps the late grant out of their sums.
+  logic [MaxElems-1:0][MaxIndexW-1:0] s1_index_q;
+  logic [MaxElems-1:0][MaxIndexW-1:0] s2_index_q;
+  logic [MaxElems-1:0][MaxIndexW-1:0] chroma_index_q;
+
+  always_ff @(posedge clk) begin
+    s1_index_q <= elem_index_of(ElemOffW'(s1_win.req_x), s1_ctx.cols_left, s1_ctx.cols_right, 4);
+    s2_index_q <= elem_index_of(ElemOffW'(s2_win.req_x), s2_ctx.cols_left, s2_ctx.cols_right, 4);
+    chroma_index_q <= elem_index_of(
+        ElemOffW'(s2_cwin.req_x), s2_ctx.cols_left, s2_ctx.cols_right, 3
+    );
+  end
+
   assign luma_base_slot = s2_grant ? s2_ctx.base_slot : s1_ctx.base_slot;
   assign luma_cols_left = s2_grant ? s2_ctx.cols_left : s1_ctx.cols_left;
   assign luma_cols_right = s2_grant ? s2_ctx.cols_right : s1_ctx.cols_right;
@@ -206,6 +220,7 @@ module gv_refwin
       .rd_cols_right(luma_cols_right),
       .rd_top       (luma_top),
       .rd_bottom    (luma_bottom),
+      .sel_index    (luma_owner_q[1] ? s2_index_q : s1_index_q),
       .rd_slot      (luma_slot),
       .rd_col       (luma_col),
       .rsp_valid    (luma_rsp_valid),
@@ -252,6 +267,7 @@ module gv_refwin
       .rd_cols_right(s2_ctx.cols_right),
       .rd_top       (s2_ctx.chroma_top),
       .rd_bottom    (s2_ctx.chroma_bottom),
+      .sel_index    (chroma_index_q),
       .rd_slot      (chroma_slot),
       .rd_col       (chroma_col),
       .rsp_valid    (s2_cwin.rsp_valid),

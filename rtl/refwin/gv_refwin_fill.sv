@@ -39,14 +39,17 @@ module gv_refwin_fill
     BUILD_IDLE,
     BUILD_OPERANDS,
     BUILD_PARTIAL,
+    BUILD_PAIRS,
     BUILD_PRODUCT,
     BUILD_SUM,
     BUILD_REQUEST
   } build_state_e;
 
   localparam int unsigned ProductW = RowIndexW + StrideW;
-  localparam int unsigned HalfW = RowIndexW / 2;
-  localparam int unsigned PartialW = HalfW + StrideW;
+  localparam int unsigned PartW = 2;
+  localparam int unsigned Parts = RowIndexW / PartW;
+  localparam int unsigned PartialW = PartW + StrideW;
+  localparam int unsigned PairW = 2 * PartW + StrideW;
   localparam int unsigned CountW = $clog2(DescDepth + 1);
 
   fill_state_e state;
@@ -56,6 +59,9 @@ module gv_refwin_fill
   logic [AddrW-1:0] ref_base;
   logic [StrideW-1:0] stride;
   logic [MbXW-1:0] fill_x;
+  logic [MbXW-1:0] cols_left;
+  logic [MbXW-1:0] cols_after;
+  logic row_wraps;
   logic [MbRowsW-1:0] fill_y;
   logic build_chroma;
   logic [RowW-1:0] build_first_row;
@@ -63,8 +69,8 @@ module gv_refwin_fill
   logic [RowIndexW-1:0] build_row_index;
   logic [RowIndexW-1:0] mul_row;
   logic [StrideW-1:0] mul_stride;
-  logic [PartialW-1:0] partial_low;
-  logic [PartialW-1:0] partial_high;
+  logic [PartialW-1:0] partial[Parts];
+  logic [PairW-1:0] pair[Parts/2];
   logic [ProductW-1:0] product;
   gv_rd_req_t request;
 
@@ -104,7 +110,6 @@ module gv_refwin_fill
   assign rd.flush = rst_n && (state == FILL_FLUSH);
 
   // group of columns
-  logic [MbXW-1:0] cols_to_end;
   logic [2:0] next_cols;
   logic [SeqW-1:0] room_end;
   logic group_go;
@@ -116,8 +121,7 @@ module gv_refwin_fill
   logic [RowIndexW-1:0] chroma_last;
   logic [RowIndexW-1:0] mb_top;
 
-  assign cols_to_end = mb_cols - fill_x;
-  assign next_cols = (cols_to_end >= MbXW'(GroupCols)) ? 3'(GroupCols) : 3'(cols_to_end);
+  assign next_cols = (cols_left >= MbXW'(GroupCols)) ? 3'(GroupCols) : 3'(cols_left);
   assign room_end = low_seq + SeqW'(NumSlots);
   assign desc_room = (desc_count <= CountW'(DescDepth - 2));
   assign group_go = running && !start && (build == BUILD_IDLE) && (fill_y < mb_rows) &&
@@ -171,7 +175,8 @@ module gv_refwin_fill
           end
         end
         BUILD_OPERANDS: build <= BUILD_PARTIAL;
-        BUILD_PARTIAL: build <= BUILD_PRODUCT;
+        BUILD_PARTIAL: build <= BUILD_PAIRS;
+        BUILD_PAIRS: build <= BUILD_PRODUCT;
         BUILD_PRODUCT: build <= BUILD_SUM;
         BUILD_SUM: build <= BUILD_REQUEST;
         BUILD_REQUEST: begin
@@ -185,7 +190,7 @@ module gv_refwin_fill
             end else begin
               build <= BUILD_IDLE;
               fill_seq <= fill_seq + SeqW'(group_cols);
-              if (fill_x + MbXW'(group_cols) >= mb_cols) begin
+              if (row_wraps) begin
                 fill_x <= '0;
                 fill_y <= fill_y + 1'b1;
               end else begin
@@ -199,18 +204,44 @@ module gv_refwin_fill
     end
   end
 
-  // address multiply, split in two halves of the row index to fit the cycle
+  // Columns left in the MB row are kept beside fill_x, to take the subtract off
+  // the group start. They are loaded while the run flushes, which lasts at
+  // least one cycle after every start. Their value after the group, and
+  // whether the group ends the MB row, are registered while the group is
+  // built, so the read handshake that ends it only selects them.
+  always_ff @(posedge clk) begin
+    row_wraps  <= (cols_left <= MbXW'(group_cols));
+    cols_after <= (cols_left <= MbXW'(group_cols)) ? mb_cols : cols_left - MbXW'(group_cols);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!running) begin
+      cols_left <= mb_cols - fill_x;
+    end else if ((build == BUILD_REQUEST) && request_done && build_chroma) begin
+      cols_left <= cols_after;
+    end
+  end
+
+  // address multiply, six 2-bit parts of the row index summed in pairs and
+  // then whole, to fit the cycle
   always_ff @(posedge clk) begin
     if (build == BUILD_OPERANDS) begin
       mul_row <= build_row_index;
       mul_stride <= stride;
     end
     if (build == BUILD_PARTIAL) begin
-      partial_low  <= PartialW'(mul_row[HalfW-1:0]) * PartialW'(mul_stride);
-      partial_high <= PartialW'(mul_row[RowIndexW-1:HalfW]) * PartialW'(mul_stride);
+      for (int part = 0; part < Parts; part++) begin
+        partial[part] <= PartialW'(mul_row[part*PartW+:PartW]) * PartialW'(mul_stride);
+      end
+    end
+    if (build == BUILD_PAIRS) begin
+      for (int index = 0; index < Parts / 2; index++) begin
+        pair[index] <= PairW'(partial[2*index]) + (PairW'(partial[2*index+1]) << PartW);
+      end
     end
     if (build == BUILD_PRODUCT) begin
-      product <= ProductW'(partial_low) + (ProductW'(partial_high) << HalfW);
+      product <= ProductW'(pair[0]) + (ProductW'(pair[1]) << (2 * PartW)) +
+          (ProductW'(pair[2]) << (4 * PartW));
     end
     if (build == BUILD_SUM) begin
       request.addr <= ref_base + AddrW'(product) + (AddrW'(fill_x) << 4);

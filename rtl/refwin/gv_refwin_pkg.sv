@@ -42,6 +42,31 @@ package gv_refwin_pkg;
     logic [RowW-1:0]  chroma_bottom;
   } gv_refwin_ctx_t;
 
+  // element of the slot pair that each output element of a read takes, for
+  // slots of 2^shift elements, clamped to the columns around the MB
+  localparam int unsigned MaxElems = 16;
+  localparam int unsigned MaxIndexW = 5;
+
+  function automatic logic [MaxElems-1:0][MaxIndexW-1:0] elem_index_of(
+      input logic signed [ElemOffW-1:0] x, input logic [2:0] cols_left,
+      input logic [2:0] cols_right, input int unsigned shift);
+    logic signed [ElemOffW-1:0] left_limit;
+    logic signed [ElemOffW-1:0] right_limit;
+    logic signed [ElemOffW-1:0] first_elem;
+    logic signed [ElemOffW-1:0] elem;
+    logic signed [ElemOffW-1:0] first_start;
+    left_limit = -ElemOffW'(signed'({1'b0, cols_left}) <<< shift);
+    right_limit = signed'(((ElemOffW'(cols_right) + ElemOffW'(1)) << shift) - ElemOffW'(1));
+    first_elem = (x < left_limit) ? left_limit : ((x > right_limit) ? right_limit : x);
+    first_start = (first_elem >>> shift) <<< shift;
+    elem_index_of = '0;
+    for (int index = 0; index < MaxElems; index++) begin
+      elem = x + ElemOffW'(index);
+      elem = (elem < left_limit) ? left_limit : ((elem > right_limit) ? right_limit : elem);
+      elem_index_of[index] = MaxIndexW'(elem - first_start);
+    end
+  endfunction
+
   // slot tag
   typedef struct packed {
     logic            valid;

@@ -35,6 +35,7 @@ module gv_refwin_port
   logic [SeqW-1:0] cur_lo;
   logic next_bad;
   logic resident;
+  logic adv_can;
   logic advance;
 
   // window of the next MB, one cycle after it changes
@@ -74,10 +75,7 @@ module gv_refwin_port
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       next_known <= 1'b0;
-      next_ctx <= '0;
-      next_lo <= '0;
       next_hi <= '0;
-      next_bad <= 1'b0;
       resident <= 1'b0;
     end else if (advance) begin
       next_known <= 1'b0;
@@ -85,6 +83,19 @@ module gv_refwin_port
     end else begin
       resident <= next_known && (next_hi < filled_seq);
       next_known <= 1'b1;
+      next_hi <= next_seq + SeqW'(cols_right);
+    end
+  end
+
+  // The window of the next MB is formed in every cycle, also in an advance,
+  // which keeps the advance off these enables. The MB does not change until
+  // after the advance, so the values formed then equal those held.
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      next_ctx <= '0;
+      next_lo  <= '0;
+      next_bad <= 1'b0;
+    end else begin
       next_ctx.base_slot <= next_seq[SlotW-1:0];
       next_ctx.cols_left <= cols_left;
       next_ctx.cols_right <= cols_right;
@@ -93,7 +104,6 @@ module gv_refwin_port
       next_ctx.chroma_top <= top_row(next_y, ChromaTop, 8);
       next_ctx.chroma_bottom <= bottom_row(rows_after, ChromaTop, ChromaRows, 8);
       next_lo <= window_lo;
-      next_hi <= next_seq + SeqW'(cols_right);
       next_bad <= |(window_mask & {tags[15].bad, tags[14].bad, tags[13].bad, tags[12].bad,
                                    tags[11].bad, tags[10].bad, tags[9].bad, tags[8].bad,
                                    tags[7].bad, tags[6].bad, tags[5].bad, tags[4].bad,
@@ -101,11 +111,13 @@ module gv_refwin_port
     end
   end
 
-  // the bad flags are sampled in the same cycle as the residency, so a bad
-  // last beat is never missed
-  assign adv_ready = rst_n && running && !start && resident && (next_y < mb_rows) &&
+  // The bad flags are sampled in the same cycle as the residency, so a bad
+  // last beat is never missed. The advance leaves out the reset, which every
+  // register it enables takes first, to keep the reset input off its fan-out.
+  assign adv_can = running && !start && resident && (next_y < mb_rows) &&
       (!limit_on || next_seq < limit_seq);
-  assign advance = adv_valid && adv_ready;
+  assign adv_ready = rst_n && adv_can;
+  assign advance = adv_valid && adv_can;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

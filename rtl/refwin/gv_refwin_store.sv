@@ -6,24 +6,27 @@ module gv_refwin_store
     parameter int unsigned SlotRows  = LumaRows,
     parameter int unsigned TopRows   = LumaTop
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  wr_en,
-    input  logic        [   SlotW-1:0]            wr_slot,
-    input  logic        [    RowW-1:0]            wr_row,
-    input  logic        [AxiDataW-1:0]            wr_data,
-    input  logic                                  rd_en,
-    input  logic signed [ElemOffW-1:0]            rd_x,
-    input  logic signed [ElemOffW-1:0]            rd_y,
-    input  logic        [   SlotW-1:0]            rd_base_slot,
-    input  logic        [         2:0]            rd_cols_left,
-    input  logic        [         2:0]            rd_cols_right,
-    input  logic        [    RowW-1:0]            rd_top,
-    input  logic        [    RowW-1:0]            rd_bottom,
-    output logic        [   SlotW-1:0]            rd_slot,
-    output logic signed [         3:0]            rd_col,
-    output logic                                  rsp_valid,
-    output logic        [         3:0][15:0][7:0] rsp_bytes
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic                                           wr_en,
+    input  logic        [   SlotW-1:0]                     wr_slot,
+    input  logic        [    RowW-1:0]                     wr_row,
+    input  logic        [AxiDataW-1:0]                     wr_data,
+    input  logic                                           rd_en,
+    input  logic signed [ElemOffW-1:0]                     rd_x,
+    input  logic signed [ElemOffW-1:0]                     rd_y,
+    input  logic        [   SlotW-1:0]                     rd_base_slot,
+    input  logic        [         2:0]                     rd_cols_left,
+    input  logic        [         2:0]                     rd_cols_right,
+    input  logic        [    RowW-1:0]                     rd_top,
+    input  logic        [    RowW-1:0]                     rd_bottom,
+    // element indexes of the read, formed and registered by the caller and
+    // valid in the cycle after the read
+    input  logic        [MaxElems-1:0][MaxIndexW-1:0]      sel_index,
+    output logic        [   SlotW-1:0]                     rd_slot,
+    output logic signed [         3:0]                     rd_col,
+    output logic                                           rsp_valid,
+    output logic        [         3:0][         15:0][7:0] rsp_bytes
 );
 
   localparam int unsigned SlotElems = 16 / ElemBytes;
@@ -72,7 +75,6 @@ module gv_refwin_store
   logic [3:0][RowW-1:0] rows;
   logic [RowBanks-1:0][BankAddrW-1:0] row_addr;
   logic [RowBanks-1:0][1:0][BankAddrW-1:0] bank_raddr;
-  logic [SlotElems-1:0][IndexW-1:0] elem_index;
 
   assign left_limit  = -ElemOffW'(signed'({1'b0, rd_cols_left}) <<< ElemShift);
   assign right_count = (ElemOffW'(rd_cols_right) + ElemOffW'(1)) << ElemShift;
@@ -81,13 +83,6 @@ module gv_refwin_store
   assign first_col   = 4'(first_elem >>> ElemShift);
   assign slot_first  = rd_base_slot + SlotW'(first_col);
   assign pair_next   = (SlotW - 1)'((slot_first + 1'b1) >> 1);
-
-  always_comb begin
-    for (int elem = 0; elem < SlotElems; elem++) begin
-      elem_index[elem] = IndexW'(clamp(rd_x + ElemOffW'(elem), left_limit, right_limit) -
-                                 (ElemOffW'(first_col) <<< ElemShift));
-    end
-  end
 
   always_comb begin
     for (int row = 0; row < 4; row++) begin
@@ -138,7 +133,7 @@ module gv_refwin_store
   logic rsp_valid_q;
   logic first_odd_q;
   logic [3:0][1:0] row_bank_q;
-  logic [SlotElems-1:0][IndexW-1:0] elem_index_q;
+  logic [SlotElems-1:0][IndexW-1:0] elem_index;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -150,11 +145,16 @@ module gv_refwin_store
 
   always_ff @(posedge clk) begin
     if (rd_en) begin
-      first_odd_q  <= slot_first[0];
-      elem_index_q <= elem_index;
+      first_odd_q <= slot_first[0];
       for (int row = 0; row < 4; row++) begin
         row_bank_q[row] <= rows[row][1:0];
       end
+    end
+  end
+
+  always_comb begin
+    for (int elem = 0; elem < SlotElems; elem++) begin
+      elem_index[elem] = IndexW'(sel_index[elem]);
     end
   end
 
@@ -167,7 +167,7 @@ module gv_refwin_store
       pair_words[row][1] = word_t'(bank_rdata[row_bank_q[row]][!first_odd_q]);
       for (int elem = 0; elem < SlotElems; elem++) begin
         block[row][elem*ElemBytes+:ElemBytes] =
-            pair_words[row][elem_index_q[elem][ElemShift]][elem_index_q[elem][ElemShift-1:0]];
+            pair_words[row][elem_index[elem][ElemShift]][elem_index[elem][ElemShift-1:0]];
       end
     end
   end

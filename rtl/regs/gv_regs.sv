@@ -122,6 +122,18 @@ module gv_regs
   assign apb.pslverr = pslverr_q;
   assign apb.prdata = prdata_q;
 
+  // A STREAM_CMD reset is decoded in the setup phase, so that the address
+  // decode stays off the resets of the stream state in the access phase.
+  logic [NumStreams-1:0] stream_cmd_q;
+
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      for (int s = 0; s < NumStreams; s++) begin
+        stream_cmd_q[s] <= ctx_page[s] && (offset == CtxStreamCmd) && reset_cmd;
+      end
+    end
+  end
+
   // stream contexts
   for (genvar s = 0; s < NumStreams; s++) begin : g_ctx
     gv_regs_ctx u_ctx (
@@ -147,8 +159,7 @@ module gv_regs
     assign ctx_write[s] = write_done && ctx_page[s];
     assign stream_busy[s] = (pending[s] != '0) ||
         (ctl.running && (ctl.running_stream == stream_e'(s)));
-    assign reset_state[s] = write_done && ctx_page[s] && (offset == CtxStreamCmd) &&
-        reset_cmd && !pslverr_q;
+    assign reset_state[s] = write_done && stream_cmd_q[s] && !pslverr_q;
   end
 
   // read mux
@@ -240,7 +251,8 @@ module gv_regs
     end else if (setup) begin
       pready_q  <= !submit_start;
       pslverr_q <= !read_mapped || stream_cmd_refused;
-      prdata_q  <= (apb.pwrite || !read_mapped) ? '0 : read_data;
+      // an unmapped address already reads 0, which keeps its decode off the data
+      prdata_q  <= apb.pwrite ? '0 : read_data;
     end else if (check_last) begin
       pready_q <= 1'b1;
     end

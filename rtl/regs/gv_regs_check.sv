@@ -41,6 +41,8 @@ module gv_regs_check
   localparam int unsigned ProductW = StrideW + DimW;
   localparam int unsigned CountMulW = 8;
   localparam int unsigned NeedW = 18;
+  localparam int unsigned EndLowW = UnitW / 2;
+  localparam int unsigned EndHighW = EndW - EndLowW;
 
   step_e step;
 
@@ -54,7 +56,7 @@ module gv_regs_check
   logic [StrideW-1:0] mul_src_stride;
   logic [DimW-1:0] mul_src_height;
   logic [StrideW-1:0] mul_recon_stride;
-  logic [DimW-1:0] mul_coded_height;
+  logic [DimW-1:0] mul_recon_rows;
   logic [CountMulW-1:0] mul_mmap_row;
   logic [CountMulW-1:0] mul_mb_cols;
   logic [CountMulW-1:0] mul_mb_rows;
@@ -67,6 +69,7 @@ module gv_regs_check
 
   // sizes, ends and overlap
   logic [UnitW-1:0] buf_units[NumBuffers];
+  logic [EndLowW:0] end_low[NumBuffers];
   logic [NeedW-1:0] ring_need;
   logic [EndW-1:0] buf_end[NumBuffers];
   logic [NumBuffers-1:0] buf_used;
@@ -78,7 +81,7 @@ module gv_regs_check
   logic [CountMulW-1:0] mb_rows;
   logic [DimW-1:0] coded_width;
   logic [UnitW-1:0] buf_start[NumBuffers];
-  logic [AddrW-1:0] recon_bytes;
+  logic [UnitW-1:0] units_next[NumBuffers];
 
   assign last = (step == STEP_STATUS);
 
@@ -143,7 +146,7 @@ module gv_regs_check
       mul_src_stride <= job.cfg.src_stride;
       mul_src_height <= job.cfg.height;
       mul_recon_stride <= job.cfg.recon_stride;
-      mul_coded_height <= {mb_rows, 4'b0000};
+      mul_recon_rows <= DimW'({mb_rows, 3'b000} + {mb_rows, 4'b0000});
       mul_mb_cols <= mb_cols;
       mul_mb_rows <= mb_rows;
       mul_mmap_row <= (mb_cols + CountMulW'(15)) & ~CountMulW'(15);
@@ -167,7 +170,7 @@ module gv_regs_check
   ) u_mul_recon (
       .clk    (clk),
       .a      (mul_recon_stride),
-      .b      (mul_coded_height),
+      .b      (mul_recon_rows),
       .product(recon_product)
   );
 
@@ -193,18 +196,24 @@ module gv_regs_check
 
   // Buffers are compared in 16-byte units. Every base and size is a whole
   // number of units once the size and alignment checks pass, and those
-  // checks take priority, so the comparison is exact where it decides.
-  assign recon_bytes = AddrW'(recon_product) + AddrW'(recon_product >> 1);
+  // checks take priority, so the comparison is exact where it decides. A
+  // reconstruction buffer holds 24 lines of the stride per MB row (16 luma and
+  // 8 chroma), and its multiplier takes that line count whole.
+  assign units_next[BUF_SRC_LUMA] = UnitW'(src_product >> AlignBits);
+  assign units_next[BUF_SRC_CHROMA] = UnitW'(src_product >> (AlignBits + 1));
+  assign units_next[BUF_RECON0] = UnitW'(recon_product >> AlignBits);
+  assign units_next[BUF_RECON1] = UnitW'(recon_product >> AlignBits);
+  assign units_next[BUF_MMAP] = UnitW'(mmap_product >> AlignBits);
+  assign units_next[BUF_RING] = UnitW'(job.cfg.ring_size >> AlignBits);
 
-  // stage 4: buffer sizes and the ring floor
+  // stage 4: buffer sizes, the low half of each end, and the ring floor
   always_ff @(posedge clk) begin
     if (step == STEP_SIZES) begin
-      buf_units[BUF_SRC_LUMA] <= UnitW'(src_product >> AlignBits);
-      buf_units[BUF_SRC_CHROMA] <= UnitW'(src_product >> (AlignBits + 1));
-      buf_units[BUF_RECON0] <= UnitW'(recon_bytes >> AlignBits);
-      buf_units[BUF_RECON1] <= UnitW'(recon_bytes >> AlignBits);
-      buf_units[BUF_MMAP] <= UnitW'(mmap_product >> AlignBits);
-      buf_units[BUF_RING] <= UnitW'(job.cfg.ring_size >> AlignBits);
+      for (int index = 0; index < NumBuffers; index++) begin
+        buf_units[index] <= units_next[index];
+        end_low[index] <= {1'b0, buf_start[index][EndLowW-1:0]} +
+            {1'b0, units_next[index][EndLowW-1:0]};
+      end
       ring_need <= (NeedW'(mbs_product) << 1) + NeedW'(RingSlackBytes) +
           ((job.cfg.slice_cap == '0) ? NeedW'(NoCapBytes) : NeedW'(job.cfg.slice_cap));
     end
@@ -221,7 +230,11 @@ module gv_regs_check
   always_ff @(posedge clk) begin
     if (step == STEP_ENDS) begin
       for (int index = 0; index < NumBuffers; index++) begin
-        buf_end[index]  <= EndW'(buf_start[index]) + EndW'(buf_units[index]);
+        buf_end[index] <= {
+          EndHighW'(buf_start[index][UnitW-1:EndLowW]) +
+              EndHighW'(buf_units[index][UnitW-1:EndLowW]) + EndHighW'(end_low[index][EndLowW]),
+          end_low[index][EndLowW-1:0]
+        };
         buf_used[index] <= (buf_units[index] != '0);
       end
       buf_used[BUF_MMAP] <= job.cfg.mmap_enable && (buf_units[BUF_MMAP] != '0);

@@ -98,7 +98,10 @@ module gv_s3_fetch
     end
   end
 
-  assign src_we   = src_due && !abort;
+  // Rows still arriving in a flush cycle are written, because the flush comes
+  // late for the stores' wide enables. Every row an MB reads is written for
+  // that MB first.
+  assign src_we   = src_due;
   assign src_row  = src_due_row;
   assign src_data = src_rd.rsp_row;
 
@@ -152,7 +155,7 @@ module gv_s3_fetch
     end
   end
 
-  assign pred_we = pred_due && !abort;
+  assign pred_we = pred_due;
   assign pred_data = pred.rd_data;
 
   // neighbour entry B, then the bottom rows of B and D
