@@ -20,10 +20,15 @@ SLANG_LINT := slang -f lint/slang.f
 # testbench runs
 # the C++ is compiled without optimization, because the builds and not the short
 # runs set the time of make test
+# every Verilator build counts line, branch and cover point coverage of the RTL,
+# and each run writes its own coverage file
 VERILATOR_BUILD := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --coverage-line --coverage-user \
   --build-jobs 4 --output-split 5000 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-  --top-module {top} -f {filelist} -Mdir {dir} -o sim
-VERILATOR_RUN := {dir}/sim +seed={seed} +verilator+seed+{seed} +verilator+rand+reset+2
+  --top-module {top} dv/coverage.vlt -f {filelist} -Mdir {dir} -o sim
+VERILATOR_RUN := {dir}/sim +seed={seed} +verilator+seed+{seed} +verilator+rand+reset+2 \
+  +verilator+coverage+file+{out_dir}/coverage.dat
+COVERAGE_TARGET ?= 90
 TEST_TIMEOUT ?= 300
 FORMAL_TIMEOUT ?= 900
 BUILD_TIMEOUT ?= 600
@@ -43,13 +48,14 @@ DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 SV_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
-.PHONY: help ci lint elab test formal mutants mutants-equiv synth pnr format format-check check-tools versions clean
+.PHONY: help ci lint elab test coverage formal mutants mutants-equiv synth pnr format format-check check-tools versions clean
 
 help:
-	@echo "make ci            lint, test, elab, mutants and formal, stopping at the first failure"
+	@echo "make ci            lint, test, coverage, elab, mutants and formal, stopping at the first failure"
 	@echo "make lint          Verilator and slang on every shipped build"
 	@echo "make test          every testbench in the simulator and Verilator"
 	@echo "make test-NAME     one testbench"
+	@echo "make coverage      line and branch coverage of the RTL in the last make test"
 	@echo "make elab          synthesis reads every shipped build, no latch, loop or bad net"
 	@echo "make mutants       the mutant rows enabled in CI"
 	@echo "make mutants-equiv the equivalence proofs of surviving mutants"
@@ -64,6 +70,7 @@ help:
 ci:
 	$(MAKE) --no-print-directory -k lint
 	$(MAKE) --no-print-directory test
+	$(MAKE) --no-print-directory coverage
 	$(MAKE) --no-print-directory -k elab
 	$(MAKE) --no-print-directory mutants
 	$(MAKE) --no-print-directory formal
@@ -101,6 +108,12 @@ test:
 
 test-%:
 	@$(PYTHON) scripts/run_tests.py $(TEST_ARGS) --out $(BUILD)/test --only $*
+
+# coverage of the last make test
+
+coverage:
+	@$(PYTHON) scripts/coverage.py --tests $(BUILD)/test --out $(BUILD)/coverage \
+	  --waivers dv/coverage_waivers.txt --target $(COVERAGE_TARGET)
 
 # proofs
 
@@ -170,4 +183,4 @@ versions:
 	@$(TOOL_VERSIONS); verilator --version; slang --version | head -n 1; sby --version
 
 clean:
-	rm -rf $(BUILD)/lists $(BUILD)/test $(BUILD)/mutants $(BUILD)/formal $(BUILD)/synth $(BUILD)/pnr
+	rm -rf $(BUILD)/lists $(BUILD)/test $(BUILD)/coverage $(BUILD)/mutants $(BUILD)/formal $(BUILD)/synth $(BUILD)/pnr

@@ -17,7 +17,7 @@ from pathlib import Path
 TB_ROOT = Path("dv/tb")
 KNOWN_ISSUES = Path("dv/known_issues.txt")
 DEFAULT_SEEDS = [1, 2]
-VERILATOR_SEED = 1
+COVERAGE_FILE = "coverage.dat"
 RESULT_TAG = "TB_RESULT:"
 PASS_LINE = "TB_RESULT: PASS"
 
@@ -62,44 +62,56 @@ def find_testbenches(only):
     return names, unlisted
 
 
+def read_seeds(name):
+    return [int(word) for word in read_words(TB_ROOT / name / "seeds")] or DEFAULT_SEEDS
+
+
 def plan_runs(names, args):
     """Return the runs, Verilator builds first because they take longest.
 
     Every run gets a folder of its own, passed to the testbench as +out_dir, so
-    runs of one seed in the simulator and in Verilator never share a file.
+    runs of one seed in the simulator and in Verilator never share a file. The
+    Verilator build runs with the first seed, and the runs of the other seeds
+    come last and wait for it. A coverage file left by an earlier run is
+    removed, so that a run that writes none is seen.
     """
     out = Path(args.out)
-    runs = []
+    builds, simulations, later = [], [], []
 
-    def add_run(name, kind, seed, steps, run_command):
+    def add_run(runs, name, kind, seed, steps, template, fields):
         run_dir = out / name / f"{kind}.{seed}"
         run_dir.mkdir(parents=True, exist_ok=True)
-        steps.append((f"{run_command} +out_dir={run_dir}", args.timeout))
-        runs.append({"name": f"{name}.{kind}.{seed}", "steps": steps})
+        (run_dir / COVERAGE_FILE).unlink(missing_ok=True)
+        command = template.format(**fields, seed=seed, out_dir=run_dir)
+        steps.append((f"{command} +out_dir={run_dir}", args.timeout))
+        run = {"name": f"{name}.{kind}.{seed}", "steps": steps}
+        runs.append(run)
+        return run
 
     for name in names:
         folder = TB_ROOT / name
         fields = {"filelist": str(folder / "tb.f"), "top": f"tb_{name}"}
-        seeds = [int(word) for word in read_words(folder / "seeds")] or DEFAULT_SEEDS
+        seeds = read_seeds(name)
         dut = read_words(folder / "dut")
 
         build_dir = out / name / "verilator"
         build_dir.mkdir(parents=True, exist_ok=True)
-        build_fields = dict(fields, dir=str(build_dir), seed=VERILATOR_SEED)
-        add_run(
-            name,
-            "verilator",
-            VERILATOR_SEED,
-            [(args.verilator_build.format(**build_fields), args.build_timeout)],
-            args.verilator_run.format(**build_fields),
+        build_fields = dict(fields, dir=str(build_dir))
+        build_step = (args.verilator_build.format(**build_fields), args.build_timeout)
+        build = {"done": threading.Event(), "ok": False}
+        first = add_run(
+            builds, name, "verilator", seeds[0], [build_step], args.verilator_run, build_fields
         )
+        first["builds"] = build
+        for seed in seeds[1:]:
+            run = add_run(later, name, "verilator", seed, [], args.verilator_run, build_fields)
+            run["needs"] = build
         if dut:
             command = f"{args.sim_run} {args.sim_random_state}"
-            random_fields = dict(fields, seed=seeds[0], dut=dut[0])
-            add_run(name, "random", seeds[0], [], command.format(**random_fields))
+            add_run(simulations, name, "random", seeds[0], [], command, dict(fields, dut=dut[0]))
         for seed in seeds:
-            add_run(name, "sim", seed, [], args.sim_run.format(**fields, seed=seed))
-    return runs
+            add_run(simulations, name, "sim", seed, [], args.sim_run, fields)
+    return builds + simulations + later
 
 
 def run_step(command, log, timeout):
@@ -155,17 +167,33 @@ def execute(run, out):
     log_path = out / f"{run['name']}.log"
     run["log"] = str(log_path)
     run["reason"] = None
+    needs = run.get("needs")
+    if needs:
+        needs["done"].wait()
+        if not needs["ok"]:
+            run["steps"] = []
+            run["reason"] = "build failed"
     start = time.monotonic()
+    built = run.get("builds")
     with open(log_path, "w") as log:
-        for index, (command, timeout) in enumerate(run["steps"]):
-            code = run_step(command, log, timeout)
-            if code is None:
-                run["reason"] = f"time-out after {timeout} s"
-                break
-            if code != 0:
-                last = index == len(run["steps"]) - 1
-                run["reason"] = f"exit code {code}" if last else "build failed"
-                break
+        if run["reason"]:
+            log.write("not started, the Verilator build failed\n")
+        try:
+            for index, (command, timeout) in enumerate(run["steps"]):
+                code = run_step(command, log, timeout)
+                if built and index == 0:
+                    built["ok"] = code == 0
+                    built["done"].set()
+                if code is None:
+                    run["reason"] = f"time-out after {timeout} s"
+                    break
+                if code != 0:
+                    last = index == len(run["steps"]) - 1
+                    run["reason"] = f"exit code {code}" if last else "build failed"
+                    break
+        finally:
+            if built:
+                built["done"].set()
     run["seconds"] = time.monotonic() - start
     verdict = judge(log_path)
     if run["reason"] is None:
