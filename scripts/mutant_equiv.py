@@ -2,7 +2,9 @@
 
 Each row in state "equivalent" (or each row named with --ids) is applied to a
 copy of the RTL, and eqy compares the unit's top module before and after the
-change. A row passes only when eqy proves every partition equivalent.
+change. A row passes only when eqy proves every partition equivalent. A row's
+own file in dv/mutants/equiv is added after the common strategies, so the
+strategies it adds are tried last.
 """
 
 import argparse
@@ -33,8 +35,12 @@ def prove(row, args):
     folder = Path(args.out) / row["id"]
     if folder.exists():
         shutil.rmtree(folder)
+    # both sides are copied at once, so a change to the tree during the
+    # proof reaches neither
+    gold_root = folder / "gold"
     gate_root = folder / "gate"
-    shutil.copytree("rtl", gate_root / "rtl")
+    shutil.copytree("rtl", gold_root / "rtl")
+    shutil.copytree(gold_root / "rtl", gate_root / "rtl")
     target = gate_root / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
@@ -47,7 +53,7 @@ def prove(row, args):
 
     unit = row["unit"]
     top = f"gv_{unit}"
-    (folder / "gold.f").write_text("\n".join(file_list(Path("."), unit)) + "\n")
+    (folder / "gold.f").write_text("\n".join(file_list(gold_root, unit)) + "\n")
     (folder / "gate.f").write_text("\n".join(file_list(gate_root, unit)) + "\n")
     read = "read_slang -f {} --top {} --allow-toplevel-iface-ports"
     extra = Path(EXTRA.format(row["id"]))
@@ -56,9 +62,9 @@ def prove(row, args):
         f"{read.format('gold.f', top)}\nprep -top {top}\nmemory_map\n\n"
         "[gate]\n"
         f"{read.format('gate.f', top)}\nprep -top {top}\nmemory_map\n\n"
-        + (extra.read_text() + "\n" if extra.is_file() else "")
-        + "[strategy sat]\nuse sat\ndepth 5\n\n"
-        "[strategy sby]\nuse sby\ndepth 8\nengine smtbmc bitwuzla\n"
+        "[strategy sat]\nuse sat\ndepth 5\n\n"
+        "[strategy sby]\nuse sby\ndepth 8\nengine smtbmc bitwuzla\n\n"
+        + (extra.read_text() if extra.is_file() else "")
     )
     log_path = folder / "eqy.log"
     try:

@@ -91,7 +91,9 @@ def run_mutant(row, args):
     number = int(row["line"])
     lines = target.read_text().splitlines(keepends=True) if target.is_file() else []
     if number < 1 or number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return "line gone"
+        # a line that only moved stays in the table, at its new number
+        moved = [str(index + 1) for index, line in enumerate(lines) if line.strip() == row["old"]]
+        return f"moved to {' or '.join(moved)}" if moved else "line gone"
     original = lines[number - 1]
     indentation = original[: len(original) - len(original.lstrip())]
     lines[number - 1] = indentation + row["new"] + "\n"
@@ -154,8 +156,10 @@ def main():
                 failures += 1
                 note = f"log {args.out}/{row['id']}/mutant.log"
         elif outcome in ("line gone", "no build"):
+            # the row cannot run, so it fails until it leaves the table
             to_remove.append(row["id"])
-        elif outcome == "no test":
+            failures += 1
+        elif outcome == "no test" or outcome.startswith("moved"):
             failures += 1
         place = f"{row['file']}:{row['line']}"
         print(f"{row['id']:<5} {place:<{width}} {row['class']:<8} {row['test']:<10} {outcome} {note}".rstrip())
