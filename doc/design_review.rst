@@ -6,9 +6,11 @@ in writing it. They worked concrete cases through the plan (operations that
 meet on the same state, full queues, errors and resets in mid-operation) and
 recomputed its budgets. A second review of the plan added cases R-1 to R-6.
 Each fault below was fixed in the plan before its RTL was written. The last
-column names the test or run that covers it. A case marked open has its rule
-in the specification but no test yet, because the unit that carries it is not
-built. The open cases are also listed in :doc:`known_issues`.
+column names the test or run that covers it. Top-level cases are run by
+``make test-top`` and named by their ``+case`` name, and :doc:`verification`
+gives their seeds. A case marked open has no test yet, for the reason given.
+The open cases and the tests that fail are also listed in
+:doc:`known_issues`.
 
 Architecture review
 -------------------
@@ -30,8 +32,9 @@ Architecture review
      - High
      - The sequencer starts MB j in a stage only after MB j-W+1 (and, for row
        QP, the last MB of row r) has committed.
-     - Open: 4-MB-wide P pictures under random write backpressure and read
-       latency, bytes equal to the model for several seeds.
+     - Top case ``backpressure``: 64x64 P pictures under write backpressure
+       of 0 to 70% changed every 300 cycles and reads of 1 to 150 cycles, on
+       three seeds, bytes equal to the model.
    * - DR-2
      - An I16x16 MB above a P_Skip MB. When the deblocking filter reaches the
        top edge of the lower MB, the neighbor store already describes the
@@ -39,9 +42,11 @@ Architecture review
      - High
      - The deblocking filter keeps its own edge row per MB column, updated
        when it finishes an MB.
-     - Partly covered: the deblocking unit test has an intra row above
-       inter and skip MBs, checked against the C model of the filter
-       (``make test-dbf``). Open: the same end to end with the decoder.
+     - The deblocking unit test has an intra row above inter and skip MBs,
+       checked against the C model of the filter (``make test-dbf``). Top
+       case ``intra_above``: P pictures with new content over the top half
+       and an intra MB above a P_Skip or inter MB, reconstruction equal to
+       the model and to ffmpeg's output.
    * - DR-3
      - A slice cap closes the slice before MB m after S1 has already counted
        MBs m to m+k into the histogram, scene statistics and wake count. They
@@ -50,10 +55,11 @@ Architecture review
      - High
      - The MB record carries its zero-vector SAD and moving flag, and the
        statistics are updated at commit.
-     - Partly covered: the pre-analysis unit test sends replayed MBs and
-       checks that the histogram, wake count and motion map count them once
-       (``make test-pre``). Open: the cap-hitting sequence end to end at two
-       read latencies.
+     - The pre-analysis unit test sends replayed MBs and checks that the
+       histogram, wake count and motion map count them once
+       (``make test-pre``). Top case ``cap_latency``: a sequence with cap
+       replays at 1-cycle and at 100 to 150-cycle reads, bytes, motion maps,
+       NOISE_FLOOR and WAKE equal to each other and to the model.
    * - DR-4
      - An IDR picture of noise or flare at QP 0 produces Intra4x4 MBs of
        4,500 to 6,500 bits, over the 3,200-bit limit of H.264 Annex A.3.1,
@@ -61,20 +67,26 @@ Architecture review
      - High
      - An MB over 3,200 bits is replayed as I_PCM, staging is 640 bytes and
        levels are clamped to plus or minus 2063.
-     - Partly covered: the CAVLC unit test codes levels of plus or minus
-       2063 with the level_prefix 14 and 15 escapes (``make test-cavlc``),
-       and the writer requests PCM replays in its unit test and in the
-       chain test decoded by ffmpeg (``make test-bsw``, ``make test-s4``).
-       Open: QP 0 and 51 noise and flare pictures end to end.
+     - The CAVLC unit test codes levels of plus or minus 2063 with the
+       level_prefix 14 and 15 escapes (``make test-cavlc``), and the writer
+       requests PCM replays in its unit test and in the chain test
+       (``make test-bsw``, ``make test-s4``). Top case ``pcm``: noise and
+       flare at QP 0 and 51, I_PCM replays and both escapes present, bytes
+       equal to the model, decoded by ffmpeg. Every top case parses every
+       MB of its stream and checks its bit count against 3,200 and the
+       model.
    * - DR-5
      - Jobs run main, preview, main. The second main picture steps its QP
        from the preview picture and compares its scene statistics with the
        preview's, so every picture looks like a scene change.
      - High
      - Previous QP, size and zero-vector statistics are kept per stream.
-     - Partly covered: the per-stream state registers are exercised by the
-       register test (``make test-regs``). Open: interleaved main and preview
-       sequence against the model.
+     - The per-stream state registers are exercised by the register test
+       (``make test-regs``). Top case ``streams``: main and preview at QP 24
+       and 36, interleaved with a job aborted in the queue, each stream's
+       bytes, motion maps, STATE and NOISE_FLOOR equal to its solo run and
+       to the model. Top case ``streams_rc``: the same with rate control
+       on, so that each stream steps its own QP.
    * - DR-6
      - A 1,200-byte cap is reached exactly after MB k, and 40 skipped MBs
        follow. They stage no bytes, so they commit, and closing the slice
@@ -84,8 +96,11 @@ Architecture review
        emulation prevention byte and the trailer, for skipped MBs too.
      - Writer unit test sweeping the cap by one byte over coded MBs followed
        by 40 skipped MBs (``make test-bsw``), and the chain test checking
-       every NAL unit against the cap (``make test-s4``). Open: the same end
-       to end.
+       every NAL unit against the cap (``make test-s4``). Top case
+       ``cap_sweep``: one P picture of a static scene with a moving figure
+       under six caps one byte apart, closing before the last coded MB of
+       a row or after it with a skip run of 8, no NAL unit over the cap and
+       bytes equal to the model.
    * - DR-7
      - The preview size changes, or its reconstruction buffers move, between
        jobs, and the next picture is coded as P with the old SPS.
@@ -93,8 +108,9 @@ Architecture review
      - At job start the size, crop, strides and buffer addresses are
        compared with those of the reference, and any change forces an IDR
        with new parameter sets.
-     - Open: size change and buffer move between jobs, decoded without
-       error, the picture after the change is IDR.
+     - Top case ``geometry``: preview size change, buffer move and stride
+       change between jobs, each followed by an IDR picture, the stream
+       decoded by ffmpeg across the changes.
    * - DR-8
      - One ring burst of slice 3 gets SLVERR, and the picture is published
        with 64 bytes of stale ring data inside a NAL unit.
@@ -102,7 +118,10 @@ Architecture review
      - The writer retries a failed ring burst once. If the retry fails,
        nothing more of the picture is published (see R-3).
      - Writer unit test with a single and a repeated ring write error
-       (``make test-bsw``). Open: the same end to end with the decoder.
+       (``make test-bsw``). Top case ``ring_error``: a single SLVERR retried
+       with the picture equal to the model, then a persistent one with
+       RING_ERROR, RING_WRPTR unchanged, an IDR picture next and the stream
+       decoded by ffmpeg.
    * - DR-9
      - The host aborts a queued job while the 8-entry completion FIFO is
        full, so the ABORTED entry has nowhere to go.
@@ -110,7 +129,9 @@ Architecture review
      - Abort marks the queue entry, which retires in order through the
        completion FIFO.
      - Register test: abort of a queued job with the completion FIFO full,
-       every job retires once and APB never stalls (``make test-regs``).
+       every job retires once and APB never stalls (``make test-regs``). Top
+       case ``cpl_full``: the same through the encoder, with eight pictures
+       waiting in the FIFO and two queued jobs aborted behind them.
    * - DR-10
      - Ring exhaustion or an abort near the start of a 2560x1920 IDR picture
        needs about 19.4 KB of I16x16 fillers and slice headers to close it,
@@ -119,15 +140,18 @@ Architecture review
      - The closing reserve is recomputed every MB, and submission requires
        the ring to hold a whole picture's closing cost plus one cap.
      - Submission check covered by the register test (``make test-regs``).
-       Open: exhaustion and abort near the start of an IDR picture.
+       Top cases ``ring_full`` (ring exhaustion a few MBs into an IDR
+       picture) and ``abort_idr`` (abort near the start of an IDR picture
+       under a cap): every MB present, decoded by ffmpeg, IDR picture next.
    * - DR-11
      - With about 3,000 cycles between pictures and 2,000 to 7,000 cycles
        per replay, a 64x32 picture averages about 1,040 cycles per MB.
      - Medium
      - Throughput is measured on 176x144 pictures, the next job's setup
        overlaps the previous job's drain, and replays are in the budget.
-     - Open: throughput measurement at 176x144 with 150-cycle reads and 10%
-       write backpressure, with and without a slice cap.
+     - Top cases ``throughput`` and ``throughput_cap``: 176x144 with
+       150-cycle reads and 10% write backpressure, without a cap and with a
+       cap of 800 that the P pictures reach.
 
 Second review of the plan
 -------------------------
@@ -149,8 +173,9 @@ Second review of the plan
      - High
      - The noise floor is clamped to the stream's FLOOR_MAX.
      - Pre-analysis unit test with two illumination steps in consecutive
-       pictures where the clamp applies (``make test-pre``). Open: the same
-       end to end.
+       pictures where the clamp applies (``make test-pre``). Top case
+       ``light_steps``: a step up and a smaller step down, NOISE_FLOOR held
+       at FLOOR_MAX and the step down coded.
    * - R-2
      - Two queued P jobs of one stream pass submission. The first spends
        the ring on its closing skip run after exhaustion, and the second
@@ -160,7 +185,8 @@ Second review of the plan
        cost of the picture type plus one cap, and if it is short the job
        completes with STATUS_RING_NO_ROOM, no bytes and the stream state
        unchanged.
-     - Open: two queued jobs with the host not reading the ring.
+     - Top case ``ring_full``: a P picture fills the ring and the job queued
+       behind it ends with RING_NO_ROOM, no bytes and the state unchanged.
    * - R-3
      - A ring write and its retry fail in slice 4 after slices 1 to 3 were
        published, leaving a picture with most MBs missing in the stream.
@@ -169,23 +195,31 @@ Second review of the plan
        writes are acknowledged. After a second failure the whole picture is
        dropped and the next picture is IDR.
      - Writer unit test with a repeated ring write error: the pointer stays
-       at the start of the picture (``make test-bsw``). Open: end to end.
+       at the start of the picture (``make test-bsw``). Top case
+       ``ring_error``: the same end to end, with an IDR picture next.
    * - R-4
      - An I_PCM MB after skipped rows at high QP is deblocked with the
        predicted QP, while a decoder uses qPp 0 for I_PCM.
      - High
      - I_PCM is deblocked with QP 0 (chroma QP derived from it), and QP
        prediction for the next MB keeps the previous value.
-     - Open: I_PCM after skipped rows at high QP, reconstruction equal to
-       the decoder's.
+     - Open: an MB exceeds 3,200 bits only at a low QP, while the edge
+       filter next to a skipped MB acts only when that MB's QP is about 32
+       or more. The test needs the row QP steps of rate control to bring a
+       picture from such a QP down to an I_PCM row, and no test steers them
+       there yet.
    * - R-5
      - An abort arrives when a P slice is within a few bytes of its cap, and
        the final skip run to the end of the picture overruns the cap.
      - High
      - In P slices the closing cost checked at every MB includes a skip run
        to the end of the picture and its possible emulation prevention byte.
-     - Open: the rule is in the writer's commit check, but no test closes
-       a picture next to the cap yet.
+     - The writer unit test closes P pictures by abort with the open slice
+       within a few bytes of its cap (``make test-bsw``). Top case
+       ``cap_sweep`` checks the skip run to the end of the picture in the
+       commit check under caps one byte apart. Open end to end: an abort at
+       a chosen distance from the cap, which the top-level testbench cannot
+       aim from the ports.
    * - R-6
      - At a row end, the window's padding columns take slots, the next
        row's first fetch does not fit, and S1 waits about 3,300 cycles, so
@@ -193,6 +227,7 @@ Second review of the plan
      - Medium
      - The window replicates the left and right edge columns at read time,
        so padding takes no slots, and the row change is in the budget.
-     - Partly covered: the window unit test measures about 272 cycles per
-       MB at 150-cycle reads with padding taking no slots
-       (``make test-refwin``). Open: the throughput measurement of DR-11.
+     - The window unit test measures about 272 cycles per MB at 150-cycle
+       reads with padding taking no slots (``make test-refwin``), and top
+       cases ``throughput`` and ``throughput_cap`` measure the whole block
+       (DR-11).

@@ -53,10 +53,14 @@ dv/tb/top/tb_top_pkg.sv
 dv/tb/top/tb_top_out.sv
 dv/tb/top/tb_top_host.sv
 dv/tb/top/tb_top_regs.sv
+dv/tb/top/tb_top_review.sv
+dv/tb/top/tb_top_corner.sv
 dv/tb/top/tb_top.sv
 dv/tb/top/tb_top_io.c
 dv/tb/top/tb_top_model.c
+dv/tb/top/tb_top_parse.c
 dv/model/gv_enc_model.c
+dv/model/gv_enc_rc.c
 dv/model/gv_enc_bits.c
 dv/model/gv_enc_inter.c
 dv/model/gv_enc_mb.c

@@ -180,6 +180,8 @@ module tb_top;
   );
 
   tb_top_regs u_regs ();
+  tb_top_review u_review ();
+  tb_top_corner u_corner ();
 
   // ports quiet in reset, an access in the first cycle after it, fixed AXI fields
   logic in_reset = 1'b1;
@@ -230,7 +232,8 @@ module tb_top;
                   arprot,
                   arqos
                   ));
-    if (u_host.enabled && u_host.pending.size() != 0 && u_host.cycle > u_host.deadline)
+    if (u_host.enabled && !u_host.paused && u_host.pending.size() != 0 &&
+        u_host.cycle > u_host.deadline)
       u_host.watchdog_expired();
     if (u_host.cycle > MaxRunCycles)
       u_host.fatal($sformatf("run longer than %0d cycles", MaxRunCycles));
@@ -534,18 +537,20 @@ module tb_top;
     end
   endtask
 
-  // cycles per MB over P pictures at 176x144
-  task automatic case_throughput();
+  // cycles per MB over P pictures at 176x144, with a cap that P pictures at the lower QP hit
+  task automatic case_throughput(input int cap, input int qp);
     tb_stream_cfg cfg = stream_cfg(0, 176, 144, 32'h0004_0000);
     tb_job jobs[ThroughputPictures];
     longint unsigned cycles;
     int mbs;
+    int replays = 0;
+    cfg.slice_cap = cap;
     open_stream(0, cfg);
     u_host.u_mem.set_read_latency(150, 150);
     u_host.u_mem.set_write_backpressure(10);
     u_host.enable(1'b1);
     for (int k = 0; k < ThroughputPictures; k++) begin
-      jobs[k] = u_host.new_job(0, scene(176, 144, k), 28, $sformatf("176x144 picture %0d", k));
+      jobs[k] = u_host.new_job(0, scene(176, 144, k), qp, $sformatf("176x144 picture %0d", k));
       u_host.submit(jobs[k]);
     end
     u_host.drain();
@@ -557,8 +562,11 @@ module tb_top;
         u_host.fail("throughput not measured: a picture after the first is not an OK P picture");
         return;
       end
+      replays += jobs[k].slices - 1;
     end
-    $display("TB_METRIC: cycles_per_mb=%0d", cycles / mbs);
+    if (cap != 0 && replays == 0)
+      u_host.fail($sformatf("no P picture reached the cap of %0d bytes, expected slices", cap));
+    $display("TB_METRIC: cycles_per_mb%s=%0d", pick(cap != 0, "_capped", ""), cycles / mbs);
     if (cycles > CycleTarget * mbs)
       u_host.fail($sformatf(
                   "%0d cycles per MB over %0d P MBs with 150-cycle reads, expected %0d at most",
@@ -608,7 +616,7 @@ module tb_top;
   endtask
 
   function automatic string case_of_seed(input int value);
-    string names[11] = '{
+    string names[29] = '{
         "regs",
         "idr_p",
         "static",
@@ -619,10 +627,28 @@ module tb_top;
         "reset",
         "latency",
         "throughput",
-        "read_error"
+        "read_error",
+        "backpressure",
+        "pcm",
+        "cap_sweep",
+        "cap_latency",
+        "geometry",
+        "intra_above",
+        "streams",
+        "ring_error",
+        "cpl_full",
+        "ring_full",
+        "abort_idr",
+        "tall",
+        "corners",
+        "wide",
+        "throughput_cap",
+        "light_steps",
+        "cap_i4",
+        "streams_rc"
     };
     int index = value % 100;
-    return (index >= 1 && index <= 11) ? names[index-1] : "unknown";
+    return (index >= 1 && index <= 29) ? names[index-1] : "unknown";
   endfunction
 
   initial begin
@@ -649,8 +675,13 @@ module tb_top;
       "abort": case_abort();
       "reset": case_reset();
       "latency": case_latency();
-      "throughput": case_throughput();
+      "throughput": case_throughput(0, 28);
+      "throughput_cap": case_throughput(800, 12);
       "read_error": case_read_error();
+      "backpressure", "pcm", "cap_sweep", "cap_latency", "geometry", "intra_above", "streams",
+          "ring_error", "cpl_full", "ring_full", "abort_idr", "cap_i4", "streams_rc":
+      u_review.run(case_name, seed);
+      "tall", "corners", "wide", "light_steps": u_corner.run(case_name, seed);
       default: u_host.fail($sformatf("no case named %s (seed %0d)", case_name, seed));
     endcase
     u_host.final_checks();

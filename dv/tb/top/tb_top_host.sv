@@ -172,6 +172,10 @@ module tb_top_host
   tb_stream_cfg ref_cfg[2];
   logic [31:0] ring_ptr[2];
 
+  // a host that stops reading a stream's ring leaves RING_RDPTR where it was
+  bit hold_ring[2];
+  logic [31:0] ring_rdptr[2];
+
   always @(posedge clk) cycle <= cycle + 1;
 
   // what the completions of a run covered
@@ -184,8 +188,18 @@ module tb_top_host
       bins aborted_queued = {StAbortedQueued};
       bins aborted = {StAborted};
       bins read_error = {StReadError};
+      bins ring_error = {StRingError};
+      bins ring_full = {StRingFull};
+      bins ring_no_room = {StRingNoRoom};
     }
-    coverpoint mbs {bins mbs_8 = {8}; bins mbs_16 = {16}; bins cropped = {35}; bins qcif = {99};}
+    coverpoint mbs {
+      bins mbs_8 = {8};
+      bins mbs_16 = {16};
+      bins cropped = {35};
+      bins qcif = {99};
+      bins tall = {272};
+      bins wide = {320};
+    }
     coverpoint qp {bins zero = {0}; bins middle = {[1 : 50]}; bins top = {51};}
     coverpoint stream {bins main = {0}; bins preview = {1};}
     type_by_qp: cross pic_type, qp;
@@ -227,6 +241,8 @@ module tb_top_host
       cfg[s] = new();
       ref_cfg[s] = new();
       ring_ptr[s] = '0;
+      ring_rdptr[s] = '0;
+      hold_ring[s] = 1'b0;
     end
     if (!$value$plusargs("out_dir=%s", out_dir))
       fatal("no +out_dir=FOLDER given for the run's files");
@@ -488,6 +504,8 @@ module tb_top_host
     job.cfg = c;
     job.id = next_id;
     job.submit_cycle = cycle;
+    job.ring_held = hold_ring[job.stream];
+    job.ring_rdptr = ring_rdptr[job.stream];
     load_source(job);
     allow(1'b0, job.src_luma, c.src_stride * c.height, $sformatf("source %0d", job.serial));
     allow(1'b0, job.src_chroma, c.src_stride * c.height / 2, $sformatf("source %0d", job.serial));
@@ -575,10 +593,27 @@ module tb_top_host
   // enabled
   bit servicing = 1'b0;
   bit checking = 1'b0;
+  bit paused = 1'b0;
+  bit in_service = 1'b0;
+
+  // completions pile up in the FIFO while the service is paused, so the watchdog waits too
+  task automatic pause_service();
+    paused = 1'b1;
+    servicing = 1'b0;
+    while (in_service) @(posedge clk);
+  endtask
+
+  task automatic resume_service();
+    paused = 1'b0;
+    servicing = enabled;
+    start_clock();
+  endtask
 
   always begin
     wait (servicing && irq === 1'b1);
+    in_service = 1'b1;
     service();
+    in_service = 1'b0;
     @(posedge clk);
   end
 
@@ -600,8 +635,10 @@ module tb_top_host
     while (!job.checked) @(posedge clk);
   endtask
 
+  // every completion popped, and the interrupt of the last ones serviced
   task automatic drain();
-    while (pending.size() != 0 || checking) @(posedge clk);
+    while (pending.size() != 0 || checking || in_service || (servicing && irq === 1'b1))
+      @(posedge clk);
   endtask
 
   task automatic pop_completion(output bit got);
@@ -714,7 +751,8 @@ module tb_top_host
            ));
     if (job.ref_buf != buf_expected)
       fail($sformatf("%s: REF_BUF %0d, expected %0d", what, job.ref_buf, buf_expected));
-    if (job.wake) fail($sformatf("%s: WAKE set with WAKE_THRESHOLD %0d", what, c.wake_threshold));
+    if (job.wake && (c.wake_threshold == 0 || c.wake_threshold > total))
+      fail($sformatf("%s: WAKE set with WAKE_THRESHOLD %0d", what, c.wake_threshold));
     if (!published && job.status != StRingError && job.bytes != 0)
       fail($sformatf("%s: %0d bytes with status %s", what, job.bytes, status_name(job.status)));
     if (job.status == StOk && (job.mbs != total || job.fillers != 0))
@@ -725,10 +763,13 @@ module tb_top_host
            job.fillers,
            total
            ));
-    if (job.status == StAborted && job.mbs + job.fillers != total)
+    if (job.status inside {StAborted, StRingFull} && job.mbs + job.fillers != total)
       fail($sformatf(
-           "%s: aborted with CPL_MBS %0d and CPL_FILLERS %0d, expected %0d MBs in all",
+           "%s: %s with CPL_MBS %0d and CPL_FILLERS %0d, expected %0d MBs in all",
            what,
+           status_name(
+               job.status
+           ),
            job.mbs,
            job.fillers,
            total
@@ -762,6 +803,8 @@ module tb_top_host
       reg_read(ctx_addr(s, CtxState), state);
       job.state_read = 1'b1;
       job.state_seen = state;
+      // rate control picks the picture QP, which the model checks
+      if (c.mode[ModeRcEn] && coded) prev_qp[s] = int'(state[StatePrevQpLsb+:6]);
       if (damage_unknown[s]) begin
         ref_damaged[s] = state[StateRefDamaged];
         damage_unknown[s] = 1'b0;
@@ -778,6 +821,8 @@ module tb_top_host
              ref_buf[s],
              ref_valid[s]
              ));
+      reg_read(ctx_addr(s, CtxNoiseFloor), job.floor_seen);
+      job.floor_read = 1'b1;
       reg_read(ctx_addr(s, CtxRingWrptr), wrptr);
       if (wrptr !== ring_ptr[s])
         fail($sformatf(
@@ -788,8 +833,14 @@ module tb_top_host
              job.bytes
              ));
     end
-    reg_write(ctx_addr(s, CtxRingRdptr), ring_ptr[s]);
+    if (!hold_ring[s]) release_ring(s);
     if (job.status != StAbortedQueued) u_out.run_model(job);
+  endtask
+
+  // the host has read the stream's ring up to the end of its last picture
+  task automatic release_ring(input int stream);
+    reg_write(ctx_addr(stream, CtxRingRdptr), ring_ptr[stream]);
+    ring_rdptr[stream] = ring_ptr[stream];
   endtask
 
   function automatic logic [31:0] advance(input logic [31:0] pointer, input int bytes,
@@ -817,6 +868,8 @@ module tb_top_host
     pics_since_idr[stream] = 0;
     prev_qp[stream] = 0;
     ring_ptr[stream] = '0;
+    ring_rdptr[stream] = '0;
+    hold_ring[stream] = 1'b0;
     u_out.new_epoch(stream);
   endfunction
 

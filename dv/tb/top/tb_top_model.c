@@ -37,6 +37,7 @@ enum {
   P_JOB_SRC_CHROMA,
   P_JOB_CTRL,
   P_ABORT_AFTER,
+  P_ABORT_AT_REPLAY,
   P_COUNT
 };
 
@@ -61,8 +62,13 @@ enum {
   R_CODED_WIDTH,
   R_CODED_HEIGHT,
   R_MMAP_PITCH,
-  R_MMAP_ROWS
+  R_MMAP_ROWS,
+  R_MB_COUNT,
+  R_COMMIT_COUNT
 };
+
+/* fields of tb_top_model_mb */
+enum { M_KIND, M_BITS, M_MV_X, M_MV_Y, M_FLAGS, M_SLICE, M_QP };
 
 static gv_model_stream_t *streams[2];
 static gv_model_out_t result;
@@ -131,6 +137,7 @@ int tb_top_model_encode(int stream, const int *params, const char *source) {
   job.src_chroma = chroma;
   job.roi_mask = NULL;
   job.abort_after = params[P_ABORT_AFTER];
+  job.abort_at_replay = params[P_ABORT_AT_REPLAY];
 
   if (!streams[stream]) streams[stream] = gv_model_stream_new();
   status = gv_model_encode(streams[stream], &job, &result);
@@ -163,6 +170,8 @@ int tb_top_model_field(int index) {
     case R_CODED_HEIGHT: return result.coded_height;
     case R_MMAP_PITCH: return result.mmap_pitch;
     case R_MMAP_ROWS: return result.mmap_rows;
+    case R_MB_COUNT: return result.mb_count;
+    case R_COMMIT_COUNT: return result.commit_count;
     default: return -1;
   }
 }
@@ -187,6 +196,28 @@ int tb_top_model_mmap(int index) {
       index >= result.mmap_pitch * result.mmap_rows)
     return -1;
   return result.mmap_written[index] ? result.mmap[index] : -1;
+}
+
+/* one field of the model's decisions on an MB, in raster order */
+int tb_top_model_mb(int index, int field) {
+  if (!have_result || !result.mbs || index < 0 || index >= result.mb_count) return -1;
+  const gv_model_mb_t *mb = &result.mbs[index];
+  switch (field) {
+    case M_KIND: return mb->kind;
+    case M_BITS: return mb->mb_bits;
+    case M_MV_X: return mb->mv_x;
+    case M_MV_Y: return mb->mv_y;
+    case M_FLAGS: return mb->flags;
+    case M_SLICE: return mb->slice;
+    case M_QP: return mb->qp;
+    default: return -1;
+  }
+}
+
+/* writer decision number index: 0 for its MB address, 1 for its kind */
+int tb_top_model_commit(int index, int field) {
+  if (!have_result || !result.commits || index < 0 || index >= result.commit_count) return -1;
+  return field ? result.commits[index].kind : result.commits[index].mb_addr;
 }
 
 void tb_top_model_reset(int stream) {

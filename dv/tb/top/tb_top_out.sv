@@ -2,7 +2,7 @@ module tb_top_out;
   import tb_top_pkg::*;
 
   localparam logic [7:0] MmapPoison = 8'hEE;
-  localparam int ModelParams = 27;
+  localparam int ModelParams = 28;
   localparam int ModelStatus = 0;
   localparam int ModelPicType = 1;
   localparam int ModelRefBuf = 2;
@@ -15,7 +15,30 @@ module tb_top_out;
   localparam int ModelState = 10;
   localparam int ModelReconWritten = 13;
   localparam int ModelReconBuf = 15;
+  localparam int ModelNoiseFloor = 11;
   localparam int ModelMmapPitch = 18;
+  localparam int ModelMbCount = 20;
+  localparam int ModelCommitCount = 21;
+  localparam int ModelMbKind = 0;
+  localparam int ModelMbBits = 1;
+  localparam int ModelMbMvX = 2;
+  localparam int ModelMbMvY = 3;
+  localparam int ModelMbFlags = 4;
+  localparam int ModelMbQp = 6;
+  localparam int ModelCommitReplayCap = 1;
+  localparam int ModelCommitReplayPcm = 2;
+  localparam int ModelFlagCommitted = 1;
+  localparam int ModelFlagFiller = 16;
+  localparam int ParsedSlices = 1;
+  localparam int ParsedPrefix14 = 2;
+  localparam int ParsedPrefix15 = 3;
+  localparam int ParsedPcmMbs = 4;
+  localparam int ParsedMbKind = 5;
+  localparam int ParsedMbBits = 6;
+  localparam int ParsedMbNalEnd = 8;
+  localparam int ParsedSliceFirst = 9;
+  localparam int ParsedMbQp = 10;
+  localparam int MaxMbBits = 3200;
   import "DPI-C" function int tb_top_open(
     input string path,
     input string mode
@@ -43,6 +66,26 @@ module tb_top_out;
   );
   import "DPI-C" function int tb_top_model_mmap(input int index);
   import "DPI-C" function void tb_top_model_reset(input int stream);
+  import "DPI-C" function int tb_top_model_mb(
+    input int index,
+    input int field
+  );
+  import "DPI-C" function int tb_top_model_commit(
+    input int index,
+    input int field
+  );
+  import "DPI-C" function void tb_top_parse_byte(input int value);
+  import "DPI-C" function int tb_top_parse_picture(
+    input int stream,
+    input int cols,
+    input int rows
+  );
+  import "DPI-C" function string tb_top_parse_error();
+  import "DPI-C" function int tb_top_parsed(
+    input int field,
+    input int index
+  );
+  import "DPI-C" function void tb_top_parse_reset(input int stream);
 
   // a decoded frame is compared with this crop of the reference buffer
   class tb_expect;
@@ -51,12 +94,18 @@ module tb_top_out;
     byte unsigned frame[];
   endclass
 
-  // stream files, a new one after every reset of the stream
-  int epoch[2];
+  // stream files, a new one after every reset of the stream, and parts of one stream that
+  // changes its size, because the decoder scales every later frame to the first size
+  int epoch[2] = '{0, 0};
+  int part[2] = '{0, 0};
+  bit split[2] = '{1'b0, 1'b0};
   int stream_slot[2] = '{-1, -1};
+  int whole_slot[2] = '{-1, -1};
+  bit whole_started[2] = '{1'b0, 1'b0};
   tb_expect frames[2][$];
   int model_missing = 0;
   int model_skipped = 0;
+  int late_pops = 0;
   bit model_lost[2];
 
   // the picture's bytes out of the ring, its motion map and its reference crop
@@ -81,8 +130,14 @@ module tb_top_out;
           $sformatf(
           "%s: CPL_SLICES %0d, the bytes hold %0d slices", job.describe(), job.slices, slices));
 
+    parse(job);
+
     if (stream_slot[s] < 0) stream_slot[s] = tb_top_open(stream_path(s, ".264"), "wb");
     foreach (job.stream_bytes[i]) tb_top_put(stream_slot[s], job.stream_bytes[i]);
+    if (whole_slot[s] < 0)
+      whole_slot[s] = tb_top_open(whole_path(s, ".264"), pick(whole_started[s], "ab", "wb"));
+    whole_started[s] = 1'b1;
+    foreach (job.stream_bytes[i]) tb_top_put(whole_slot[s], job.stream_bytes[i]);
 
     // the map is poisoned after it is read, so a byte the next picture leaves alone stands out
     if (c.mode[ModeMmapEn]) begin
@@ -96,7 +151,7 @@ module tb_top_out;
     end
 
     expect_frame.job = job;
-    expect_frame.compare = job.status == StOk;
+    expect_frame.compare = job.status == StOk && !job.late_pop;
     expect_frame.frame = new[c.width * c.height * 3 / 2];
     for (int row = 0; row < c.height * 3 / 2; row++) begin
       int unsigned base = c.recon_base[job.ref_buf] + 32'(row) * c.recon_stride;
@@ -107,62 +162,126 @@ module tb_top_out;
     frames[s].push_back(expect_frame);
   endtask
 
-  function automatic string stream_path(input int stream, input string suffix);
-    return $sformatf("%s/stream%0d_%0d%s", tb_top.u_host.out_dir, stream, epoch[stream], suffix);
+  // every MB of the picture from its own bytes: kind, macroblock_layer() bits and escapes
+  function automatic void parse(input tb_job job);
+    tb_stream_cfg c = job.cfg;
+    int slices;
+    foreach (job.stream_bytes[i]) tb_top_parse_byte(int'(job.stream_bytes[i]));
+    if (tb_top_parse_picture(job.stream, c.mb_cols(), c.mb_rows()) != 0) begin
+      tb_top.u_host.fail(
+          $sformatf("%s: slice data does not parse: %s", job.describe(), tb_top_parse_error()));
+      return;
+    end
+    job.parsed = 1'b1;
+    slices = tb_top_parsed(ParsedSlices, 0);
+    for (int n = 0; n < slices; n++) job.slice_first.push_back(tb_top_parsed(ParsedSliceFirst, n));
+    for (int m = 0; m < c.mb_cols() * c.mb_rows(); m++) begin
+      job.mb_kind.push_back(tb_top_parsed(ParsedMbKind, m));
+      job.mb_bits.push_back(tb_top_parsed(ParsedMbBits, m));
+      job.mb_nal_end.push_back(tb_top_parsed(ParsedMbNalEnd, m));
+      job.mb_qp.push_back(tb_top_parsed(ParsedMbQp, m));
+      if (job.mb_bits[m] > MaxMbBits)
+        tb_top.u_host.fail($sformatf(
+                           "%s: MB %0d has %0d bits in macroblock_layer(), over the %0d-bit limit",
+                           job.describe(),
+                           m,
+                           job.mb_bits[m],
+                           MaxMbBits
+                           ));
+    end
+    job.prefix14 = tb_top_parsed(ParsedPrefix14, 0);
+    job.prefix15 = tb_top_parsed(ParsedPrefix15, 0);
+    job.pcm_mbs  = tb_top_parsed(ParsedPcmMbs, 0);
   endfunction
+
+  function automatic string stream_path(input int stream, input string suffix);
+    return $sformatf(
+        "%s/stream%0d_%0d%s%s",
+        tb_top.u_host.out_dir,
+        stream,
+        epoch[stream],
+        pick(
+            part[stream] != 0, $sformatf("_%0d", part[stream]), ""
+        ),
+        suffix
+    );
+  endfunction
+
+  function automatic string whole_path(input int stream, input string suffix);
+    return
+        $sformatf("%s/stream%0d_%0d_all%s", tb_top.u_host.out_dir, stream, epoch[stream], suffix);
+  endfunction
+
+  // the frames so far are decoded on their own, and the whole stream at close_streams
+  task automatic split_stream(input int stream);
+    decode_part(stream);
+    split[stream] = 1'b1;
+  endtask
 
   // ffmpeg decodes each stream, and every frame of an OK picture equals its reference crop
   task automatic close_streams();
     for (int s = 0; s < 2; s++) begin
-      int slot;
-      int frame_bytes;
-      int index = 0;
-      if (stream_slot[s] < 0) continue;
-      tb_top_close(stream_slot[s]);
-      stream_slot[s] = -1;
-      if (tb_top_decode(stream_path(s, ".264"), stream_path(s, ".yuv")) != 0) begin
+      decode_part(s);
+      if (whole_slot[s] < 0) continue;
+      tb_top_close(whole_slot[s]);
+      whole_slot[s] = -1;
+      if (split[s] && tb_top_decode(whole_path(s, ".264"), whole_path(s, ".yuv")) != 0)
         tb_top.u_host.fail(
-            $sformatf("ffmpeg rejects %s (%0d pictures)", stream_path(s, ".264"), frames[s].size()
-            ));
-        frames[s].delete();
-        continue;
-      end
-      slot = tb_top_open(stream_path(s, ".yuv"), "rb");
-      for (int n = 0; n < frames[s].size(); n++) begin
-        tb_expect expected = frames[s][n];
-        int first_bad = -1;
-        int bad = 0;
-        int seen;
-        frame_bytes = expected.frame.size();
-        for (int i = 0; i < frame_bytes; i++) begin
-          seen = tb_top_get(slot);
-          if (seen < 0) break;
-          if (expected.compare && byte'(seen) != expected.frame[i]) begin
-            if (first_bad < 0) first_bad = i;
-            bad++;
-          end
+            $sformatf(
+            "ffmpeg rejects %s, the whole stream across its size changes", whole_path(s, ".264")));
+      split[s] = 1'b0;
+    end
+  endtask
+
+  task automatic decode_part(input int s);
+    int slot;
+    int frame_bytes;
+    int index = 0;
+    if (stream_slot[s] < 0) return;
+    tb_top_close(stream_slot[s]);
+    stream_slot[s] = -1;
+    if (tb_top_decode(stream_path(s, ".264"), stream_path(s, ".yuv")) != 0) begin
+      tb_top.u_host.fail(
+          $sformatf("ffmpeg rejects %s (%0d pictures)", stream_path(s, ".264"), frames[s].size()));
+      frames[s].delete();
+      part[s]++;
+      return;
+    end
+    slot = tb_top_open(stream_path(s, ".yuv"), "rb");
+    for (int n = 0; n < frames[s].size(); n++) begin
+      tb_expect expected = frames[s][n];
+      int first_bad = -1;
+      int bad = 0;
+      int seen;
+      frame_bytes = expected.frame.size();
+      for (int i = 0; i < frame_bytes; i++) begin
+        seen = tb_top_get(slot);
+        if (seen < 0) break;
+        if (expected.compare && byte'(seen) != expected.frame[i]) begin
+          if (first_bad < 0) first_bad = i;
+          bad++;
         end
-        if (seen < 0) begin
-          tb_top.u_host.fail($sformatf(
-                             "stream %0d: ffmpeg gave %0d frames, %0d pictures were published",
-                             s,
-                             index,
-                             frames[s].size()
-                             ));
-          break;
-        end
-        if (bad != 0) describe_mismatch(expected, first_bad, bad);
-        index++;
       end
-      if (index == frames[s].size() && tb_top_get(slot) >= 0)
+      if (seen < 0) begin
         tb_top.u_host.fail($sformatf(
-                           "stream %0d: ffmpeg gave more frames than the %0d pictures published",
+                           "stream %0d: ffmpeg gave %0d frames, %0d pictures were published",
                            s,
+                           index,
                            frames[s].size()
                            ));
-      tb_top_close(slot);
-      frames[s].delete();
+        break;
+      end
+      if (bad != 0) describe_mismatch(expected, first_bad, bad);
+      index++;
     end
+    if (index == frames[s].size() && tb_top_get(slot) >= 0)
+      tb_top.u_host.fail(
+          $sformatf(
+          "stream %0d: ffmpeg gave more frames than the %0d pictures published", s, frames[s].size()
+          ));
+    tb_top_close(slot);
+    frames[s].delete();
+    part[s]++;
   endtask
 
   function automatic void describe_mismatch(input tb_expect expected, input int first_bad,
@@ -207,12 +326,13 @@ module tb_top_out;
     params[18] = int'(c.pre_motion_offset);
     params[19] = int'(c.pre_floor);
     params[20] = int'(c.wake_threshold);
-    params[21] = int'(job.ring_before);
+    params[21] = int'(job.ring_held ? job.ring_rdptr : job.ring_before);
     params[22] = int'(job.ring_before);
     params[23] = int'(job.src_luma);
     params[24] = int'(job.src_chroma);
     params[25] = int'(tb_top.u_host.job_ctrl(job));
     params[26] = (job.status == StAborted) ? job.mbs : -1;
+    params[27] = int'(job.status == StAborted && job.mbs inside {job.slice_first});
   endfunction
 
   function automatic void model_field(input tb_job job, input string name, input int seen,
@@ -229,7 +349,7 @@ module tb_top_out;
     tb_stream_cfg c = job.cfg;
 
     // the model has no input for a bus error, so it loses step with the stream after one
-    if (model_lost[s] || job.status == StReadError) begin
+    if (model_lost[s] || job.status inside {StReadError, StWriteError, StRingError}) begin
       model_lost[s] = 1'b1;
       model_skipped++;
       return;
@@ -251,6 +371,8 @@ module tb_top_out;
     model_field(job, "CPL_MBS", job.mbs, ModelMbs);
     if (job.bytes != 0) model_field(job, "CPL_RING_START", job.ring_start, ModelRingStart);
     if (job.state_read) model_field(job, "STATE", int'(job.state_seen), ModelState);
+    if (job.floor_read) model_field(job, "NOISE_FLOOR", int'(job.floor_seen), ModelNoiseFloor);
+    model_decisions(job);
 
     // bytes, then the reconstruction at coded size, then every motion map byte the model writes
     foreach (job.stream_bytes[i]) begin
@@ -268,7 +390,9 @@ module tb_top_out;
         break;
       end
     end
-    if (tb_top_model_field(ModelReconWritten) != 0) begin
+    if (job.late_pop) begin
+      late_pops++;
+    end else if (tb_top_model_field(ModelReconWritten) != 0) begin
       int buffer = tb_top_model_field(ModelReconBuf);
       int bad = 0;
       int first_bad = -1;
@@ -320,8 +444,48 @@ module tb_top_out;
     end
   endtask
 
+  // the model's MB decisions, kept with the job, and every MB's kind and bits as parsed
+  function automatic void model_decisions(input tb_job job);
+    int count = tb_top_model_field(ModelMbCount);
+    job.modelled = 1'b1;
+    for (int m = 0; m < count; m++) begin
+      job.model_kind.push_back(tb_top_model_mb(m, ModelMbKind));
+      job.model_bits.push_back(tb_top_model_mb(m, ModelMbBits));
+      job.model_mv_x.push_back(tb_top_model_mb(m, ModelMbMvX));
+      job.model_mv_y.push_back(tb_top_model_mb(m, ModelMbMvY));
+      job.model_flags.push_back(tb_top_model_mb(m, ModelMbFlags));
+      job.model_qp.push_back(tb_top_model_mb(m, ModelMbQp));
+    end
+    for (int n = 0; n < tb_top_model_field(ModelCommitCount); n++) begin
+      job.model_cap_replays += int'(tb_top_model_commit(n, 1) == ModelCommitReplayCap);
+      job.model_pcm_replays += int'(tb_top_model_commit(n, 1) == ModelCommitReplayPcm);
+    end
+    if (!job.parsed || job.mb_kind.size() != count) return;
+    for (int m = 0; m < count; m++) begin
+      if ((job.model_flags[m] & ModelFlagFiller) != 0) continue;
+      if ((job.model_flags[m] & ModelFlagCommitted) == 0) continue;
+      if (job.mb_kind[m] != job.model_kind[m] || job.mb_bits[m] != job.model_bits[m]) begin
+        tb_top.u_host.fail($sformatf(
+                           "%s: MB %0d parsed as kind %0d with %0d bits at QP %0d, model kind %0d with %0d bits at QP %0d",
+                           job.describe(),
+                           m,
+                           job.mb_kind[m],
+                           job.mb_bits[m],
+                           job.mb_qp[m],
+                           job.model_kind[m],
+                           job.model_bits[m],
+                           job.model_qp[m]
+                           ));
+        return;
+      end
+    end
+  endfunction
+
   function automatic void new_epoch(input int stream);
     epoch[stream]++;
+    part[stream] = 0;
+    whole_started[stream] = 1'b0;
+    tb_top_parse_reset(stream);
     model_lost[stream] = 1'b0;
     tb_top_model_reset(stream);
   endfunction
@@ -332,6 +496,11 @@ module tb_top_out;
       $display(
           "tb_top: %0d pictures from an AXI read error on were not compared with the model",
           model_skipped
+      );
+    if (late_pops != 0)
+      $display(
+          "tb_top: %0d pictures were popped after later pictures had reused their reconstruction buffers; their bytes were compared, their reconstruction was not",
+          late_pops
       );
     if (model_missing == 0) return 0;
     $display(

@@ -305,6 +305,41 @@ package tb_top_pkg;
       end
     endfunction
 
+    // per-pixel noise over a rectangle, different for every salt
+    function void noise_patch(input int x0, input int y0, input int w, input int h, input int salt);
+      for (int row = y0; row < y0 + h && row < height; row++)
+      for (int col = x0; col < x0 + w && col < width; col++)
+      luma[row*width+col] = byte'(lattice(col, row, salt));
+      for (int row = y0 / 2; row < (y0 + h) / 2 && row < height / 2; row++)
+      for (int col = x0 / 2; col < (x0 + w) / 2 && col < width / 2; col++)
+      set_chroma(col, row, lattice(col, row, salt + 1), lattice(col, row, salt + 2));
+    endfunction
+
+    // Two smooth ramps added, each flat over its first and last margin pixels. Shifted by up to
+    // the margin, the picture equals the edge-replicated original, so the best vectors of the
+    // corner MBs point past the corners, and the search reaches them from any start.
+    function int ramp(input int position, input int size, input int margin, input int salt);
+      int clamped = (position < margin) ? margin : (position > size - 1 - margin) ?
+          size - 1 - margin : position;
+      int centre = size / 2;
+      int detail = texture_at(clamped, 0, salt) / 16;
+      return (clamped - centre) * (clamped - centre) / 10 + clamped + detail;
+    endfunction
+
+    function void separable(input int shift_x, input int shift_y, input int margin);
+      for (int row = 0; row < height; row++)
+      for (int col = 0; col < width; col++)
+      luma[row*width+col] = clip8(
+          10 + ramp(col - shift_x, width, margin, 5) + ramp(row - shift_y, height, margin, 9));
+      for (int row = 0; row < height / 2; row++) begin
+        for (int col = 0; col < width / 2; col++) begin
+          int cb = 64 + ramp(2 * col - shift_x, width, margin, 13) / 2;
+          int cr = 64 + ramp(2 * row - shift_y, height, margin, 17) / 2;
+          set_chroma(col, row, cb, cr);
+        end
+      end
+    endfunction
+
     function tb_picture copy();
       tb_picture other = new(width, height);
       other.luma   = luma;
@@ -367,6 +402,34 @@ package tb_top_pkg;
       return $sformatf("%0dx%0d", width, height);
     endfunction
 
+    function tb_stream_cfg copy();
+      tb_stream_cfg other = new();
+      other.width = width;
+      other.height = height;
+      other.src_stride = src_stride;
+      other.recon_stride = recon_stride;
+      other.recon_base = recon_base;
+      other.mmap_base = mmap_base;
+      other.roi_base = roi_base;
+      other.ring_base = ring_base;
+      other.ring_size = ring_size;
+      other.slice_cap = slice_cap;
+      other.idr_period = idr_period;
+      other.mode = mode;
+      other.qp_min = qp_min;
+      other.qp_max = qp_max;
+      other.row_step = row_step;
+      other.rc_target = rc_target;
+      other.rc_bucket = rc_bucket;
+      other.rc_ctrl = rc_ctrl;
+      other.pre_gain = pre_gain;
+      other.pre_still_offset = pre_still_offset;
+      other.pre_motion_offset = pre_motion_offset;
+      other.pre_floor = pre_floor;
+      other.wake_threshold = wake_threshold;
+      return other;
+    endfunction
+
     // buffers placed from base, recon buffers, motion map and ring in that order
     function void place(input int unsigned base, input int ring_bytes);
       src_stride = 16 * ((width + 15) / 16);
@@ -412,6 +475,33 @@ package tb_top_pkg;
     logic [31:0] state_seen;
     byte unsigned stream_bytes[$];
     byte unsigned mmap[$];
+    bit ring_held;
+    logic [31:0] ring_rdptr;
+    bit late_pop;
+    bit floor_read;
+    logic [31:0] floor_seen;
+
+    // the picture's MBs as parsed from its bytes
+    bit parsed;
+    int slice_first[$];
+    int mb_kind[$];
+    int mb_bits[$];
+    int mb_nal_end[$];
+    int mb_qp[$];
+    int prefix14;
+    int prefix15;
+    int pcm_mbs;
+
+    // the model's decisions for the same job
+    bit modelled;
+    int model_kind[$];
+    int model_bits[$];
+    int model_mv_x[$];
+    int model_mv_y[$];
+    int model_flags[$];
+    int model_qp[$];
+    int model_pcm_replays;
+    int model_cap_replays;
 
     function string describe();
       return $sformatf(
