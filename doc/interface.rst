@@ -525,7 +525,7 @@ The registers show the oldest entry. They read as 0 when the FIFO is empty.
    * - 0x388
      - CPL_RING_START
      - RO
-     - Ring offset of the picture's first byte
+     - [30:0] ring offset of the picture's first byte, without the wrap bit
    * - 0x38C
      - CPL_SLICES
      - RO

@@ -83,7 +83,8 @@ file. A testbench that writes a file fails when it is given no folder.
        `Top-level testbench`_): registers and submission checks, encoded
        sequences decoded by ffmpeg and compared with the reconstruction and
        the C reference model, aborts, reset in mid-picture, bus latency and
-       errors, and the throughput measurement
+       errors, the throughput measurement, the cases of
+       :doc:`design_review` and the corner cases of the requirements
    * - ``cavlc``
      - about 3,000 MBs a seed of every type, every nC range, level escapes
        at plus or minus 2063, all coded_block_pattern codes, total_zeros and
@@ -153,12 +154,15 @@ a register-level driver. The driver programs a stream context, writes the
 source picture into memory at the job's source addresses, submits the job,
 checks SUBMIT_STATUS and services the interrupt by popping every completion
 entry. A case is chosen with ``+case=NAME``, or else by the seed modulo 100,
-and the ``seeds`` file lists one seed per case. Pictures come from the
-testbench's own seeded generator (gradients, a value-noise texture, noise and
-squares), and each source is also written to the run folder as raw NV12.
-With ``+content=NAME`` the cases that show a moving square take their
-pictures from that sequence of the content generator in ``dv/tests/cases``
-instead.
+and the ``seeds`` file lists one seed per case, three for ``backpressure``.
+Pictures come from the testbench's own seeded generator (gradients, a
+value-noise texture, noise, squares and smooth ramps), or from the NumPy
+content generator in ``dv/tests/cases`` (uniform noise and flare), and each
+source is also written to the run folder as raw NV12. With ``+content=NAME``
+the cases that show a moving square take their pictures from that sequence of
+the content generator instead. The cases of the design review live in
+``tb_top_review`` and the corner cases of the requirements in
+``tb_top_corner``.
 
 Every completion entry is checked as follows.
 
@@ -171,19 +175,36 @@ Every completion entry is checked as follows.
   picture, the NAL type and ``slice_type`` of each slice, increasing
   ``first_mb_in_slice``, no slice NAL unit over the cap, the SPS profile, size
   and cropping, and the number of slices against CPL_SLICES.
-- STATE and RING_WRPTR, when no later job of the stream is queued. The driver
-  then writes RING_RDPTR to the end of the picture.
-- The job, with the same registers and source, in the C reference model
-  (``gv_enc_model.h``). The completion fields, STATE, the stream bytes, the
-  reconstruction at coded size and every motion map byte that the model
-  writes must be equal.
+- Every MB of the picture, parsed from the picture's bytes by the
+  testbench's slice parser (``tb_top_parse.c``, which reads the slice
+  headers itself and each ``macroblock_layer()`` with the C model's CAVLC
+  parser). Every MB must lie in exactly one slice, and no
+  ``macroblock_layer()`` may exceed 3,200 bits. The parser also counts the
+  I_PCM MBs and the levels coded with ``level_prefix`` 14 and 15.
+- STATE, NOISE_FLOOR and RING_WRPTR, when no later job of the stream is
+  queued. The driver then writes RING_RDPTR to the end of the picture, unless
+  the case holds the stream's ring to make it run out of room.
+- The job, with the same registers, source and ring pointers, in the C
+  reference model (``gv_enc_model.h``). The completion fields, WAKE, STATE,
+  NOISE_FLOOR, the stream bytes, the reconstruction at coded size and every
+  motion map byte that the model writes must be equal, and so must the kind
+  and bit count of every committed MB that is not a filler. After an abort
+  the model gets CPL_MBS as the committed MB count, and it takes the abort
+  at a cap replay when a slice of the picture starts at the first MB not
+  committed. Ring exhaustion follows in the model from the ring pointers.
 
 The bytes of each stream are appended to a file of their own, and ffmpeg
 decodes it at the end of the case. Every decoded frame of a picture with
 status OK must equal, inside the crop window, the reconstruction buffer that
-REF_BUF named when the picture completed. The motion map is overwritten with
-0xEE after it is read, so a byte that the next picture does not write is
-seen as such.
+REF_BUF named when the picture completed. ffmpeg scales every frame after a
+size change to the first size, so a case that changes the size closes the
+file at the change and ffmpeg decodes the parts on their own for the frame
+comparison, and the whole stream once more, which must decode without an
+error. The motion map is overwritten with 0xEE after it is read, so a byte
+that the next picture does not write is seen as such. A case that lets
+completions wait in the FIFO marks their jobs, because later pictures have
+reused the reconstruction buffers when they are popped. Their bytes are
+compared, their reconstruction is not.
 
 A monitor fails every AXI burst outside the buffers of the queued jobs, every
 burst while no job is queued, and every attribute other than the fixed values
@@ -191,8 +212,9 @@ of :doc:`interface`. The ports must be quiet in reset, RREADY high from the
 second cycle after it, and an APB access starts in the first cycle after
 every reset. A watchdog fails the run when the oldest job gets no completion
 within 20,000 cycles plus 5,000 per MB, and reports STATUS and the bus
-traffic it saw. A covergroup samples the picture type, status, size, QP and
-stream of every completion.
+traffic it saw. It waits while a case leaves the completion FIFO unread on
+purpose. A covergroup samples the picture type, status, size, QP and stream
+of every completion.
 
 .. list-table::
    :header-rows: 1
@@ -267,12 +289,289 @@ stream of every completion.
      - SLVERR on one source read in the second MB row of a P picture
      - READ_ERROR, 1 to ``mb_cols`` filler MBs, BUS_ERROR with its address
        and client, a picture after it
+   * - 12, 112, 212
+     - ``backpressure``
+     - 64x64, an IDR and four P pictures of a moving square over a pan at
+       QP 22, reads of 1 to 150 cycles with 10% gaps and 20% AR
+       backpressure, write backpressure of 0 to 70% changed every 300
+       cycles, write responses after up to 60 cycles
+     - bytes equal to the model under the three timings of the seeds
+   * - 13
+     - ``pcm``
+     - 64x64 uniform noise at QP 0 as IDR and P picture, flare at QP 0 with a
+       cap of 800, noise and flare at QP 51
+     - I_PCM MBs and PCM replays in the noise pictures, ``level_prefix`` 14
+       and 15 in the QP 0 pictures
+   * - 14
+     - ``cap_sweep``
+     - a flat scene with a noise figure over MB row 0 and MB 12, an IDR
+       picture at QP 30 and a P picture at QP 10, first without a cap, then
+       under six caps one byte apart from one byte below the size of the
+       NAL unit up to MB 3, with RESET_STATE before each pair
+     - the slice closed before MB 3 at some caps and after MB 3, with a
+       skip run of 8, at others
+   * - 15
+     - ``cap_latency``
+     - 64x64 noisy texture with a figure from picture 2 on, QP 20, cap 800,
+       motion map, WAKE_THRESHOLD 2, five pictures at 1-cycle reads and again
+       after RESET_STATE at reads of 100 to 150 cycles with backpressure
+     - bytes, motion maps, NOISE_FLOOR and WAKE equal between the passes,
+       IRQ_STATUS.WAKE_MAIN after a wake event, a cap replay in a P picture
+   * - 16
+     - ``geometry``
+     - preview 64x32, then 64x64, then both reconstruction buffers moved,
+       then RECON_STRIDE 96, two pictures each
+     - an IDR picture first after each change
+   * - 17
+     - ``intra_above``
+     - 64x64 IDR picture of a texture, then two P pictures whose top half is
+       replaced by a gradient or by noise
+     - an intra MB in MB row 1 above a P_Skip or inter MB
+   * - 18
+     - ``streams``
+     - main 64x64 at QP 24 and noisy preview 64x32 at QP 36, three pictures
+       each, first every stream alone, then after RESET_STATE interleaved,
+       four queued with ENABLE clear and a main job aborted in the queue
+     - each stream's bytes, motion maps, PIC_TYPE, STATE and NOISE_FLOOR
+       equal to its solo run
+   * - 19
+     - ``ring_error``
+     - SLVERR once on a ring beat of a P picture, then on every write of a
+       ring beat of the next picture
+     - OK and equal to the model, BUS_ERR_INFO of a ring write, then
+       RING_ERROR with RING_WRPTR unchanged and an IDR picture next
+   * - 20
+     - ``cpl_full``
+     - preview 64x32, eight jobs completed and left in the FIFO, four more
+       submitted, the last two still queued aborted
+     - ABORT_STATUS 1 without a wait state, CPL_COUNT 8 until the FIFO is
+       read, every job retired once and in order, STATUS 0 at the end
+   * - 21
+     - ``ring_full``
+     - a 4 KB ring with a cap of 800 that the host stops reading, a noise IDR
+       picture at QP 0, and later a noise P picture at QP 0 with a job queued
+       behind it
+     - RING_FULL with every MB present, RING_NO_ROOM without bytes and with
+       the state unchanged for the queued job, an IDR picture next
+   * - 22
+     - ``abort_idr``
+     - 128x64 noise IDR picture at QP 0 with a cap of 800, aborted 200 to
+       1,500 cycles after it starts
+     - ABORTED with 16 fillers or more, an IDR picture next
+   * - 23
+     - ``tall``
+     - 64x1080, an IDR and a P picture
+     - 8 lines cropped
+   * - 24
+     - ``corners``
+     - four IDR and P pairs of smooth content 8 pixels apart diagonally, with
+       RESET_STATE between the pairs
+     - the model's vector of each corner MB points past its corner
+   * - 25
+     - ``wide``
+     - 2560x32, an IDR and a P picture
+     -
+   * - 26
+     - ``throughput_cap``
+     - as ``throughput`` at QP 12 with a cap of 800
+     - prints ``TB_METRIC: cycles_per_mb_capped=N``, at most 900, and a P
+       picture with more than one slice
+   * - 27
+     - ``light_steps``
+     - 64x64 noisy texture, the light raised by 40 in picture 3 and lowered
+       by 20 in picture 4, FLOOR_MAX 512
+     - NOISE_FLOOR at most 512, 14 or more of the 16 MBs of picture 4 coded
+   * - 28
+     - ``cap_i4``
+     - flare at QP 6 with a cap of 800, an IDR and a P picture
+     - a slice that starts at an Intra4x4 MB after a cap
+   * - 29
+     - ``streams_rc``
+     - as ``streams`` with rate control on in both streams, targets of 500
+       and 100 bytes and different QP limits and row steps
+     - as ``streams``, the picture QPs in STATE included
 
 The model has no input for a bus error, so pictures of a stream from a read
-error on are not compared with the model, and the log says how many. The
-testbench is built for the top as the pipeline joins it. Until then every
-case except ``regs`` ends at the watchdog, and :doc:`known_issues` lists those
-runs.
+error, a write error or a ring write that failed twice on are not compared
+with the model, and the log says how many. The runs that fail are listed in
+:doc:`known_issues` with the unit that the failure points to.
+
+Coverage
+--------
+
+Every Verilator build of ``make test`` counts line and branch coverage of the
+RTL and the hits of every cover point, and the built binary runs on every
+seed of its testbench. Each run writes ``coverage.dat`` into its own run
+folder. The testbench code carries no line or branch point
+(``dv/coverage.vlt``). ``make coverage`` merges the files of the last ``make
+test`` with ``verilator_coverage`` and keeps the points of the files in
+``rtl``. The counts of every instance and parameter set of a source point are
+added together, so a point is covered when any testbench reaches it. The
+exclusions are removed, and the figures are given for each unit (a folder of
+``rtl``) and for the whole RTL.
+
+The points are those of Verilator. A line point is a block of statements that
+runs as a whole, including each item of a ``case``, and a branch point is one
+arm of an ``if`` or of a conditional operator. Continuous assignments carry no
+point unless they contain a conditional operator. Toggle, expression and state
+machine coverage are not collected.
+
+Verilator counts a point after its last statement, so an arm that ends in
+``return`` is never counted, even when it runs. Such points count as missed,
+and the list of misses marks them. The counts of combinational blocks tell
+only that the block was evaluated, because Verilator may split a block and
+evaluate a constant part once at the start.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 16 34
+
+   * - Figure
+     - Target
+     - Known-issue name
+   * - Line coverage of the RTL
+     - 90%
+     - ``coverage.line``
+   * - Branch coverage of the RTL
+     - 90%
+     - ``coverage.branch``
+   * - Line coverage of unit ``UNIT``
+     - 90%
+     - ``coverage.line.UNIT``
+   * - Branch coverage of unit ``UNIT``
+     - 90%
+     - ``coverage.branch.UNIT``
+   * - Cover points: the bins of the covergroup of ``tb_top`` and the cover
+       properties of the bound checkers
+     - every one hit
+     - ``coverage.cover``
+
+The target fails when a figure misses its target and its name is not listed in
+``dv/known_issues.txt``, read as the test runner reads it. A listed miss is
+printed with its reason. The target also fails when coverage data is missing:
+a testbench seed with no Verilator run in the last ``make test``, a run that
+passed without writing its file, a file that is not Verilator coverage data,
+or no covergroup in the data. Verilator writes the file only when the run
+ends by ``$finish``, so a failed run has none. A failed run that is listed as
+a known issue is reported as left out, and any other failed run fails the
+target.
+
+Exclusions
+~~~~~~~~~~
+
+Only a point that cannot be reached by design is excluded, and each one is
+listed in ``dv/coverage_waivers.txt`` with its reason. A line gives the file,
+text found on the excluded line (quoted), the point kind (``line``,
+``branch``, or a kind with Verilator's point name such as ``branch.else``) and
+the reason. An exclusion that matches no point, or a point that a run reaches,
+fails the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Point
+     - Reason
+   * - ``default`` of the state ``case`` in ``gv_dbf``, ``gv_ime``,
+       ``gv_intra_cost``, ``gv_pre`` and ``gv_refwin_fill``
+     - the ``case`` lists every named state, and the reset state register is
+       only ever loaded with named states
+   * - ``cond_then`` of the zero run in ``gv_bsw_pack``
+     - a zero byte after two zeros always takes the insertion arm above it
+
+Results
+~~~~~~~
+
+``make coverage`` writes these files below ``$(BUILD)/coverage``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - File
+     - Contents
+   * - ``merged.dat``
+     - every point of every counted run, merged by ``verilator_coverage``
+   * - ``rtl.dat``
+     - the RTL points with instances added together and exclusions removed
+   * - ``annotated/``
+     - every RTL file annotated with its counts by ``verilator_coverage``
+   * - ``uncovered.txt``
+     - every point never reached, by file and line
+   * - ``excluded.txt``
+     - every excluded point with its reason
+
+The figures below were measured on every seed of every testbench, with cases
+``abort`` and ``read_error`` of ``tb_top`` left out because they fail (see
+:doc:`known_issues`). ``common`` holds the FIFO and the RAM wrappers, and
+``gv_venc_top`` has no point of its own. The cover points missed are the
+``aborted`` and ``read_error`` status bins, the ``PicNone`` rows of the QP
+cross at QP 0 and 51, and ``c_same_cycle`` of the neighbour store checker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Line points covered
+     - Branch points covered
+   * - ``bsw``
+     - 100.0% (152 of 152)
+     - 95.7% (225 of 235)
+   * - ``buf``
+     - 98.7% (78 of 79)
+     - 100.0% (172 of 172)
+   * - ``cavlc``
+     - 99.8% (575 of 576)
+     - 98.4% (183 of 186)
+   * - ``common``
+     - 100.0% (9 of 9)
+     - 100.0% (18 of 18)
+   * - ``dbf``
+     - 100.0% (118 of 118)
+     - 100.0% (178 of 178)
+   * - ``fme``
+     - 96.4% (161 of 167)
+     - 97.7% (211 of 216)
+   * - ``ime``
+     - 97.6% (83 of 85)
+     - 97.3% (109 of 112)
+   * - ``intra``
+     - 100.0% (96 of 96)
+     - 96.8% (149 of 154)
+   * - ``issue``
+     - 97.4% (38 of 39)
+     - 98.0% (96 of 98)
+   * - ``pre``
+     - 100.0% (62 of 62)
+     - 100.0% (110 of 110)
+   * - ``rc``
+     - 100.0% (2 of 2)
+     - 100.0% (8 of 8)
+   * - ``rdma``
+     - 100.0% (29 of 29)
+     - 100.0% (50 of 50)
+   * - ``refwin``
+     - 100.0% (60 of 60)
+     - 94.3% (100 of 106)
+   * - ``regs``
+     - 100.0% (157 of 157)
+     - 100.0% (96 of 96)
+   * - ``s3``
+     - 97.2% (137 of 141)
+     - 100.0% (238 of 238)
+   * - ``seq``
+     - 100.0% (40 of 40)
+     - 98.6% (71 of 72)
+   * - ``tq``
+     - 97.8% (134 of 137)
+     - 100.0% (96 of 96)
+   * - ``wdma``
+     - 100.0% (24 of 24)
+     - 100.0% (28 of 28)
+   * - All RTL
+     - 99.1% (1,955 of 1,973)
+     - 98.4% (2,138 of 2,173)
 
 Proofs
 ------
@@ -304,30 +603,55 @@ simulations check it too. :doc:`units/formal` gives the depth of each proof.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds one-line faults drawn by
-``scripts/mutant_draw.py`` with ``shuf``, two in each unit whose tests pass,
-half of them in control logic. These are deliberate test bugs. ``make
-mutants`` applies each enabled row to a copy of the repository and runs its
-catching test, which must fail. A surviving row either gets a new check,
-carries a waiver with its reason (at most two in the table), or is proved
-equivalent to the design by eqy under ``make mutants-equiv``, which runs
-outside CI because each proof takes minutes.
+``dv/mutants/mutants.tsv`` holds 30 one-line faults, half of them in control
+logic, drawn by ``scripts/mutant_draw.py`` with ``shuf`` from the operators of
+``dv/mutants/operators.txt``. The first twelve units have two rows each. The
+sequencer, the issue path, the buffers, intra prediction and S3 have one row
+each, and one more row was drawn from the lines of all five. Each new row
+takes the class that the table has fewer of. Its catching test is the
+testbench of its unit, or for a unit with more than one testbench the one that
+``dv/mutants/tests.txt`` names for the file. A row is in the table before it
+is first run, and it leaves the table only when its line is gone or it no
+longer builds. Later draws only add rows.
+
+These are deliberate test bugs. ``make mutants`` applies each row in state
+``ci`` to a copy of the repository and runs its catching test on seed 1 in the
+simulator, which must fail. A surviving row either gets a new check, carries
+a waiver with its reason (at most two in the table), or is proved equivalent
+to the design by eqy under ``make mutants-equiv``, which runs outside CI
+because each proof takes minutes.
+
+A fault that changes only a reset value cannot be proved partition by
+partition, because every partition may start from any state. The row's own
+file in ``dv/mutants/equiv`` then starts both designs from their state after
+one reset cycle and leaves the register, the state that guards its readers
+and the nets between them unmatched. A PDR strategy, tried after the common
+ones, proves the partitions that contain them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Result
+     - Rows
+   * - Killed by the catching test
+     - the 24 rows in state ``ci`` without a waiver
+   * - Proved equivalent
+     - M002, M013, M027, M029
+   * - Waived
+     - M006, M012
 
 Planned top-level tests
 -----------------------
 
 These tests are not written yet. They are listed in :doc:`known_issues`.
 
-- Sequences at 64x1080 (cropping), 2560x32 (full-width line buffers) and
-  640x480, and a pan.
-- Flare, all-zero and saturated pictures at QP 0 and 51, with every MB's
-  bit count checked.
-- Faults: AXI write errors on the reconstruction, the motion map and the
-  ring, a reference read error, and ring exhaustion, each leaving a
-  decodable stream and an IDR picture after reference damage.
-- Rate: no slice over the cap, recovery within five pictures after an
-  illumination step, and total size within 5% over 60 pictures.
-- Two illumination steps in consecutive pictures (noise floor clamp), two
-  queued jobs with the ring not read, I_PCM after skipped rows at high QP, an
-  abort next to the slice cap, and the ROI mask with the wake event.
-- Throughput with a slice cap.
+- Sequences at 640x480 and a pan.
+- All-zero and saturated pictures at QP 0 and 51.
+- Faults: AXI write errors on the reconstruction and the motion map and a
+  reference read error, each leaving a decodable stream and an IDR picture
+  after reference damage.
+- Rate: recovery within five pictures after an illumination step and total
+  size within 5% over 60 pictures, once rate control is built.
+- I_PCM after skipped rows at high QP, an abort next to the slice cap, and
+  the ROI mask with the wake event.
