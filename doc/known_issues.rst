@@ -31,7 +31,13 @@ Features not built
        macro yet, so ``make pnr`` cannot take the whole design, and the
        layout figures of earlier releases covered only the register file and
        the DMAs.
-RATE_CONTROL_ROWS
+   * - Rate control at the top level
+     - The full controller is built and its unit testbench compares it with
+       a C reference of the rate rules, and the whole-encoder model holds the
+       same rules, written separately from the document. No top-level case
+       sets RC_EN yet, so the RTL under rate control is not compared with the
+       whole-encoder model, and the rate targets are measured on the model
+       only (see Targets).
 
 Tests and checks not yet in place
 ---------------------------------
@@ -54,8 +60,26 @@ Tests and checks not yet in place
      - Layout of the whole design, equivalence of the routed netlist, and
        the gate-level test from unknown state have not been run on this
        design.
-COVERAGE_ROWS
-MUTANT_ROWS
+   * - Cover points
+     - ``make coverage`` counts the covergroup bins of the top-level
+       testbench and the cover properties of the checkers. The bins that
+       cross a picture that was never coded with QP 0 or 51 and the checker
+       cover of a commit in the cycle of a neighbour read of its column are
+       not reached, and are listed in ``dv/known_issues.txt`` as
+       ``coverage.cover``.
+   * - Coverage of return arms
+     - Verilator does not count an ``if`` or ``case`` arm that ends in a
+       ``return``, even when it runs, so 32 such arms count as missed in the
+       line and branch figures.
+   * - Mutants
+     - Rows M006 and M012 survive and are waived: each changes the reset
+       value of a register whose value is never observed before it is
+       loaded. Rows M002, M013, M027 and M029 survive and are proved
+       equivalent by eqy under ``make mutants-equiv``, which runs outside CI
+       because each proof takes minutes. M029 also changes only a reset
+       value, so its proof starts both designs from their state after one
+       reset cycle. ``make mutants`` runs each row on seed 1 of its
+       testbench in the simulator only.
 
 Targets
 -------
@@ -66,8 +90,25 @@ Targets
 
    * - Target
      - State
-TIMING_ROWS
-RATE_ROWS
+   * - 1667 ps on the whole design (``make synth``)
+     - Missed. Every unit met 1667 ps when synthesized alone, but paths that
+       cross units miss it in the whole design. The figure is in the README.
+   * - Picture size within 15% of target within five pictures after an
+       illumination step
+     - Missed on the model in 11 of 12 measured runs (settings and content
+       in the encoder model's document). Not measured on the RTL.
+   * - Total size within 5% of target over 60 pictures
+     - Met on the model in all 12 measured runs (from -3.3% to +0.2%). Not
+       measured on the RTL.
+   * - At most 900 cycles per MB on P pictures
+     - Met: 480 cycles per MB at 176x144 with 150-cycle reads and 10% write
+       backpressure, 525 with a slice cap (``make test-top``, cases
+       ``throughput`` and ``throughput_cap``).
+   * - Static noisy porch: at least 97% P_Skip, at most 1% false motion,
+       at least 95% of a moving figure flagged
+     - Met on 64x64 pictures: 100%, 0% and 100% (``make test-top``, case
+       ``static``). One MB is 6% of such a picture, so the margins are
+       coarse.
 
 Weaknesses
 ----------
