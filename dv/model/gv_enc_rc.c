@@ -20,8 +20,8 @@ static const int recompute_raise[] = {34, 38, 43, 48, 54, 60, 68, 76, 85, 96, 10
 static const int recompute_lower[] = {30, 27, 24, 21, 19, 17, 15, 13, 12, 11, 10, 8};
 
 /* row offsets, in eighths of the target's share of the rows so far */
-static const int row_raise[] = {9, 10, 12, 16};
-static const int row_lower[] = {7, 5};
+static const int row_raise[] = {17, 18, 20, 24, 32, 48, 64};
+static const int row_lower[] = {15, 12, 10};
 
 #define COUNT_OF(table) ((int)(sizeof(table) / sizeof((table)[0])))
 
@@ -46,7 +46,7 @@ void gv_enc_rc_start(gv_enc_rc_t *rc, const gv_enc_params_t *prm, const gv_model
     rc->pic_qp = prm->qp;
   } else {
     long long level = start->bucket_level;
-    rc->effective_target = prm->rc_target - min_ll(level >> 3, prm->rc_target >> 1);
+    rc->effective_target = prm->rc_target - min_ll(level >> 3, prm->rc_target >> 4);
     if (pic_type == GV_MODEL_PIC_P_SKIP)
       rc->pic_qp = clip_qp(prm, start->prev_qp);
     else if (!start->ref_valid)
@@ -66,7 +66,7 @@ void gv_enc_rc_row_end(gv_enc_rc_t *rc, const gv_enc_params_t *prm, int row, lon
   if (rc->fixed_rows || row + 2 >= rc->rows) return;
 
   long long share = 8 * rc->effective_target * (row + 1);
-  long long scaled = 8 * bits * rc->rows;
+  long long scaled = 16 * bits * rc->rows;
   int offset = 0;
   for (int k = 0; k < COUNT_OF(row_raise); k++) offset += scaled >= row_raise[k] * share;
   for (int k = 0; k < COUNT_OF(row_lower); k++) offset -= scaled < row_lower[k] * share;
