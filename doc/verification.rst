@@ -113,8 +113,11 @@ file. A testbench that writes a file fails when it is given no folder.
        stream is decoded by ffmpeg, every slice is parsed back and its MB
        bits compared with the C writer, and no NAL unit may exceed the cap
    * - ``rc``
-     - row and picture bit totals, the two-row lag of the row QP, QP limits
-       and interleaved streams, against the testbench's own model
+     - every row QP, readiness cycle and returned state against the C
+       reference of the rate rules through DPI, both sides of every picture
+       QP table entry, values aimed at the row table, high mark and scene
+       threshold, early, immediate and missing picture ends, rate control on
+       and off, a reset in mid-picture
    * - ``pre``
      - still and moving decisions at the threshold boundaries, the histogram
        and noise floor with its clamp over two illumination steps, ROI rows
@@ -143,6 +146,43 @@ file. A testbench that writes a file fails when it is given no folder.
        copies at the range limits and past the picture corners, the iteration
        bound, ties, flushes and resets in mid-search, against the C model of
        the search, window read by window read
+   * - ``seq``
+     - jobs of both streams through stub units, queued and running aborts,
+       cap and I_PCM replays, ring-full closes, write errors, reference read
+       errors in P and IDR pictures, reset in mid-picture and an access in
+       the first cycle after reset, picture types, frame_num, idr_pic_id,
+       reference buffers, completions and the state write-back against the
+       testbench's model of the picture rules
+   * - ``issue``
+     - MB issue order, records, search modes and the availability and data of
+       B, C and D against a model of the picture and macroblock rules, the
+       commit interlock, window advances and the S2 context queue under random
+       stage times, replays, aborts, flushes with advances pending, repeatable
+       read errors and their filler rows, a reset in mid-traffic, the
+       neighbour store's S3 port, and the issue overhead per MB
+   * - ``srcbuf``
+     - random picture sizes including sizes that are not a multiple of 16
+       and a 2560-wide row, 150-cycle reads, random take and release timing,
+       flushes and restarts, every row read compared with a model of the
+       padded picture
+   * - ``recq``
+     - random commit, replay and flush sequences with early closes and
+       filler records, a stub deblocking reader, row buffer writes and the
+       order of the records handed on
+   * - ``intra``
+     - IDR, P, skip-only and bypassed pictures of random, smooth, striped,
+       flat and extreme content, refinement costs at and next to the intra
+       cost, two takes before the first result, backpressure on every port,
+       flushes with cap and PCM replays, IDR fillers, resets in mid-picture
+       with a take in the first cycle after reset, every mode SATD, cost,
+       decision and MB on the S3 port against the C reference of the decision
+   * - ``s3``
+     - IDR and P pictures with every MB kind, every Intra16x16 and chroma
+       mode and neighbour availability, fillers, P_L0_16x16 coded as P_Skip,
+       QP 0 and 51 and the mb_qp_delta wrap, flushes with cap and I_PCM
+       replays, records of an old epoch and resets in mid-picture, under
+       random port timing, against the transform model and the intra
+       predictor reference
 
 Top-level testbench
 -------------------
