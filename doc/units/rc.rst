@@ -300,15 +300,18 @@ port.
    * - QP of rows 0 and 1
      - 21 cycles after the setup handshake
    * - QP of row ``r + 2``
-     - 8 cycles after the accounting event that ends row ``r``
+     - 10 cycles after the accounting event that ends row ``r``
    * - Returned state
      - ``state_valid`` 9 cycles after the ``pic_end`` event, or 29 cycles
        after the setup handshake when that is later
 
 The picture QP is found by walking both lists of the step table, one raise
 and one lower factor per cycle, through two multipliers. Row ``r + 2`` is set
-by a six-stage pipeline that takes one row end per cycle, and the state by a
-seven-stage pipeline. Every multiplier has two register stages.
+by an eight-stage pipeline that takes one row end per cycle, and the state by a
+seven-stage pipeline. Every multiplier has two register stages and splits its
+wider operand in halves. The row pipeline forms each multiple of the share
+from two half products in two stages, and compares it with the committed bits
+in two more, so that no carry chain spans the full 41 bits.
 
 The next setup handshake must come after the state report of the picture
 before, or in the cycle of that report, and the sequencer must take the
@@ -367,13 +370,13 @@ Synthesis
 
 Synthesis of the unit alone for ASAP7 (RVT cells) at the slow corner and a
 1,667 ps clock, with 500 ps input and output delays on every port, gives
-10,312 cells, 2,429 of them registers, and an area of 1,542
-um\ :sup:`2`. The clock is met by the synthesis estimate of the layout, with
-2 ps to spare after synthesis has traded the remaining slack for area (its
-estimate of a build for speed leaves about 476 ps). The latest paths are the
-first stages of the multipliers and the multiples of the row share. About a
-third of the registers hold the stream state, which is kept at the setup and
-again with the report data.
+10,633 cells, 2,631 of them registers, and an area of 1,610
+um\ :sup:`2`. The synthesis estimate of the layout misses the clock by 12 ps,
+and the worst slack by ideal clocks is -88 ps. The latest paths are the
+100-times product of the bucket level in the state pipeline, the scene and
+picture QP multipliers and the sum of the SAD difference, all of which still
+carry a full-width carry chain. About a third of the registers hold the
+stream state, which is kept at the setup and again with the report data.
 
 Verification
 ------------

@@ -1,8 +1,8 @@
 module gv_rc_mul #(
     parameter int unsigned AW = 24,
     parameter int unsigned BW = 8,
-    localparam int unsigned LowW = (BW + 1) / 2,
-    localparam int unsigned HighW = BW - LowW,
+    localparam int unsigned LowW = (AW + 1) / 2,
+    localparam int unsigned HighW = AW - LowW,
     localparam int unsigned PW = AW + BW
 ) (
     input  logic          clk,
@@ -11,14 +11,16 @@ module gv_rc_mul #(
     output logic [PW-1:0] product
 );
 
-  logic [ AW+LowW-1:0] partial_low;
-  logic [AW+HighW-1:0] partial_high;
+  logic [ LowW+BW-1:0] partial_low;
+  logic [HighW+BW-1:0] partial_high;
 
-  // two half-width products, then their shifted sum
+  // split the wide operand, not the narrow one, so that no carry chain is
+  // longer than about half of the product
   always_ff @(posedge clk) begin
-    partial_low <= a * b[LowW-1:0];
-    partial_high <= a * b[BW-1:LowW];
-    product <= PW'(partial_low) + (PW'(partial_high) << LowW);
+    partial_low <= a[LowW-1:0] * b;
+    partial_high <= a[AW-1:LowW] * b;
+    product[LowW-1:0] <= partial_low[LowW-1:0];
+    product[PW-1:LowW] <= (PW - LowW)'(partial_low[LowW+BW-1:LowW]) + (PW - LowW)'(partial_high);
   end
 
 endmodule

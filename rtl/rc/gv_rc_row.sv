@@ -25,10 +25,32 @@ module gv_rc_row
   localparam int unsigned CommittedW = BitsW + MbRowsW;
   localparam int unsigned ShareW = TargetW + MbRowsW;
   localparam int unsigned CompareW = CommittedW + 1;
+  localparam int unsigned ShareLowW = ShareW / 2;
+  localparam int unsigned ShareHighW = ShareW - ShareLowW;
+  localparam int unsigned FactorW = 7;
+  localparam int unsigned PartW = ShareHighW + FactorW;
+  localparam int unsigned CompareLowW = CompareW / 2;
   localparam int unsigned MulLatency = 2;
+  localparam int unsigned Lead = MulLatency + 3;
+  localparam int unsigned Factors = 10;
+  localparam int unsigned Raises = 7;
   localparam int unsigned RaiseCountW = 3;
   localparam int unsigned LowerCountW = 2;
   localparam int unsigned OffsetW = 5;
+
+  // share factors in 16ths, the raise entries first
+  localparam logic [FactorW-1:0] Factor[Factors] = '{
+      7'd17,
+      7'd18,
+      7'd20,
+      7'd24,
+      7'd32,
+      7'd48,
+      7'd64,
+      7'd15,
+      7'd12,
+      7'd10
+  };
 
   // committed bits times the rows, and the target times the rows ended
   logic [CommittedW-1:0] committed;
@@ -54,64 +76,53 @@ module gv_rc_row
       .product(share)
   );
 
-  logic [MulLatency-1:0] mul_valid;
-  logic [      MbYW-1:0] mul_row   [MulLatency];
+  logic [Lead-1:0] lead_valid;
+  logic [MbYW-1:0] lead_row   [Lead];
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      mul_valid <= '0;
+      lead_valid <= '0;
     end else begin
-      mul_valid <= {mul_valid[MulLatency-2:0], in_valid};
+      lead_valid <= {lead_valid[Lead-2:0], in_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    mul_row[0] <= in_row;
-    for (int stage = 1; stage < MulLatency; stage++) begin
-      mul_row[stage] <= mul_row[stage-1];
+    lead_row[0] <= in_row;
+    for (int stage = 1; stage < Lead; stage++) begin
+      lead_row[stage] <= lead_row[stage-1];
     end
   end
 
-  // multiples of the share, in 16ths against twice the committed bits
-  logic                multiple_valid;
-  logic [    MbYW-1:0] multiple_row;
+  // multiples of the share against twice the committed bits, each wide add
+  // and compare split in two register stages to keep the carry chains short
+  logic [CompareW-1:0] committed_part;
   logic [CompareW-1:0] committed_x2;
-  logic [CompareW-1:0] share_x10;
-  logic [CompareW-1:0] share_x12;
-  logic [CompareW-1:0] share_x15;
-  logic [CompareW-1:0] share_x17;
-  logic [CompareW-1:0] share_x18;
-  logic [CompareW-1:0] share_x20;
-  logic [CompareW-1:0] share_x24;
-  logic [CompareW-1:0] share_x32;
-  logic [CompareW-1:0] share_x48;
-  logic [CompareW-1:0] share_x64;
-  logic [CompareW-1:0] share_wide;
-
-  assign share_wide = CompareW'(share);
+  logic [   PartW-1:0] part_low       [Factors];
+  logic [   PartW-1:0] part_high      [Factors];
+  logic [CompareW-1:0] multiple       [Factors];
+  logic [ Factors-1:0] low_ge;
+  logic [ Factors-1:0] high_gt;
+  logic [ Factors-1:0] high_eq;
+  logic [ Factors-1:0] at_least;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      multiple_valid <= 1'b0;
-    end else begin
-      multiple_valid <= mul_valid[MulLatency-1];
+    committed_part <= CompareW'(committed) << 1;
+    committed_x2   <= committed_part;
+    for (int index = 0; index < Factors; index++) begin
+      part_low[index] <= PartW'(share[ShareLowW-1:0]) * PartW'(Factor[index]);
+      part_high[index] <= PartW'(share[ShareW-1:ShareLowW]) * PartW'(Factor[index]);
+      multiple[index][ShareLowW-1:0] <= part_low[index][ShareLowW-1:0];
+      multiple[index][CompareW-1:ShareLowW] <=
+          (CompareW - ShareLowW)'(part_low[index][PartW-1:ShareLowW]) +
+          (CompareW - ShareLowW)'(part_high[index]);
+      low_ge[index] <= committed_x2[CompareLowW-1:0] >= multiple[index][CompareLowW-1:0];
+      high_gt[index] <= committed_x2[CompareW-1:CompareLowW] > multiple[index][CompareW-1:CompareLowW];
+      high_eq[index] <= committed_x2[CompareW-1:CompareLowW] == multiple[index][CompareW-1:CompareLowW];
     end
   end
 
-  always_ff @(posedge clk) begin
-    multiple_row <= mul_row[MulLatency-1];
-    committed_x2 <= CompareW'(committed) << 1;
-    share_x10 <= (share_wide << 3) + (share_wide << 1);
-    share_x12 <= (share_wide << 3) + (share_wide << 2);
-    share_x15 <= (share_wide << 4) - share_wide;
-    share_x17 <= (share_wide << 4) + share_wide;
-    share_x18 <= (share_wide << 4) + (share_wide << 1);
-    share_x20 <= (share_wide << 4) + (share_wide << 2);
-    share_x24 <= (share_wide << 4) + (share_wide << 3);
-    share_x32 <= share_wide << 5;
-    share_x48 <= (share_wide << 5) + (share_wide << 4);
-    share_x64 <= share_wide << 6;
-  end
+  assign at_least = high_gt | (high_eq & low_ge);
 
   // offset from the picture QP
   logic                          offset_valid;
@@ -124,18 +135,28 @@ module gv_rc_row
     if (!rst_n || flush) begin
       offset_valid <= 1'b0;
     end else begin
-      offset_valid <= multiple_valid;
+      offset_valid <= lead_valid[Lead-1];
+    end
+  end
+
+  logic [RaiseCountW-1:0] raise_sum;
+  logic [LowerCountW-1:0] lower_sum;
+
+  always_comb begin
+    raise_sum = '0;
+    for (int index = 0; index < Raises; index++) begin
+      raise_sum = raise_sum + RaiseCountW'(at_least[index]);
+    end
+    lower_sum = '0;
+    for (int index = Raises; index < Factors; index++) begin
+      lower_sum = lower_sum + LowerCountW'(!at_least[index]);
     end
   end
 
   always_ff @(posedge clk) begin
-    offset_row <= multiple_row;
-    raise_count <= RaiseCountW'(committed_x2 >= share_x17) + RaiseCountW'(committed_x2 >= share_x18) +
-        RaiseCountW'(committed_x2 >= share_x20) + RaiseCountW'(committed_x2 >= share_x24) +
-        RaiseCountW'(committed_x2 >= share_x32) + RaiseCountW'(committed_x2 >= share_x48) +
-        RaiseCountW'(committed_x2 >= share_x64);
-    lower_count <= LowerCountW'(committed_x2 < share_x15) + LowerCountW'(committed_x2 < share_x12) +
-        LowerCountW'(committed_x2 < share_x10);
+    offset_row  <= lead_row[Lead-1];
+    raise_count <= raise_sum;
+    lower_count <= lower_sum;
   end
 
   assign offset = $signed(OffsetW'(raise_count)) - $signed(OffsetW'(lower_count));

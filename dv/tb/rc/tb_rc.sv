@@ -21,7 +21,7 @@ module tb_rc;
 
   // latencies of the unit document, counted from the cycle of the event
   localparam int unsigned QpReadyCycles = 21;
-  localparam int unsigned RowReadyCycles = 8;
+  localparam int unsigned RowReadyCycles = 10;
   localparam int unsigned StateCycles = 9;
 
   // ways a picture ends
