@@ -410,8 +410,8 @@ module tb_top_review;
             $sformatf(
                 "interleaved %s picture %0d", pick(s, "preview", "main"), k)
         );
-    dropped =
-        tb_top.u_host.new_job(0, tb_top.scene(64, 64, 7), qp[0], "main job aborted in the queue");
+    // QP 0 for the coverage of jobs that end without a picture
+    dropped = tb_top.u_host.new_job(0, tb_top.scene(64, 64, 7), 0, "main job aborted in the queue");
     tb_top.u_host.submit(mixed[0][0]);
     tb_top.u_host.submit(mixed[1][0]);
     tb_top.u_host.submit(mixed[0][1]);
@@ -615,7 +615,8 @@ module tb_top_review;
         "noise P at QP 0 with the ring not read"
     );
     job.expect_status = StRingFull;
-    next = tb_top.u_host.new_job(0, tb_top.scene(64, 64, 2), 24, "job queued behind it");
+    // QP 51 for the coverage of jobs that end without a picture
+    next = tb_top.u_host.new_job(0, tb_top.scene(64, 64, 2), 51, "job queued behind it");
     next.expect_status = StRingNoRoom;
     tb_top.u_host.submit(job);
     tb_top.u_host.submit(next);
