@@ -91,8 +91,15 @@ Targets
    * - Target
      - State
    * - 1667 ps on the whole design (``make synth``)
-     - Missed. Every unit met 1667 ps when synthesized alone, but paths that
-       cross units miss it in the whole design. The figure is in the README.
+     - Missed, by the figure in the README. Most of the negative slack is in
+       rate control's wide multiply-compares (the unit alone misses by about
+       88 ps with ideal clocks). The rest are paths from ``rst_n`` through
+       the reset-gated valid, ready and flush signals between units and into
+       the window RAM address, which miss by up to about 160 ps and by
+       different amounts from run to run, because ``rst_n`` is timed with a
+       500 ps input delay and unbuffered fan-out. Two attempts were made on
+       each path. Closing them needs a registered internal reset or a written
+       input delay for ``rst_n``, and three-stage multiplies in rate control.
    * - Picture size within 15% of target within five pictures after an
        illumination step
      - Missed on the model in 11 of 12 measured runs (settings and content
@@ -163,6 +170,12 @@ Weaknesses
    * - ``gv_cavlc``
      - The coder falls below one coefficient per cycle on blocks with more
        than about ten levels (595 cycles for the slowest MB measured).
+   * - ``gv_pre``, ``gv_intra``
+     - Synthesis warns that a read of ``slot_state_q`` in the ROI unit and of
+       ``src_rows`` in the intra predictor can pass the end of its array,
+       where simulation gives X and the netlist any value. No test has
+       reached such an index, and the bound checkers would report an X. The
+       indexes are not yet proved in range.
    * - ``gv_regs``
      - A reset drops queued and running jobs without a completion entry, as
        the interface document states.

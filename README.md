@@ -86,10 +86,10 @@ The figures below are for the whole design in `gv_venc_top`, for ASAP7 with RVT 
 
 | Result | Value | Measured by |
 |---|---|---|
-| Cells after synthesis | 387,663 (93,138 registers) | `make synth` |
-| Cell area after synthesis | 58,111 um² | `make synth` |
-| Worst setup slack after synthesis | -254.7 ps (missed, in rate control's row multiplies) | `make synth` |
-| Total negative slack after synthesis | -24,314 ps | `make synth` |
+| Cells after synthesis | 388,872 (93,340 registers) | `make synth` |
+| Cell area after synthesis | 58,213 um² | `make synth` |
+| Worst setup slack after synthesis | -220.2 ps (missed, on a path from `rst_n` into the issue path's context queue) | `make synth` |
+| Total negative slack after synthesis | -44,176 ps | `make synth` |
 | Cycles per MB over P pictures, 176x144, 150-cycle reads, 10% write backpressure | 480 | `make test-top` (case `throughput`) |
 | The same with a slice cap | 525 | `make test-top` (case `throughput_cap`) |
 | Static noisy scene, 64x64: P_Skip, false motion, moving figure flagged | 100%, 0%, 100% | `make test-top` (case `static`) |
