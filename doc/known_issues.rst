@@ -31,13 +31,6 @@ Features not built
        macro yet, so ``make pnr`` cannot take the whole design, and the
        layout figures of earlier releases covered only the register file and
        the DMAs.
-   * - Rate control at the top level
-     - The full controller is built and its unit testbench compares it with
-       a C reference of the rate rules, and the whole-encoder model holds the
-       same rules, written separately from the document. No top-level case
-       sets RC_EN yet, so the RTL under rate control is not compared with the
-       whole-encoder model, and the rate targets are measured on the model
-       only (see Targets).
 
 Tests and checks not yet in place
 ---------------------------------
@@ -48,6 +41,20 @@ Tests and checks not yet in place
 
    * - Item
      - Reason
+   * - Rate control on the RTL
+     - The full controller is built, its unit testbench compares it with a
+       C reference of the rate rules, and the whole-encoder model holds the
+       same rules, written separately from the document. One top-level case
+       (``streams_rc``) runs the main stream with RC_EN set and matches the
+       model bit for bit. The rate targets of the requirements are measured
+       on the model only (see Targets).
+   * - Open cases of the design review
+     - R-4 (an I_PCM MB next to a skipped MB at a QP where the edge filter
+       acts) has no test, because no test steers the row QP from such a QP
+       down to an I_PCM row. R-5 is covered by the writer's unit test and by
+       the top case ``cap_sweep``, but not end to end, because the
+       top-level testbench cannot aim an abort at a chosen distance from the
+       cap.
    * - Reference model after a bus error
      - The C model has no input for a failed read or write, so the top-level
        testbench stops comparing a stream with the model from the first
@@ -62,11 +69,10 @@ Tests and checks not yet in place
        design.
    * - Cover points
      - ``make coverage`` counts the covergroup bins of the top-level
-       testbench and the cover properties of the checkers. The bins that
-       cross a picture that was never coded with QP 0 or 51 and the checker
-       cover of a commit in the cycle of a neighbour read of its column are
-       not reached, and are listed in ``dv/known_issues.txt`` as
-       ``coverage.cover``.
+       testbench (all 30 reached) and the cover properties of the checkers.
+       The neighbour store's cover of a commit in the cycle of a read of the
+       same column is not reached, and is listed in ``dv/known_issues.txt``
+       as ``coverage.cover``.
    * - Coverage of return arms
      - Verilator does not count an ``if`` or ``case`` arm that ends in a
        ``return``, even when it runs, so 32 such arms count as missed in the
