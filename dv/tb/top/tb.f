@@ -56,6 +56,10 @@ dv/tb/top/tb_top_regs.sv
 dv/tb/top/tb_top_review.sv
 dv/tb/top/tb_top_corner.sv
 dv/tb/top/tb_top_i4.sv
+dv/tb/top/tb_top_rate.sv
+dv/tb/top/tb_top_porch.sv
+dv/tb/top/tb_top_fault.sv
+dv/tb/top/tb_top_limits.sv
 dv/tb/top/tb_top.sv
 dv/tb/top/tb_top_io.c
 dv/tb/top/tb_top_model.c

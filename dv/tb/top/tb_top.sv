@@ -192,6 +192,10 @@ module tb_top;
   tb_top_review u_review ();
   tb_top_corner u_corner ();
   tb_top_i4 u_i4 ();
+  tb_top_rate u_rate ();
+  tb_top_porch u_porch ();
+  tb_top_fault u_fault ();
+  tb_top_limits u_limits ();
 
   // ports quiet in reset, an access in the first cycle after it, fixed AXI fields
   logic in_reset = 1'b1;
@@ -665,7 +669,12 @@ module tb_top;
         "pcm_skip"
     };
     int index = value % 100;
-    return (index >= 1 && index <= 35) ? names[index-1] : "unknown";
+    if (index >= 1 && index <= 35) return names[index-1];
+    if (index >= 36 && index <= 47) return u_rate.name_of(index);
+    if (index >= 48 && index <= 59) return u_porch.name_of(index);
+    if (index >= 60 && index <= 79) return u_fault.name_of(index);
+    if (index >= 80 && index <= 99) return u_limits.name_of(index);
+    return "unknown";
   endfunction
 
   initial begin
@@ -701,7 +710,12 @@ module tb_top;
       u_review.run(case_name, seed);
       "tall", "corners", "wide", "light_steps": u_corner.run(case_name, seed);
       "i4_idr", "i4_p", "i4_slices", "i4_pcm", "i4_throughput": u_i4.run(case_name, seed);
-      default: u_host.fail($sformatf("no case named %s (seed %0d)", case_name, seed));
+      default:
+      if (u_rate.owns(case_name)) u_rate.run(case_name, seed);
+      else if (u_porch.owns(case_name)) u_porch.run(case_name, seed);
+      else if (u_fault.owns(case_name)) u_fault.run(case_name, seed);
+      else if (u_limits.owns(case_name)) u_limits.run(case_name, seed);
+      else u_host.fail($sformatf("no case named %s (seed %0d)", case_name, seed));
     endcase
     u_host.final_checks();
     u_host.finish_run();
