@@ -35,6 +35,12 @@ Ports
    * - ``rst_n``
      - input
      - synchronous reset, active low
+   * - ``run_start``
+     - input
+     - one-cycle pulse, a run of MBs starts
+   * - ``run_pic``
+     - input ``gv_pic_t``
+     - picture setup of the run, valid with ``run_start``
    * - ``flush``
      - ``gv_flush_if.dst``
      - drops every MB in the unit
@@ -169,11 +175,10 @@ each component is the last luma sample, the last Cb sample (byte 14) and the
 last Cr sample (byte 15) of D's rows.
 
 Availability needs the picture width in MBs, which the record does not carry.
-The unit keeps it from the records of MB row 1, where it equals
-``mb_addr - mb_x``, and uses the stored value for rows 2 and below. Every MB
-of rows 0 and 1 of a picture reaches the sub-pel unit before any MB of row 2,
-also after a flush, because a replay starts after the last committed MB. The
-stored width is kept over a flush and cleared by reset.
+The unit loads ``run_pic.mb_cols`` at every ``run_start``, as the other units
+of the pipeline do. A run starts only when the pipeline is idle or has just
+been flushed, and the runs of one picture share its geometry, so the stored
+width always belongs to the MBs in the unit.
 
 The SATD of a mode is the sum of the absolute Hadamard coefficients of its
 blocks, halved and truncated, as the sub-pel unit defines it: over the 16
@@ -268,8 +273,9 @@ I_PCM and uses no left samples.
 
 While ``rst_n`` is low, ``fme_out.ready``, ``dec_valid``, ``s2_out.valid``,
 ``src_rd.req_valid`` and ``row_rd.req_valid`` are low. Reset clears the same
-state as a flush and the stored picture width. An MB taken in the first cycle
-after reset is accepted.
+state as a flush. The stored picture width is not reset, because the
+sequencer starts a run before it issues an MB. An MB taken in the first cycle
+after reset is accepted, also when ``run_start`` comes in the same cycle.
 
 Verification
 ------------
@@ -310,8 +316,11 @@ Verification
        ``mb_x + 1``, for the chroma mode of an Intra4x4 MB too, and an
        Intra4x4 MB has ``i16_mode`` 0
    * - C available
-     - ``c_avail`` follows the rule above, with the width taken from the
-       records of MB row 1 on ``s2_out``
+     - ``c_avail`` follows the rule above, with the width of the last
+       ``run_start``
+   * - predictor blocks
+     - no chroma block number above 7 enters the predictor, whose chroma
+       source index uses the low three bits of the block number
 
 The testbench (``dv/tb/intra``) replaces the sub-pel unit, the source buffer
 and the row buffer with models. The C reference model of the decision,
@@ -327,7 +336,8 @@ striped, flat and extreme content, refinement costs at and next to the intra
 cost, short refinements that take two MBs before the first result,
 backpressure on every port, flushes with cap and PCM replays followed by
 records of the old epoch, flushes in the cycle after a take, and resets in
-mid-picture followed by a take in the first cycle after reset. It fails a
+mid-picture followed by a take in the first cycle after reset, once with a
+run that resumes with a new slice in MB row 2. It fails a
 decision that comes more than 3 cycles after a result whose costs were ready.
 
 Some content is aimed at the choice between the intra kinds, and the

@@ -1,6 +1,8 @@
 bind gv_intra gv_intra_chk u_intra_chk (
     .clk            (clk),
     .rst_n          (rst_n),
+    .run_start      (run_start),
+    .run_mb_cols    (run_pic.mb_cols),
     .flush          (flush.flush),
     .fme_take       (fme_take),
     .fme_out_valid  (fme_out.valid),
@@ -22,5 +24,7 @@ bind gv_intra gv_intra_chk u_intra_chk (
     .job_in_ready   (job_in_ready),
     .cost_valid     (cost_valid),
     .cost_in_ready  (cost_in_ready),
-    .head_mb_addr   (head.mb_addr)
+    .head_mb_addr   (head.mb_addr),
+    .pred_valid     (u_cost.u_pred.in_valid),
+    .pred_tag       (u_cost.u_pred.in_tag)
 );

@@ -1,31 +1,36 @@
 module gv_intra_chk
   import gv_pkg::*;
   import gv_fme_pkg::*;
+  import gv_intra_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      flush,
-    input logic                      fme_take,
-    input logic                      fme_out_valid,
-    input logic                      fme_out_ready,
-    input gv_mb_rec_t                fme_out_rec,
-    input logic                      dec_valid,
-    input gv_fme_dec_t               dec,
-    input logic                      src_req_valid,
-    input logic                      src_req_ready,
-    input logic        [MbAddrW-1:0] src_req_mb_addr,
-    input logic        [        4:0] src_req_row,
-    input logic                      row_req_valid,
-    input logic                      s2_valid,
-    input logic                      s2_ready,
-    input gv_mb_rec_t                s2_rec,
-    input gv_s2_dec_t                s2_dec,
-    input logic                      idle,
-    input logic                      take_keep,
-    input logic                      job_in_ready,
-    input logic                      cost_valid,
-    input logic                      cost_in_ready,
-    input logic        [MbAddrW-1:0] head_mb_addr
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        run_start,
+    input logic          [   MbXW-1:0] run_mb_cols,
+    input logic                        flush,
+    input logic                        fme_take,
+    input logic                        fme_out_valid,
+    input logic                        fme_out_ready,
+    input gv_mb_rec_t                  fme_out_rec,
+    input logic                        dec_valid,
+    input gv_fme_dec_t                 dec,
+    input logic                        src_req_valid,
+    input logic                        src_req_ready,
+    input logic          [MbAddrW-1:0] src_req_mb_addr,
+    input logic          [        4:0] src_req_row,
+    input logic                        row_req_valid,
+    input logic                        s2_valid,
+    input logic                        s2_ready,
+    input gv_mb_rec_t                  s2_rec,
+    input gv_s2_dec_t                  s2_dec,
+    input logic                        idle,
+    input logic                        take_keep,
+    input logic                        job_in_ready,
+    input logic                        cost_valid,
+    input logic                        cost_in_ready,
+    input logic          [MbAddrW-1:0] head_mb_addr,
+    input logic                        pred_valid,
+    input gv_intra_tag_t               pred_tag
 );
 
   logic out_fire;
@@ -90,23 +95,21 @@ module gv_intra_chk
   assign can_b = (s2_rec.mb_y != '0) && (slice_dist > MbAddrW'(s2_rec.mb_x));
   assign can_plane = can_a && can_b && (slice_dist > MbAddrW'(s2_rec.mb_x) + 1'b1);
 
-  // C from the width in MBs, which the records of MB row 1 give
-  logic [MbAddrW-1:0] width_seen;
-  logic [MbAddrW-1:0] width_now;
+  // C from the width in MBs of the run's setup
+  logic [MbAddrW-1:0] width;
   logic width_known;
   logic expect_c;
 
-  assign width_now = (s2_rec.mb_y == MbYW'(1)) ? s2_rec.mb_addr - MbAddrW'(s2_rec.mb_x) :
-      width_seen;
-  assign width_known = (s2_rec.mb_y <= MbYW'(1)) || (width_seen != '0);
-  assign expect_c = (s2_rec.mb_y != '0) && ((MbAddrW + 1)'(s2_rec.mb_x) + 1'b1 < (MbAddrW + 1)'(width_now))
-      && ((MbAddrW + 1)'(slice_dist) + 1'b1 >= (MbAddrW + 1)'(width_now));
+  assign expect_c = (s2_rec.mb_y != '0) && ((MbAddrW + 1)'(s2_rec.mb_x) + 1'b1 < (MbAddrW + 1)'(width))
+      && ((MbAddrW + 1)'(slice_dist) + 1'b1 >= (MbAddrW + 1)'(width));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      width_seen <= '0;
-    end else if (s2_valid && (s2_rec.mb_y == MbYW'(1))) begin
-      width_seen <= width_now;
+      width <= '0;
+      width_known <= 1'b0;
+    end else if (run_start) begin
+      width <= MbAddrW'(run_mb_cols);
+      width_known <= 1'b1;
     end
   end
 
@@ -231,6 +234,13 @@ module gv_intra_chk
   a_c_avail :
   assert property (@(posedge clk) disable iff (!rst_n) s2_valid && width_known |->
       (s2_dec.c_avail == expect_c))
+  else gv_chk_pkg::fail($sformatf("%m"));
+
+  // the predictor reads the chroma source rows by the low three bits of the
+  // block number, so a chroma block above 7 would alias another block
+  a_pred_block_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) pred_valid && pred_tag.phase[2] |->
+      !pred_tag.blk[3])
   else gv_chk_pkg::fail($sformatf("%m"));
 
   // idle

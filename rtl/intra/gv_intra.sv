@@ -6,6 +6,11 @@ module gv_intra
 (
     input  logic                  clk,
     input  logic                  rst_n,
+    input  logic                  run_start,
+    // only the width of the picture setup is needed here
+    // verilator lint_off UNUSEDSIGNAL
+    input  gv_pic_t               run_pic,
+    // verilator lint_on UNUSEDSIGNAL
            gv_flush_if.dst        flush,
     input  logic                  fme_take,
     input  gv_mb_rec_t            fme_take_rec,
@@ -56,24 +61,19 @@ module gv_intra
 
   assign take_keep = take_valid && !clear;
 
-  // picture width in MBs, kept from the records of MB row 1
+  // picture width in MBs, from the setup of each run
   logic [MbAddrW-1:0] mb_cols;
-  logic [MbAddrW-1:0] take_cols;
   logic [MbAddrW-1:0] slice_dist;
   logic [  MbAddrW:0] slice_reach;
 
-  assign take_cols = (take_rec.mb_y == MbYW'(1)) ? take_rec.mb_addr - MbAddrW'(take_rec.mb_x) :
-      mb_cols;
-  assign slice_dist = take_rec.mb_addr - take_rec.slice_first_mb;
-  assign slice_reach = (MbAddrW + 1)'(slice_dist) + 1'b1;
-
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mb_cols <= '0;
-    end else if (take_keep && (take_rec.mb_y == MbYW'(1))) begin
-      mb_cols <= take_cols;
+    if (run_start) begin
+      mb_cols <= MbAddrW'(run_pic.mb_cols);
     end
   end
+
+  assign slice_dist  = take_rec.mb_addr - take_rec.slice_first_mb;
+  assign slice_reach = (MbAddrW + 1)'(slice_dist) + 1'b1;
 
   // MBs taken, waiting for the cost engine
   gv_intra_job_t take_job;
@@ -92,10 +92,10 @@ module gv_intra
     take_job.mb_x = take_rec.mb_x;
     take_job.mb_y = take_rec.mb_y;
     take_job.avail_a = (take_rec.mb_x != '0) && (slice_dist != '0);
-    take_job.avail_b = (take_rec.mb_y != '0) && (slice_dist >= take_cols);
-    take_job.avail_d = (take_rec.mb_x != '0) && (take_rec.mb_y != '0) && (slice_dist > take_cols);
-    take_job.avail_c = (take_rec.mb_y != '0) && ((MbAddrW'(take_rec.mb_x) + 1'b1) < take_cols)
-        && (slice_reach >= (MbAddrW + 1)'(take_cols));
+    take_job.avail_b = (take_rec.mb_y != '0) && (slice_dist >= mb_cols);
+    take_job.avail_d = (take_rec.mb_x != '0) && (take_rec.mb_y != '0) && (slice_dist > mb_cols);
+    take_job.avail_c = (take_rec.mb_y != '0) && ((MbAddrW'(take_rec.mb_x) + 1'b1) < mb_cols)
+        && (slice_reach >= (MbAddrW + 1)'(mb_cols));
     take_job.costed = !take_rec.force_pcm && ((take_rec.pic_type == PIC_IDR)
         || ((take_rec.pic_type == PIC_P) && !take_rec.still && !take_rec.filler));
     take_job.lambda = lambda_of(take_rec.qp);

@@ -21,11 +21,14 @@ module gv_intra_pred
     output logic            [       15:0][ 7:0]      out_pred
 );
 
-  // block position
+  // block position; chroma blocks have a one-bit row and column of their own
+  // so that no index can pass the end of the chroma rows
   logic chroma;
   logic comp;
   logic [1:0] bx;
   logic [1:0] by;
+  logic cx;
+  logic cy;
   logic [1:0] mode;
   logic [1:0] plane_sel;
   logic [1:0] row_above;
@@ -34,10 +37,12 @@ module gv_intra_pred
   always_comb begin
     chroma = in_tag.phase[2];
     mode   = in_tag.phase[1:0];
+    cy     = in_tag.blk[1];
+    cx     = in_tag.blk[0];
     if (chroma) begin
       comp = in_tag.blk[2];
-      by = {1'b0, in_tag.blk[1]};
-      bx = {1'b0, in_tag.blk[0]};
+      by = {1'b0, cy};
+      bx = {1'b0, cx};
       plane_sel = comp ? 2'd2 : 2'd1;
     end else begin
       comp = 1'b0;
@@ -88,10 +93,10 @@ module gv_intra_pred
           logic [7:0] left_pel;
           logic [7:0] dc_pel;
           if (chroma) begin
-            s1_src[4*j+i] <= src_rows[LumaRows+4*by+j][2*(4*bx+i)+comp];
-            top_pel  = nbr.ctop[comp][4*bx+i];
-            left_pel = nbr.cleft[comp][4*by+j];
-            dc_pel   = param.chroma_dc[comp][{by[0], bx[0]}];
+            s1_src[4*j+i] <= src_rows[LumaRows+4*cy+j][2*(4*cx+i)+comp];
+            top_pel  = nbr.ctop[comp][4*cx+i];
+            left_pel = nbr.cleft[comp][4*cy+j];
+            dc_pel   = param.chroma_dc[comp][{cy, cx}];
           end else begin
             s1_src[4*j+i] <= src_rows[4*by+j][4*bx+i];
             top_pel  = nbr.top[4*bx+i];

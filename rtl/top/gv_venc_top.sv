@@ -561,6 +561,8 @@ module gv_venc_top
   gv_intra u_intra (
       .clk         (clk),
       .rst_n       (unit_rst_n[ResetIntra]),
+      .run_start   (run_start),
+      .run_pic     (run_pic),
       .flush       (flush),
       .fme_take    (s2_mb.valid && s2_mb.ready),
       .fme_take_rec(s2_mb.rec),

@@ -49,6 +49,8 @@ module tb_intra;
   gv_srcbuf_rd_if src_rd ();
   gv_rowbuf_rd_if row_rd ();
   gv_s2dec_if s2_out ();
+  logic run_start;
+  gv_pic_t run_pic;
   logic fme_take;
   gv_mb_rec_t fme_take_rec;
   gv_fme_res_t fme_res;
@@ -74,6 +76,8 @@ module tb_intra;
   bit replay_cap = 1'b0;
   bit replay_pcm = 1'b0;
   int stale_left = 0;
+  bit run_request = 1'b0;
+  int resume_addr = 0;
 
   // knobs
   int src_ready_percent = 100;
@@ -136,6 +140,8 @@ module tb_intra;
   gv_intra u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
+      .run_start   (run_start),
+      .run_pic     (run_pic),
       .flush       (flush),
       .fme_take    (fme_take),
       .fme_take_rec(fme_take_rec),
@@ -442,6 +448,13 @@ module tb_intra;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     fme_take <= 1'b0;
+    run_start <= 1'b0;
+    if (run_request) begin
+      run_pic.mb_cols <= MbXW'(pic_cols);
+      run_pic.mb_rows <= MbRowsW'(pic_rows);
+      run_start <= 1'b1;
+      run_request = 1'b0;
+    end
 
     if (reset_hold > 0) begin
       reset_hold--;
@@ -451,7 +464,13 @@ module tb_intra;
       s2_out.ready  <= 1'b0;
       flush.flush   <= 1'b0;
       flush_step = 0;
-      gen_addr   = 0;
+      gen_addr   = resume_addr;
+      replay_cap = (resume_addr != 0);
+      if (reset_hold == 0 && gen_end != 0) begin
+        run_pic.mb_cols <= MbXW'(pic_cols);
+        run_pic.mb_rows <= MbRowsW'(pic_rows);
+        run_start <= 1'b1;
+      end
       if (reset_hold == 0 && take_at_release && gen_end != 0) begin
         take_at_release = 1'b0;
         first_cycle_takes++;
@@ -713,6 +732,7 @@ module tb_intra;
     qp_fixed = qp_value;
     gen_addr = 0;
     gen_end = pic_cols * pic_rows;
+    run_request = 1'b1;
   endtask
 
   task automatic wait_drained();
@@ -801,6 +821,8 @@ module tb_intra;
     void'($urandom(seed));
     fme_out.valid = 1'b0;
     fme_take = 1'b0;
+    run_start = 1'b0;
+    run_pic = '0;
     flush.flush = 1'b0;
     flush.epoch = '0;
     s2_out.ready = 1'b0;
@@ -870,12 +892,16 @@ module tb_intra;
     end
 
     // reset in mid-picture, then a take in the first cycle after reset
+    // the last round resumes with a slice that starts in MB row 2, so the
+    // width must come from the run's setup
     for (int round = 0; round < 3; round++) begin
       start_picture(64, 48, PicSmooth, (round == 1) ? PIC_P : PIC_IDR, MIX_ALL, -1);
       repeat (rand_range(100, 1500)) @(posedge clk);
       take_at_release = 1'b1;
+      resume_addr = (round == 2) ? 2 * pic_cols + 1 : 0;
       reset_hold = 3;
       wait_drained();
+      resume_addr = 0;
       $display("scenario %s done at cycle %0d, %0d errors", "reset", cycle, errors);
     end
 
