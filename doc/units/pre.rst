@@ -172,7 +172,9 @@ row h - 1, which happens when a replay restarts in the previous row, still
 finds its row. The commit interlock of the sequencer keeps every replay within
 one row of the search position, so a request for an older row never occurs.
 A request is presented only while its buffer is free, so room for every beat
-is reserved.
+is reserved. The buffers are selected by comparing the request index and the
+data tag with each buffer number, so an index past the last buffer selects
+none and never reads beyond the buffer arrays.
 
 Commit
 ------
@@ -342,6 +344,9 @@ Verification
        ``[mmap_base, mmap_base + mb_rows * Pitch)``
    * - queue
      - no beat is pushed into a full queue
+   * - ROI buffers
+     - every ROI request and data beat carries a tag below 3, the number of
+       row buffers
 
 The unit testbench (``tb_pre``) drives the search, commit and sequencer sides
 and answers both DMA clients from a memory model. Its scoreboard follows this

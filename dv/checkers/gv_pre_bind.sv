@@ -12,6 +12,8 @@ bind gv_pre gv_pre_chk u_pre_chk (
     .roi_req_ready  (roi_rd.req_ready),
     .roi_req        (roi_rd.req),
     .roi_flush      (roi_rd.flush),
+    .roi_data_valid (roi_rd.data_valid),
+    .roi_data_tag   (roi_rd.data_tag),
     .mmap_req_valid (mmap_wr.req_valid),
     .mmap_req_ready (mmap_wr.req_ready),
     .mmap_req       (mmap_wr.req),

@@ -15,6 +15,8 @@ module gv_pre_chk
     input logic                                         roi_req_ready,
     input gv_rd_req_t                                   roi_req,
     input logic                                         roi_flush,
+    input logic                                         roi_data_valid,
+    input logic             [  RdTagW-1:0]              roi_data_tag,
     input logic                                         mmap_req_valid,
     input logic                                         mmap_req_ready,
     input gv_wr_req_t                                   mmap_req,
@@ -109,6 +111,17 @@ module gv_pre_chk
       (roi_req_valid && $stable(
       roi_req
   )))
+  else gv_chk_pkg::fail($sformatf("%m"));
+
+  // ROI row slots: requests and data name one of the slots
+  a_roi_req_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      roi_req_valid |-> roi_req.tag < RdTagW'(RoiSlots))
+  else gv_chk_pkg::fail($sformatf("%m"));
+
+  a_roi_data_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      roi_data_valid |-> roi_data_tag < RdTagW'(RoiSlots))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_mmap_req_stable :

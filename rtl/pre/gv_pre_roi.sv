@@ -41,6 +41,9 @@ module gv_pre_roi
 
   logic                                 req_fire;
   logic                                 req_allowed;
+  logic                                 req_slot_free;
+  logic      [  RoiSlots-1:0]           req_sel;
+  logic      [  RoiSlots-1:0]           rx_sel;
   logic      [  RoiSlotW-1:0]           rx_slot;
   logic      [     AddrW-1:0]           row_bytes;
   logic      [     AddrW-1:0]           req_addr_after;
@@ -65,7 +68,7 @@ module gv_pre_roi
     if (req_row_q > row_limit_q) begin
       req_allowed = 1'b0;
     end
-    if (slot_state_q[req_slot_q] == SLOT_FILLING) begin
+    if (!req_slot_free) begin
       req_allowed = 1'b0;
     end
   end
@@ -127,8 +130,18 @@ module gv_pre_roi
   assign roi_rd.flush = rst_n && flushing_q;
   assign stopped = stop && (!active_q || (flushing_q && roi_rd.flush_done));
 
-  // row buffers
+  // row buffers, selected by comparison so that a slot number past the last
+  // slot selects none
   assign rx_slot = RoiSlotW'(roi_rd.data_tag);
+
+  always_comb begin
+    req_slot_free = 1'b0;
+    for (int s = 0; s < RoiSlots; s++) begin
+      req_sel[s] = (req_slot_q == RoiSlotW'(s));
+      rx_sel[s] = (rx_slot == RoiSlotW'(s));
+      req_slot_free = req_slot_free || (req_sel[s] && (slot_state_q[s] != SLOT_FILLING));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
@@ -137,29 +150,33 @@ module gv_pre_roi
       slot_row_q   <= '0;
       rx_beat_q    <= '0;
     end else begin
-      if (req_fire) begin
-        slot_state_q[req_slot_q] <= SLOT_FILLING;
-        slot_bad_q[req_slot_q]   <= 1'b0;
-        slot_row_q[req_slot_q]   <= req_row_q[MbYW-1:0];
+      for (int s = 0; s < RoiSlots; s++) begin
+        if (req_fire && req_sel[s]) begin
+          slot_state_q[s] <= SLOT_FILLING;
+          slot_bad_q[s]   <= 1'b0;
+          slot_row_q[s]   <= req_row_q[MbYW-1:0];
+        end
+        if (roi_rd.data_valid && !flushing_q && rx_sel[s]) begin
+          if (roi_rd.data_bad) begin
+            slot_bad_q[s] <= 1'b1;
+          end
+          if (roi_rd.data_last) begin
+            slot_state_q[s] <= SLOT_READY;
+          end
+        end
       end
       if (roi_rd.data_valid && !flushing_q) begin
-        if (roi_rd.data_bad) begin
-          slot_bad_q[rx_slot] <= 1'b1;
-        end
-        if (roi_rd.data_last) begin
-          slot_state_q[rx_slot] <= SLOT_READY;
-          rx_beat_q <= '0;
-        end else begin
-          rx_beat_q <= rx_beat_q + BeatIdxW'(1);
-        end
+        rx_beat_q <= roi_rd.data_last ? '0 : rx_beat_q + BeatIdxW'(1);
       end
     end
   end
 
   // mask bits need no reset, a slot is read only when ready
   always_ff @(posedge clk) begin
-    if (roi_rd.data_valid && !flushing_q) begin
-      slot_bits_q[rx_slot][rx_beat_q*AxiDataW+:AxiDataW] <= roi_rd.data;
+    for (int s = 0; s < RoiSlots; s++) begin
+      if (roi_rd.data_valid && !flushing_q && rx_sel[s]) begin
+        slot_bits_q[s][rx_beat_q*AxiDataW+:AxiDataW] <= roi_rd.data;
+      end
     end
   end
 
