@@ -84,7 +84,8 @@ to ``mb_cols * mb_rows - 1``. Each record (``gv_mb_rec_t``) holds:
    * - ``first_in_slice``
      - set for MB 0 and for an MB replayed after a slice cap
    * - ``qp``
-     - the row QP from rate control
+     - the row QP from rate control, replaced in S3 by the QP that the MB is
+       coded with ("Residual and reconstruction stage", section QP)
    * - ``force_pcm``
      - set for an MB replayed after ``COMMIT_REPLAY_PCM``
    * - ``filler``

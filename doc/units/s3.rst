@@ -36,6 +36,9 @@ Ports
    * - ``flush``
      - ``gv_flush_if.dst``
      - flush pulse and current epoch
+   * - ``commit``
+     - ``gv_commit_if.dst``
+     - commit reports of the writer, for the QP of the last committed MB
    * - ``s2_in``
      - ``gv_s2dec_if.dst``
      - MB record and S2 decision
@@ -271,9 +274,9 @@ Syntax record
    * - Field
      - Value
    * - ``rec``
-     - the S2 record with ``mv_x``, ``mv_y`` set to the final vector: the
+     - the S2 record with ``mv_x``, ``mv_y`` set to the final vector (the
        chosen vector for P_L0_16x16, the P_Skip vector for P_Skip and 0 for
-       intra MBs
+       intra MBs) and ``qp`` set to the MB's QP (section QP)
    * - ``kind``
      - the S2 kind, with P_L0_16x16 coded as P_Skip when its vector equals the
        P_Skip vector and its coded block pattern is 0
@@ -312,10 +315,18 @@ QP
 
 The QP predictor is ``rec.qp`` for the first MB of a slice and otherwise the
 QP of the previous MB. An MB that codes ``mb_qp_delta`` has ``rec.qp`` as its
-QP, and every other MB, I_PCM included, has the predictor. The QP of each MB
-is kept in a 16-entry table indexed by the low address bits, so an I_PCM MB
-replayed after a flush finds the QP of its committed predecessor. This holds
-while fewer than 16 MBs pass S3 between a commit and the next replay.
+QP, and every other MB, I_PCM included, has the predictor. The MB's QP
+replaces ``rec.qp`` in the syntax record, so the writer's commit report
+carries it. For the first MB of a slice the two are equal, which keeps the
+slice QP of the header unchanged.
+
+The QP of the previous MB is kept in one register, loaded with the QP of
+every MB at ``recq_end``. A flush drops every MB after the last commit, and
+the MB that follows it is the first of its slice or an I_PCM replay of the MB
+after the last committed one. The flush therefore loads the register with the
+QP of the last ``COMMIT_OK`` report, taken from the report itself when it
+comes in the flush cycle. The writer reports every commit before the replay
+decision that causes the flush, so that report is always the predecessor's.
 
 Deblocking record
 -----------------
@@ -412,7 +423,8 @@ coder does.
 
 The tests cover IDR and P pictures with every MB kind and intra mode, fillers,
 P_L0_16x16 MBs on the P_Skip vector or differing from it in one component,
-QP 0 and 51, row QPs 26 apart in both directions, flushes at random points
+QP 0 and 51, row QPs 26 apart in both directions, commit reports with the
+model's QP of each MB taken by the reader, flushes at random points
 (a third of them while blocks are in ``gv_tq``) followed by slice cap or
 I_PCM replays, records of an old epoch, and resets in mid-picture followed by
 a record in the first cycle after reset. Intra4x4 MBs appear in every

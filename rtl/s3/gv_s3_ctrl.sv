@@ -7,6 +7,9 @@ module gv_s3_ctrl
     input  logic                               rst_n,
     input  logic                               flush,
     input  logic            [ EpochW-1:0]      epoch,
+    // QP of each committed MB
+    input  logic                               commit_ok,
+    input  logic            [    QpW-1:0]      commit_qp,
     // decisions from S2
     input  logic                               s2_valid,
     output logic                               s2_ready,
@@ -79,34 +82,34 @@ module gv_s3_ctrl
     S_DRAIN
   } state_e;
 
-  state_e                        state;
+  state_e                     state;
   // the MB kind is kept in a register of its own
   // verilator lint_off UNUSEDSIGNAL
-  gv_s2_dec_t                    dec;
+  gv_s2_dec_t                 dec;
   // verilator lint_on UNUSEDSIGNAL
-  mb_kind_e                      kind;
-  logic                          accept;
-  logic                          current;
-  logic                          first_mb;
-  logic            [   MbXW-1:0] slice_x;
-  logic            [   MbYW-1:0] slice_y;
-  logic            [   MbXW-1:0] start_x;
-  logic            [   MbYW-1:0] start_y;
-  logic            [   MbYW-1:0] above_y;
-  logic                          above_in_slice;
-  logic                          corner_in_slice;
-  logic            [    QpW-1:0] qp_pred;
-  logic            [    QpW-1:0] qp_history      [QpHistDepth];
-  logic            [QpHistW-1:0] prev_slot;
-  logic                          intra_started;
-  logic                          loads_done;
-  logic                          intra_done;
-  logic                          feed_ready;
-  logic                          offer;
-  gv_s3_right_tc_t               left_tc;
-  gv_mb_syntax_t                 syn_next;
-  gv_dbf_mb_t                    dbf_next;
-  logic            [    QpW-1:0] qp_mb;
+  mb_kind_e                   kind;
+  logic                       accept;
+  logic                       current;
+  logic                       first_mb;
+  logic            [MbXW-1:0] slice_x;
+  logic            [MbYW-1:0] slice_y;
+  logic            [MbXW-1:0] start_x;
+  logic            [MbYW-1:0] start_y;
+  logic            [MbYW-1:0] above_y;
+  logic                       above_in_slice;
+  logic                       corner_in_slice;
+  logic            [ QpW-1:0] qp_pred;
+  logic            [ QpW-1:0] qp_last;
+  logic            [ QpW-1:0] qp_committed;
+  logic                       intra_started;
+  logic                       loads_done;
+  logic                       intra_done;
+  logic                       feed_ready;
+  logic                       offer;
+  gv_s3_right_tc_t            left_tc;
+  gv_mb_syntax_t              syn_next;
+  gv_dbf_mb_t                 dbf_next;
+  logic            [ QpW-1:0] qp_mb;
 
   assign s2_ready = rst_n && (state == S_IDLE) && !flush;
   assign accept = s2_valid && s2_ready;
@@ -122,7 +125,6 @@ module gv_s3_ctrl
   assign corner_in_slice = (s2_rec.mb_y != '0) && (s2_rec.mb_x != '0) &&
                            ((above_y > start_y) ||
                             (above_y == start_y && s2_rec.mb_x - 1'b1 >= start_x));
-  assign prev_slot = QpHistW'(s2_rec.mb_addr - 1'b1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -143,7 +145,7 @@ module gv_s3_ctrl
       avail_above  <= above_in_slice;
       avail_corner <= corner_in_slice;
       avail_right  <= s2_dec.c_avail && (s2_dec.kind == MB_I4);
-      qp_pred      <= first_mb ? s2_rec.qp : qp_history[prev_slot];
+      qp_pred      <= first_mb ? s2_rec.qp : qp_last;
       unique case (s2_dec.kind)
         MB_P_SKIP, MB_P_L0, MB_I4, MB_I_PCM: kind <= s2_dec.kind;
         default: kind <= MB_I16;
@@ -241,11 +243,24 @@ module gv_s3_ctrl
     end
   end
 
-  // QP of each finished MB for the next predictor. An I_PCM MB replayed
-  // after a flush finds its committed predecessor here.
+  // QP of the previous MB. A flush drops the MBs after the last commit, so
+  // the next MB, which is the first of its slice or an I_PCM replay, follows
+  // the last committed MB and takes its QP from the commit.
   always_ff @(posedge clk) begin
-    if (recq_end) begin
-      qp_history[QpHistW'(mb_rec.mb_addr)] <= qp_mb;
+    if (!rst_n) begin
+      qp_committed <= '0;
+    end else if (commit_ok) begin
+      qp_committed <= commit_qp;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      qp_last <= '0;
+    end else if (flush) begin
+      qp_last <= commit_ok ? commit_qp : qp_committed;
+    end else if (recq_end) begin
+      qp_last <= qp_mb;
     end
   end
 

@@ -16,10 +16,6 @@ package gv_s3_pkg;
   localparam int unsigned LvlDepth = 2 << LvlBlkW;
   localparam int unsigned LvlWordW = Lanes * StoredLevelW;
 
-  // actual QP of recent MBs, indexed by the low address bits
-  localparam int unsigned QpHistW = 4;
-  localparam int unsigned QpHistDepth = 1 << QpHistW;
-
   // plane prediction accumulators
   localparam int unsigned PlaneW = 17;
   localparam int unsigned PlaneCoefW = 12;

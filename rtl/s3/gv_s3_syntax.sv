@@ -97,6 +97,7 @@ module gv_s3_syntax
     syn.rec         = rec;
     syn.rec.mv_x    = mv_x;
     syn.rec.mv_y    = mv_y;
+    syn.rec.qp      = qp_mb;
     syn.kind        = coded_kind;
     syn.above_avail = avail_above;
     syn.left_avail  = avail_left;

@@ -581,6 +581,7 @@ module gv_venc_top
       .clk                (clk),
       .rst_n              (unit_rst_n[ResetS3]),
       .flush              (flush),
+      .commit             (commit),
       .s2_in              (s2_dec),
       .pred               (fme_pred),
       .src_rd             (s3_src),

@@ -64,6 +64,7 @@ module tb_s3;
   logic                          idle;
 
   gv_flush_if flush_if ();
+  gv_commit_if commit_if ();
   gv_s2dec_if s2_if ();
   gv_fme_pred_if pred_if ();
   gv_srcbuf_rd_if src_if ();
@@ -75,6 +76,7 @@ module tb_s3;
       .clk                (clk),
       .rst_n              (rst_n),
       .flush              (flush_if),
+      .commit             (commit_if),
       .s2_in              (s2_if),
       .pred               (pred_if),
       .src_rd             (src_if),
@@ -676,6 +678,7 @@ module tb_s3;
     syn.rec = rec;
     syn.rec.mv_x = final_x;
     syn.rec.mv_y = final_y;
+    syn.rec.qp = QpW'(qp_actual[j]);
     syn.kind = coded;
     syn.above_avail = avail_b;
     syn.left_avail = avail_a;
@@ -1155,12 +1158,21 @@ module tb_s3;
     end
   end
 
-  // an MB taken by the reader commits, unless its epoch has ended
+  // an MB taken by the reader commits, unless its epoch has ended, and the
+  // commit carries the model's QP of the MB
   always @(posedge clk) begin
+    commit_if.valid <= 1'b0;
     if (rst_n && syn_if.valid && syn_if.ready) begin
       int seq;
       seq = syn_q.pop_front();
       if (!exp_stale[seq]) begin
+        gv_commit_t report_of_commit;
+        report_of_commit = '0;
+        report_of_commit.rec = exp_syn[seq].rec;
+        report_of_commit.kind = COMMIT_OK;
+        report_of_commit.mb_kind = exp_syn[seq].kind;
+        commit_if.valid  <= 1'b1;
+        commit_if.commit <= report_of_commit;
         if (exp_addr[seq] != commit_next) begin
           report($sformatf("MB %0d committed, expected %0d", exp_addr[seq], commit_next));
         end
@@ -1428,6 +1440,8 @@ module tb_s3;
     cov_mbs = 0;
     flush_if.flush = 1'b0;
     flush_if.epoch = epoch;
+    commit_if.valid = 1'b0;
+    commit_if.commit = '0;
     s2_if.valid = 1'b0;
     s2_if.rec = '0;
     s2_if.dec = '0;
