@@ -368,10 +368,10 @@ Synthesis
 ---------
 
 Synthesis of the unit alone for ASAP7 at the slow corner and 1667 ps, with
-the constraints of the whole design, gives about 29,700 cells, 7,400 of them
-registers, and meets the clock with a worst setup slack of 81 ps. The worst
-path runs from the take register through the neighbour availability into the
-MB queue, and the sum of the 16 magnitudes of a block follows with 102 ps.
+the constraints of the whole design, gives about 29,500 cells, 7,400 of them
+registers, and meets the clock with a worst setup slack of 123 ps, in the sum
+of the 16 magnitudes of a block. The neighbour availability at the take
+compares with the registered picture width and no longer limits the clock.
 The Intra4x4 minimum, the sum of the minima and ``cost4`` each have a
 register stage of their own. The 24 source rows (3,072 bits) are kept in
 registers.
