@@ -454,6 +454,37 @@ RESET_STATE is refused with PSLVERR, and has no effect, while a job of the
 stream is queued or running. A job counts as running from its hand-over to
 the encoder until its completion entry is pushed.
 
+The pre-analysis fields reset to 0 like every other field, which makes no MB
+still and every MB moving, so software must program them before the first
+job of a stream. The values below are the default settings. The static scene
+and moving figure figures of the requirements are measured with them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Field
+     - Default
+     - Effect
+   * - PRE_GAIN.STILL_GAIN
+     - 0x20
+     - still below twice the floor plus the offset
+   * - PRE_GAIN.MOTION_GAIN
+     - 0x30
+     - moving above three times the floor plus the offset
+   * - PRE_STILL_OFFSET
+     - 256
+     -
+   * - PRE_MOTION_OFFSET
+     - 1024
+     -
+   * - PRE_FLOOR.PERCENTILE
+     - 32
+     - the floor is the median MB SAD of the previous picture
+   * - PRE_FLOOR.FLOOR_MAX
+     - 2048
+     - also the floor of the first P picture of a stream
+
 Job submission window
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -755,7 +786,11 @@ Encoding rules
 These rules fix results that a test compares with the reference model.
 
 * The noise floor is the programmed percentile of the previous picture's
-  zero-vector SAD histogram, clamped to FLOOR_MAX.
+  zero-vector SAD histogram, clamped to FLOOR_MAX. An IDR picture of a stream
+  without a valid reference (after reset or RESET_STATE) sets it to FLOOR_MAX,
+  so the first P picture of the stream takes its thresholds from FLOOR_MAX.
+* In a P picture, an MB that pre-analysis does not flag as moving is never
+  coded as an intra MB.
 * At job start the free ring space is compared with the closing cost of the
   picture type plus one slice cap. When it is short, the job completes with
   RING_NO_ROOM as described above.

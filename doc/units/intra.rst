@@ -217,8 +217,8 @@ first that applies:
      - I16x16 with DC modes
    * - not ``PIC_IDR``, ``forced`` in the result
      - ``forced_kind``
-   * - not ``PIC_IDR``, ``inter`` in the result and (no costs, or ``cost``
-       at most the intra cost)
+   * - not ``PIC_IDR``, ``inter`` in the result and (no costs, ``moving``
+       clear in the record, or ``cost`` at most the intra cost)
      - P_L0_16x16
    * - ``cost4`` below ``cost16``
      - Intra4x4

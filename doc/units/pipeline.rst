@@ -177,9 +177,19 @@ The decision is made on each MB after sub-pel refinement, in this order:
 #. A filler of an IDR picture: I16x16 with DC modes.
 #. A P picture with ``forced`` in the refinement result (still, filler or
    skip-only MB): ``forced_kind`` with the refinement's vector.
-#. A P picture: P_L0_16x16 with the refined vector when its ``cost`` is at
-   most the intra cost.
+#. A P picture: P_L0_16x16 with the refined vector when the record's
+   ``moving`` is clear or its ``cost`` is at most the intra cost.
 #. Intra4x4 when ``cost4`` is below ``cost16``, and I16x16 otherwise.
+
+An MB of a P picture that pre-analysis does not flag as moving is never
+coded intra, because the intra estimate misjudges exactly those MBs. It
+predicts from source samples, while the inter cost is measured against the
+reconstructed reference. On noisy static content at high QP the reference of
+some MBs holds a coding error of several levels per sample that the intra
+estimate does not see and that an intra MB at the same QP does not remove
+either. Such an MB was coded as I16x16 in every
+picture, and up to 10% of the MBs of a static scene were not P_Skip. As
+P_L0_16x16 it is coded as P_Skip whenever its residual quantizes to zero.
 
 The Intra16x16 cost is ``cost16 = satd16 + lambda(qp) * 8``, with ``lambda``
 the table of the integer search. ``satd16`` is the smallest SATD of the

@@ -117,7 +117,8 @@ pulse in an analysed picture and 6 cycles after it in any other, when
 
 ``state_out`` equals the captured ``state_in`` except for ``noise_floor`` and
 ``prev_sad_sum``, and the sequencer writes back these two fields. In a picture
-that is not analysed both fields are returned unchanged.
+that is not analysed both fields are returned unchanged, except for the floor
+of an IDR picture without a valid reference (section Noise floor).
 
 Decision
 --------
@@ -243,11 +244,17 @@ bin i at which ``C * 64 >= N * P`` gives the new floor:
    noise_floor = min(64 * (i + 1), floor_max)
 
 The floor is left at its previous value when N is 0 (an empty or closed
-picture with no counted MB) or when every counted MB was still, because the
-floor then already lies above the noise of the scene. ``prev_sad_sum`` is set
-to the picture SAD sum in every analysed picture. The clamp to ``floor_max``
-keeps an illumination step from raising the floor so far that every MB of the
-following pictures is still.
+picture with no counted MB). ``prev_sad_sum`` is set to the picture SAD sum in
+every analysed picture. The clamp to ``floor_max`` keeps an illumination step
+from raising the floor so far that every MB of the following pictures is
+still.
+
+An IDR picture whose captured state has ``ref_valid`` clear is not analysed,
+and it returns ``floor_max`` as ``noise_floor``. The first P picture of a
+stream, after reset or ``RESET_STATE``, therefore takes both thresholds from
+``floor_max``. No picture of the stream has been compared with a reference
+yet, and a floor of 0 would flag every MB of that picture as moving. The
+floor measured in that P picture is used from the second P picture on.
 
 Storage
 -------

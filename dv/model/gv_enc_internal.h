@@ -264,7 +264,6 @@ typedef struct {
 
   int hist[GV_ENC_HIST_BINS];
   int counted;
-  int still_count;
   uint32_t sad_sum;
   int moving_count;
   int wake;

@@ -480,7 +480,8 @@ void gv_enc_run_mb(gv_model_stream_t *s, gv_enc_picture_t *pic, gv_enc_mb_t *mb)
     int cost4 = estimate_i4(s, pic, mb);
     int intra_cost = cost4 < cost16 ? cost4 : cost16;
     mb->kind = cost4 < cost16 ? GV_MB_I4 : GV_MB_I16;
-    if (!pic->idr && fme_res[GV_FME_RES_COST] <= intra_cost) mb->kind = GV_MB_P_L0;
+    if (!pic->idr && (!mb->moving || fme_res[GV_FME_RES_COST] <= intra_cost))
+      mb->kind = GV_MB_P_L0;
   }
   mb->mv_x = 0;
   mb->mv_y = 0;
@@ -622,7 +623,6 @@ void gv_enc_commit_mb(gv_model_stream_t *s, gv_enc_picture_t *pic, const gv_enc_
   pic->hist[min_int(GV_ENC_HIST_BINS - 1, sad >> 6)]++;
   pic->sad_sum += (uint32_t)sad;
   pic->counted++;
-  pic->still_count += mb->still;
   if (mb->moving && mb->roi) {
     pic->moving_count++;
     if (prm->wake_threshold != 0 && pic->moving_count == prm->wake_threshold) pic->wake = 1;

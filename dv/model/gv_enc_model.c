@@ -271,7 +271,7 @@ static void deblock(gv_model_stream_t *s, const gv_enc_picture_t *pic) {
 static void update_floor(gv_model_state_t *st, const gv_enc_picture_t *pic) {
   const gv_enc_params_t *prm = &pic->prm;
   st->prev_sad_sum = pic->sad_sum;
-  if (pic->counted == 0 || pic->still_count == pic->counted) return;
+  if (pic->counted == 0) return;
   long long running = 0;
   for (int bin = 0; bin < GV_ENC_HIST_BINS; bin++) {
     running += pic->hist[bin];
@@ -540,6 +540,10 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
   rate.counted = pic.counted;
   gv_enc_rc_finish(rc, prm, &start, &rate, st);
   if (pic.analysed) update_floor(st, &pic);
+
+  /* the first P picture after a stream start takes FLOOR_MAX, because there is no picture yet
+     to measure the noise on */
+  if (pic.idr && !st->ref_valid) st->noise_floor = (uint32_t)prm->floor_max;
   st->ref_valid = 1;
   st->ref_buf = recon_buf;
   st->ref_damaged = status != GV_MODEL_STATUS_OK;

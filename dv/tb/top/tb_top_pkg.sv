@@ -368,10 +368,10 @@ package tb_top_pkg;
     int unsigned rc_target;
     int unsigned rc_bucket;
     int unsigned rc_ctrl;
-    int unsigned pre_gain = 32'h0000_4020;
+    int unsigned pre_gain = 32'h0000_3020;
     int unsigned pre_still_offset = 256;
     int unsigned pre_motion_offset = 1024;
-    int unsigned pre_floor = 32'h1000_0020;
+    int unsigned pre_floor = 32'h0800_0020;
     int unsigned wake_threshold = 32'h7FFF;
 
     function int mb_cols();
