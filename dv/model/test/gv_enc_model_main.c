@@ -65,6 +65,13 @@ typedef struct {
   int row_step;
   int rate_step;
   int rate_trace;
+  int porch;
+  int figure_from;
+  int figure_x;
+  int figure_y;
+  int figure_width;
+  int figure_height;
+  int figure_step;
 } options_t;
 
 static void usage(void) {
@@ -77,6 +84,7 @@ static void usage(void) {
           "         [--ring-free PIC:BYTES] [--skip-next PIC] [--roi-half] [--replays] [--quiet]\n"
           "         [--rc TARGET,BUCKET,BUCKET_HIGH,SCENE_THRESHOLD] [--qp-limits MIN,MAX,STEP]\n"
           "         [--rate-check STEP_PIC] [--rate-trace]\n"
+          "         [--porch] [--figure FROM,X,Y,WIDTH,HEIGHT,STEP]\n"
           "       gv_enc_model_main --selftest [TRIALS]\n");
   exit(2);
 }
@@ -445,7 +453,7 @@ static void parse_options(int argc, char **argv, options_t *opt) {
   memset(opt, 0, sizeof(*opt));
   opt->qp = 26;
   opt->frames = -1;
-  opt->still_gain = 16;
+  opt->still_gain = 32;
   opt->motion_gain = 48;
   opt->still_offset = 256;
   opt->motion_offset = 1024;
@@ -470,6 +478,10 @@ static void parse_options(int argc, char **argv, options_t *opt) {
     }
     if (!strcmp(name, "--rate-trace")) {
       opt->rate_trace = 1;
+      continue;
+    }
+    if (!strcmp(name, "--porch")) {
+      opt->porch = 1;
       continue;
     }
     if (!value) usage();
@@ -515,6 +527,11 @@ static void parse_options(int argc, char **argv, options_t *opt) {
       opt->rc_enable = 1;
     } else if (!strcmp(name, "--qp-limits")) {
       if (sscanf(value, "%d,%d,%d", &opt->qp_min, &opt->qp_max, &opt->row_step) != 3) usage();
+    } else if (!strcmp(name, "--figure")) {
+      if (sscanf(value, "%d,%d,%d,%d,%d,%d", &opt->figure_from, &opt->figure_x, &opt->figure_y,
+                 &opt->figure_width, &opt->figure_height, &opt->figure_step) != 6)
+        usage();
+      opt->porch = 1;
     } else if (!strcmp(name, "--rate-check")) {
       opt->rate_step = atoi(value);
     } else if (!strcmp(name, "--skip-next")) {
@@ -530,6 +547,7 @@ static void parse_options(int argc, char **argv, options_t *opt) {
     }
   }
   if (!opt->input || opt->width <= 0 || opt->height <= 0) usage();
+  if (opt->porch && opt->figure_width <= 0) opt->figure_from = 1 << 30;
   if (opt->rate_step != -2 && !opt->rc_enable) usage();
 }
 
@@ -604,6 +622,81 @@ static int check_rate(const long *sizes, int count, int target, int step_pic) {
   }
   if (step_pic + 5 >= count || settled - step_pic > 5) {
     printf("rate: no recovery within five pictures after the step\n");
+    failures++;
+  }
+  return failures;
+}
+
+/* the figure of --figure covers part of MB (x, y) in picture pic */
+static int figure_covers(const options_t *opt, int pic, int x, int y) {
+  if (pic < opt->figure_from) return 0;
+  int left = opt->figure_x + opt->figure_step * (pic - opt->figure_from);
+  int top = opt->figure_y;
+  int right = left + opt->figure_width;
+  int bottom = top + opt->figure_height;
+  if (left < 0) left = 0;
+  if (top < 0) top = 0;
+  if (right > opt->width) right = opt->width;
+  if (bottom > opt->height) bottom = opt->height;
+  return left < right && top < bottom && left < 16 * x + 16 && right > 16 * x &&
+         top < 16 * y + 16 && bottom > 16 * y;
+}
+
+typedef struct {
+  long still_mbs;
+  long skipped;
+  long false_moving;
+  long figure_mbs;
+  long flagged;
+} porch_t;
+
+/* MBs that the figure covers in neither this picture nor the one before are still scene */
+static void count_porch(const options_t *opt, const gv_model_out_t *out, int pic, int mb_cols,
+                        porch_t *porch) {
+  if (out->pic_type != GV_MODEL_PIC_P) return;
+  for (int m = 0; m < out->mb_count; m++) {
+    const gv_model_mb_t *mb = &out->mbs[m];
+    int x = m % mb_cols;
+    int y = m / mb_cols;
+    int moving = (mb->flags & GV_MODEL_MB_MOVING) != 0;
+    if (figure_covers(opt, pic, x, y)) {
+      porch->figure_mbs++;
+      porch->flagged += moving;
+    } else if (!figure_covers(opt, pic - 1, x, y)) {
+      porch->still_mbs++;
+      porch->skipped += mb->kind == GV_MB_P_SKIP;
+      porch->false_moving += moving;
+    }
+  }
+}
+
+static double share(long part, long whole) {
+  return whole ? 100.0 * (double)part / (double)whole : 0.0;
+}
+
+/* the porch figures of the requirements: 97% P_Skip and at most 1% moving on the still scene, and
+   95% of the figure's MBs moving */
+static int check_porch(const porch_t *porch) {
+  int failures = 0;
+  printf("porch: P_Skip %.1f%% (%ld of %ld), false motion %.2f%% (%ld), figure flagged %.1f%% "
+         "(%ld of %ld)\n",
+         share(porch->skipped, porch->still_mbs), porch->skipped, porch->still_mbs,
+         share(porch->false_moving, porch->still_mbs), porch->false_moving,
+         share(porch->flagged, porch->figure_mbs), porch->flagged, porch->figure_mbs);
+  if (porch->still_mbs == 0) {
+    printf("porch: no still MB in a P picture\n");
+    failures++;
+  }
+  if (100 * porch->skipped < 97 * porch->still_mbs) {
+    printf("porch: fewer than 97%% of the still MBs are P_Skip\n");
+    failures++;
+  }
+  if (100 * porch->false_moving > porch->still_mbs) {
+    printf("porch: more than 1%% of the still MBs are moving\n");
+    failures++;
+  }
+  if (100 * porch->flagged < 95 * porch->figure_mbs) {
+    printf("porch: fewer than 95%% of the figure's MBs are moving\n");
     failures++;
   }
   return failures;
@@ -694,6 +787,8 @@ int main(int argc, char **argv) {
   long total_moving = 0;
   long *sizes = NULL;
   int pictures = 0;
+  porch_t porch;
+  memset(&porch, 0, sizeof(porch));
   for (int pic = 0; opt.frames < 0 || pic < opt.frames; pic++) {
     if (fread(frame, 1, frame_size, input) != frame_size) break;
     for (int y = 0; y < opt.height; y++)
@@ -801,6 +896,7 @@ int main(int argc, char **argv) {
         if (out.commits[k].kind != GV_MODEL_COMMIT_OK)
           printf("pic %d mb %d %s\n", pic, out.commits[k].mb_addr, kinds[out.commits[k].kind]);
     }
+    if (opt.porch) count_porch(&opt, &out, pic, mb_cols, &porch);
     if (stream) fwrite(out.nal, 1, out.bytes, stream);
     if (recon && out.recon_written) write_recon(recon, &out, opt.width, opt.height);
     if (mmap_file) {
@@ -812,6 +908,7 @@ int main(int argc, char **argv) {
          total_skip, total_i4,
          total_moving);
   if (opt.rate_step != -2) failures += check_rate(sizes, pictures, opt.rc_target, opt.rate_step);
+  if (opt.porch) failures += check_porch(&porch);
 
   gv_model_stream_free(s);
   free(sizes);
