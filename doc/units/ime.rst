@@ -140,7 +140,8 @@ Modes
 
 The sequencer chooses the mode per MB. ``IME_SEARCH`` is used in P pictures
 and runs the full search. ``IME_ZERO_ONLY`` is used in IDR pictures whose
-stream has a valid reference, so that pre-analysis still sees every MB. It
+stream has a valid reference and for forced I_PCM MBs of P pictures, so that
+pre-analysis still sees every MB. It
 evaluates the zero vector, sends its SAD, takes the answer and ends with the
 zero vector. ``IME_BYPASS`` is used for filler MBs and for pictures without a
 reference. It reads nothing, sends no SAD, waits for no answer and passes the

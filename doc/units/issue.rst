@@ -140,9 +140,10 @@ each MB is:
    * - every other field
      - 0
 
-The search mode in ``s1_ctx`` is ``IME_BYPASS`` for a forced I_PCM MB,
-``IME_SEARCH`` in a ``PIC_P`` picture, ``IME_ZERO_ONLY`` in a ``PIC_IDR``
-picture with ``run_window`` set, and ``IME_BYPASS`` otherwise.
+The search mode in ``s1_ctx`` is ``IME_SEARCH`` in a ``PIC_P`` picture,
+except ``IME_ZERO_ONLY`` for a forced I_PCM MB there. It is also
+``IME_ZERO_ONLY`` in a ``PIC_IDR`` picture with ``run_window`` set, forced or
+not, and ``IME_BYPASS`` otherwise.
 
 Commit interlock
 ----------------

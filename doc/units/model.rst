@@ -555,7 +555,8 @@ The documents fix these consequences, which the model repeats:
   with ``zero_sad`` 0 and with still, moving and ROI clear, and pre-analysis
   counts it so.
 * An MB replayed with ``force_pcm`` runs the integer search in
-  ``IME_BYPASS`` and is counted by pre-analysis the same way.
+  ``IME_ZERO_ONLY`` in a P picture and in an IDR picture that is searched so,
+  and pre-analysis counts it with the SAD and flags of its first pass.
 
 Driver and decoder check
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -149,11 +149,17 @@ Search mode
      - Integer search mode
    * - ``PIC_P``, not ``force_pcm``
      - ``IME_SEARCH``
-   * - ``PIC_IDR`` with a valid reference of the same geometry, not
-       ``force_pcm``
+   * - ``PIC_P`` with ``force_pcm``, or ``PIC_IDR`` with a valid reference
+       of the same geometry
      - ``IME_ZERO_ONLY``, so pre-analysis still runs
    * - any other
      - ``IME_BYPASS``
+
+A forced I_PCM MB is searched with the zero vector only, so that
+pre-analysis gives it the SAD and flags of its first pass. In bypass it
+would reach its commit with a SAD of 0 and every flag clear, and a moving MB
+coded as I_PCM at low QP would be missing from the motion map, the moving
+count and the histogram.
 
 Neighbour data
 --------------

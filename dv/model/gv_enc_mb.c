@@ -415,10 +415,8 @@ void gv_enc_run_mb(gv_model_stream_t *s, gv_enc_picture_t *pic, gv_enc_mb_t *mb)
   memset(fme_res, 0, sizeof(fme_res));
 
   /* S1 */
-  if (!mb->force_pcm) {
-    if (pic->pic_type == GV_MODEL_PIC_P) ime_mode = GV_IME_SEARCH;
-    if (pic->idr && pic->zero_only) ime_mode = GV_IME_ZERO_ONLY;
-  }
+  if (pic->pic_type == GV_MODEL_PIC_P) ime_mode = mb->force_pcm ? GV_IME_ZERO_ONLY : GV_IME_SEARCH;
+  if (pic->idr && pic->zero_only) ime_mode = GV_IME_ZERO_ONLY;
   if (ime_mode != GV_IME_BYPASS) {
     int args[GV_IME_ARGS];
     mb->zero_sad = gv_enc_sad(&s->ref, src, mb->mb_x, mb->mb_y, 0, 0);
