@@ -359,6 +359,8 @@ The unit testbench (``tb_pre``) drives the search, commit and sequencer sides
 and answers both DMA clients from a memory model. Its scoreboard follows this
 document. It covers decisions on random SADs and on SADs equal to a threshold,
 gains of 0 and 255, floors over random pictures with several percentiles and
-the clamp in two consecutive illumination steps, ROI masks with a bad read,
+the clamp in two consecutive illumination steps, floors after pictures whose
+counted MBs were all still, the floor of IDR pictures without a reference,
+ROI masks with a bad read,
 motion maps byte for byte at widths of 4 and 160 MBs, replays and early
 closes, wake at the threshold, and a reset in mid-picture.

@@ -85,13 +85,11 @@ module gv_pre
   logic                                             c_valid_q;
   logic                                             c_counted_q;
   logic             [        SadW-1:0]              c_sad_q;
-  logic                                             c_still_q;
   logic                                             c_moving_roi_q;
   logic             [        BinW-1:0]              c_bin_q;
   logic             [    HistBins-1:0][MbAddrW-1:0] hist_q;
   logic             [            31:0]              sad_sum_q;
   logic             [     MbAddrW-1:0]              committed_q;
-  logic             [     MbAddrW-1:0]              still_count_q;
   logic             [     MbAddrW-1:0]              moving_count_q;
   logic                                             wake_armed_q;
   logic                                             woke_q;
@@ -187,6 +185,11 @@ module gv_pre
       state_q <= state_in;
       analysed_q <= (pic.pic.pic_type == PIC_P) ||
           ((pic.pic.pic_type == PIC_IDR) && state_in.ref_valid);
+      // the first P picture of a stream has no measured floor and starts from
+      // floor_max, because a floor of 0 would flag every MB as moving
+      if ((pic.pic.pic_type == PIC_IDR) && !state_in.ref_valid) begin
+        state_q.noise_floor <= pic.pic.cfg.floor_max;
+      end
     end else if (phase_q == PH_SCAN && scan_done_q) begin
       state_q.noise_floor  <= new_floor;
       state_q.prev_sad_sum <= sad_sum_q;
@@ -331,7 +334,6 @@ module gv_pre
 
   always_ff @(posedge clk) begin
     c_sad_q <= commit.commit.rec.zero_sad;
-    c_still_q <= commit.commit.rec.still;
     c_moving_roi_q <= commit.commit.rec.moving && commit.commit.rec.roi;
     c_bin_q        <= (commit.commit.rec.zero_sad[SadW-1:BinShift] >= (SadW - BinShift)'(HistBins - 1)) ?
         BinW'(HistBins - 1) : BinW'(commit.commit.rec.zero_sad >> BinShift);
@@ -369,13 +371,11 @@ module gv_pre
   always_ff @(posedge clk) begin
     if (!rst_n || pic_fire) begin
       sad_sum_q      <= '0;
-      still_count_q  <= '0;
       moving_count_q <= '0;
     end else if (c_counted_q) begin
       sad_sum_q <= {
         sad_sum_low[SumLowW] ? sad_sum_high_next : sad_sum_q[31:SumLowW], sad_sum_low[SumLowW-1:0]
       };
-      still_count_q <= still_count_q + MbAddrW'(c_still_q);
       moving_count_q <= moving_count_q + MbAddrW'(c_moving_roi_q);
     end
   end
@@ -480,7 +480,7 @@ module gv_pre
 
   always_comb begin
     new_floor = state_q.noise_floor;
-    if ((committed_q != '0) && (still_count_q != committed_q)) begin
+    if (committed_q != '0) begin
       new_floor = (SadW'(edge_value) < pic_q.cfg.floor_max) ? SadW'(edge_value) :
           pic_q.cfg.floor_max;
     end

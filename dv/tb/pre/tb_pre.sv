@@ -244,7 +244,8 @@ module tb_pre;
   int unsigned hist[64];
   longint unsigned sad_sum;
   int unsigned counted;
-  int unsigned still_count;
+  int unsigned still_counted;
+  int unsigned all_still_floors = 0;
   int unsigned moving_roi;
   logic wake_expected;
   longint unsigned wake_commit_cycle;
@@ -255,6 +256,7 @@ module tb_pre;
   longint unsigned end_latency_max = 0;
   int unsigned wakes_expected = 0;
   int unsigned frozen_floors = 0;
+  int unsigned first_floors = 0;
   int unsigned boundary_hits = 0;
   gv_stream_state_t stream_state[NumStreams];
   logic check_picture;
@@ -330,9 +332,11 @@ module tb_pre;
       1: cur.pic_type = PIC_P_SKIP;
       default: cur.pic_type = PIC_P;
     endcase
+    if (index % 9 == 7) cur.pic_type = PIC_IDR;
     if (step) cur.pic_type = PIC_P;
     cur_state = stream_state[stream];
     cur_state.ref_valid = ($urandom % 5) != 0 || cur.pic_type == PIC_P;
+    if (index % 9 == 7) cur_state.ref_valid = 1'b0;
     cur_state.frame_num = FrameNumW'($urandom);
     cur_state.bucket_level = $urandom;
     if (index < 2) cur_state.noise_floor = SadW'(rand_range(0, 800));
@@ -398,7 +402,7 @@ module tb_pre;
     foreach (hist[b]) hist[b] = 0;
     sad_sum = 0;
     counted = 0;
-    still_count = 0;
+    still_counted = 0;
     moving_roi = 0;
     wake_expected = 1'b0;
     wake_commit_cycle = 0;
@@ -519,7 +523,7 @@ module tb_pre;
         hist[(sad[m]>>6)>63?63 : (sad[m]>>6)]++;
         sad_sum += sad[m];
         counted++;
-        if (dec_still[m]) still_count++;
+        if (dec_still[m]) still_counted++;
         if (dec_moving[m] && dec_roi[m]) begin
           moving_roi++;
           if (cur.cfg.wake_threshold != 0 && moving_roi == cur.cfg.wake_threshold) begin
@@ -575,10 +579,11 @@ module tb_pre;
   function automatic logic [SadW-1:0] model_floor();
     longint unsigned cum = 0;
     int unsigned edge_value = 64 * 64;
-    if (counted == 0 || still_count == counted) begin
+    if (counted == 0) begin
       frozen_floors++;
       return cur_state.noise_floor;
     end
+    if (still_counted == counted) all_still_floors++;
     for (int b = 0; b < 64; b++) begin
       cum += hist[b];
       if (cum * 64 >= longint'(counted) * cur.cfg.floor_percentile) begin
@@ -618,6 +623,9 @@ module tb_pre;
     if (analysed) begin
       expected.noise_floor  = model_floor();
       expected.prev_sad_sum = 32'(sad_sum);
+    end else if (cur.pic_type == PIC_IDR && !cur_state.ref_valid) begin
+      expected.noise_floor = cur.cfg.floor_max;
+      first_floors++;
     end
     if (state_out != expected) begin
       report($sformatf(
@@ -720,6 +728,9 @@ module tb_pre;
     $display("tb_pre: results %0d to %0d cycles after pic_end", end_latency_min, end_latency_max);
     $display("tb_pre: %0d floors clamped, %0d kept, %0d wake events", clamps, frozen_floors,
              wakes_expected);
+    $display("tb_pre: %0d floors after pictures of still MBs only, %0d from floor_max",
+             all_still_floors, first_floors);
+    if (first_floors == 0) report("no IDR picture without a reference");
     errors += gv_chk_pkg::failures;
     if (errors == 0) begin
       $display("TB_RESULT: PASS");
