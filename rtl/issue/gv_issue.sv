@@ -199,10 +199,10 @@ module gv_issue
     rec_next.filler = row_filler && !rec_next.force_pcm;
     rec_next.epoch = flush.epoch;
 
-    if (rec_next.force_pcm) begin
-      mode_next = IME_BYPASS;
-    end else if (pic_type_q == PIC_P) begin
-      mode_next = IME_SEARCH;
+    // a forced I_PCM MB is searched at the zero vector only, so that it keeps
+    // the SAD and flags of pre-analysis
+    if (pic_type_q == PIC_P) begin
+      mode_next = rec_next.force_pcm ? IME_ZERO_ONLY : IME_SEARCH;
     end else if ((pic_type_q == PIC_IDR) && window_q) begin
       mode_next = IME_ZERO_ONLY;
     end else begin

@@ -287,8 +287,7 @@ module tb_issue;
 
   // model of the rules: search mode and above neighbours
   function automatic ime_mode_e expected_mode(input logic force_pcm);
-    if (force_pcm) return IME_BYPASS;
-    if (picture.pic_type == PIC_P) return IME_SEARCH;
+    if (picture.pic_type == PIC_P) return force_pcm ? IME_ZERO_ONLY : IME_SEARCH;
     if (picture.pic_type == PIC_IDR && pic_window) return IME_ZERO_ONLY;
     return IME_BYPASS;
   endfunction
