@@ -307,8 +307,9 @@ Verification
    * - rules
      - I_PCM exactly for ``force_pcm``, I16x16 or Intra4x4 for every other
        MB of an IDR picture, a prediction for every inter MB, I16x16 with DC
-       modes for a filler of an IDR picture and P_Skip for a filler of a P
-       picture
+       modes for a filler of an IDR picture, P_Skip for a filler of a P
+       picture, and an inter kind for every MB of another picture with an
+       inter result and ``moving`` clear
    * - modes available
      - vertical needs ``mb_y`` above 0 and ``mb_addr - slice_first_mb``
        above ``mb_x``, horizontal needs ``mb_x`` above 0 and ``mb_addr``
@@ -333,12 +334,14 @@ testbench compares every mode SATD, every Intra4x4 block minimum and every
 cost entry inside the unit, every ``dec`` and every MB on ``s2_out`` with the
 models. It runs IDR, P, skip-only and bypassed pictures of random, smooth,
 striped, flat and extreme content, refinement costs at and next to the intra
-cost, short refinements that take two MBs before the first result,
-backpressure on every port, flushes with cap and PCM replays followed by
-records of the old epoch, flushes in the cycle after a take, and resets in
-mid-picture followed by a take in the first cycle after reset, once with a
-run that resumes with a new slice in MB row 2. It fails a
-decision that comes more than 3 cycles after a result whose costs were ready.
+cost with ``moving`` set or clear at random, short refinements that take two
+MBs before the first result, backpressure on every port, flushes with cap and
+PCM replays followed by records of the old epoch, flushes in the cycle after a
+take, and resets in mid-picture followed by a take in the first cycle after
+reset, once with a run that resumes with a new slice in MB row 2. It fails a
+decision that comes more than 3 cycles after a result whose costs were ready,
+and a run in which no MB without ``moving`` kept its inter kind against a
+lower intra cost.
 
 Some content is aimed at the choice between the intra kinds, and the
 testbench fails a scenario whose content no longer gives the intended result:

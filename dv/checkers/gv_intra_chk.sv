@@ -204,6 +204,14 @@ module gv_intra_chk
   ) |-> s2_dec.pred_valid)
   else gv_chk_pkg::fail($sformatf("%m"));
 
+  // an MB that pre-analysis does not flag as moving keeps its inter result
+  a_not_moving_inter :
+  assert property (@(posedge clk) disable iff (!rst_n) s2_valid && (s2_rec.pic_type != PIC_IDR)
+      && !s2_rec.moving && !s2_rec.force_pcm && s2_dec.pred_valid |-> is_inter(
+      s2_dec.kind
+  ))
+  else gv_chk_pkg::fail($sformatf("%m"));
+
   // fillers: DC modes in an IDR picture, P_Skip in a P picture
   a_filler_kind :
   assert property (@(posedge clk) disable iff (!rst_n) s2_valid && s2_rec.filler &&

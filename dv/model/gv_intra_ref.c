@@ -366,13 +366,14 @@ int gv_intra_ref_res(int index) {
   return (index >= 0 && index < GV_INTRA_RES_COUNT) ? results[index] : 0;
 }
 
-int gv_intra_ref_decide(int force_pcm, int pic_type, int filler, int res_inter, int res_forced,
-                        int res_forced_kind, int res_cost, int costed, int cost16, int cost4) {
+int gv_intra_ref_decide(int force_pcm, int pic_type, int filler, int moving, int res_inter,
+                        int res_forced, int res_forced_kind, int res_cost, int costed, int cost16,
+                        int cost4) {
   int intra_cost = cost4 < cost16 ? cost4 : cost16;
   if (force_pcm) return GV_INTRA_MB_I_PCM;
   if (pic_type == GV_INTRA_PIC_IDR && filler) return GV_INTRA_MB_I16;
   if (pic_type != GV_INTRA_PIC_IDR && res_forced) return res_forced_kind;
-  if (pic_type != GV_INTRA_PIC_IDR && res_inter && (!costed || res_cost <= intra_cost))
+  if (pic_type != GV_INTRA_PIC_IDR && res_inter && (!costed || !moving || res_cost <= intra_cost))
     return GV_INTRA_MB_P_L0;
   if (costed && cost4 < cost16) return GV_INTRA_MB_I4;
   return GV_INTRA_MB_I16;

@@ -67,10 +67,11 @@ void gv_intra_ref_mb(int mb_addr, int mb_x, int mb_y, int slice_first_mb, int mb
                      int pic_type, int force_pcm, int still, int filler);
 int gv_intra_ref_res(int index);
 
-/* MB type of the S2 decision; cost16 is GV_INTRA_RES_INTRA_COST and cost4 the
-   Intra4x4 estimate */
-int gv_intra_ref_decide(int force_pcm, int pic_type, int filler, int res_inter, int res_forced,
-                        int res_forced_kind, int res_cost, int costed, int cost16, int cost4);
+/* MB type of the S2 decision; moving is the record's flag, cost16 is
+   GV_INTRA_RES_INTRA_COST and cost4 the Intra4x4 estimate */
+int gv_intra_ref_decide(int force_pcm, int pic_type, int filler, int moving, int res_inter,
+                        int res_forced, int res_forced_kind, int res_cost, int costed, int cost16,
+                        int cost4);
 
 int gv_intra_ref_lambda(int qp);
 

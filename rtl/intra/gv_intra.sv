@@ -185,8 +185,8 @@ module gv_intra
       decision.kind = MB_I16;
     end else if ((fme_out.rec.pic_type != PIC_IDR) && fme_res.forced) begin
       decision.kind = fme_res.forced_kind;
-    end else if ((fme_out.rec.pic_type != PIC_IDR) && fme_res.inter
-        && (!head.costed || (fme_res.cost <= FmeCostW'(head.intra_cost)))) begin
+    end else if ((fme_out.rec.pic_type != PIC_IDR) && fme_res.inter && (!head.costed
+        || !fme_out.rec.moving || (fme_res.cost <= FmeCostW'(head.intra_cost)))) begin
       decision.kind = MB_P_L0;
     end else begin
       decision.kind = head.use_i4 ? MB_I4 : MB_I16;

@@ -124,6 +124,7 @@ module tb_intra;
   int first_cycle_takes = 0;
   int near_ties = 0;
   int i4_ties = 0;
+  int still_inter = 0;
   int i4_blocks_checked = 0;
   int worst_costed = 0;
   int c_avail_seen = 0;
@@ -356,6 +357,7 @@ module tb_intra;
         int'(mb.rec.force_pcm),
         int'(mb.rec.pic_type),
         int'(mb.rec.filler),
+        int'(mb.rec.moving),
         int'(mb.res.inter),
         int'(mb.res.forced),
         int'(mb.res.forced_kind),
@@ -365,6 +367,10 @@ module tb_intra;
         mb.cost4
     );
     out.dec.kind = mb_kind_e'(kind);
+    if (kind == int'(MB_P_L0) && mb.costed != 0 && !mb.rec.moving && !mb.res.forced &&
+        int'(mb.res.cost) > ((mb.cost4 < mb.cost16) ? mb.cost4 : mb.cost16)) begin
+      still_inter++;
+    end
     out.dec.pred_valid = mb.res.inter;
     out.dec.buf_id = mb.res.buf_id;
     out.dec.mvp_x = mb.res.mvp_x;
@@ -805,6 +811,10 @@ module tb_intra;
         "%0d takes with a result waiting, %0d stale takes, %0d replays, %0d takes in the first cycle after reset",
         double_takes, stale_taken, replays, first_cycle_takes);
     $display("%0d flushes in the cycle after a take", flushes_after_take);
+    $display("%0d MBs not moving kept inter against a lower intra cost", still_inter);
+    if (still_inter == 0) begin
+      report("no MB that is not moving was kept inter against a lower intra cost");
+    end
     if (errors == 0) begin
       $display("TB_RESULT: PASS");
       $finish;

@@ -28,6 +28,7 @@ package tb_intra_dpi;
     input int force_pcm,
     input int pic_type,
     input int filler,
+    input int moving,
     input int res_inter,
     input int res_forced,
     input int res_forced_kind,
