@@ -90,6 +90,15 @@ static int read_source(const char *path, int width, int height, int stride, uint
   return ok ? 0 : -1;
 }
 
+/* ROI masks as stored at ROI_BASE, up to 32 bytes for each of 128 MB rows */
+enum { ROI_BYTES = 32 * 128 };
+static uint8_t roi_masks[2][ROI_BYTES];
+
+void tb_top_model_roi(int stream, int index, int value) {
+  if (stream >= 0 && stream < 2 && index >= 0 && index < ROI_BYTES)
+    roi_masks[stream][index] = (uint8_t)value;
+}
+
 /* returns the completion status of the job, or -1 when the model could not run it */
 int tb_top_model_encode(int stream, const int *params, const char *source) {
   gv_model_job_t job;
@@ -135,7 +144,7 @@ int tb_top_model_encode(int stream, const int *params, const char *source) {
   job.job_ctrl = (uint32_t)params[P_JOB_CTRL];
   job.src_luma = luma;
   job.src_chroma = chroma;
-  job.roi_mask = NULL;
+  job.roi_mask = roi_masks[stream];
   job.abort_after = params[P_ABORT_AFTER];
   job.abort_at_replay = params[P_ABORT_AT_REPLAY];
 

@@ -66,6 +66,11 @@ module tb_top_out;
   );
   import "DPI-C" function int tb_top_model_mmap(input int index);
   import "DPI-C" function void tb_top_model_reset(input int stream);
+  import "DPI-C" function void tb_top_model_roi(
+    input int stream,
+    input int index,
+    input int value
+  );
   import "DPI-C" function int tb_top_model_mb(
     input int index,
     input int field
@@ -355,6 +360,9 @@ module tb_top_out;
       return;
     end
     model_params(job, params);
+    if (c.mode[ModeRoiEn])
+      for (int i = 0; i < 16 * ((c.mb_cols() + 127) / 128) * c.mb_rows(); i++)
+        tb_top_model_roi(s, i, int'(tb_top.u_host.u_mem.read_byte(c.roi_base + 32'(i))));
     code = tb_top_model_encode(s, params,
                                $sformatf("%s/src_%0d.yuv", tb_top.u_host.out_dir, job.serial));
     if (code < 0) begin
