@@ -492,6 +492,57 @@ of every completion.
      - an I_PCM MB from a PCM replay below a P_Skip MB whose QP is 31 or
        more, so the edge filter acts on their edge (R-4)
 
+Porch cases
+~~~~~~~~~~~
+
+The cases of ``tb_top_porch`` (seeds 48 to 57) measure the static porch of
+the requirements in the RTL, and ``make porch`` runs them and prints their
+figures. Their content comes from ``porch_cases.sh`` in ``dv/tests/cases``,
+SMPTE HD bars with ffmpeg's Gaussian noise filter, renewed in every picture.
+Every picture is compared with the model as in every other case, and the
+default pre-analysis settings of :doc:`interface` are used.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 40 30
+
+   * - Seeds
+     - Case
+     - Pictures
+     - Checks
+   * - 48 to 56
+     - ``porch_noiseN_qpQ``
+     - 176x144 at noise strength N (6, 12 or 18) and QP Q (0, 28 or 51),
+       motion map on: 12 pictures of the still scene on the main stream,
+       then 12 on the preview stream with a 64x96 figure of a sine texture
+       that appears in picture 2 at (10, 24) and moves 6 pixels to the right
+       in every later picture
+     - over the P pictures, from the motion map: P_Skip on at least 97% and
+       moving on at most 1% of the MBs that the figure covers in neither the
+       picture nor the one before, and moving on at least 95% of the MBs
+       that it covers in part or in whole
+   * - 57
+     - ``porch_roi_wake``
+     - 176x144 at noise strength 12 and QP 28, ROI on MB columns 4 to 6 of
+       MB rows 2 to 5, WAKE_THRESHOLD 4: 16 pictures of a 32x48 figure that
+       appears at the left edge in picture 2 and moves 12 pixels to the right
+       in every later picture, through the region and out of it
+     - the ROI bit of every map byte against the mask, the completion's
+       WAKE and IRQ_STATUS.WAKE_MAIN set in exactly the pictures whose
+       moving MBs inside the region reach the threshold in the model, at
+       least one such picture, and at least one picture with motion outside
+       the region only and no wake
+
+Each porch case prints the three figures for the RTL and for the model,
+which agree when the RTL matches the model. With the model, the figure
+target is met only at strength 6 and QP 0 and 28 (95.2% and 97.0%), and
+missed at strength 12 and 18 (85.4% to 89.0% at QP 0 and 28) and at QP 51
+(69.9% to 73.5%). P_Skip lies between 98.3% and 100% and false motion at or
+below 0.11% in every case. At 176x144 the figure covers at most 5 by 7 MBs,
+so the partly covered MBs at its edges weigh more than at 640x480, where
+the model meets the target except at strength 18 and QP 47 to 49 (Reference
+model, section Results).
+
 The model has no input for a bus error, so pictures of a stream from a read
 error, a write error or a ring write that failed twice on are not compared
 with the model, and the log says how many. The runs that fail are listed in
@@ -755,4 +806,4 @@ These tests are not written yet. They are listed in :doc:`known_issues`.
   after reference damage.
 - Rate: recovery within five pictures after an illumination step and total
   size within 5% over 60 pictures, once rate control is built.
-- An abort next to the slice cap, and the ROI mask with the wake event.
+- An abort next to the slice cap.

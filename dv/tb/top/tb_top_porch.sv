@@ -1,6 +1,49 @@
 module tb_top_porch;
   import tb_top_pkg::*;
 
+  import "DPI-C" function int tb_top_open(
+    input string path,
+    input string mode
+  );
+  import "DPI-C" function int tb_top_get(input int slot);
+  import "DPI-C" function void tb_top_close(input int slot);
+
+  localparam int FirstSeed = 48;
+  localparam int Strengths[3] = '{6, 12, 18};
+  localparam int Qps[3] = '{0, 28, 51};
+  localparam int Width = 176;
+  localparam int Height = 144;
+  localparam int Pictures = 12;
+  localparam int unsigned PorchRing = 32'h0002_0000;
+
+  // the figure of the porch cases, as porch_cases.sh draws it
+  localparam int FigureFrom = 2;
+  localparam int FigureX = 10;
+  localparam int FigureY = 24;
+  localparam int FigureWidth = 64;
+  localparam int FigureHeight = 96;
+  localparam int FigureStep = 6;
+
+  // the ROI case: a smaller figure crossing a region in the middle of the picture
+  localparam int RoiPictures = 16;
+  localparam int RoiStrength = 12;
+  localparam int RoiQp = 28;
+  localparam int RoiFrom = 2;
+  localparam int RoiFigureX = 0;
+  localparam int RoiFigureY = 40;
+  localparam int RoiFigureWidth = 32;
+  localparam int RoiFigureHeight = 48;
+  localparam int RoiStep = 12;
+  localparam int RoiFirstColumn = 4;
+  localparam int RoiLastColumn = 6;
+  localparam int RoiFirstRow = 2;
+  localparam int RoiLastRow = 5;
+  localparam int WakeThreshold = 4;
+
+  // model flags and kinds as the model reports them
+  localparam int ModelFlagMoving = 4;
+  localparam int ModelKindSkip = 0;
+
   int seed = 1;
 
   function automatic void fail(input string message);
@@ -8,16 +51,308 @@ module tb_top_porch;
   endfunction
 
   function automatic string name_of(input int index);
+    int porch = index - FirstSeed;
+    if (porch >= 0 && porch < 9)
+      return $sformatf("porch_noise%0d_qp%0d", Strengths[porch/3], Qps[porch%3]);
+    if (porch == 9) return "porch_roi_wake";
     return "unknown";
   endfunction
 
   function automatic bit owns(input string name);
+    for (int index = FirstSeed; index < FirstSeed + 10; index++)
+    if (name == name_of(index)) return 1'b1;
     return 1'b0;
   endfunction
 
   task automatic run(input string name, input int run_seed);
     seed = run_seed;
-    fail($sformatf("no pre-analysis and the static porch case named %s", name));
+    for (int porch = 0; porch < 9; porch++)
+      if (name == name_of(FirstSeed + porch)) begin
+        case_porch(Strengths[porch/3], Qps[porch%3]);
+        return;
+      end
+    if (name == "porch_roi_wake") case_roi_wake();
+    else fail($sformatf("no pre-analysis and the static porch case named %s", name));
+  endtask
+
+  // content
+
+  function automatic string content_path(input string kind, input int strength);
+    return $sformatf(
+        "%s/content/porch_%s_s%0d_%0dx%0d.nv12",
+        tb_top.u_host.out_dir,
+        kind,
+        strength,
+        Width,
+        Height
+    );
+  endfunction
+
+  // every frame of a sequence from porch_cases.sh, written into the run folder
+  task automatic load_content(input string arguments, input string path, input int frames,
+                              output tb_picture pictures[$]);
+    int slot;
+    int value = 0;
+    void'($system(
+        $sformatf(
+            "sh dv/tests/cases/porch_cases.sh %s/content %0dx%0d %0d %s > /dev/null",
+            tb_top.u_host.out_dir,
+            Width,
+            Height,
+            frames,
+            arguments
+        )
+    ));
+    slot = tb_top_open(path, "rb");
+    for (int k = 0; k < frames; k++) begin
+      tb_picture pic = new(Width, Height);
+      foreach (pic.luma[i]) begin
+        value = tb_top_get(slot);
+        pic.luma[i] = byte'(value);
+      end
+      foreach (pic.chroma[i]) begin
+        value = tb_top_get(slot);
+        pic.chroma[i] = byte'(value);
+      end
+      pictures.push_back(pic);
+    end
+    tb_top_close(slot);
+    if (slot < 0 || value < 0)
+      tb_top.u_host.fatal($sformatf("porch content %s has fewer than %0d frames", path, frames));
+  endtask
+
+  function automatic bit covers(input int index, input int from, input int x, input int y,
+                                input int width, input int height, input int step, input int mb_x,
+                                input int mb_y);
+    int left = x + step * (index - from);
+    int right = left + width;
+    if (index < from) return 1'b0;
+    if (left < 0) left = 0;
+    if (right > Width) right = Width;
+    return left < right && left < 16 * mb_x + 16 && right > 16 * mb_x && y < 16 * mb_y + 16 &&
+        y + height > 16 * mb_y;
+  endfunction
+
+  function automatic bit figure_covers(input int index, input int mb_x, input int mb_y);
+    return covers(index, FigureFrom, FigureX, FigureY, FigureWidth, FigureHeight, FigureStep, mb_x,
+                  mb_y);
+  endfunction
+
+  // the three porch figures of the requirements, from the motion map and from the model
+
+  typedef struct {
+    int still_mbs;
+    int skipped;
+    int false_moving;
+    int figure_mbs;
+    int flagged;
+  } porch_count_t;
+
+  // MBs that the figure covers in neither this picture nor the one before are still scene
+  function automatic void count(input tb_job jobs[$], input bit figure, inout porch_count_t rtl,
+                                inout porch_count_t model);
+    foreach (jobs[k]) begin
+      tb_job job = jobs[k];
+      if (job.pic_type != PicP) continue;
+      if (job.mmap.size() != Width * Height / 256 || job.model_kind.size() != job.mmap.size()) begin
+        fail($sformatf(
+             "%s: motion map of %0d bytes and %0d MBs of the model, expected %0d each",
+             job.describe(),
+             job.mmap.size(),
+             job.model_kind.size(),
+             Width * Height / 256
+             ));
+        continue;
+      end
+      foreach (job.mmap[mb]) begin
+        int x = mb % (Width / 16);
+        int y = mb / (Width / 16);
+        bit rtl_moving = job.mmap[mb][0];
+        bit model_moving = (job.model_flags[mb] & ModelFlagMoving) != 0;
+        if (figure && figure_covers(k, x, y)) begin
+          rtl.figure_mbs++;
+          rtl.flagged += rtl_moving;
+          model.figure_mbs++;
+          model.flagged += model_moving;
+        end else if (!figure || !figure_covers(k - 1, x, y)) begin
+          rtl.still_mbs++;
+          rtl.skipped += job.mmap[mb][2];
+          rtl.false_moving += rtl_moving;
+          model.still_mbs++;
+          model.skipped += job.model_kind[mb] == ModelKindSkip;
+          model.false_moving += model_moving;
+        end
+      end
+    end
+  endfunction
+
+  function automatic string percent(input int part, input int whole);
+    return whole ? $sformatf("%0d.%0d%%", 100 * part / whole, (1000 * part / whole) % 10) : "none";
+  endfunction
+
+  function automatic void report(input string label, input string side, input porch_count_t c);
+    $display(
+        "tb_top: porch %s %s: P_Skip %s (%0d of %0d), false motion %s (%0d), figure flagged %s (%0d of %0d)",
+        label, side, percent(c.skipped, c.still_mbs), c.skipped, c.still_mbs, percent(
+        c.false_moving, c.still_mbs), c.false_moving, percent(c.flagged, c.figure_mbs), c.flagged,
+        c.figure_mbs);
+  endfunction
+
+  function automatic void judge(input string label, input porch_count_t c);
+    if (c.still_mbs == 0) fail($sformatf("porch %s: no still MB in a P picture", label));
+    if (100 * c.skipped < 97 * c.still_mbs)
+      fail($sformatf(
+           "porch %s: %0d of %0d still MBs P_Skip, expected 97%%", label, c.skipped, c.still_mbs));
+    if (100 * c.false_moving > c.still_mbs)
+      fail($sformatf(
+           "porch %s: %0d of %0d still MBs moving, expected 1%% at most",
+           label,
+           c.false_moving,
+           c.still_mbs
+           ));
+    if (100 * c.flagged < 95 * c.figure_mbs)
+      fail($sformatf(
+           "porch %s: %0d of %0d figure MBs moving, expected 95%%", label, c.flagged, c.figure_mbs
+           ));
+  endfunction
+
+  // the static porch at one noise strength on the main stream, then the walking figure over the
+  // same noise on the preview stream, all at one QP
+  task automatic case_porch(input int strength, input int qp);
+    tb_picture still[$];
+    tb_picture walking[$];
+    tb_job jobs[2][$];
+    porch_count_t rtl = '{default: 0};
+    porch_count_t model = '{default: 0};
+    string label = $sformatf("noise %0d QP %0d", strength, qp);
+
+    load_content($sformatf("%0d", strength), content_path("static", strength), Pictures, still);
+    load_content($sformatf(
+                 "%0d %0d %0d %0d %0d %0d %0d",
+                 strength,
+                 FigureFrom,
+                 FigureX,
+                 FigureY,
+                 FigureWidth,
+                 FigureHeight,
+                 FigureStep
+                 ), content_path("figure", strength), Pictures, walking);
+    for (int stream = 0; stream < 2; stream++) begin
+      tb_stream_cfg cfg = tb_top.stream_cfg(stream, Width, Height, PorchRing);
+      cfg.mode = 1 << ModeMmapEn;
+      tb_top.open_stream(stream, cfg);
+    end
+    tb_top.u_host.enable(1'b1);
+    for (int k = 0; k < Pictures; k++) begin
+      tb_job job;
+      tb_top.encode(0, still[k], qp, 1'b0, $sformatf("porch %s picture %0d", label, k), job);
+      jobs[0].push_back(job);
+    end
+    for (int k = 0; k < Pictures; k++) begin
+      tb_job job;
+      tb_top.encode(1, walking[k], qp, 1'b0, $sformatf("figure %s picture %0d", label, k), job);
+      jobs[1].push_back(job);
+    end
+    tb_top.u_host.close_streams();
+
+    count(jobs[0], 1'b0, rtl, model);
+    count(jobs[1], 1'b1, rtl, model);
+    report(label, "RTL", rtl);
+    report(label, "model", model);
+    judge(label, rtl);
+  endtask
+
+  // ROI mask and wake: the figure walks from the left, through the region and out of it again
+
+  function automatic bit inside_roi(input int mb_x, input int mb_y);
+    return mb_x >= RoiFirstColumn && mb_x <= RoiLastColumn && mb_y >= RoiFirstRow &&
+        mb_y <= RoiLastRow;
+  endfunction
+
+  task automatic case_roi_wake();
+    tb_picture walking[$];
+    tb_stream_cfg cfg = tb_top.stream_cfg(0, Width, Height, PorchRing);
+    int row_bytes = 16 * ((cfg.mb_cols() + 127) / 128);
+    int wakes = 0;
+    int outside_only = 0;
+
+    load_content($sformatf(
+                 "%0d %0d %0d %0d %0d %0d %0d",
+                 RoiStrength,
+                 RoiFrom,
+                 RoiFigureX,
+                 RoiFigureY,
+                 RoiFigureWidth,
+                 RoiFigureHeight,
+                 RoiStep
+                 ), content_path("figure", RoiStrength), RoiPictures, walking);
+    cfg.mode = 1 << ModeMmapEn | 1 << ModeRoiEn;
+    cfg.wake_threshold = WakeThreshold;
+    tb_top.open_stream(0, cfg);
+    for (int y = 0; y < cfg.mb_rows(); y++) begin
+      for (int b = 0; b < row_bytes; b++) begin
+        byte unsigned mask = '0;
+        for (int bit_index = 0; bit_index < 8; bit_index++)
+        mask[bit_index] = inside_roi(8 * b + bit_index, y);
+        tb_top.u_host.u_mem.write_byte(cfg.roi_base + 32'(y * row_bytes + b), mask);
+      end
+    end
+    tb_top.u_host.reg_write(RegIrqStatus, 32'(1) << IrqWakeMain);
+    tb_top.u_host.enable(1'b1);
+
+    for (int k = 0; k < RoiPictures; k++) begin
+      tb_job job;
+      logic [31:0] irq_status;
+      int moving_inside = 0;
+      int moving_outside = 0;
+      int model_inside = 0;
+      bit expected;
+      tb_top.encode(0, walking[k], RoiQp, 1'b0, $sformatf("ROI picture %0d", k), job);
+      tb_top.u_host.reg_read(RegIrqStatus, irq_status);
+      tb_top.u_host.reg_write(RegIrqStatus, 32'(1) << IrqWakeMain);
+      if (job.mmap.size() != cfg.mb_cols() * cfg.mb_rows()) begin
+        fail($sformatf("%s: motion map of %0d bytes", job.describe(), job.mmap.size()));
+        continue;
+      end
+      foreach (job.mmap[mb]) begin
+        bit roi = inside_roi(mb % cfg.mb_cols(), mb / cfg.mb_cols());
+        if (job.pic_type != PicP) continue;
+        if (job.mmap[mb][1] != roi)
+          fail($sformatf(
+               "%s: ROI bit of MB %0d is %0d, the mask holds %0d",
+               job.describe(),
+               mb,
+               job.mmap[mb][1],
+               roi
+               ));
+        if (job.mmap[mb][0] && roi) moving_inside++;
+        if (job.mmap[mb][0] && !roi) moving_outside++;
+        if (mb < job.model_flags.size() && (job.model_flags[mb] & ModelFlagMoving) != 0 && roi)
+          model_inside++;
+      end
+      expected = model_inside >= WakeThreshold;
+      $display("tb_top: ROI picture %0d: %0d moving MBs inside the region, %0d outside, wake %0d",
+               k, moving_inside, moving_outside, job.wake);
+      if (job.wake != expected || irq_status[IrqWakeMain] != expected)
+        fail($sformatf(
+             "%s: %0d moving MBs inside the region (model %0d), threshold %0d: WAKE %0d and IRQ_STATUS.WAKE_MAIN %0d, expected %0d",
+             job.describe(),
+             moving_inside,
+             model_inside,
+             WakeThreshold,
+             job.wake,
+             irq_status[IrqWakeMain],
+             expected
+             ));
+      wakes += job.wake;
+      outside_only += moving_outside >= WakeThreshold && moving_inside == 0;
+    end
+    tb_top.u_host.close_streams();
+
+    $display("TB_METRIC: roi_wake_pictures=%0d", wakes);
+    if (wakes == 0) fail("the figure crossed the region and no picture raised the wake event");
+    if (outside_only == 0)
+      fail("no picture had motion outside the region only, so the case shows no missing wake");
   endtask
 
 endmodule
