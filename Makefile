@@ -48,7 +48,7 @@ DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 SV_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
-.PHONY: help ci lint elab test coverage formal mutants mutants-equiv synth pnr format format-check check-tools versions clean
+.PHONY: help ci lint elab test coverage formal mutants mutants-equiv synth pnr format format-check check-tools versions clean porch porch-model
 
 help:
 	@echo "make ci            lint, test, coverage, elab, mutants and formal, stopping at the first failure"
@@ -62,6 +62,8 @@ help:
 	@echo "make formal        every proof under dv/formal"
 	@echo "make synth         the whole design for ASAP7 at 1667 ps, reports in $(BUILD)/synth"
 	@echo "make pnr           synthesis, then the layout flow at both corners, in $(BUILD)/pnr"
+	@echo "make porch         the static porch and ROI cases of the top-level testbench"
+	@echo "make porch-model   the porch figures on the encoder model at 640x480 and every QP"
 	@echo "make format        format the SystemVerilog in place"
 	@echo "make format-check  list SystemVerilog files that need formatting"
 	@echo "make check-tools   check that every tool is on PATH"
@@ -161,6 +163,34 @@ pnr: synth
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/gv_venc_top.v OPENROAD_EXE=$(ROUTER_EXE) \
 	  NUM_CORES=$(JOBS) > $(BUILD)/pnr/flow.log 2>&1 || { tail -n 40 $(BUILD)/pnr/flow.log; exit 1; }
 	@$(PYTHON) scripts/flow_summary.py $(BUILD)/pnr/logs/asap7/gv_venc/base
+
+# the static porch of the requirements: top-level cases in the simulator, and the model at
+# 640x480 over every QP
+
+PORCH_SEEDS := $(shell seq 48 57)
+PORCH_JOBS ?= 2
+PORCH_RUN = $(subst {filelist},dv/tb/top/tb.f,$(subst {top},tb_top,$(SIM_RUN)))
+MODEL_SOURCES := dv/model/test/gv_enc_model_main.c $(wildcard dv/model/gv_enc_*.c) \
+  $(addprefix dv/model/, gv_cavlc_model.c gv_tq_model.c gv_ep_model.c gv_dbf_model.c \
+  gv_ime_model.c gv_fme_model.c gv_intra_ref.c gv_s3_ref.c gv_i4_ref.c)
+
+porch:
+	@mkdir -p $(BUILD)/porch
+	@printf '%s\n' $(PORCH_SEEDS) | xargs -P $(PORCH_JOBS) -I SEED sh -c \
+	  'mkdir -p $(BUILD)/porch/SEED; $(subst {seed},SEED,$(PORCH_RUN)) +out_dir=$(BUILD)/porch/SEED \
+	   > $(BUILD)/porch/SEED/sim.log 2>&1 || true'
+	@failed=0; for seed in $(PORCH_SEEDS); do \
+	  log=$(BUILD)/porch/$$seed/sim.log; \
+	  sed -n 's/^tb_top: case \([a-z0-9_]*\),.*/seed '$$seed' \1/p' $$log; \
+	  sed -n 's/^tb_top: \(porch .*: P_Skip .*\)/  \1/p; s/^tb_top: \(ROI picture .*\)/  \1/p' $$log; \
+	  if [ "$$(grep -c '^TB_RESULT: PASS$$' $$log)" = 1 ]; then echo "  PASS"; \
+	  else grep -m 5 '^ERROR' $$log | sed 's/^/  /'; echo "  FAIL (log $$log)"; failed=$$((failed + 1)); fi; \
+	done; echo "porch: $(words $(PORCH_SEEDS)) cases, $$failed failed"; [ $$failed -eq 0 ]
+
+porch-model:
+	@mkdir -p $(BUILD)/model
+	gcc -O2 -Idv/model -o $(BUILD)/model/gv_enc_model_main $(MODEL_SOURCES)
+	sh scripts/porch_model.sh $(BUILD)/model/gv_enc_model_main $(BUILD)/porch-model $(PORCH_JOBS)
 
 # formatting
 

@@ -630,8 +630,8 @@ the crop window, and no slice exceeded its cap. Each of the 15 contents
 (8 NumPy, 7 lavfi, 4 to 8 pictures each) ran at 64x64, 176x144 and 100x70
 (cropped from 112x80) and at QP 0, 26 and 51 in each variant, 1,080 runs in
 all. These runs, and every other run of this section unless it says
-otherwise, were made with the decision rules as they stand, with the
-Intra4x4 header term of ``64 x lambda(qp)``.
+otherwise, were made with the Intra4x4 header term of ``64 x lambda(qp)``
+and before the three porch rules given with the porch figures below.
 
 .. list-table::
    :header-rows: 1
@@ -699,62 +699,75 @@ the header term outweighs most of the SATD that Intra4x4 saves.
      - 2% to 99%
      - 0% to 42%
 
-The static porch of the requirements was encoded at QP 28 and 51 with the
-default pre-analysis settings, as the lavfi static scene
-(``lavfi_static_noise``, still colour bars with ffmpeg's noise filter) and as
-the NumPy static scene with Gaussian noise of standard deviation 4. Every run decoded and equals the
-model's reconstruction. The table gives the share of P picture MBs coded as
-P_Skip, over every P picture and from the second P picture on. The first P
-picture follows an IDR picture that leaves a noise floor of 0, so
-pre-analysis flags every one of its MBs as moving, and most are coded as
-intra MBs at QP 28.
+The static porch and the moving figure of the requirements are measured at
+640x480 by ``make porch-model``, with the default settings of the Interface
+document (section Stream contexts) at every QP from 0 to 51. The content
+comes from ``porch_cases.sh``: SMPTE HD bars of ffmpeg's lavfi source with
+ffmpeg's Gaussian noise filter at strengths 6, 12 and 18, renewed in every
+picture, and the same scene with a 160x256 figure of a sine texture that
+appears in picture 2 at (40, 160) and moves 6 pixels to the right in every
+later picture. Each run encodes 12 pictures of each content, an IDR picture
+and 11 P pictures, and the first P picture counts like the others. P_Skip
+and false motion are counted over the MBs of P pictures that the figure
+covers in neither the picture nor the one before, and the flagged share over
+the MBs that the figure covers in part or in whole. The target fails the run
+when it is missed on either content.
+
+.. code-block:: sh
+
+   make porch-model
+   # one run of it by hand
+   sh dv/tests/cases/porch_cases.sh cases 640x480 12 12 2 40 160 160 256 6
+   build/model/gv_enc_model_main --input cases/porch_figure_s12_640x480.nv12 \
+       --size 640x480 --qp 51 --figure 2,40,160,160,256,6
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 12 12 24 24
+   :widths: 16 21 21 21 21
 
-   * - Content
-     - Size
-     - Pictures
-     - P_Skip at QP 28, all P, from the second
-     - P_Skip at QP 51, all P, from the second
-   * - ``lavfi_static_noise``
-     - 64x64
-     - 60
-     - 98.3%, 100.0%
-     - 94.4%, 95.2%
-   * - ``lavfi_static_noise``
-     - 176x144
-     - 60
-     - 98.1%, 99.8%
-     - 95.2%, 95.6%
-   * - ``lavfi_static_noise``
-     - 640x480
-     - 30
-     - 96.2%, 99.6%
-     - 90.4%, 90.6%
-   * - ``lavfi_static_noise``
-     - 1920x1080
-     - 6
-     - 79.4%, 99.3%
-     - 88.6%, 89.5%
-   * - ``static_noise``
-     - 64x64
-     - 60
-     - 98.3%, 100.0%
-     - 99.9%, 99.9%
-   * - ``static_noise``
-     - 176x144
-     - 60
-     - 98.3%, 100.0%
-     - 99.9%, 99.9%
+   * - Noise strength
+     - Lowest P_Skip share
+     - Highest false motion share
+     - Lowest flagged share of the figure
+     - QPs below 95% flagged
+   * - 6
+     - 99.7%
+     - 0.23%
+     - 97.1% (QP 51)
+     - none
+   * - 12
+     - 99.8%
+     - 0.00%
+     - 95.9% (QP 0)
+     - none
+   * - 18
+     - 99.9%
+     - 0.00%
+     - 94.8% (QP 47 to 49)
+     - 47, 48, 49
 
-From the second P picture on, the 97% of the requirements is met at QP 28 on
-both contents and at QP 51 on the NumPy scene, and it is missed at QP 51 on
-the lavfi scene at every size. There 4% to 11% of the MBs of the P pictures
-are coded as other kinds, mostly I16x16 (P_L0_16x16 at 64x64), and none as
-I4x4. With the former header term of ``24 x lambda(qp)`` the same 176x144 run at
-QP 51 coded 1,331 P picture MBs as I4x4 and 70.2% as P_Skip.
+The 97% P_Skip and 1% false motion hold at every QP and strength, in the
+first P picture too. The figure misses 95% at strength 18 and QP 47 to 49
+(1,653 of 1,744 MBs). The MBs it misses are mostly at its leading edge,
+where it covers 2 to 6 columns of an MB and changes its SAD by less than the
+noise margin, and at high QP MBs whose reference holds a poor copy of the
+figure. The same share is larger at 176x144, where a figure spans fewer MBs,
+as the top-level porch cases show (Verification document, section Porch
+cases).
+
+Three rules give these figures. Before them the first P picture after the
+first IDR picture flagged every MB as moving, because the noise floor was 0,
+and at QP 51 only 89.5% to 95.6% of the MBs of the lavfi static scene were
+P_Skip from the second P picture on, mostly I16x16 MBs that were neither
+still nor moving:
+
+* The first P picture takes its floor from FLOOR_MAX (Pre-analysis, section
+  Noise floor).
+* An MB of a P picture that is not moving is never coded intra (Picture and
+  macroblock rules, section MB type decision (S2)).
+* A forced I_PCM MB is searched with the zero vector, which keeps its flags
+  (Picture and macroblock rules, section Search mode). Without it the figure
+  was flagged in 76.5% of its MBs at strength 18 and QP 0.
 
 Before Intra4x4 was added to the decision, and not repeated since, the same
 check passed with rate control on in 539 runs: the 17 NumPy and

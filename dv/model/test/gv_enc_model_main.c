@@ -678,11 +678,13 @@ static double share(long part, long whole) {
    95% of the figure's MBs moving */
 static int check_porch(const porch_t *porch) {
   int failures = 0;
-  printf("porch: P_Skip %.1f%% (%ld of %ld), false motion %.2f%% (%ld), figure flagged %.1f%% "
-         "(%ld of %ld)\n",
+  printf("porch: P_Skip %.1f%% (%ld of %ld), false motion %.2f%% (%ld)",
          share(porch->skipped, porch->still_mbs), porch->skipped, porch->still_mbs,
-         share(porch->false_moving, porch->still_mbs), porch->false_moving,
-         share(porch->flagged, porch->figure_mbs), porch->flagged, porch->figure_mbs);
+         share(porch->false_moving, porch->still_mbs), porch->false_moving);
+  if (porch->figure_mbs)
+    printf(", figure flagged %.1f%% (%ld of %ld)", share(porch->flagged, porch->figure_mbs),
+           porch->flagged, porch->figure_mbs);
+  printf("\n");
   if (porch->still_mbs == 0) {
     printf("porch: no still MB in a P picture\n");
     failures++;
