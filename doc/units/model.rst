@@ -578,6 +578,11 @@ early close. ``--rate-trace``
 prints the picture QP, effective target, row QPs with the bits accounted at
 each row end, and the rate state after every picture.
 
+``--porch`` prints the porch figures of the requirements over the P
+pictures and fails when one misses its target, and ``--figure
+FROM,X,Y,WIDTH,HEIGHT,STEP`` gives it the figure of ``porch_cases.sh`` (section
+Results).
+
 ``--rate-check STEP_PIC`` measures the targets of the rate requirement over
 the pictures encoded and fails when one is missed: the total size must lie
 within 5% of the target times the picture count, and every picture from
@@ -631,7 +636,9 @@ the crop window, and no slice exceeded its cap. Each of the 15 contents
 (cropped from 112x80) and at QP 0, 26 and 51 in each variant, 1,080 runs in
 all. These runs, and every other run of this section unless it says
 otherwise, were made with the Intra4x4 header term of ``64 x lambda(qp)``
-and before the three porch rules given with the porch figures below.
+and before the three porch rules given with the porch figures below. With
+those rules the plain and cap 800 variants of the 21 contents at the three
+sizes and QP 0, 26 and 51 passed the same check again (378 runs).
 
 .. list-table::
    :header-rows: 1
