@@ -166,6 +166,10 @@ module tb_top_host
   int ref_buf[2];
   bit ref_damaged[2];
   bit damage_unknown[2];
+
+  // a skip-only request of rate control, known only when STATE was read after the picture
+  bit skip_next[2];
+  bit skip_unknown[2];
   int frame_num[2];
   int pics_since_idr[2];
   int prev_qp[2];
@@ -709,6 +713,7 @@ module tb_top_host
     if (c.width != r.width || c.height != r.height || c.recon_stride != r.recon_stride ||
         c.recon_base[0] != r.recon_base[0] || c.recon_base[1] != r.recon_base[1])
       return PicIdr;
+    if (skip_next[s]) return PicSkipOnly;
     return PicP;
   endfunction
 
@@ -744,6 +749,9 @@ module tb_top_host
     if (!status_allowed(job))
       fail({what, ": status ", status_name(job.status), ", expected ", expected_status(job)});
     if (damage_unknown[s] && coded && job.pic_type inside {PicIdr, PicP})
+      type_expected = job.pic_type;
+    if (skip_unknown[s] && type_expected inside {PicP, PicSkipOnly} &&
+        job.pic_type inside {PicP, PicSkipOnly})
       type_expected = job.pic_type;
     if (job.pic_type != type_expected)
       fail($sformatf(
@@ -798,7 +806,9 @@ module tb_top_host
     // stream state as the interface defines it
     if (coded) begin
       ref_valid[s] = 1'b1;
-      if (job.pic_type != PicSkipOnly) ref_buf[s] = buf_expected;
+      ref_buf[s] = buf_expected;
+      skip_next[s] = 1'b0;
+      skip_unknown[s] = c.mode[ModeRcEn];
       frame_num[s] = (job.pic_type == PicIdr) ? 0 : (frame_num[s] + 1) % 65536;
       pics_since_idr[s] = (job.pic_type == PicIdr) ? 0 : pics_since_idr[s] + 1;
       prev_qp[s] = job.qp;
@@ -812,12 +822,16 @@ module tb_top_host
       job.state_seen = state;
       // rate control picks the picture QP, which the model checks
       if (c.mode[ModeRcEn] && coded) prev_qp[s] = int'(state[StatePrevQpLsb+:6]);
+      if (skip_unknown[s]) begin
+        skip_next[s] = state[StateSkipNext];
+        skip_unknown[s] = 1'b0;
+      end
       if (damage_unknown[s]) begin
         ref_damaged[s] = state[StateRefDamaged];
         damage_unknown[s] = 1'b0;
       end
-      if (state !== {16'(frame_num[s]), 2'b00, 6'(prev_qp[s]), 5'b00000, ref_damaged[s],
-                     1'(ref_buf[s]), ref_valid[s]})
+      if (state !== {16'(frame_num[s]), 2'b00, 6'(prev_qp[s]), 4'b0000, skip_next[s],
+                     ref_damaged[s], 1'(ref_buf[s]), ref_valid[s]})
         fail($sformatf(
              "%s: STATE %08h, expected FRAME_NUM %0d PREV_QP %0d DAMAGED %0d REF_BUF %0d VALID %0d",
              what,
@@ -871,6 +885,8 @@ module tb_top_host
     ref_buf[stream] = 0;
     ref_damaged[stream] = 1'b0;
     damage_unknown[stream] = 1'b0;
+    skip_next[stream] = 1'b0;
+    skip_unknown[stream] = 1'b0;
     frame_num[stream] = 0;
     pics_since_idr[stream] = 0;
     prev_qp[stream] = 0;
