@@ -147,6 +147,29 @@ int tb_top_model_encode(int stream, const int *params, const char *source) {
   return status;
 }
 
+/* the model's submission check of a job, 0 or the rejection code */
+int tb_top_model_check(const int *params) {
+  gv_model_job_t job;
+  memset(&job, 0, sizeof(job));
+  job.size = (uint32_t)params[P_SIZE];
+  job.src_stride = (uint32_t)params[P_SRC_STRIDE];
+  job.recon_stride = (uint32_t)params[P_RECON_STRIDE];
+  job.recon_base0 = (uint32_t)params[P_RECON_BASE0];
+  job.recon_base1 = (uint32_t)params[P_RECON_BASE1];
+  job.mmap_base = (uint32_t)params[P_MMAP_BASE];
+  job.roi_base = (uint32_t)params[P_ROI_BASE];
+  job.ring_base = (uint32_t)params[P_RING_BASE];
+  job.ring_size = (uint32_t)params[P_RING_SIZE];
+  job.slice_cap = (uint32_t)params[P_SLICE_CAP];
+  job.mode = (uint32_t)params[P_MODE];
+  job.qp_limits = (uint32_t)params[P_QP_LIMITS];
+  job.rc_ctrl = (uint32_t)params[P_RC_CTRL];
+  job.job_src_luma = (uint32_t)params[P_JOB_SRC_LUMA];
+  job.job_src_chroma = (uint32_t)params[P_JOB_SRC_CHROMA];
+  job.job_ctrl = (uint32_t)params[P_JOB_CTRL];
+  return gv_model_check(&job);
+}
+
 int tb_top_model_field(int index) {
   if (!have_result) return -1;
   switch (index) {
