@@ -18,6 +18,7 @@ module tb_top_limits;
   localparam int StepFrames = 8;
   localparam int StepAt = 4;
   localparam int NormalStepMax = 3;
+  localparam int FloorMax = 512;
 
   import "DPI-C" function int tb_top_model_check(input int params[ModelParams]);
   import "DPI-C" function int tb_top_model_field(input int index);
@@ -213,6 +214,8 @@ module tb_top_limits;
     longint unsigned first_cycle;
     cfg.mode = 1 << ModeMmapEn;
     cfg.slice_cap = cap;
+    // a pan raises the noise floor until every MB looks still, so the floor is clamped
+    cfg.pre_floor = 32'(FloorMax) << 16 | 32'd32;
     tb_top.open_stream(0, cfg);
     tb_top.u_host.enable(1'b1);
     first_cycle = tb_top.u_host.cycle;
