@@ -217,7 +217,8 @@ source is also written to the run folder as raw NV12. With ``+content=NAME``
 the cases that show a moving square take their pictures from that sequence of
 the content generator instead. The cases of the design review live in
 ``tb_top_review``, the corner cases of the requirements in
-``tb_top_corner`` and the Intra4x4 cases in ``tb_top_i4``.
+``tb_top_corner``, the Intra4x4 cases in ``tb_top_i4`` and the content and
+parameter limit cases in ``tb_top_limits``.
 
 Every completion entry is checked as follows.
 
@@ -497,6 +498,108 @@ error, a write error or a ring write that failed twice on are not compared
 with the model, and the log says how many. The runs that fail are listed in
 :doc:`known_issues` with the unit that the failure points to.
 
+Content and parameter limits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These cases take seeds 80 to 99 and run pictures whose content, size or job
+parameters lie at the specification's limits. Each picture after such a
+limit is checked like any other, so a case also shows that the stream goes
+on. The large pictures take their sources from 1 MB slots of their own.
+Rate control follows the rules of :doc:`units/rc` in both the RTL and the
+model, and the rate cases compare the two, with BUCKET_LEVEL read after
+every picture and compared with the model's level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 12 48 34
+
+   * - Seed
+     - Case
+     - Stimulus
+     - Checks beyond the above
+   * - 80
+     - ``zero``
+     - 96x64 pictures with every byte 0, an IDR and a P picture at QP 0,
+       a forced IDR and a P picture at QP 51, then a textured P picture at
+       QP 26
+     - the picture types, and the levels coded with escapes in the log
+   * - 81
+     - ``flare``
+     - 96x64 night-mode pictures (grey, dim texture, noise) with a lamp
+       halo whose core saturates a fifth of the luma, an IDR picture, a
+       grown flare and a picture of 255 everywhere as P pictures, all at
+       QP 0 and again at QP 51 from a forced IDR picture, then a textured
+       P picture
+     - as ``zero``
+   * - 82
+     - ``extremes``
+     - 96x64 with a slice cap of 1,000, an all-zero IDR picture at QP 0,
+       then P pictures of 255, 0, 255 and 0 at QP 0, 0, 51 and 51, a flare
+       at QP 0 and a textured picture
+     - as ``zero``
+   * - 83
+     - ``reject``
+     - main 64x32 with motion map, an IDR picture, then 67 main
+       submissions that each break one check of :doc:`interface` (section
+       Job life cycle): sizes on both sides of every limit, QP and QP
+       limits, each misaligned address and stride, strides below the width
+       and the coded width, each pair of written buffers and each written
+       buffer against each source plane overlapping by one beat, rings one
+       beat below their minimum and caps below 800, BUCKET_HIGH, and two
+       faults at once. Near misses (adjacent buffers, buffers ignored while
+       their enable is clear, overlapping source planes, a ring past the top
+       of the address space, the largest size, the smallest rings) break only
+       BUCKET_HIGH. Preview 64x32 pictures are kept two in flight, with 0 to
+       600 cycles between submissions. With ENABLE clear the queue is filled
+       with preview jobs, and main and preview jobs are submitted to it.
+       Then two main P pictures, the second at QP 51 with both QP limits 51
+       and BUCKET_HIGH 100
+     - every code in SUBMIT_STATUS, equal to the model's submission check,
+       JOB_ID kept, IRQ_STATUS.REJECT set and cleared, REJ_QUEUE_FULL on
+       the full queue, main STATE unchanged, the main pictures after as P
+       pictures, every preview picture OK and compared with the model
+   * - 84
+     - ``vga``
+     - 640x480, an IDR and two P pictures of a panning texture with a
+       moving square and noise at QP 28, FLOOR_MAX 512, motion map on
+     - prints ``TB_METRIC: 640x480_cycles=N``
+   * - 85
+     - ``strip``
+     - 2560x64, as ``vga`` with a slice cap of 1,500
+     - prints ``TB_METRIC: 2560x64_cycles=N``
+   * - 86
+     - ``rc_cap``
+     - 176x144 with rate control on (target 3,000 bytes, bucket 12,000, QP
+       limits 10 and 44, row step 2) and a slice cap of 800, an IDR and five
+       P pictures of a noisy pan from QP 20
+     - every slice NAL unit, found again in the bytes, at most 800 bytes
+       with its start code, their count equal to CPL_SLICES, at least two
+       pictures with more than one slice, prints
+       ``TB_METRIC: rc_cap_largest_slice=N`` and ``rc_cap_slices=N``
+   * - 87
+     - ``rc_skip``
+     - 64x64 noisy pan with rate control on (target 60 bytes, bucket 600,
+       BUCKET_HIGH 50, QP limits 20 and 51, row step 2), ten pictures from
+       QP 30
+     - BUCKET_LEVEL at RC_BUCKET at least once, a skip-only picture
+       (PIC_TYPE 2) only after a P picture whose STATE has SKIP_NEXT, at
+       least one of them, every MB of it P_Skip and none asking for another,
+       prints ``TB_METRIC: rc_skip_only_pictures=N``
+   * - 88
+     - ``rc_scene``
+     - 96x64 ``illumination_step`` pictures of the content generator (eight,
+       brighter from picture 4) with rate control on (target 250 bytes,
+       bucket 5,000, QP limits 10 and 51, row step 1), with SCENE_THRESHOLD
+       2,000, then after RESET_STATE with SCENE_THRESHOLD 0
+     - the picture after the step coded more than 3 QP above the step
+       picture with the threshold (the recompute table), and within 3 QP
+       of it without, prints ``TB_METRIC: rc_scene_qp_step=N`` and
+       ``rc_scene_qp_step_without_threshold=N``
+
+All of these cases run in ``make test-top``. The longest, ``vga``, takes
+2,025,093 cycles, about a minute in the simulator (``make test-top``, case
+``vga``).
+
 Coverage
 --------
 
@@ -746,10 +849,13 @@ ones, proves the partitions that contain them.
 Planned top-level tests
 -----------------------
 
-These tests are not written yet. They are listed in :doc:`known_issues`.
+The tests below were planned for the top level. Those written so far name
+the case that runs them, and the others are listed in :doc:`known_issues`.
 
-- Sequences at 640x480 and a pan.
-- All-zero and saturated pictures at QP 0 and 51.
+- Sequences at 640x480 and a pan: ``vga``, and ``strip`` at the full
+  2560-pixel width.
+- All-zero and saturated pictures at QP 0 and 51: ``zero``, ``flare`` and
+  ``extremes``.
 - Faults: AXI write errors on the reconstruction and the motion map and a
   reference read error, each leaving a decodable stream and an IDR picture
   after reference damage.
