@@ -539,8 +539,9 @@ every picture and compared with the model's level.
      - as ``zero``
    * - 83
      - ``reject``
-     - main 64x32 with motion map, an IDR picture, then 67 main
-       submissions that each break one check of :doc:`interface` (section
+     - main and preview 64x32 with motion map, a main IDR picture, then 67
+       submissions of each stream that each break one check of
+       :doc:`interface` (section
        Job life cycle): sizes on both sides of every limit, QP and QP
        limits, each misaligned address and stride, strides below the width
        and the coded width, each pair of written buffers and each written
@@ -549,23 +550,25 @@ every picture and compared with the model's level.
        faults at once. Near misses (adjacent buffers, buffers ignored while
        their enable is clear, overlapping source planes, a ring past the top
        of the address space, the largest size, the smallest rings) break only
-       BUCKET_HIGH. Preview 64x32 pictures are kept two in flight, with 0 to
-       600 cycles between submissions. With ENABLE clear the queue is filled
+       BUCKET_HIGH. Meanwhile two pictures of the other stream are kept in
+       flight, with 0 to 600 cycles between submissions. With ENABLE clear
+       the queue is filled
        with preview jobs, and main and preview jobs are submitted to it.
        Then two main P pictures, the second at QP 51 with both QP limits 51
        and BUCKET_HIGH 100
      - every code in SUBMIT_STATUS, equal to the model's submission check,
        JOB_ID kept, IRQ_STATUS.REJECT set and cleared, REJ_QUEUE_FULL on
-       the full queue, main STATE unchanged, the main pictures after as P
-       pictures, every preview picture OK and compared with the model
+       the full queue, STATE of the refused stream unchanged, the main
+       pictures after as P pictures, every picture of the other stream OK
+       and compared with the model
    * - 84
      - ``vga``
-     - 640x480, an IDR and two P pictures of a panning texture with a
+     - preview 640x480, an IDR and two P pictures of a panning texture with a
        moving square and noise at QP 28, FLOOR_MAX 512, motion map on
      - prints ``TB_METRIC: 640x480_cycles=N``
    * - 85
      - ``strip``
-     - 2560x64, as ``vga`` with a slice cap of 1,500
+     - main 2560x64, as ``vga`` with a slice cap of 1,500
      - prints ``TB_METRIC: 2560x64_cycles=N``
    * - 86
      - ``rc_cap``

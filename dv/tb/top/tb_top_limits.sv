@@ -207,8 +207,9 @@ module tb_top_limits;
     tb_top.u_host.wait_job(job);
   endtask
 
-  task automatic run_big(input int width, input int height, input int pictures, input int cap);
-    tb_stream_cfg cfg = tb_top.stream_cfg(0, width, height, DeepRing);
+  task automatic run_big(input int stream, input int width, input int height, input int pictures,
+                         input int cap);
+    tb_stream_cfg cfg = tb_top.stream_cfg(stream, width, height, DeepRing);
     tb_rng rng = new(seed);
     tb_job job;
     longint unsigned first_cycle;
@@ -216,13 +217,13 @@ module tb_top_limits;
     cfg.slice_cap = cap;
     // a pan raises the noise floor until every MB looks still, so the floor is clamped
     cfg.pre_floor = 32'(FloorMax) << 16 | 32'd32;
-    tb_top.open_stream(0, cfg);
+    tb_top.open_stream(stream, cfg);
     tb_top.u_host.enable(1'b1);
     first_cycle = tb_top.u_host.cycle;
     for (int k = 0; k < pictures; k++) begin
       tb_picture pic = tb_top.scene(width, height, k);
       pic.add_noise(rng, 2);
-      encode_big(0, pic, 28, $sformatf("%s picture %0d", cfg.geometry(), k), job);
+      encode_big(stream, pic, 28, $sformatf("%s picture %0d", cfg.geometry(), k), job);
       expect_type(job, k ? PicP : PicIdr);
     end
     $display("TB_METRIC: %s_cycles=%0d", cfg.geometry(), tb_top.u_host.cycle - first_cycle);
@@ -527,69 +528,76 @@ module tb_top_limits;
     return count;
   endfunction
 
-  // every illegal main job refused while preview pictures keep coming
-  task automatic run_reject();
-    tb_stream_cfg preview = tb_top.stream_cfg(1, 64, 32, LargeRing);
-    tb_job main_job;
-    tb_job preview_jobs[$];
-    logic [31:0] state_before;
-    logic [31:0] status;
-    int preview_count = 0;
-    tb_rng rng = new(seed);
-    legal = tb_top.stream_cfg(0, 64, 32, LargeRing);
-    legal.mode = 1 << ModeMmapEn;
-    tb_top.open_stream(0, legal);
-    tb_top.open_stream(1, preview);
-    tb_top.u_host.enable(1'b1);
-    encode(0, tb_top.scene(64, 32, 0), 26, 1'b0, "main picture before the rejections", main_job);
-    tb_top.u_host.reg_read(ctx_addr(0, CtxState), state_before);
+  // a job of the stream that keeps coding while the other one is refused
+  tb_job others[$];
 
+  task automatic submit_other(input int stream);
+    int index = others.size();
+    tb_job job = tb_top.u_host.new_job(
+        stream,
+        tb_top.scene(
+            64, 32, index
+        ),
+        30,
+        $sformatf(
+            "%s picture %0d", pick(stream, "preview", "main"), index)
+    );
+    tb_top.u_host.submit(job);
+    others.push_back(job);
+  endtask
+
+  // every illegal job of one stream refused while the other stream's pictures keep coming
+  task automatic reject_all(input int stream, tb_rng rng);
+    logic [31:0] state_before;
+    int count = 0;
+    tb_top.u_host.drain();
+    tb_top.u_host.reg_read(ctx_addr(stream, CtxState), state_before);
     build_entries();
     foreach (entries[n]) begin
-      if (pending_of(1) < PreviewInFlight) begin
-        tb_job job = tb_top.u_host.new_job(
-            1,
-            tb_top.scene(
-                64, 32, preview_count
-            ),
-            30,
-            $sformatf(
-                "preview picture %0d", preview_count)
-        );
-        tb_top.u_host.submit(job);
-        preview_jobs.push_back(job);
-        preview_count++;
+      if (pending_of(1 - stream) < PreviewInFlight) begin
+        submit_other(1 - stream);
+        count++;
       end
-      reject(entries[n], 0);
+      reject(entries[n], stream);
       repeat (rng.range(0, 600)) @(posedge tb_top.clk);
     end
-    $display("tb_top: %0d illegal submissions refused while %0d preview pictures were coded",
-             entries.size(), preview_count);
+    write_context(stream, legal);
+    $display("tb_top: %0d illegal %s submissions refused while %0d %s pictures were submitted",
+             entries.size(), pick(stream, "preview", "main"), count, pick(stream, "main", "preview"
+             ));
+    tb_top.u_host.expect_reg(ctx_addr(stream, CtxState), '1, state_before, $sformatf(
+                             "STATE of stream %0d after its rejections", stream));
+  endtask
+
+  task automatic run_reject();
+    tb_stream_cfg main = tb_top.stream_cfg(0, 64, 32, LargeRing);
+    tb_stream_cfg preview = tb_top.stream_cfg(1, 64, 32, LargeRing);
+    tb_job job;
+    logic [31:0] status;
+    tb_rng rng = new(seed);
+    main.mode = 1 << ModeMmapEn;
+    preview.mode = 1 << ModeMmapEn;
+    tb_top.open_stream(0, main);
+    tb_top.open_stream(1, preview);
+    tb_top.u_host.enable(1'b1);
+    encode(0, tb_top.scene(64, 32, 0), 26, 1'b0, "main picture before the rejections", job);
+
+    legal = main;
+    reject_all(0, rng);
+    legal = preview;
+    reject_all(1, rng);
 
     // a full queue, filled by preview jobs while the hand-over is held
+    tb_top.u_host.drain();
     tb_top.u_host.enable(1'b0);
     tb_top.u_host.reg_read(RegStatus, status);
-    for (int queued = int'(status[StatusQueueCountLsb+:3]); queued < QueueDepth; queued++) begin
-      tb_job job = tb_top.u_host.new_job(
-          1,
-          tb_top.scene(
-              64, 32, preview_count
-          ),
-          30,
-          $sformatf(
-              "preview picture %0d", preview_count)
-      );
-      tb_top.u_host.submit(job);
-      preview_jobs.push_back(job);
-      preview_count++;
-    end
-    write_context(0, legal);
+    for (int queued = int'(status[StatusQueueCountLsb+:3]); queued < QueueDepth; queued++)
+      submit_other(1);
     begin
       tb_limit_entry full = new();
       full.what = "main job on a full queue";
       full.code = StRejQueueFull;
-      full.cfg  = legal.copy();
-      full.luma = RejectLuma;
+      full.cfg  = main.copy();
       tb_top.u_host.submit_reject(tb_top.u_host.new_job(0, null, 26, full.what), StRejQueueFull,
                                   full.what);
       full.what = "preview job on a full queue";
@@ -602,23 +610,22 @@ module tb_top_limits;
     tb_top.u_host.enable(1'b1);
     tb_top.u_host.drain();
 
-    // the main stream's state is untouched, and its next pictures are P pictures
-    tb_top.u_host.expect_reg(ctx_addr(0, CtxState), '1, state_before,
-                             "main STATE after the rejections");
-    tb_top.u_host.program_stream(0, legal);
-    encode(0, tb_top.scene(64, 32, 1), 26, 1'b0, "main picture after the rejections", main_job);
-    expect_type(main_job, PicP);
-    legal.qp_min  = 51;
-    legal.qp_max  = 51;
-    legal.rc_ctrl = 100;
-    tb_top.u_host.program_stream(0, legal);
+    // the next main pictures are P pictures, the second at the QP limits
+    encode(0, tb_top.scene(64, 32, 1), 26, 1'b0, "main picture after the rejections", job);
+    expect_type(job, PicP);
+    main.qp_min  = 51;
+    main.qp_max  = 51;
+    main.rc_ctrl = 100;
+    tb_top.u_host.program_stream(0, main);
     encode(0, tb_top.scene(64, 32, 2), 51, 1'b0,
-           "main picture at QP 51, QP_MIN 51, BUCKET_HIGH 100", main_job);
-    expect_type(main_job, PicP);
+           "main picture at QP 51, QP_MIN 51, BUCKET_HIGH 100", job);
+    expect_type(job, PicP);
     tb_top.u_host.drain();
-    foreach (preview_jobs[k])
-      if (preview_jobs[k].status != StOk || !preview_jobs[k].modelled)
-        fail($sformatf("%s: not coded and compared with the model", preview_jobs[k].describe()));
+    foreach (others[k])
+      if (others[k].status != StOk || !others[k].modelled)
+        fail($sformatf("%s: not coded and compared with the model", others[k].describe()));
+    $display("tb_top: %0d pictures of the other stream coded and compared with the model",
+             others.size());
     tb_top.u_host.close_streams();
   endtask
 
@@ -844,8 +851,8 @@ module tb_top_limits;
       "flare": run_flare();
       "extremes": run_extremes();
       "reject": run_reject();
-      "vga": run_big(640, 480, 3, 0);
-      "strip": run_big(2560, 64, 3, 1500);
+      "vga": run_big(1, 640, 480, 3, 0);
+      "strip": run_big(0, 2560, 64, 3, 1500);
       "rc_cap": run_rc_cap();
       "rc_skip": run_rc_skip();
       "rc_scene": run_rc_scene();
