@@ -61,6 +61,7 @@ module gv_refwin_chk
 
   function automatic void note(input string name);
     failures++;
+    gv_chk_pkg::failures++;
     $error("gv_refwin_chk: %s failed", name);
   endfunction
 
