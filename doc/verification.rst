@@ -600,8 +600,9 @@ every picture and compared with the model's level.
        ``rc_scene_qp_step_without_threshold=N``
 
 All of these cases run in ``make test-top``. The longest, ``vga``, takes
-2,025,093 cycles, about a minute in the simulator (``make test-top``, case
-``vga``).
+2,025,093 cycles and 61 to 90 seconds in the simulator, and ``strip`` takes
+1,102,307 cycles and 44 to 55 seconds (``make test-top``, cases ``vga`` and
+``strip``).
 
 Coverage
 --------
