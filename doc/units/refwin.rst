@@ -148,6 +148,12 @@ combinationally on ``req_valid`` of the other stage and on ``start``, so
 neither stage may derive its ``req_valid`` from its ``req_ready``. The chroma
 store is read by S2 alone and never stalls a read of a current MB.
 
+A stage may withdraw a waiting read in the cycle of a pipeline flush (a slice
+cap or I_PCM replay, or an abort), because it drops its current MB then. The
+window serves only reads that are taken, so a withdrawn read leaves no state
+behind. The requesting stage's checker holds the rule that a read is kept
+until it is taken outside a flush.
+
 Storage and banking
 -------------------
 
@@ -257,7 +263,8 @@ The bound checker ``gv_refwin_chk`` asserts that:
 * no slot is refilled while an unreleased MB's window holds it,
 * the number of columns issued and not yet released never exceeds 16, and the
   descriptor queue never overflows,
-* requests, reads and advances hold their payload stable while they wait,
+* the window's own fill requests and the advances hold their payload stable
+  while they wait, and the chroma read and the S2 read do as well,
 * every read is answered exactly ``WinReadLatency`` cycles after it was
   accepted.
 

@@ -146,13 +146,6 @@ module gv_refwin_chk
   a_rd_stable :
   assert property (rst_n && rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(rd_req))
   else note("a_rd_stable");
-  a_s1_stable :
-  assert property (rst_n && s1_req_valid && !s1_req_ready |=> s1_req_valid && $stable(
-      s1_req_x
-  ) && $stable(
-      s1_req_y
-  ))
-  else note("a_s1_stable");
   a_s2_stable :
   assert property (rst_n && s2_req_valid && !s2_req_ready |=> s2_req_valid && $stable(
       s2_req_x
