@@ -39,12 +39,13 @@ with those values, one block per cycle.
    * - 4
      - coefficient magnitude, quantization multiplier and rounding offset
    * - 5
-     - three times the magnitude, radix-4 partial products of magnitude and
-       multiplier
+     - three times the magnitude, radix-4 digit selects of the multiplier
    * - 6
-     - partial products summed with the offset in two halves
+     - radix-4 partial products and the offset reduced to a sum and a carry
+       vector by four rounds of 3:2 compressors
    * - 7
-     - halves added, shift decoded
+     - sum and carry added, with the upper 13 bits formed for both carries
+       from the lower 16, shift decoded
    * - 8
      - shift, clamp and sign, giving the levels
    * - 9
@@ -340,9 +341,12 @@ Synthesis
 ---------
 
 Synthesis for ASAP7 at the slow corner and 1667 ps, with the block store as a
-black box, gives about 46,200 cells, 11,800 of them registers, and meets the
-clock with a worst setup slack of 43 ps. The worst paths are the column
-adds of the inverse Hadamard in the DC path. Synthesis builds adders as ripple
-chains of about 55 ps per bit at this corner, so the quantizer gives three
-times the magnitude, the partial product sums and the final add of the halves
-a cycle each.
+black box, gives about 45,900 cells, 10,700 of them registers, and 7,020 um²
+of cell area, and meets the clock with a worst setup slack of 43 ps. The worst
+paths are the column adds of the inverse Hadamard in the DC path. Synthesis
+builds adders as ripple chains of about 55 ps per bit at this corner, so the
+quantizer gives three times the magnitude and the carry-save reduction a
+cycle each, and it splits the final add in two halves. It registers the
+magnitude, its triple and the sum and carry vectors rather than the seven
+partial products of each lane, because these are narrower. Its worst path
+has about 490 ps of slack.

@@ -21,37 +21,60 @@ module gv_tq_quant
   // qbits from 15 to 24, the extra bit of the dc blocks included
   localparam int unsigned ShiftSteps = 10;
 
+  // radix-4 digits of the multiplier, each selecting one, two or three times
+  // the magnitude; the partial products and the offset are reduced to a sum
+  // and a carry vector by rounds of 3:2 compressors
+  localparam int unsigned Classes = 3;
+  localparam int unsigned Digits = MfW / 2;
+  localparam int unsigned PartialW = MagW + 2;
+  localparam int unsigned Terms = Digits + 1;
+  localparam int unsigned Rounds = 4;
+  localparam int unsigned LowW = 16;
+  localparam int unsigned HighW = SumW - LowW;
+
+  function automatic int unsigned terms_after(input int unsigned rounds);
+    int unsigned count;
+    count = Terms;
+    for (int unsigned round = 0; round < rounds; round++) begin
+      count = 2 * (count / 3) + count % 3;
+    end
+    return count;
+  endfunction
+
   logic                                   abs_valid;
   gv_tq_meta_t                            abs_meta;
   logic        [     Lanes-1:0][PixW-1:0] abs_pred;
   logic        [     Lanes-1:0]           abs_sign;
-  logic        [      MagW-1:0]           abs_mag     [Lanes];
-  logic        [           2:0]           abs_select  [Lanes] [MfDigits];
+  logic        [      MagW-1:0]           abs_mag     [  Lanes];
+  logic        [           2:0]           abs_select  [Classes] [Digits];
   logic        [     OffsetW:0]           abs_offset;
   logic        [    ShiftW-1:0]           abs_shift;
 
-  logic        [  PartialW-1:0]           partial     [Lanes] [MfDigits];
   logic                                   mul_valid;
   gv_tq_meta_t                            mul_meta;
   logic        [     Lanes-1:0][PixW-1:0] mul_pred;
   logic        [     Lanes-1:0]           mul_sign;
-  logic        [  PartialW-1:0]           mul_partial [Lanes] [MfDigits];
+  logic        [      MagW-1:0]           mul_mag     [  Lanes];
+  logic        [  PartialW-1:0]           mul_triple  [  Lanes];
+  logic        [           2:0]           mul_select  [  Lanes] [Digits];
   logic        [     OffsetW:0]           mul_offset;
   logic        [    ShiftW-1:0]           mul_shift;
 
+  logic        [      SumW-1:0]           csa_sum     [  Lanes];
+  logic        [      SumW-1:0]           csa_carry   [  Lanes];
   logic                                   part_valid;
   gv_tq_meta_t                            part_meta;
   logic        [     Lanes-1:0][PixW-1:0] part_pred;
   logic        [     Lanes-1:0]           part_sign;
-  logic        [     PartW-1:0]           part_low    [Lanes];
-  logic        [     PartW-1:0]           part_high   [Lanes];
+  logic        [      SumW-1:0]           part_sum    [  Lanes];
+  logic        [      SumW-1:0]           part_carry  [  Lanes];
   logic        [    ShiftW-1:0]           part_shift;
 
   logic                                   sum_valid;
   gv_tq_meta_t                            sum_meta;
   logic        [     Lanes-1:0][PixW-1:0] sum_pred;
   logic        [     Lanes-1:0]           sum_sign;
-  logic        [      SumW-1:0]           sum_value   [Lanes];
+  logic        [      SumW-1:0]           sum_value   [  Lanes];
   logic        [ShiftSteps-1:0]           sum_step;
   logic                                   sum_ac_only;
 
@@ -74,7 +97,8 @@ module gv_tq_quant
     end
   end
 
-  // magnitude, multiplier digits as one-hot selects, and offset
+  // magnitude, offset, and the multiplier digits of each coefficient class as
+  // one-hot selects, with class 0 in every lane of a dc block
   assign luma_dc = in_meta.dc && (in_meta.kind == TQ_LUMA16);
 
   always_ff @(posedge clk) begin
@@ -84,15 +108,15 @@ module gv_tq_quant
     abs_shift  <= ShiftW'(QbitsBase) + ShiftW'(in_meta.qp_div) + ShiftW'(in_meta.dc);
     for (int lane = 0; lane < Lanes; lane++) begin
       logic [HadW-1:0] magnitude;
-      logic [MagW-1:0] operand;
-      logic [ MfW-1:0] multiplier;
       magnitude = in_value[lane][HadW-1] ? HadW'(-in_value[lane]) : HadW'(in_value[lane]);
-      operand   = luma_dc ? MagW'(magnitude >> 1) : MagW'(magnitude);
       abs_sign[lane] <= in_value[lane][HadW-1];
-      abs_mag[lane]  <= operand;
-      multiplier = quant_mf(in_meta.qp_mod, in_meta.dc ? 2'd0 : lane_class(lane[2], lane[0]));
-      for (int digit = 0; digit < MfDigits; digit++) begin
-        abs_select[lane][digit] <= {
+      abs_mag[lane]  <= luma_dc ? MagW'(magnitude >> 1) : MagW'(magnitude);
+    end
+    for (int cls = 0; cls < Classes; cls++) begin
+      logic [MfW-1:0] multiplier;
+      multiplier = quant_mf(in_meta.qp_mod, in_meta.dc ? 2'd0 : 2'(cls));
+      for (int digit = 0; digit < Digits; digit++) begin
+        abs_select[cls][digit] <= {
           multiplier[2*digit+:2] == 2'd3,
           multiplier[2*digit+:2] == 2'd2,
           multiplier[2*digit+:2] == 2'd1
@@ -101,46 +125,71 @@ module gv_tq_quant
     end
   end
 
-  // radix-4 partial products, registered so that the three-times magnitude
-  // and the sums below each get a cycle of their own
-  always_comb begin
+  // three times the magnitude
+  always_ff @(posedge clk) begin
+    mul_meta   <= abs_meta;
+    mul_pred   <= abs_pred;
+    mul_sign   <= abs_sign;
+    mul_offset <= abs_offset;
+    mul_shift  <= abs_shift;
+    mul_mag    <= abs_mag;
     for (int lane = 0; lane < Lanes; lane++) begin
-      logic [PartialW-1:0] triple;
-      triple = PartialW'(abs_mag[lane]) + (PartialW'(abs_mag[lane]) << 1);
-      for (int digit = 0; digit < MfDigits; digit++) begin
-        partial[lane][digit] = ({PartialW{abs_select[lane][digit][0]}} & PartialW'(abs_mag[lane])) |
-            ({PartialW{abs_select[lane][digit][1]}} & (PartialW'(abs_mag[lane]) << 1)) |
-            ({PartialW{abs_select[lane][digit][2]}} & triple);
-      end
+      mul_triple[lane] <= PartialW'(abs_mag[lane]) + (PartialW'(abs_mag[lane]) << 1);
+      mul_select[lane] <= abs_select[lane_class(lane[2], lane[0])];
     end
   end
 
-  always_ff @(posedge clk) begin
-    mul_meta    <= abs_meta;
-    mul_pred    <= abs_pred;
-    mul_sign    <= abs_sign;
-    mul_offset  <= abs_offset;
-    mul_shift   <= abs_shift;
-    mul_partial <= partial;
+  // partial products and offset reduced to carry-save form. The vectors wrap
+  // at SumW bits, which the product and the offset never reach.
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      logic [SumW-1:0] term[Terms];
+      for (int digit = 0; digit < Digits; digit++) begin
+        logic [PartialW-1:0] partial;
+        partial = ({PartialW{mul_select[lane][digit][0]}} & PartialW'(mul_mag[lane])) |
+            ({PartialW{mul_select[lane][digit][1]}} & (PartialW'(mul_mag[lane]) << 1)) |
+            ({PartialW{mul_select[lane][digit][2]}} & mul_triple[lane]);
+        term[digit] = SumW'(partial) << (2 * digit);
+      end
+      term[Digits] = SumW'(mul_offset);
+      for (int unsigned round = 0; round < Rounds; round++) begin
+        int unsigned count;
+        int unsigned groups;
+        logic [SumW-1:0] next[Terms];
+        count  = terms_after(round);
+        groups = count / 3;
+        next   = term;
+        for (int unsigned group = 0; group < groups; group++) begin
+          logic [SumW-1:0] a;
+          logic [SumW-1:0] b;
+          logic [SumW-1:0] c;
+          a = term[3*group];
+          b = term[3*group+1];
+          c = term[3*group+2];
+          next[2*group] = a ^ b ^ c;
+          next[2*group+1] = ((a & b) | (a & c) | (b & c)) << 1;
+        end
+        for (int unsigned rest = 3 * groups; rest < count; rest++) begin
+          next[rest-groups] = term[rest];
+        end
+        term = next;
+      end
+      csa_sum[lane]   = term[0];
+      csa_carry[lane] = term[1];
+    end
   end
 
-  // partial products and the offset summed in two halves
   always_ff @(posedge clk) begin
     part_meta  <= mul_meta;
     part_pred  <= mul_pred;
     part_sign  <= mul_sign;
     part_shift <= mul_shift;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      part_low[lane] <= PartW'(mul_partial[lane][0]) + (PartW'(mul_partial[lane][1]) << 2) +
-          (PartW'(mul_partial[lane][2]) << 4) + (PartW'(mul_partial[lane][3]) << 6) +
-          PartW'(mul_offset[2*LowDigits-1:0]);
-      part_high[lane] <= PartW'(mul_partial[lane][4]) + (PartW'(mul_partial[lane][5]) << 2) +
-          (PartW'(mul_partial[lane][6]) << 4) + PartW'(mul_offset[OffsetW:2*LowDigits]);
-    end
+    part_sum   <= csa_sum;
+    part_carry <= csa_carry;
   end
 
-  // the halves of the product and the offset, whose low bits are already in
-  // the low half so that this add starts at bit 8. the shift leaves as a
+  // sum and carry added, the upper half for both carries from the lower half
+  // so that no carry ripples across the whole width. the shift leaves as a
   // one-hot select because it fans out to every lane of the next cycle.
   always_ff @(posedge clk) begin
     sum_meta    <= part_meta;
@@ -151,7 +200,13 @@ module gv_tq_quant
       sum_step[step] <= (part_shift == ShiftW'(QbitsBase + step));
     end
     for (int lane = 0; lane < Lanes; lane++) begin
-      sum_value[lane] <= (SumW'(part_high[lane]) << (2 * LowDigits)) + SumW'(part_low[lane]);
+      logic [LowW:0] low;
+      logic [HighW-1:0] high;
+      logic [HighW-1:0] high_carried;
+      low = (LowW + 1)'(part_sum[lane][LowW-1:0]) + (LowW + 1)'(part_carry[lane][LowW-1:0]);
+      high = part_sum[lane][SumW-1:LowW] + part_carry[lane][SumW-1:LowW];
+      high_carried = part_sum[lane][SumW-1:LowW] + part_carry[lane][SumW-1:LowW] + 1'b1;
+      sum_value[lane] <= {low[LowW] ? high_carried : high, low[LowW-1:0]};
     end
   end
 
