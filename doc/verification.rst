@@ -172,10 +172,11 @@ file. A testbench that writes a file fails when it is given no folder.
    * - ``intra``
      - IDR, P, skip-only and bypassed pictures of random, smooth, striped,
        flat, extreme, diagonal-edge, turning-stripe and level content,
-       refinement costs at and next to the intra cost, equal Intra4x4 and
-       Intra16x16 costs, two takes before the first result, backpressure on
-       every port, flushes with cap and PCM replays, IDR fillers, resets in
-       mid-picture with a take in the first cycle after reset, every mode
+       refinement costs at and next to the intra cost with ``moving`` set or
+       clear, equal Intra4x4 and Intra16x16 costs, two takes before the
+       first result, backpressure on every port, flushes with cap and PCM
+       replays, IDR fillers, resets in mid-picture with a take in the first
+       cycle after reset (once resuming with a slice in MB row 2), every mode
        SATD, Intra4x4 block minimum, cost entry, decision and MB on the S3
        port against the C reference of the decision and the Intra4x4
        reference function
@@ -183,8 +184,9 @@ file. A testbench that writes a file fails when it is given no folder.
      - IDR and P pictures with every MB kind, every Intra16x16, Intra4x4
        and chroma mode and neighbour availability (C unavailable at the
        right edge and by slice, A and B of every kind), fillers, P_L0_16x16
-       coded as P_Skip, QP 0 and 51 and the mb_qp_delta wrap, flushes with
-       cap and I_PCM replays (inside the Intra4x4 loop too), records of an
+       coded as P_Skip, QP 0 and 51 and the mb_qp_delta wrap, commit
+       reports with the model's QP, flushes with cap and I_PCM replays
+       (inside the Intra4x4 loop too), records of an
        old epoch and resets in mid-picture, under random port timing,
        against the transform model, the intra predictor reference and the
        Intra4x4 reference function
