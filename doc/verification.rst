@@ -120,9 +120,10 @@ file. A testbench that writes a file fails when it is given no folder.
        and off, a reset in mid-picture
    * - ``pre``
      - still and moving decisions at the threshold boundaries, the histogram
-       and noise floor with its clamp over two illumination steps, ROI rows
-       with bad reads, motion maps compared byte for byte at widths 4 to 160
-       MBs, the wake event, replays not counted twice
+       and noise floor with its clamp over two illumination steps, floors
+       after pictures of still MBs only and of IDR pictures without a
+       reference, ROI rows with bad reads, motion maps compared byte for byte
+       at widths 4 to 160 MBs, the wake event, replays not counted twice
    * - ``refwin``
      - reads over the whole search range past every edge and corner at 4 and
        160 MBs wide, 150-cycle reads with bad beats, replay from mid-row,
