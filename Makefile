@@ -182,7 +182,7 @@ porch:
 	@failed=0; for seed in $(PORCH_SEEDS); do \
 	  log=$(BUILD)/porch/$$seed/sim.log; \
 	  sed -n 's/^tb_top: case \([a-z0-9_]*\),.*/seed '$$seed' \1/p' $$log; \
-	  sed -n 's/^tb_top: \(porch .*: P_Skip .*\)/  \1/p; s/^tb_top: \(ROI picture .*\)/  \1/p' $$log; \
+	  sed -n 's/^tb_top: \(porch .*: P_Skip .*\)/  \1/p; s/^tb_top: \(ROI picture [0-9]*: .*\)/  \1/p' $$log; \
 	  if [ "$$(grep -c '^TB_RESULT: PASS$$' $$log)" = 1 ]; then echo "  PASS"; \
 	  else grep -m 5 '^ERROR' $$log | sed 's/^/  /'; echo "  FAIL (log $$log)"; failed=$$((failed + 1)); fi; \
 	done; echo "porch: $(words $(PORCH_SEEDS)) cases, $$failed failed"; [ $$failed -eq 0 ]
