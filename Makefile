@@ -62,7 +62,7 @@ help:
 	@echo "make formal        every proof under dv/formal"
 	@echo "make synth         the whole design for ASAP7 at 1667 ps, reports in $(BUILD)/synth"
 	@echo "make pnr           synthesis, then the layout flow at both corners, in $(BUILD)/pnr"
-	@echo "make porch         the static porch and ROI cases of the top-level testbench"
+	@echo "make porch         the porch, ROI and I_PCM cases of pre-analysis in the top-level testbench"
 	@echo "make porch-model   the porch figures on the encoder model at 640x480 and every QP"
 	@echo "make format        format the SystemVerilog in place"
 	@echo "make format-check  list SystemVerilog files that need formatting"
@@ -167,7 +167,7 @@ pnr: synth
 # the static porch of the requirements: top-level cases in the simulator, and the model at
 # 640x480 over every QP
 
-PORCH_SEEDS := $(shell seq 48 57)
+PORCH_SEEDS := $(shell seq 48 58)
 PORCH_JOBS ?= 2
 PORCH_RUN = $(subst {filelist},dv/tb/top/tb.f,$(subst {top},tb_top,$(SIM_RUN)))
 MODEL_SOURCES := dv/model/test/gv_enc_model_main.c $(wildcard dv/model/gv_enc_*.c) \

@@ -496,7 +496,7 @@ of every completion.
 Porch cases
 ~~~~~~~~~~~
 
-The cases of ``tb_top_porch`` (seeds 48 to 57) measure the static porch of
+The cases of ``tb_top_porch`` (seeds 48 to 58) measure the static porch of
 the requirements in the RTL, and ``make porch`` runs them and prints their
 figures. Their content comes from ``porch_cases.sh`` in ``dv/tests/cases``,
 SMPTE HD bars with ffmpeg's Gaussian noise filter, renewed in every picture.
@@ -533,6 +533,12 @@ default pre-analysis settings of :doc:`interface` are used.
        moving MBs inside the region reach the threshold in the model, at
        least one such picture, and at least one picture with motion outside
        the region only and no wake
+   * - 58
+     - ``porch_pcm``
+     - 176x144 at noise strength 18 and QP 0 with IDR_PERIOD 2, motion map
+       on: 6 pictures of the figure sequence
+     - I_PCM replays in P pictures and in IDR pictures with a reference,
+       whose map bytes and floor the model checks
 
 Each porch case prints the three figures for the RTL and for the model,
 which agree when the RTL matches the model. With the model, the figure

@@ -40,6 +40,10 @@ module tb_top_porch;
   localparam int RoiLastRow = 5;
   localparam int WakeThreshold = 4;
 
+  // the I_PCM case: noise strong enough for I_PCM replays at QP 0, an IDR picture every second
+  localparam int PcmStrength = 18;
+  localparam int PcmPictures = 6;
+
   // model flags and kinds as the model reports them
   localparam int ModelFlagMoving = 4;
   localparam int ModelKindSkip = 0;
@@ -55,11 +59,12 @@ module tb_top_porch;
     if (porch >= 0 && porch < 9)
       return $sformatf("porch_noise%0d_qp%0d", Strengths[porch/3], Qps[porch%3]);
     if (porch == 9) return "porch_roi_wake";
+    if (porch == 10) return "porch_pcm";
     return "unknown";
   endfunction
 
   function automatic bit owns(input string name);
-    for (int index = FirstSeed; index < FirstSeed + 10; index++)
+    for (int index = FirstSeed; index < FirstSeed + 11; index++)
     if (name == name_of(index)) return 1'b1;
     return 1'b0;
   endfunction
@@ -72,6 +77,7 @@ module tb_top_porch;
         return;
       end
     if (name == "porch_roi_wake") case_roi_wake();
+    else if (name == "porch_pcm") case_pcm();
     else fail($sformatf("no pre-analysis and the static porch case named %s", name));
   endtask
 
@@ -260,6 +266,42 @@ module tb_top_porch;
     report(label, "RTL", rtl);
     report(label, "model", model);
     judge(label, rtl);
+  endtask
+
+  // I_PCM replays at QP 0 in P pictures and in IDR pictures searched at the zero vector, whose
+  // motion map bytes and floor must keep the search's SAD
+  task automatic case_pcm();
+    tb_picture walking[$];
+    tb_stream_cfg cfg = tb_top.stream_cfg(0, Width, Height, PorchRing);
+    int replays[2] = '{0, 0};
+    load_content($sformatf(
+                 "%0d %0d %0d %0d %0d %0d %0d",
+                 PcmStrength,
+                 FigureFrom,
+                 FigureX,
+                 FigureY,
+                 FigureWidth,
+                 FigureHeight,
+                 FigureStep
+                 ), content_path("figure", PcmStrength), PcmPictures, walking);
+    cfg.mode = 1 << ModeMmapEn;
+    cfg.idr_period = 2;
+    tb_top.open_stream(0, cfg);
+    tb_top.u_host.enable(1'b1);
+    for (int k = 0; k < PcmPictures; k++) begin
+      tb_job job;
+      tb_top.encode(0, walking[k], 0, 1'b0, $sformatf("PCM picture %0d", k), job);
+      if (k > 0) replays[job.pic_type==PicIdr] += job.model_pcm_replays;
+    end
+    tb_top.u_host.close_streams();
+    $display("TB_METRIC: porch_pcm_replays_p=%0d", replays[0]);
+    $display("TB_METRIC: porch_pcm_replays_idr=%0d", replays[1]);
+    if (replays[0] == 0 || replays[1] == 0)
+      fail($sformatf(
+           "%0d I_PCM replays in P pictures and %0d in IDR pictures with a reference, expected some of each",
+           replays[0],
+           replays[1]
+           ));
   endtask
 
   // ROI mask and wake: the figure walks from the left, through the region and out of it again

@@ -75,7 +75,7 @@ Every target runs from the repository root and writes only below `build/`.
 | `make mutants-equiv` | The eqy proofs that surviving mutants are equivalent to the design (outside CI, minutes each). |
 | `make synth` | The whole design synthesized for ASAP7 at the slow corner and timed at 1667 ps. Reports are in `build/synth/`. |
 | `make pnr` | `make synth`, then the stock OpenROAD flow with the router on the whole design, from `syn/config.mk` and `syn/gv_venc.sdc`, timed at the slow (WC) and fast (BC) corners. Results are in `build/pnr/`. It has not been run on the whole design, because the layout configuration lists no RAM macro yet. |
-| `make porch` | The static porch and ROI cases of the top-level testbench (seeds 48 to 57) in the simulator, with their P_Skip, false motion and moving figure shares. Logs are in `build/porch/`. |
+| `make porch` | The pre-analysis cases of the top-level testbench (seeds 48 to 58) in the simulator, with their P_Skip, false motion and moving figure shares. Logs are in `build/porch/`. |
 | `make porch-model` | The same figures on the encoder model at 640x480, three noise strengths and every QP, failing on a missed target. Results are in `build/porch-model/`. |
 | `make format`, `make format-check` | Verible formatting of the SystemVerilog in `rtl/` and `dv/`. |
 
