@@ -540,15 +540,78 @@ default pre-analysis settings of :doc:`interface` are used.
      - I_PCM replays in P pictures and in IDR pictures with a reference,
        whose map bytes and floor the model checks
 
-Each porch case prints the three figures for the RTL and for the model,
-which agree when the RTL matches the model. With the model, the figure
-target is met only at strength 6 and QP 0 and 28 (95.2% and 97.0%), and
-missed at strength 12 and 18 (85.4% to 89.0% at QP 0 and 28) and at QP 51
-(69.9% to 73.5%). P_Skip lies between 98.3% and 100% and false motion at or
-below 0.11% in every case. At 176x144 the figure covers at most 5 by 7 MBs,
-so the partly covered MBs at its edges weigh more than at 640x480, where
-the model meets the target except at strength 18 and QP 47 to 49 (Reference
-model, section Results).
+Each porch case prints the three figures for the RTL and for the model. With
+the RTL of the porch rules, every picture of seeds 48 to 58 matched the
+model, so the two agree, and ``make porch`` gave the figures below (the
+P_Skip and false motion shares over 1,814 still MBs, the flagged share over
+336 figure MBs).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 24 24 24
+
+   * - Noise strength
+     - QP
+     - P_Skip
+     - False motion
+     - Figure flagged
+   * - 6
+     - 0
+     - 99.8%
+     - 0.0%
+     - 95.2%
+   * - 6
+     - 28
+     - 100.0%
+     - 0.0%
+     - 97.0%
+   * - 6
+     - 51
+     - 99.4%
+     - 0.0%
+     - 69.9%
+   * - 12
+     - 0
+     - 100.0%
+     - 0.0%
+     - 85.4%
+   * - 12
+     - 28
+     - 100.0%
+     - 0.0%
+     - 88.9%
+   * - 12
+     - 51
+     - 99.2%
+     - 0.0%
+     - 72.0%
+   * - 18
+     - 0
+     - 100.0%
+     - 0.0%
+     - 88.9%
+   * - 18
+     - 28
+     - 100.0%
+     - 0.0%
+     - 87.5%
+   * - 18
+     - 51
+     - 98.3%
+     - 0.1%
+     - 73.5%
+
+The P_Skip and false motion targets are met in every case, the first P
+picture of each stream included. The figure target is met only at strength
+6 and QP 0 and 28, so seeds 50 to 56 fail and are listed in
+``dv/known_issues.txt``. At 176x144 the figure covers at most 5 by 7 MBs, and
+the MBs at its edges that it covers only in part change less than the noise
+margin, which weighs more than at 640x480, where the model meets the target
+except at strength 18 and QP 47 to 49 (Reference model, section Results).
+At QP 51 the reference also holds a poor copy of the figure. In the ROI case
+the figure wakes the block in pictures 8 to 11, with 4 to 6 moving MBs
+inside the region, not in pictures 6 and 7 with 3 and 2, and not in
+pictures 2 to 5 and 12 to 15 with 6 to 9 moving MBs outside it only.
 
 The model has no input for a bus error, so pictures of a stream from a read
 error, a write error or a ring write that failed twice on are not compared
