@@ -38,9 +38,14 @@ Tests in CI
 
 ``make test`` runs every testbench under ``dv/tb`` on the seeds listed
 beside it (1 and 2 by default), once from a random initial state when its
-``dut`` file names a module, and once in Verilator. A run passes only when it exits cleanly and prints
-``TB_RESULT: PASS``. Runs listed in ``dv/known_issues.txt`` are reported but
-do not fail the target.
+``dut`` file names a module, and once in Verilator. A seed marked
+``sim-only`` in the seeds file runs in the simulator alone, with its reason
+beside it, and its lines and branches are not counted by ``make coverage``.
+The top level marks its two longest cases (``vga`` and ``strip``) so, because
+a Verilator build without optimization does not finish their one to two
+million cycles in the time a run is given. A run passes only when it exits
+cleanly and prints ``TB_RESULT: PASS``. Runs listed in
+``dv/known_issues.txt`` are reported but do not fail the target.
 
 Each run gets a folder of its own below the test output folder, named after
 the testbench, the kind of run and the seed (for example ``s4/sim.2``), and

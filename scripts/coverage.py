@@ -17,7 +17,7 @@ from run_tests import (  # noqa: E402
     find_testbenches,
     judge,
     read_known_issues,
-    read_seeds,
+    verilator_seeds,
     read_words,
 )
 
@@ -70,7 +70,7 @@ def find_data(tests, known):
         if not read_words(TB_ROOT / name / "dut"):
             left_out.append(f"{name}: no RTL under test (no dut file), not counted")
             continue
-        for seed in read_seeds(name):
+        for seed in verilator_seeds(name):
             run = f"{name}.verilator.{seed}"
             data = tests / name / f"verilator.{seed}" / COVERAGE_FILE
             log = tests / f"{run}.log"

@@ -62,8 +62,33 @@ def find_testbenches(only):
     return names, unlisted
 
 
+SIM_ONLY = "sim-only"
+
+
+def read_seed_table(name):
+    """Return [(seed, runs in Verilator)] from a seeds file.
+
+    A seed followed by the word sim-only runs in the simulator alone, for cases
+    too long for a Verilator build without optimization; the seeds file gives the
+    reason beside it.
+    """
+    table = []
+    for line in read_words(TB_ROOT / name / "seeds"):
+        words = line.split()
+        if len(words) > 2 or (len(words) == 2 and words[1] != SIM_ONLY):
+            sys.exit(f"{TB_ROOT / name / 'seeds'}: cannot read the line '{line}'")
+        table.append((int(words[0]), len(words) == 1))
+    if table and not any(in_verilator for _, in_verilator in table):
+        sys.exit(f"{TB_ROOT / name / 'seeds'}: no seed runs in Verilator")
+    return table or [(seed, True) for seed in DEFAULT_SEEDS]
+
+
 def read_seeds(name):
-    return [int(word) for word in read_words(TB_ROOT / name / "seeds")] or DEFAULT_SEEDS
+    return [seed for seed, _ in read_seed_table(name)]
+
+
+def verilator_seeds(name):
+    return [seed for seed, in_verilator in read_seed_table(name) if in_verilator]
 
 
 def plan_runs(names, args):
@@ -92,6 +117,7 @@ def plan_runs(names, args):
         folder = TB_ROOT / name
         fields = {"filelist": str(folder / "tb.f"), "top": f"tb_{name}"}
         seeds = read_seeds(name)
+        built_seeds = verilator_seeds(name)
         dut = read_words(folder / "dut")
 
         build_dir = out / name / "verilator"
@@ -100,10 +126,10 @@ def plan_runs(names, args):
         build_step = (args.verilator_build.format(**build_fields), args.build_timeout)
         build = {"done": threading.Event(), "ok": False}
         first = add_run(
-            builds, name, "verilator", seeds[0], [build_step], args.verilator_run, build_fields
+            builds, name, "verilator", built_seeds[0], [build_step], args.verilator_run, build_fields
         )
         first["builds"] = build
-        for seed in seeds[1:]:
+        for seed in built_seeds[1:]:
             run = add_run(later, name, "verilator", seed, [], args.verilator_run, build_fields)
             run["needs"] = build
         if dut:
