@@ -13,7 +13,10 @@ bind gv_rc gv_rc_chk u_rc_chk (
     .row         (row_qp.row),
     .qp          (row_qp.qp),
     .state_in    (state_in),
+    .pic_over    (pic_over),
     .state_valid (state_valid),
+    .state_ready (state_ready),
     .state_stream(state_stream),
+    .state_none  (state_none),
     .state_out   (state_out)
 );

@@ -17,8 +17,11 @@ module gv_rc_chk
     input logic             [MbYW-1:0] row,
     input logic             [ QpW-1:0] qp,
     input gv_stream_state_t            state_in,
+    input logic                        pic_over,
     input logic                        state_valid,
+    input logic                        state_ready,
     input stream_e                     state_stream,
+    input logic                        state_none,
     input gv_stream_state_t            state_out
 );
 
@@ -28,7 +31,8 @@ module gv_rc_chk
   logic                             active;
   logic                             seen;
   logic                             ended;
-  logic                             reported;
+  logic                             over;
+  logic                             owed;
   gv_pic_t                          setup;
   gv_stream_state_t                 start_state;
   int unsigned                      rows_ended;
@@ -39,6 +43,7 @@ module gv_rc_chk
   logic                             pic_fire;
   logic                             acct_own;
   logic                             answer;
+  logic                             state_fire;
   logic                             held_flat;
   gv_stream_state_t                 carried;
   gv_stream_state_t                 returned;
@@ -46,6 +51,7 @@ module gv_rc_chk
   assign pic_fire = pic_valid && pic_ready;
   assign acct_own = active && acct_valid && acct_stream == setup.stream && !pic_fire;
   assign answer = req_valid && req_ready;
+  assign state_fire = state_valid && state_ready;
   assign held_flat = !setup.cfg.rc_enable || setup.pic_type == PIC_P_SKIP;
 
   always_ff @(posedge clk) begin
@@ -53,7 +59,8 @@ module gv_rc_chk
       active <= 1'b0;
       seen <= 1'b0;
       ended <= 1'b0;
-      reported <= 1'b0;
+      over <= 1'b0;
+      owed <= 1'b0;
       rows_ended <= 0;
       wait_cycles <= 0;
       answered <= '0;
@@ -62,6 +69,7 @@ module gv_rc_chk
         active <= 1'b1;
         seen <= 1'b1;
         ended <= 1'b0;
+        over <= 1'b0;
         setup <= pic;
         start_state <= state_in;
         rows_ended <= 0;
@@ -76,11 +84,15 @@ module gv_rc_chk
         end
       end
 
-      // a report in the cycle of the next setup belongs to the picture before
+      if (pic_over) begin
+        over <= 1'b1;
+      end
+
+      // a picture is owed its report from the setup until the report is taken
       if (pic_fire) begin
-        reported <= 1'b0;
-      end else if (state_valid) begin
-        reported <= 1'b1;
+        owed <= 1'b1;
+      end else if (state_fire) begin
+        owed <= 1'b0;
       end
 
       if (answer && !pic_fire && int'(row) < MaxMbRows) begin
@@ -173,16 +185,49 @@ module gv_rc_chk
   else
     gv_chk_pkg::fail($sformatf("%m: row %0d answered %0d, before %0d", row, qp, answered_qp[row]));
 
-  // one state report per picture, after its end, carrying the other fields
+  // report held until the sequencer takes it
+  a_state_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && state_valid |-> ended && !reported && state_stream == setup.stream)
+      rst_n && state_valid && !state_ready |=> state_valid && $stable(
+      state_stream
+  ) && $stable(
+      state_none
+  ) && $stable(
+      state_out
+  ))
+  else gv_chk_pkg::fail($sformatf("%m: state report changed or dropped before it was taken"));
+
+  // one report per picture, with state after a pic_end event and without after an end that had none
+  a_state_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && state_valid |-> owed && state_stream == setup.stream &&
+      (state_none ? over && !ended : ended))
   else gv_chk_pkg::fail($sformatf("%m: state report without a picture end, or a second one"));
+
+  a_setup_after_report :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && pic_fire |-> !owed || state_fire)
+  else
+    gv_chk_pkg::fail($sformatf("%m: picture set up before the report of the one before was taken"));
+
+  a_over_once :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && pic_over |-> seen && !over)
+  else gv_chk_pkg::fail($sformatf("%m: end of picture without a picture, or twice"));
+
+  a_pic_end_before_over :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && acct_own && acct_pic_end |-> !over)
+  else gv_chk_pkg::fail($sformatf("%m: pic_end event after the sequencer ended the picture"));
+
+  c_state_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) state_valid && !state_ready && !state_none);
+
+  c_state_none :
+  cover property (@(posedge clk) disable iff (!rst_n) state_fire && state_none);
 
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && state_valid |-> returned == carried)
   else gv_chk_pkg::fail($sformatf("%m: state report changed a field rate control does not own"));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && state_valid && setup.cfg.rc_enable |->
+      rst_n && state_valid && !state_none && setup.cfg.rc_enable |->
       state_out.bucket_level <= 32'(setup.cfg.rc_bucket_size) &&
       (setup.pic_type == PIC_P || !state_out.skip_next))
   else
@@ -194,7 +239,7 @@ module gv_rc_chk
                      ));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && state_valid && !setup.cfg.rc_enable |->
+      rst_n && state_valid && !state_none && !setup.cfg.rc_enable |->
       state_out.prev_qp == setup.qp && state_out.bucket_level == start_state.bucket_level &&
       !state_out.scene_change && !state_out.skip_next)
   else gv_chk_pkg::fail($sformatf("%m: state report with rate control off changed the bucket"));

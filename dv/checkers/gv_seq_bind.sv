@@ -42,6 +42,11 @@ bind gv_seq gv_seq_chk u_seq_chk (
     .pre_state_valid   (pre_state_valid),
     .pre_state_ready   (pre_state_ready),
     .pre_state_out     (pre_state_out),
+    .rc_state_valid    (rc_state_valid),
+    .rc_state_ready    (rc_state_ready),
+    .rc_state_stream   (rc_state_stream),
+    .rc_state_none     (rc_state_none),
+    .rc_state_out      (rc_state_out),
     .ctl_wake          (ctl.wake),
     .ctl_running       (ctl.running),
     .run_phase         (state_q == SEQ_RUN)

@@ -44,6 +44,11 @@ module gv_seq_chk
     input logic                           pre_state_valid,
     input logic                           pre_state_ready,
     input gv_stream_state_t               pre_state_out,
+    input logic                           rc_state_valid,
+    input logic                           rc_state_ready,
+    input stream_e                        rc_state_stream,
+    input logic                           rc_state_none,
+    input gv_stream_state_t               rc_state_out,
     input logic                           ctl_wake,
     input logic                           ctl_running,
     input logic                           run_phase
@@ -52,6 +57,7 @@ module gv_seq_chk
   logic        job_fire;
   logic        cpl_fire;
   logic        done_fire;
+  logic        rc_fire;
   logic        pic_offered;
 
   // job held, its picture and its run, as seen at the ports
@@ -62,6 +68,8 @@ module gv_seq_chk
   logic        dbf_taken;
   logic        started;
   logic        reported;
+  logic        pre_result;
+  logic        rc_taken;
   int unsigned state_writes;
   int unsigned pic_ends;
   int unsigned close_fills;
@@ -69,6 +77,7 @@ module gv_seq_chk
   assign job_fire = job_valid && job_ready;
   assign cpl_fire = cpl_valid && cpl_ready;
   assign done_fire = done_valid && done_ready;
+  assign rc_fire = rc_state_valid && rc_state_ready;
   assign pic_offered = pic_pre_valid || pic_bsw_valid || pic_dbf_valid;
 
   always_ff @(posedge clk) begin
@@ -80,6 +89,8 @@ module gv_seq_chk
       dbf_taken <= 1'b0;
       started <= 1'b0;
       reported <= 1'b0;
+      pre_result <= 1'b0;
+      rc_taken <= 1'b0;
       state_writes <= 0;
       pic_ends <= 0;
       close_fills <= 0;
@@ -92,6 +103,8 @@ module gv_seq_chk
         dbf_taken <= 1'b0;
         started <= 1'b0;
         reported <= 1'b0;
+        pre_result <= 1'b0;
+        rc_taken <= 1'b0;
         state_writes <= 0;
         pic_ends <= 0;
         close_fills <= 0;
@@ -114,6 +127,12 @@ module gv_seq_chk
       if (done_fire) begin
         reported <= 1'b1;
       end
+      if (pre_state_valid && pre_state_ready) begin
+        pre_result <= 1'b1;
+      end
+      if (rc_fire) begin
+        rc_taken <= 1'b1;
+      end
       if (state_wr_valid) begin
         state_writes <= state_writes + 1;
       end
@@ -130,7 +149,8 @@ module gv_seq_chk
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !job_ready && !cpl_valid && !state_wr_valid &&
       !pic_pre_valid && !pic_bsw_valid && !pic_dbf_valid && !run_start && !run_stop && !flush &&
-      !done_ready && !close_req && !close_fill && !pre_pic_end && !pre_state_ready && !ctl_wake)
+      !done_ready && !close_req && !close_fill && !pre_pic_end && !pre_state_ready &&
+      !rc_state_ready && !ctl_wake)
   else gv_chk_pkg::fail($sformatf("%m"));
 
   // handshakes driven by the sequencer
@@ -189,6 +209,17 @@ module gv_seq_chk
   ))
   else gv_chk_pkg::fail($sformatf("%m"));
 
+  a_rc_state_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rc_state_valid && !rc_state_ready |=> rc_state_valid && $stable(
+      rc_state_stream
+  ) && $stable(
+      rc_state_none
+  ) && $stable(
+      rc_state_out
+  ))
+  else gv_chk_pkg::fail($sformatf("%m"));
+
   a_pre_state_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     pre_state_valid && !pre_state_ready |=> pre_state_valid && $stable(
@@ -214,7 +245,7 @@ module gv_seq_chk
 
   a_cpl_after_picture :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid && !held_job.abort |-> reported && pic_ends == 1 && close_fills <= 1 &&
+    cpl_valid && !held_job.abort |-> reported && rc_taken && pic_ends == 1 && close_fills <= 1 &&
       state_writes <= 1 && cpl.status != STATUS_ABORTED_QUEUED)
   else gv_chk_pkg::fail($sformatf("%m"));
 
@@ -288,6 +319,24 @@ module gv_seq_chk
   a_fill_before_pre_end :
   assert property (@(posedge clk) disable iff (!rst_n) close_fill |-> pic_ends == 0)
   else gv_chk_pkg::fail($sformatf("%m"));
+
+  // rate control's report of the picture, taken once and before the state write
+  a_rc_ready_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rc_state_ready |-> held && bsw_taken && !rc_taken)
+  else gv_chk_pkg::fail($sformatf("%m"));
+
+  a_rc_state_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rc_fire |-> rc_state_stream == held_job.stream)
+  else gv_chk_pkg::fail($sformatf("%m"));
+
+  a_state_after_rc :
+  assert property (@(posedge clk) disable iff (!rst_n) state_wr_valid |-> rc_taken)
+  else gv_chk_pkg::fail($sformatf("%m"));
+
+  c_rc_after_pre :
+  cover property (@(posedge clk) disable iff (!rst_n) rc_fire && pre_result);
 
   a_state_write_stream :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -9,8 +9,11 @@ module gv_rc
            gv_commit_if.dst  commit,
            gv_rowqp_if.ctl   row_qp,
     input  gv_stream_state_t state_in,
+    input  logic             pic_over,
     output logic             state_valid,
+    input  logic             state_ready,
     output stream_e          state_stream,
+    output logic             state_none,
     output gv_stream_state_t state_out
 );
 
@@ -61,6 +64,7 @@ module gv_rc
   // picture QP
   logic               pic_start;
   logic               pic_done;
+  logic               qp_done;
   logic [    QpW-1:0] pic_qp;
   logic [TargetW-1:0] target_eff;
   logic               qp_ready;
@@ -94,6 +98,10 @@ module gv_rc
       .target_eff  (target_eff)
   );
 
+  // a picture QP that is done in the cycle after the next setup belongs to the
+  // picture before
+  assign qp_done = pic_done && !pic_start;
+
   // accounting events and commits, registered at the ports; those of the
   // setup cycle belong to no picture
   logic                    event_valid;
@@ -113,6 +121,18 @@ module gv_rc
       event_valid <= acct.valid && !pic_fire;
       counted_valid <= commit.valid && !pic_fire && commit.commit.kind == COMMIT_OK &&
           !commit.commit.rec.filler;
+    end
+  end
+
+  // the sequencer's end of the picture comes after the writer's last event of it
+  logic over_q;
+  logic none_go;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      over_q <= 1'b0;
+    end else begin
+      over_q <= pic_over;
     end
   end
 
@@ -139,6 +159,9 @@ module gv_rc
   logic                 end_go;
 
   assign acct_own = active && event_valid && event_stream == stream && !pic_fire;
+
+  // a picture that the writer ended without a pic_end event has no rate state
+  assign none_go  = over_q && active && !(acct_own && event_pic_end);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -175,6 +198,9 @@ module gv_rc
             end_pending <= !qp_ready;
             end_go <= qp_ready;
           end
+        end
+        if (none_go) begin
+          active <= 1'b0;
         end
 
         // the report waits for the picture QP, which a picture closed at
@@ -259,7 +285,7 @@ module gv_rc
       .clk         (clk),
       .rst_n       (rst_n),
       .flush       (pic_fire),
-      .load        (pic_done),
+      .load        (qp_done),
       .hold        (hold),
       .pic_qp      (pic_qp),
       .qp_min      (qp_min),
@@ -287,7 +313,7 @@ module gv_rc
     end else if (pic_fire) begin
       qp_ready   <= 1'b0;
       rows_final <= '0;
-    end else if (pic_done) begin
+    end else if (qp_done) begin
       qp_ready   <= 1'b1;
       rows_final <= (mb_rows < MbRowsW'(RowLead)) ? mb_rows : MbRowsW'(RowLead);
     end else if (row_done) begin
@@ -296,7 +322,7 @@ module gv_rc
   end
 
   always_ff @(posedge clk) begin
-    if (pic_done) begin
+    if (qp_done) begin
       slot_qp[0] <= pic_qp;
       slot_qp[1] <= pic_qp;
     end else if (row_done) begin
@@ -314,6 +340,7 @@ module gv_rc
       .clk            (clk),
       .rst_n          (rst_n),
       .go             (end_go),
+      .none           (none_go),
       .rc_enable      (rc_enable),
       .pic_type       (pic_type),
       .stream         (stream),
@@ -330,7 +357,9 @@ module gv_rc
       .scene_threshold(scene_threshold),
       .state_in       (start_state),
       .state_valid    (state_valid),
+      .state_ready    (state_ready),
       .state_stream   (state_stream),
+      .state_none     (state_none),
       .state_out      (state_out)
   );
 

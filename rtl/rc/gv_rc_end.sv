@@ -5,6 +5,7 @@ module gv_rc_end
     input  logic                             clk,
     input  logic                             rst_n,
     input  logic                             go,
+    input  logic                             none,
     input  logic                             rc_enable,
     input  pic_type_e                        pic_type,
     input  stream_e                          stream,
@@ -21,7 +22,9 @@ module gv_rc_end
     input  logic             [   SceneW-1:0] scene_threshold,
     input  gv_stream_state_t                 state_in,
     output logic                             state_valid,
+    input  logic                             state_ready,
     output stream_e                          state_stream,
+    output logic                             state_none,
     output gv_stream_state_t                 state_out
 );
 
@@ -230,6 +233,7 @@ module gv_rc_end
   // returned state
   logic             report_valid;
   stream_e          report_stream;
+  logic             report_none;
   gv_stream_state_t report;
 
   always_comb begin
@@ -260,22 +264,31 @@ module gv_rc_end
     endcase
   end
 
+  // held until the sequencer takes it
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       report_valid <= 1'b0;
-    end else begin
-      report_valid <= valid[Stages-1];
+    end else if (valid[Stages-1] || none) begin
+      report_valid <= 1'b1;
+    end else if (state_ready) begin
+      report_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid[Stages-1]) begin
       report_stream <= stream_q;
+      report_none <= 1'b0;
       state_out <= report;
+    end else if (none) begin
+      report_stream <= stream;
+      report_none <= 1'b1;
+      state_out <= state_in;
     end
   end
 
   assign state_valid  = rst_n && report_valid;
   assign state_stream = report_stream;
+  assign state_none   = report_none;
 
 endmodule

@@ -39,7 +39,13 @@ module gv_seq
     input  logic                           pre_wake,
     input  stream_e                        pre_wake_stream,
     input  logic                           rc_state_valid,
+    output logic                           rc_state_ready,
+    // rate control reports only the picture that the writer took, so its
+    // stream is checked by the bound checker and not used here
+    // verilator lint_off UNUSEDSIGNAL
     input  stream_e                        rc_state_stream,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                           rc_state_none,
     // verilator lint_off UNUSEDSIGNAL
     input  gv_stream_state_t               rc_state_out,
     // verilator lint_on UNUSEDSIGNAL
@@ -138,6 +144,7 @@ module gv_seq
   logic                             rd_err_q;
   logic                             wr_err_q;
   logic                             rc_seen_q;
+  logic                             rc_none_q;
   logic             [     SadW-1:0] pre_floor_q;
   logic             [         31:0] pre_sad_sum_q;
   logic                             pic_wake_q;
@@ -213,10 +220,12 @@ module gv_seq
   // results stop counting once the completion is decided, so the state and the entry agree
   assign collect = held_q && (state_q != SEQ_WRITE) && (state_q != SEQ_CPL) &&
       !(state_q == SEQ_DRAIN && drained);
-  assign rc_take = collect && rc_armed_q && rc_state_valid && (rc_state_stream == job_q.stream);
+  // rate control reports once for every picture that the writer took
+  assign rc_state_ready = rst_n && rc_armed_q && !rc_seen_q;
+  assign rc_take = rc_state_valid && rc_state_ready;
 
   // every unit has left the picture
-  assign drained = pre_taken_q && dbf_done_q && pipe_idle && rdma_idle && wdma_idle;
+  assign drained = pre_taken_q && rc_seen_q && dbf_done_q && pipe_idle && rdma_idle && wdma_idle;
 
   // sequencing
   always_ff @(posedge clk) begin
@@ -550,6 +559,7 @@ module gv_seq
       pic_wake_q <= pre_pic_wake;
     end
     if (rc_take) begin
+      rc_none_q <= rc_state_none;
       rc_prev_qp_q <= rc_state_out.prev_qp;
       rc_prev_bytes_q <= rc_state_out.prev_bytes;
       rc_bucket_q <= rc_state_out.bucket_level;
@@ -594,7 +604,7 @@ module gv_seq
     end
     next_state.noise_floor  = pre_floor_q;
     next_state.prev_sad_sum = pre_sad_sum_q;
-    if (rc_seen_q) begin
+    if (!rc_none_q) begin
       next_state.prev_qp = rc_prev_qp_q;
       next_state.prev_bytes = rc_prev_bytes_q;
       next_state.bucket_level = rc_bucket_q;

@@ -211,7 +211,9 @@ module gv_venc_top
   stream_e                        pre_wake_stream;
   logic                           pre_idle;
   logic                           rc_state_valid;
+  logic                           rc_state_ready;
   stream_e                        rc_state_stream;
+  logic                           rc_state_none;
   gv_stream_state_t               rc_state_out;
   gv_stream_state_t               rc_state_in;
 
@@ -372,7 +374,9 @@ module gv_venc_top
       .pre_wake          (pre_wake),
       .pre_wake_stream   (pre_wake_stream),
       .rc_state_valid    (rc_state_valid),
+      .rc_state_ready    (rc_state_ready),
       .rc_state_stream   (rc_state_stream),
+      .rc_state_none     (rc_state_none),
       .rc_state_out      (rc_state_out),
       .rc_state_in       (rc_state_in),
       .dbf_pic_done      (dbf_pic_done),
@@ -395,8 +399,11 @@ module gv_venc_top
       .commit      (commit),
       .row_qp      (row_qp),
       .state_in    (rc_state_in),
+      .pic_over    (pre_pic_end),
       .state_valid (rc_state_valid),
+      .state_ready (rc_state_ready),
       .state_stream(rc_state_stream),
+      .state_none  (rc_state_none),
       .state_out   (rc_state_out)
   );
 

@@ -23,6 +23,8 @@ module tb_rc;
   localparam int unsigned QpReadyCycles = 22;
   localparam int unsigned RowReadyCycles = 12;
   localparam int unsigned StateCycles = 10;
+  localparam int unsigned NoneCycles = 2;
+  localparam int unsigned MaxOverWait = 40;
 
   // ways a picture ends
   typedef enum int {
@@ -35,8 +37,11 @@ module tb_rc;
   logic             clk = 1'b0;
   logic             rst_n = 1'b0;
   gv_stream_state_t state_in;
+  logic             pic_over = 1'b0;
   logic             state_valid;
+  logic             state_ready = 1'b0;
   stream_e          state_stream;
+  logic             state_none;
   gv_stream_state_t state_out;
 
   gv_pic_if pic_if ();
@@ -52,8 +57,11 @@ module tb_rc;
       .commit      (commit_if),
       .row_qp      (rowqp_if),
       .state_in    (state_in),
+      .pic_over    (pic_over),
       .state_valid (state_valid),
+      .state_ready (state_ready),
       .state_stream(state_stream),
+      .state_none  (state_none),
       .state_out   (state_out)
   );
 
@@ -102,6 +110,16 @@ module tb_rc;
   int unsigned state_cycle = 0;
   stream_e expected_stream;
   gv_stream_state_t expected_state;
+  logic expected_none = 1'b0;
+  logic state_mismatch = 1'b0;
+
+  // the sequencer's end of the picture, and its acceptance of the report
+  logic over_due = 1'b0;
+  logic over_sent = 1'b0;
+  int unsigned over_wait = 0;
+  int unsigned ready_hold = 0;
+  int unsigned held_reports = 0;
+  int unsigned none_reports = 0;
 
   // requesting stage
   int unsigned rows_answered = 0;
@@ -276,9 +294,10 @@ module tb_rc;
     $display(
         "tb_rc: %0d row requests (%0d wait cycles, %0d repeated, %0d early), %0d foreign events",
         requests, request_waits, repeats, early_requests, foreign_events);
-    $display("tb_rc: %0d values aimed at a boundary", aimed);
+    $display("tb_rc: %0d values aimed at a boundary, %0d reports without state, %0d cycles held",
+             aimed, none_reports, held_reports);
     if (rc_pictures == 0 || skip_pictures == 0 || early_pictures == 0 || scene_reports == 0 ||
-        row_changes == 0) begin
+        row_changes == 0 || none_reports == 0 || held_reports == 0) begin
       report("a rule was never exercised");
     end
     if (errors == 0) begin
@@ -494,7 +513,11 @@ module tb_rc;
     expected_state.scene_change = gv_rc_ref_result(ResSceneChange) != 0;
     expected_state.skip_next = gv_rc_ref_result(ResSkipNext) != 0;
     expected_stream = picture.stream;
+    expected_none = 1'b0;
     expect_state = 1'b1;
+    state_mismatch = 1'b0;
+    over_due = 1'b1;
+    over_wait = pick(0, MaxOverWait);
     state_cycle = ((cycle - 1 >= handshake_cycle + QpReadyCycles - 1) ? cycle - 1 :
                    handshake_cycle + QpReadyCycles - 1) + StateCycles;
     if (verbose) begin
@@ -521,6 +544,8 @@ module tb_rc;
     if (!rst_n) begin
       model_active = 1'b0;
       expect_state = 1'b0;
+      over_due = 1'b0;
+      over_sent = 1'b0;
       setup_pending = 1'b0;
       all_sent = 1'b1;
       rows_answered = 0;
@@ -551,7 +576,10 @@ module tb_rc;
       header_pending = 1'b1;
       model_start();
       stale_picture = picture_end == END_NONE;
-      picture_seen  = 1'b1;
+      picture_seen = 1'b1;
+      over_sent = 1'b0;
+      over_due = picture_end == END_NONE;
+      over_wait = pick(0, MaxOverWait);
     end else if (model_active) begin
       if (commit_if.valid) begin
         gv_rc_ref_commit(int'(commit_if.commit.kind), int'(commit_if.commit.rec.filler),
@@ -592,18 +620,25 @@ module tb_rc;
     end
   endtask
 
-  // rate state returned at picture end
+  // rate state returned at picture end, held until taken
   task automatic check_state();
     logic due;
-    due = expect_state && cycle == state_cycle;
+    due = expect_state && cycle >= state_cycle;
     if (state_valid !== due) begin
       report($sformatf(
              "state_valid %b, expected %b (due at cycle %0d)", state_valid, due, state_cycle));
-    end else if (due) begin
-      if (state_stream !== expected_stream) begin
-        report($sformatf("state for stream %0d, expected %0d", state_stream, expected_stream));
+    end else if (due && !state_mismatch) begin
+      if (state_stream !== expected_stream || state_none !== expected_none) begin
+        report($sformatf(
+               "state for stream %0d none %b, expected %0d %b",
+               state_stream,
+               state_none,
+               expected_stream,
+               expected_none
+               ));
+        state_mismatch = 1'b1;
       end
-      if (state_out !== expected_state) begin
+      if (!expected_none && state_out !== expected_state) begin
         report($sformatf(
                "state prev_qp %0d prev_bytes %0d level %0d scene %b skip %b, expected %0d %0d %0d %b %b",
                state_out.prev_qp,
@@ -617,10 +652,51 @@ module tb_rc;
                expected_state.scene_change,
                expected_state.skip_next
                ));
+        state_mismatch = 1'b1;
       end
+    end
+
+    // the sequencer now and then holds the report off for a while
+    if (ready_hold > 0) begin
+      ready_hold--;
+      state_ready = 1'b0;
+    end else if (due && cycle == state_cycle && chance(10)) begin
+      ready_hold  = pick(1, 60);
+      state_ready = 1'b0;
+    end else begin
+      state_ready = chance(60);
+    end
+    if (due && cycle > state_cycle && !state_ready && ready_hold == 0) held_reports++;
+
+    if (due && state_ready) begin
       pictures_done++;
-      write_back();
+      if (expected_none) begin
+        none_reports++;
+      end else begin
+        write_back();
+      end
       expect_state = 1'b0;
+    end
+  endtask
+
+  // the sequencer ends the picture after the writer's last event of it
+  task automatic drive_over();
+    pic_over = 1'b0;
+    if (!over_due) return;
+    if (over_wait > 0) begin
+      over_wait--;
+      return;
+    end
+    pic_over  = 1'b1;
+    over_due  = 1'b0;
+    over_sent = 1'b1;
+    if (picture_end == END_NONE) begin
+      model_active = 1'b0;
+      expected_stream = picture.stream;
+      expected_none = 1'b1;
+      expect_state = 1'b1;
+      state_mismatch = 1'b0;
+      state_cycle = cycle + NoneCycles;
     end
   endtask
 
@@ -630,18 +706,18 @@ module tb_rc;
     acct_if.valid = 1'b0;
     commit_if.valid = 1'b0;
     rowqp_if.req_valid = 1'b0;
+    pic_over = 1'b0;
     state_in = ~context_state[picture.stream];
   endtask
 
   task automatic drive_setup();
     if (setup_pending) begin
       pic_if.ready = chance(60);
-    end else if ((!model_active || picture_end == END_NONE && cycle > handshake_cycle + 30) &&
-                 !expect_state && !rowqp_if.req_valid && pictures_started < NumPictures) begin
+    end else if (!model_active && (over_sent || !picture_seen) && !over_due && !expect_state &&
+                 !rowqp_if.req_valid && pictures_started < NumPictures) begin
       if (setup_gap > 0) begin
         setup_gap--;
       end else begin
-        model_active = 1'b0;
         new_picture();
         setup_gap = pick(0, MaxSetupGap);
         setup_pending = 1'b1;
@@ -882,6 +958,7 @@ module tb_rc;
     drive_setup();
     drive_stage();
     drive_accounting();
+    drive_over();
 
     // reset with the picture in flight and its traffic still driven
     if (reset_now) begin
@@ -972,8 +1049,8 @@ module tb_rc;
       cycle++;
       model_edge();
       check_state();
-      if (pictures_started >= NumPictures && (!model_active || picture_end == END_NONE) && !setup_pending && !expect_state &&
-          reset_hold == 0 && rst_n) begin
+      if (pictures_started >= NumPictures && !model_active && !setup_pending && !expect_state &&
+          !over_due && reset_hold == 0 && rst_n) begin
         finish_test();
       end
       drive_cycle();

@@ -11,6 +11,7 @@ module tb_seq;
   localparam int unsigned MaxTail = 30;
   localparam int unsigned CapPercent = 4;
   localparam int unsigned PcmPercent = 3;
+  localparam int unsigned LatePercent = 15;
 
   typedef enum int unsigned {
     SC_NORMAL,
@@ -97,7 +98,9 @@ module tb_seq;
   logic                           pre_wake;
   stream_e                        pre_wake_stream;
   logic                           rc_state_valid;
+  logic                           rc_state_ready;
   stream_e                        rc_state_stream;
+  logic                           rc_state_none;
   gv_stream_state_t               rc_state_out;
   gv_stream_state_t               rc_state_in;
   logic                           dbf_pic_done;
@@ -144,7 +147,9 @@ module tb_seq;
       .pre_wake          (pre_wake),
       .pre_wake_stream   (pre_wake_stream),
       .rc_state_valid    (rc_state_valid),
+      .rc_state_ready    (rc_state_ready),
       .rc_state_stream   (rc_state_stream),
+      .rc_state_none     (rc_state_none),
       .rc_state_out      (rc_state_out),
       .rc_state_in       (rc_state_in),
       .dbf_pic_done      (dbf_pic_done),
@@ -194,6 +199,7 @@ module tb_seq;
   logic                           s_close_fill;
   logic                           s_pre_pic_end;
   logic                           s_pre_state_ready;
+  logic                           s_rc_state_ready;
   logic                           s_running;
   logic                           s_busy;
   logic             [ JobIdW-1:0] s_running_job_id;
@@ -239,7 +245,7 @@ module tb_seq;
   logic             [MbAddrW-1:0] h_done_committed;
   logic                           h_done_idr_next;
   logic                           h_rc_reported;
-  logic                           s_rc_armed;
+  logic                           h_rc_none;
   gv_stream_state_t               h_rc_report;
   logic                           h_pre_result;
   logic             [   SadW-1:0] h_pre_floor;
@@ -269,8 +275,6 @@ module tb_seq;
   gv_pic_t                        w_pic;
   gv_stream_state_t               w_rc_base;
   int unsigned                    w_wait = 0;
-  int unsigned                    w_rc_wait = 0;
-  logic                           w_rc_due = 1'b0;
   logic                           w_abort = 1'b0;
   logic                           w_mb_busy = 1'b0;
   int unsigned                    w_mb_latency = 4;
@@ -294,6 +298,18 @@ module tb_seq;
   logic             [ EpochW-1:0] restart_old_epoch = '0;
   logic                           restart_flushed = 1'b0;
   logic             [ EpochW-1:0] model_epoch = '0;
+
+  // rate control stand-in: a report for every picture the writer took, with
+  // state after a pic_end event and without it after an end that had none
+  logic                           r_open = 1'b0;
+  logic                           r_ended = 1'b0;
+  logic                           r_due = 1'b0;
+  int unsigned                    r_wait = 0;
+  logic                           r_valid = 1'b0;
+  logic                           r_none = 1'b0;
+  gv_stream_state_t               r_out;
+  int unsigned                    late_reports = 0;
+  int unsigned                    none_reports = 0;
 
   // pre-analysis and deblocking stand-ins
   pre_e                           p_state = P_IDLE;
@@ -455,7 +471,7 @@ module tb_seq;
     end
     next.noise_floor  = h_pre_floor;
     next.prev_sad_sum = h_pre_sad;
-    if (h_rc_reported) begin
+    if (!h_rc_none) begin
       next.prev_qp = h_rc_report.prev_qp;
       next.prev_bytes = h_rc_report.prev_bytes;
       next.bucket_level = h_rc_report.bucket_level;
@@ -513,7 +529,11 @@ module tb_seq;
     $display(
         "tb_seq: %0d window read errors in P pictures and %0d in IDR pictures, %0d fillers committed",
         ref_errors_p, ref_errors_idr, read_fillers);
+    $display("tb_seq: %0d rate reports after every other unit was done, %0d without state",
+             late_reports, none_reports);
     if (ref_errors_p == 0) report("no window read error in a P picture");
+    if (late_reports == 0) report("no rate report came after the other units were done");
+    if (none_reports == 0) report("no rate report without state");
     for (int s = 0; s < 16; s++) begin
       if (status_count[s] != 0) begin
         $display("tb_seq: status %0d: %0d completions", s, status_count[s]);
@@ -593,7 +613,9 @@ module tb_seq;
     w_state = W_IDLE;
     w_abort = 1'b0;
     w_mb_busy = 1'b0;
-    w_rc_due = 1'b0;
+    r_open = 1'b0;
+    r_due = 1'b0;
+    r_valid = 1'b0;
     pipe_active = 1'b0;
     restart_due = 1'b0;
     model_epoch = '0;
@@ -608,8 +630,6 @@ module tb_seq;
   endtask
 
   task automatic sample ();
-    // rate state counts only once the writer took the picture in an earlier cycle
-    s_rc_armed = held && h_bsw_taken_pic;
     s_job_ready = job_if.ready;
     s_cpl_valid = cpl_if.valid;
     s_cpl = cpl_if.cpl;
@@ -640,6 +660,7 @@ module tb_seq;
     s_close_fill = recq_close_fill;
     s_pre_pic_end = pre_pic_end;
     s_pre_state_ready = pre_state_ready;
+    s_rc_state_ready = rc_state_ready;
     s_running = ctl_if.running;
     s_busy = ctl_if.busy;
     s_running_job_id = ctl_if.running_job_id;
@@ -650,7 +671,7 @@ module tb_seq;
     if (!rst_n && (s_job_ready || s_cpl_valid || s_state_wr || s_pic_pre_valid ||
                    s_pic_bsw_valid || s_pic_dbf_valid || s_run_start || s_run_stop || s_flush ||
                    s_done_ready || s_close_req || s_close_fill || s_pre_pic_end ||
-                   s_pre_state_ready || s_running || s_wake)) begin
+                   s_pre_state_ready || s_rc_state_ready || s_running || s_wake)) begin
       report("an output is active while rst_n is low");
     end
   endtask
@@ -663,6 +684,7 @@ module tb_seq;
     logic cpl_fire;
     logic done_fire;
     logic pre_fire;
+    logic rc_fire;
     logic held_before;
     edge_no = cycle - 1;
     if (!rst_n) return;
@@ -672,6 +694,12 @@ module tb_seq;
     cpl_fire = s_cpl_valid && cpl_if.ready;
     done_fire = done_if.valid && s_done_ready;
     pre_fire = pre_state_valid && s_pre_state_ready;
+    rc_fire = rc_state_valid && s_rc_state_ready;
+
+    // the rate report is accepted from the cycle after the writer took the picture
+    if (s_rc_state_ready !== (held && h_bsw_taken_pic && !h_rc_reported)) begin
+      report($sformatf("rc_state_ready %b outside or inside its window", s_rc_state_ready));
+    end
 
     if (first_after_reset) begin
       first_after_reset = 1'b0;
@@ -711,6 +739,7 @@ module tb_seq;
       h_started = 1'b0;
       h_done = 1'b0;
       h_rc_reported = 1'b0;
+      h_rc_none = 1'b0;
       h_pre_result = 1'b0;
       h_rd_err = 1'b0;
       h_ref_err = 1'b0;
@@ -794,8 +823,10 @@ module tb_seq;
       w_slice_open = 1'b0;
       w_committed = 0;
       w_slices = 0;
-      w_rc_due = 1'b0;
       next_mb = 0;
+      r_open = 1'b1;
+      r_ended = 1'b0;
+      r_due = 1'b0;
       restart_due = 1'b0;
     end
     if (s_pic_dbf_valid && pic_dbf_if.ready) begin
@@ -912,6 +943,11 @@ module tb_seq;
       if (h_done && h_done_committed != h_total && !h_close_fill)
         report("pre_pic_end before the fill");
       h_pic_ends++;
+      if (r_open && !r_ended) begin
+        r_due  = 1'b1;
+        r_none = 1'b1;
+        r_wait = chance(LatePercent) ? pick(60, 250) : pick(1, 3);
+      end
       if (p_state == P_BUSY) begin
         p_state = P_END;
         p_wait  = pick(6, 80);
@@ -932,9 +968,14 @@ module tb_seq;
       h_dbf_done = 1'b1;
       if (dbf_pic_err) h_wr_err = 1'b1;
     end
-    if (rc_state_valid && rc_state_stream == hj.job.stream && s_rc_armed && held) begin
+    if (rc_fire) begin
       h_rc_reported = 1'b1;
-      h_rc_report   = rc_state_out;
+      h_rc_none = rc_state_none;
+      h_rc_report = rc_state_out;
+      r_valid = 1'b0;
+      r_open = 1'b0;
+      if (h_pre_result && h_dbf_done) late_reports++;
+      if (rc_state_none) none_reports++;
     end
 
     // commits seen by deblocking
@@ -949,6 +990,7 @@ module tb_seq;
         report("stream state written for a job that keeps its state");
       end else begin
         if (!h_drained) report("stream state written before every unit was idle");
+        if (!h_rc_reported) report("stream state written before the rate report was taken");
         expected = model_state();
         if (s_state_wr_stream !== hj.job.stream) report("state written to the wrong stream");
         if (s_state_wr_data !== expected) begin
@@ -1106,11 +1148,15 @@ module tb_seq;
 
   // ---------------------------------------------------------------------------------------------
   // writer and pipeline
-  task automatic close_picture(input status_e status, input logic report_rate);
+  task automatic close_picture(input status_e status, input logic pic_end);
     w_status = status;
-    w_rc_due = report_rate;
-    w_rc_wait = pick(0, 3);
-    w_wait = w_rc_wait + pick(1, 25);
+    w_wait   = pick(1, 25);
+    if (pic_end) begin
+      r_ended = 1'b1;
+      r_due   = 1'b1;
+      r_none  = 1'b0;
+      r_wait  = chance(LatePercent) ? pick(60, 250) : pick(0, 12);
+    end
     w_mb_busy = 1'b0;
     w_state = W_CLOSING;
     w_ring_start = $urandom;
@@ -1199,11 +1245,8 @@ module tb_seq;
   endtask
 
   task automatic drive_writer();
-    commit_if.valid = 1'b0;
+    commit_if.valid  = 1'b0;
     commit_if.commit = random_commit();
-    rc_state_valid = 1'b0;
-    rc_state_stream = stream_e'($urandom % NumStreams);
-    rc_state_out = random_state();
     pic_bsw_if.ready = 1'b0;
 
     case (w_state)
@@ -1240,24 +1283,6 @@ module tb_seq;
       end
 
       W_CLOSING: begin
-        if (w_rc_due) begin
-          if (w_rc_wait > 0) begin
-            w_rc_wait--;
-          end else begin
-            // rate control returns its own fields, and anything in the others
-            rc_state_valid = 1'b1;
-            rc_state_stream = w_pic.stream;
-            rc_state_out = random_state();
-            rc_state_out.prev_qp = w_pic.qp;
-            rc_state_out.prev_bytes = w_bytes;
-            if (chance(50)) begin
-              rc_state_out.bucket_level = w_rc_base.bucket_level;
-              rc_state_out.scene_change = w_rc_base.scene_change;
-              rc_state_out.skip_next = chance(25);
-            end
-            w_rc_due = 1'b0;
-          end
-        end
         if (w_wait > 0) w_wait--;
         else w_state = W_DONE;
       end
@@ -1265,11 +1290,7 @@ module tb_seq;
       default: ;
     endcase
 
-    // reports of the other stream's controller pass by
-    if (!rc_state_valid && chance(1)) begin
-      rc_state_valid  = 1'b1;
-      rc_state_stream = stream_e'(~w_pic.stream);
-    end
+    drive_rate();
 
     done_if.valid = w_state == W_DONE;
     if (w_state == W_DONE) begin
@@ -1294,6 +1315,39 @@ module tb_seq;
       done_if.fillers = MbAddrW'($urandom);
       done_if.committed_mbs = MbAddrW'($urandom);
       done_if.idr_next = chance(50);
+    end
+  endtask
+
+  // rate control returns its own fields, and anything in the others, and
+  // holds the report until it is taken
+  task automatic drive_rate();
+    if (r_due) begin
+      if (r_wait > 0) begin
+        r_wait--;
+      end else begin
+        r_due   = 1'b0;
+        r_valid = 1'b1;
+        r_out   = random_state();
+        if (!r_none) begin
+          r_out.prev_qp = w_pic.qp;
+          r_out.prev_bytes = $urandom;
+          if (chance(50)) begin
+            r_out.bucket_level = w_rc_base.bucket_level;
+            r_out.scene_change = w_rc_base.scene_change;
+            r_out.skip_next = chance(25);
+          end
+        end
+      end
+    end
+    rc_state_valid = r_valid;
+    if (r_valid) begin
+      rc_state_stream = w_pic.stream;
+      rc_state_none = r_none;
+      rc_state_out = r_out;
+    end else begin
+      rc_state_stream = stream_e'($urandom % NumStreams);
+      rc_state_none = chance(50);
+      rc_state_out = random_state();
     end
   endtask
 
@@ -1459,6 +1513,7 @@ module tb_seq;
     ctl_if.abort_job_id = '0;
     commit_if.commit = '0;
     rc_state_stream = STREAM_MAIN;
+    rc_state_none = 1'b0;
     rc_state_out = '0;
     pre_state_out = '0;
     pre_pic_wake = 1'b0;
