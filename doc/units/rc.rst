@@ -279,9 +279,16 @@ Ports
    * - ``state_in``
      - input ``gv_stream_state_t``
      - Rate state of the picture's stream, sampled at the setup handshake
-   * - ``state_valid``, ``state_stream``, ``state_out``
-     - output
-     - Returned rate state, valid for one cycle
+   * - ``pic_over``
+     - input
+     - One-cycle pulse of the sequencer, the picture has no further event
+       (its ``pre_pic_end``)
+   * - ``state_valid``, ``state_ready``, ``state_stream``, ``state_none``,
+       ``state_out``
+     - handshake
+     - Report of the picture, held until ``state_ready``. ``state_none`` is
+       set when the picture had no ``pic_end`` event, and ``state_out`` then
+       repeats ``state_in``
 
 Timing
 ------
@@ -301,9 +308,11 @@ port.
      - 22 cycles after the setup handshake
    * - QP of row ``r + 2``
      - 12 cycles after the accounting event that ends row ``r``
-   * - Returned state
+   * - Report with state
      - ``state_valid`` 10 cycles after the ``pic_end`` event, or 31 cycles
        after the setup handshake when that is later
+   * - Report without state
+     - ``state_valid`` 2 cycles after ``pic_over``
 
 The picture QP is found by walking both lists of the step table, one raise
 and one lower factor per cycle, through two multipliers. Row ``r + 2`` is set
@@ -327,12 +336,15 @@ count is registered whole before the row multipliers. The bucket level less
 the target and the product of the bucket size and the high mark depend only
 on the setup, so they are formed while the picture is coded.
 
-The next setup handshake must come after the state report of the picture
-before, or in the cycle of that report, and the sequencer must take the
-report before it writes the stream state back. Both hold because the
-sequencer writes the state after the writer's picture end report and the
-pre-analysis results, which follow the ``pic_end`` event by more than 10
-cycles, and takes the next job only after that.
+Every picture set up gets one report, which is held with its stream and
+data until ``state_ready``. The next setup handshake must not come before the
+cycle in which that report is taken. The sequencer waits for the report
+before it writes the stream state back, and takes the next job only after
+that. ``pic_over`` must come after the picture's ``pic_end`` event or in its
+cycle, and it is then ignored. The writer's ``pic_end`` event comes before
+its picture end report, and the sequencer pulses ``pre_pic_end`` at least
+four cycles after taking that report. A setup handshake abandons the picture
+QP of the picture before when it is not yet known.
 
 Row QP
 ------
@@ -417,21 +429,28 @@ The bound checker ``gv_rc_chk`` holds these properties.
        row above by at most ``qp_row_step``, or not at all in a skip-only
        picture or with rate control off. A row answered twice has one QP
    * - State report
-     - At most one report per picture, only after its ``pic_end`` event and
-       for its stream, with every field that rate control does not own
-       unchanged, the level within the bucket, ``skip_next`` only after a P
-       picture, and with rate control off the bucket unchanged and both flags
-       clear
+     - One report per picture set up, for its stream and held until taken,
+       with state only after its ``pic_end`` event and without state only
+       after a ``pic_over`` that had none. Every field that rate control does
+       not own is unchanged, the level lies within the bucket, ``skip_next``
+       follows only a P picture, and with rate control off the bucket is
+       unchanged and both flags are clear
+   * - Picture end order
+     - No setup handshake while a report is owed, one ``pic_over`` per
+       picture, and no ``pic_end`` event after it
 
 The testbench ``tb_rc`` checks every row QP, every readiness cycle and every
 returned state against the C reference of the rules above, called through
-DPI, and it keeps the stream contexts as the sequencer does. Each seed runs
+DPI, and it keeps the stream contexts as the sequencer does. It pulses
+``pic_over`` up to 40 cycles after each picture end, drives ``state_ready``
+at random and now and then holds it low for up to 60 cycles, and checks that
+the report rises in the cycle given above and stays until it is taken. Each seed runs
 300 pictures of both streams. The first 60 sweep both sides of every factor
 of the two picture QP tables from a state that takes the step. The rest have
 random sizes, limits, targets, buckets, high marks and thresholds, rate
 control on and off, IDR, P and skip-only pictures, illumination steps, and
 pictures that end complete, early, at once before the picture QP is known,
-or never. MB sizes follow the row QP (halving every 6 QP), and a third of
+or without a ``pic_end`` event. MB sizes follow the row QP (halving every 6 QP), and a third of
 the row ends, picture ends and last SADs are set next to a boundary of the
 row table, the high mark or the scene threshold. Requests for a row come up
 to two rows ahead of the lag where the picture completes, and are repeated

@@ -8,9 +8,9 @@ bitstream writer and the deblocking filter, and starts the MB pipeline at
 MB 0. While the picture runs it restarts the pipeline after every replay that
 the writer reports, stops it when the picture is closed early, and manages the
 flush epoch that every MB record carries. When the writer reports the end of
-the picture, the sequencer collects the results of pre-analysis and rate
-control, waits until every unit has left the picture, writes the stream state
-back and pushes the completion entry.
+the picture, the sequencer takes the results of pre-analysis and the report of
+rate control, waits until every unit has left the picture, writes the stream
+state back and pushes the completion entry.
 
 The rules for the picture setup and the state write-back are those of the
 section Picture setup of the document Picture and macroblock rules. This
@@ -89,7 +89,8 @@ Ports
        deblocking filter as filler records
    * - ``pre_pic_end``
      - output
-     - One-cycle pulse, the picture has no further commit
+     - One-cycle pulse, the picture has no further commit. Rate control
+       takes it as the end of the picture (``pic_over``)
    * - ``pre_state_valid``, ``pre_state_ready``, ``pre_state_out``
      - handshake
      - End-of-picture results of pre-analysis
@@ -102,9 +103,11 @@ Ports
    * - ``pre_wake``, ``pre_wake_stream``
      - input
      - Wake event of pre-analysis
-   * - ``rc_state_valid``, ``rc_state_stream``, ``rc_state_out``
-     - input
-     - Rate state at the picture end, one cycle
+   * - ``rc_state_valid``, ``rc_state_ready``, ``rc_state_stream``,
+       ``rc_state_none``, ``rc_state_out``
+     - handshake
+     - Report of rate control at the picture end. ``rc_state_none`` is set
+       when the report carries no rate state
    * - ``dbf_pic_done``, ``dbf_pic_err``
      - input
      - The deblocking filter finished the picture, with a write error
@@ -206,12 +209,17 @@ consecutive cycles starting two cycles after the report handshake:
 
 For a complete picture only ``pre_pic_end`` is pulsed, in the same cycle as
 step 4. ``pre_state_ready`` is then high until the handshake with
-pre-analysis. The rate state is taken whenever ``rc_state_valid`` is seen
-with the picture's stream after the writer took the picture.
+pre-analysis.
 
-The sequencer waits until it has taken the pre-analysis results, has seen
-``dbf_pic_done`` since the picture setup, and finds ``pipe_idle``,
-``rdma_idle`` and ``wdma_idle`` high in the same cycle. It writes the stream
+Rate control reports once for every picture that the writer took.
+``rc_state_ready`` is high from the cycle after the writer's setup handshake
+until the report is taken, so a report that arrives while the picture still
+runs is taken at once, and one that arrives after every other unit has
+finished is waited for. There is no time-out.
+
+The sequencer waits until it has taken the pre-analysis results and the rate
+report, has seen ``dbf_pic_done`` since the picture setup, and finds
+``pipe_idle``, ``rdma_idle`` and ``wdma_idle`` high in the same cycle. It writes the stream
 state in the next cycle (unless the report has ``STATUS_RING_NO_ROOM``) and
 raises ``cpl.valid`` in the cycle after that.
 
@@ -244,8 +252,9 @@ replaced.
      - From ``pre_state_out``
    * - ``prev_qp``, ``prev_bytes``, ``bucket_level``, ``scene_change``,
        ``skip_next``
-     - From ``rc_state_out``. When rate control reported nothing for the
-       picture (a ring error in mid-picture), ``prev_qp`` is the picture QP,
+     - From ``rc_state_out``. When the report has ``rc_state_none`` set
+       (the writer ended the picture without a ``pic_end`` event, after a
+       ring error in mid-picture), ``prev_qp`` is the job's QP,
        ``prev_bytes`` is ``done.bytes`` and the other three are unchanged
 
 A write error counts when ``wr_err_valid`` reports a client other than the
@@ -289,7 +298,7 @@ the epoch and every pulse. Every valid and ready output (``job.ready``,
 ``cpl.valid``, the three picture ``valid`` outputs, ``done.ready``,
 ``pre_state_ready``, ``state.wr_valid``) and every pulse (``run_start``,
 ``run_stop``, ``flush.flush``, ``close_req``, ``recq_close_fill``,
-``pre_pic_end``, ``ctl.wake``) is gated with ``rst_n``, so it is low from the
+``pre_pic_end``, ``rc_state_ready``, ``ctl.wake``) is gated with ``rst_n``, so it is low from the
 first cycle of reset. ``ctl.busy`` and ``ctl.running`` are gated the same way.
 A job offered in the first cycle after reset is taken in that cycle when
 ``ctl.enable`` is set. The job, state and picture registers are not reset,
@@ -334,8 +343,8 @@ The bound checker ``gv_seq_chk`` holds these properties.
    * - Handshakes
      - The three picture ports, with ``pre_state_in`` and ``rc_state_in``,
        and the completion are held stable until ``ready``. The job offer,
-       the writer's report and the pre-analysis results are checked the same
-       way on the input side
+       the writer's report, the pre-analysis results and the rate report are
+       checked the same way on the input side
    * - One job at a time
      - A job is taken only with none held, ``ctl.running`` equals the job
        held, and every completion names the job held
@@ -346,6 +355,10 @@ The bound checker ``gv_seq_chk`` holds these properties.
      - A completion of a picture follows the report, one ``pre_pic_end``, at
        most one fill and at most one state write, which come only after the
        report
+   * - Rate report
+     - ``rc_state_ready`` is high only after the writer took the picture and
+       until the report is taken, the report names the job's stream, and the
+       state is written only after it
    * - Setup
      - Pictures are offered only before the run and taken once per port
    * - Run start
@@ -360,15 +373,18 @@ The bound checker ``gv_seq_chk`` holds these properties.
    * - Epoch
      - The epoch increments exactly with each flush
 
-The unit does not wait for rate control's state of a picture. The state
-arrives before the stream state is written only because of the latencies of
-the two units, so ``gv_venc_chk``, bound to ``gv_venc_top`` in the top-level
-testbench, asserts that every state write of a picture that reached the
-writer finds the rate control state taken (``a_rc_state_in_time``).
+The checker ``gv_venc_chk``, bound to ``gv_venc_top`` in the top-level
+testbench, asserts the same order in the whole design: every state write of a
+picture that reached the writer finds rate control's report taken
+(``a_rc_state_in_time``). The cover ``c_rc_after_pre`` is reached when a rate
+report is taken after the pre-analysis results.
 
 The testbench ``tb_seq`` surrounds the unit with models of the register file,
 the writer and pipeline, pre-analysis, rate control, the deblocking filter and
-the DMA idles and errors, with random latencies on every handshake. The
+the DMA idles and errors, with random latencies on every handshake. The rate
+control model reports with state after a picture end with a ``pic_end`` event
+and without state at ``pre_pic_end`` otherwise, and delays 15% of its reports
+by 60 to 250 cycles, past the pre-analysis results and the deblocking filter. The
 pipeline model commits MBs in order from each ``run_start`` and replays random
 MBs for the cap and the I_PCM fallback. Expected pictures, stream states and
 completions come from a model of the picture setup rules and of this
@@ -414,3 +430,10 @@ damaged references), and one picture of the largest size.
        cycle after reset
    * - Idles, deblocking and pre-analysis late
      - State write and completion only after all of them
+   * - Rate report late, and reports without state after a ring error in
+       mid-picture or with no room
+     - ``rc_state_ready`` exactly in its window, state write and completion
+       only after the report is taken, the job's QP and the writer's byte
+       count in the state after a report without state. Each seed must take at
+       least one report after every other unit was done, and one without
+       state
