@@ -80,8 +80,16 @@ module gv_nbr_chk
   assert property (s3_due && s3_known |-> s3_rsp == s3_expect)
   else gv_chk_pkg::fail($sformatf("%m: a_s3_rsp"));
 
-  c_same_cycle :
-  cover property (commit_valid && commit.kind == COMMIT_OK && issue_req_valid &&
-                  issue_req_mb_x == commit.rec.mb_x);
+  // The interlock and the in-order commits keep the issue unit from reading a
+  // column in the cycle in which it is written, so the read-before-write case
+  // can only be covered on the S3 port.
+  a_issue_apart :
+  assert property (commit_valid && commit.kind == COMMIT_OK && issue_req_valid |->
+                   issue_req_mb_x != commit.rec.mb_x)
+  else gv_chk_pkg::fail($sformatf("%m: a_issue_apart"));
+
+  c_s3_same_cycle :
+  cover property (commit_valid && commit.kind == COMMIT_OK && s3_req_valid &&
+                  s3_req_mb_x == commit.rec.mb_x);
 
 endmodule

@@ -207,6 +207,7 @@ module tb_issue;
   int rc_rows_ended = 0;
   row_end_t row_ends[$];
   logic s3_due = 1'b0;
+  int unsigned same_cycle_reads = 0;
   int s3_column = 0;
   logic s3_known = 1'b0;
   gv_nbr_t s3_expect;
@@ -276,6 +277,8 @@ module tb_issue;
         (overhead_count == 0) ? 0 : overhead_sum / overhead_count,
         (overhead_count == 0) ? 0 : ((overhead_sum * 10) / overhead_count) % 10, overhead_count,
         interlock_waits, stale_banks);
+    $display("tb_issue: %0d S3 reads of a column in the cycle of its commit", same_cycle_reads);
+    if (same_cycle_reads == 0) report("no S3 read met a commit of its column");
     if (errors == 0) begin
       $display("TB_RESULT: PASS");
       $finish;
@@ -592,9 +595,17 @@ module tb_issue;
     rowqp_if.req_ready = rc_active && (int'(rowqp_if.row) < rc_rows_ended + int'(RowLead));
     rowqp_if.qp = QpW'(qp_table[rowqp_if.row]);
 
-    // S3 reads of the neighbour store
+    // S3 reads of the neighbour store, now and then of the column being
+    // committed, whose answer must be the entry before the commit
     nbr_s3_if.req_valid = chance(30);
     nbr_s3_if.req_mb_x = MbXW'(pick(0, StoreColumns - 1));
+    if (commit_if.valid && commit_if.commit.kind == COMMIT_OK &&
+        column_known[commit_if.commit.rec.mb_x] && chance(
+            20
+        )) begin
+      nbr_s3_if.req_valid = 1'b1;
+      nbr_s3_if.req_mb_x  = commit_if.commit.rec.mb_x;
+    end
   endtask
 
   // writer: commit reports in order, now and then a replay
@@ -851,6 +862,10 @@ module tb_issue;
     s3_column = int'(nbr_s3_if.req_mb_x);
     s3_known = column_known[s3_column];
     s3_expect = column_model[s3_column];
+    if (s3_due && s3_known && commit_if.valid && commit_if.commit.kind == COMMIT_OK &&
+        int'(commit_if.commit.rec.mb_x) == s3_column) begin
+      same_cycle_reads++;
+    end
 
     if (s1_fire) check_s1();
     if (s2_fire) check_s2();
