@@ -153,41 +153,46 @@ module gv_rc_row
 
   assign offset = $signed(OffsetW'(raise_sum)) - $signed(OffsetW'(lower_sum));
 
-  // the wanted QP is registered, so that only the limits sit in the loop
-  // through the row above
+  // The wanted QP is compared with both step limits and clipped before the
+  // loop through the row above, which then holds only 7-bit compares and the
+  // final select. This relies on the row above lying inside the limits.
   logic signed [SQpW-1:0] wanted;
+  logic signed [SQpW-1:0] wanted_low;
+  logic signed [SQpW-1:0] wanted_high;
+  logic        [ QpW-1:0] wanted_clipped;
+  logic signed [SQpW-1:0] step_floor;
+  logic signed [SQpW-1:0] step_ceiling;
+
+  assign wanted = $signed(SQpW'(pic_qp)) + SQpW'(offset);
 
   always_ff @(posedge clk) begin
-    offset_row <= lead_row[Lead-1];
-    wanted <= $signed(SQpW'(pic_qp)) + SQpW'(offset);
+    offset_row  <= lead_row[Lead-1];
+    wanted_low  <= wanted + $signed(SQpW'(row_step));
+    wanted_high <= wanted - $signed(SQpW'(row_step));
+    if (wanted < $signed(SQpW'(qp_min))) begin
+      wanted_clipped <= qp_min;
+    end else if (wanted > $signed(SQpW'(qp_max))) begin
+      wanted_clipped <= qp_max;
+    end else begin
+      wanted_clipped <= QpW'(wanted);
+    end
+    step_floor   <= $signed(SQpW'(qp_min)) + $signed(SQpW'(row_step));
+    step_ceiling <= $signed(SQpW'(qp_max)) - $signed(SQpW'(row_step));
   end
 
   // step limit against the row above, then the stream limits
   logic signed [SQpW-1:0] above;
-  logic signed [SQpW-1:0] floor_qp;
-  logic signed [SQpW-1:0] ceiling_qp;
-  logic signed [SQpW-1:0] limited;
   logic        [ QpW-1:0] row_qp;
 
   always_comb begin
-    floor_qp = above - $signed(SQpW'(row_step));
-    ceiling_qp = above + $signed(SQpW'(row_step));
-    limited = wanted;
-    if (limited < floor_qp) begin
-      limited = floor_qp;
-    end
-    if (limited > ceiling_qp) begin
-      limited = ceiling_qp;
-    end
-
     if (hold) begin
       row_qp = pic_qp;
-    end else if (limited < $signed(SQpW'(qp_min))) begin
-      row_qp = qp_min;
-    end else if (limited > $signed(SQpW'(qp_max))) begin
-      row_qp = qp_max;
+    end else if (wanted_low < above) begin
+      row_qp = (above < step_floor) ? qp_min : QpW'(above - $signed(SQpW'(row_step)));
+    end else if (wanted_high > above) begin
+      row_qp = (above > step_ceiling) ? qp_max : QpW'(above + $signed(SQpW'(row_step)));
     end else begin
-      row_qp = QpW'(limited);
+      row_qp = wanted_clipped;
     end
   end
 
