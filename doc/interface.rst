@@ -455,9 +455,10 @@ stream is queued or running. A job counts as running from its hand-over to
 the encoder until its completion entry is pushed.
 
 The pre-analysis fields reset to 0 like every other field, which makes no MB
-still and every MB moving, so software must program them before the first
-job of a stream. The values below are the default settings. The static scene
-and moving figure figures of the requirements are measured with them.
+still and every MB with a nonzero SAD moving, so software must program them
+before the first job of a stream. The values below are the default settings,
+with which the static scene and moving figure figures of the requirements are
+measured.
 
 .. list-table::
    :header-rows: 1
