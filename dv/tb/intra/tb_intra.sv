@@ -49,6 +49,8 @@ module tb_intra;
   gv_srcbuf_rd_if src_rd ();
   gv_rowbuf_rd_if row_rd ();
   gv_s2dec_if s2_out ();
+  logic run_start;
+  gv_pic_t run_pic;
   logic fme_take;
   gv_mb_rec_t fme_take_rec;
   gv_fme_res_t fme_res;
@@ -74,6 +76,8 @@ module tb_intra;
   bit replay_cap = 1'b0;
   bit replay_pcm = 1'b0;
   int stale_left = 0;
+  bit run_request = 1'b0;
+  int resume_addr = 0;
 
   // knobs
   int src_ready_percent = 100;
@@ -120,6 +124,7 @@ module tb_intra;
   int first_cycle_takes = 0;
   int near_ties = 0;
   int i4_ties = 0;
+  int still_inter = 0;
   int i4_blocks_checked = 0;
   int worst_costed = 0;
   int c_avail_seen = 0;
@@ -136,6 +141,8 @@ module tb_intra;
   gv_intra u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
+      .run_start   (run_start),
+      .run_pic     (run_pic),
       .flush       (flush),
       .fme_take    (fme_take),
       .fme_take_rec(fme_take_rec),
@@ -350,6 +357,7 @@ module tb_intra;
         int'(mb.rec.force_pcm),
         int'(mb.rec.pic_type),
         int'(mb.rec.filler),
+        int'(mb.rec.moving),
         int'(mb.res.inter),
         int'(mb.res.forced),
         int'(mb.res.forced_kind),
@@ -359,6 +367,10 @@ module tb_intra;
         mb.cost4
     );
     out.dec.kind = mb_kind_e'(kind);
+    if (kind == int'(MB_P_L0) && mb.costed != 0 && !mb.rec.moving && !mb.res.forced &&
+        int'(mb.res.cost) > ((mb.cost4 < mb.cost16) ? mb.cost4 : mb.cost16)) begin
+      still_inter++;
+    end
     out.dec.pred_valid = mb.res.inter;
     out.dec.buf_id = mb.res.buf_id;
     out.dec.mvp_x = mb.res.mvp_x;
@@ -442,6 +454,13 @@ module tb_intra;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     fme_take <= 1'b0;
+    run_start <= 1'b0;
+    if (run_request) begin
+      run_pic.mb_cols <= MbXW'(pic_cols);
+      run_pic.mb_rows <= MbRowsW'(pic_rows);
+      run_start <= 1'b1;
+      run_request = 1'b0;
+    end
 
     if (reset_hold > 0) begin
       reset_hold--;
@@ -451,7 +470,13 @@ module tb_intra;
       s2_out.ready  <= 1'b0;
       flush.flush   <= 1'b0;
       flush_step = 0;
-      gen_addr   = 0;
+      gen_addr   = resume_addr;
+      replay_cap = (resume_addr != 0);
+      if (reset_hold == 0 && gen_end != 0) begin
+        run_pic.mb_cols <= MbXW'(pic_cols);
+        run_pic.mb_rows <= MbRowsW'(pic_rows);
+        run_start <= 1'b1;
+      end
       if (reset_hold == 0 && take_at_release && gen_end != 0) begin
         take_at_release = 1'b0;
         first_cycle_takes++;
@@ -713,6 +738,7 @@ module tb_intra;
     qp_fixed = qp_value;
     gen_addr = 0;
     gen_end = pic_cols * pic_rows;
+    run_request = 1'b1;
   endtask
 
   task automatic wait_drained();
@@ -785,6 +811,10 @@ module tb_intra;
         "%0d takes with a result waiting, %0d stale takes, %0d replays, %0d takes in the first cycle after reset",
         double_takes, stale_taken, replays, first_cycle_takes);
     $display("%0d flushes in the cycle after a take", flushes_after_take);
+    $display("%0d MBs not moving kept inter against a lower intra cost", still_inter);
+    if (still_inter == 0) begin
+      report("no MB that is not moving was kept inter against a lower intra cost");
+    end
     if (errors == 0) begin
       $display("TB_RESULT: PASS");
       $finish;
@@ -801,6 +831,8 @@ module tb_intra;
     void'($urandom(seed));
     fme_out.valid = 1'b0;
     fme_take = 1'b0;
+    run_start = 1'b0;
+    run_pic = '0;
     flush.flush = 1'b0;
     flush.epoch = '0;
     s2_out.ready = 1'b0;
@@ -870,12 +902,16 @@ module tb_intra;
     end
 
     // reset in mid-picture, then a take in the first cycle after reset
+    // the last round resumes with a slice that starts in MB row 2, so the
+    // width must come from the run's setup
     for (int round = 0; round < 3; round++) begin
       start_picture(64, 48, PicSmooth, (round == 1) ? PIC_P : PIC_IDR, MIX_ALL, -1);
       repeat (rand_range(100, 1500)) @(posedge clk);
       take_at_release = 1'b1;
+      resume_addr = (round == 2) ? 2 * pic_cols + 1 : 0;
       reset_hold = 3;
       wait_drained();
+      resume_addr = 0;
       $display("scenario %s done at cycle %0d, %0d errors", "reset", cycle, errors);
     end
 
