@@ -173,7 +173,9 @@ row h - 1, which happens when a replay restarts in the previous row, still
 finds its row. The commit interlock of the sequencer keeps every replay within
 one row of the search position, so a request for an older row never occurs.
 A request is presented only while its buffer is free, so room for every beat
-is reserved.
+is reserved. The buffers are selected by comparing the request index and the
+data tag with each buffer number, so an index past the last buffer selects
+none and never reads beyond the buffer arrays.
 
 Commit
 ------
@@ -349,11 +351,16 @@ Verification
        ``[mmap_base, mmap_base + mb_rows * Pitch)``
    * - queue
      - no beat is pushed into a full queue
+   * - ROI buffers
+     - every ROI request and data beat carries a tag below 3, the number of
+       row buffers
 
 The unit testbench (``tb_pre``) drives the search, commit and sequencer sides
 and answers both DMA clients from a memory model. Its scoreboard follows this
 document. It covers decisions on random SADs and on SADs equal to a threshold,
 gains of 0 and 255, floors over random pictures with several percentiles and
-the clamp in two consecutive illumination steps, ROI masks with a bad read,
+the clamp in two consecutive illumination steps, floors after pictures whose
+counted MBs were all still, the floor of IDR pictures without a reference,
+ROI masks with a bad read,
 motion maps byte for byte at widths of 4 and 160 MBs, replays and early
 closes, wake at the threshold, and a reset in mid-picture.
