@@ -251,7 +251,7 @@ module tb_top_review;
       for (int k = 0; k < CapPictures; k++) begin
         tb_picture pic = new(64, 64);
         pic.texture(0, 0, 11);
-        if (k >= 2) pic.square(12 * (k - 2), 24, 20, 1'b1);
+        if (k >= 2) pic.square(12 * (k - 2), 16, 36, 1'b1);
         pic.add_noise(noise, 8);
         encode(0, pic, 20, 1'b0, $sformatf("pass %0d capped picture %0d", pass, k), jobs[pass][k]);
       end
