@@ -1,7 +1,5 @@
 #!/bin/sh
 # usage: porch_model.sh DRIVER OUT_DIR [JOBS]
-# The porch figures of the requirements on the encoder model at 640x480, at every QP and three
-# noise strengths. Fails when a figure misses its target.
 set -eu
 
 if [ $# -lt 2 ]; then
