@@ -758,9 +758,8 @@ first P picture too. The figure misses 95% at strength 18 and QP 47 to 49
 (1,653 of 1,744 MBs). The MBs it misses are mostly at its leading edge,
 where it covers 2 to 6 columns of an MB and changes its SAD by less than the
 noise margin, and at high QP MBs whose reference holds a poor copy of the
-figure. The same share is larger at 176x144, where a figure spans fewer MBs,
-as the top-level porch cases show (Verification document, section Porch
-cases).
+figure. At 176x144, where the figure spans fewer MBs, more of them are
+missed (Verification document, section Porch cases).
 
 Three rules give these figures. Before them the first P picture after the
 first IDR picture flagged every MB as moving, because the noise floor was 0,
