@@ -428,7 +428,7 @@ of every completion.
    * - 24
      - ``corners``
      - four IDR and P pairs of smooth content 8 pixels apart diagonally, with
-       RESET_STATE between the pairs
+       RESET_STATE between the pairs and still detection off
      - the model's vector of each corner MB points past its corner
    * - 25
      - ``wide``

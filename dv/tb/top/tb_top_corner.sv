@@ -43,6 +43,11 @@ module tb_top_corner;
     int corner_x[4] = '{0, 3, 0, 3};
     int corner_y[4] = '{0, 3, 3, 0};
     string names[4] = '{"top left", "bottom right", "bottom left", "top right"};
+
+    // Still detection is turned off, because each P picture is the first of its stream and takes
+    // its floor from FLOOR_MAX, which makes the shifted corner MB still.
+    cfg.pre_gain = 32'h0000_3000;
+    cfg.pre_still_offset = 0;
     tb_top.open_stream(0, cfg);
     tb_top.u_host.enable(1'b1);
     for (int k = 0; k < 4; k++) begin
