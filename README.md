@@ -66,7 +66,7 @@ Every target runs from the repository root and writes only below `build/`.
 |---|---|
 | `make ci` | `lint`, `test`, `coverage`, `elab`, `mutants` and `formal` in that order, stopping at the first failure. This is the test command, and `.ci/run` calls it. |
 | `make lint` | Verilator (`-Wall`) and slang on the whole design (`rtl/gv_venc.f`). Waivers are in `lint/`, each with its reason. |
-| `make test` | Every testbench under `dv/tb/` in the simulator on the seeds in its `seeds` file (1 and 2 when there is none), once from random initial state when its `dut` file names the module, and in Verilator on every seed with line, branch and cover point coverage. Logs are in `build/test/`. |
+| `make test` | Every testbench under `dv/tb/` in the simulator on the seeds in its `seeds` file (1 and 2 when there is none), once from random initial state when its `dut` file names the module, and in Verilator with line, branch and cover point coverage on every seed not marked `sim-only` (the two longest top-level cases, with the reason in the seeds file). Logs are in `build/test/`. |
 | `make test-NAME` | The runs of one testbench. |
 | `make coverage` | Line and branch coverage of the RTL in the last `make test`, per unit and overall, and the cover points, against 90%. Exclusions are in `dv/coverage_waivers.txt`, each with its reason. Results are in `build/coverage/`. |
 | `make elab` | Synthesis reads every shipped build and refuses latches, combinational loops and undriven or multiply driven nets. |
@@ -75,7 +75,7 @@ Every target runs from the repository root and writes only below `build/`.
 | `make mutants-equiv` | The eqy proofs that surviving mutants are equivalent to the design (outside CI, minutes each). |
 | `make synth` | The whole design synthesized for ASAP7 at the slow corner and timed at 1667 ps. Reports are in `build/synth/`. |
 | `make pnr` | `make synth`, then the stock OpenROAD flow with the router on the whole design, from `syn/config.mk` and `syn/gv_venc.sdc`, timed at the slow (WC) and fast (BC) corners. Results are in `build/pnr/`. It has not been run on the whole design, because the layout configuration lists no RAM macro yet. |
-| `make porch` | The static porch and ROI cases of the top-level testbench (seeds 48 to 57) in the simulator, with their P_Skip, false motion and moving figure shares. Logs are in `build/porch/`. |
+| `make porch` | The pre-analysis cases of the top-level testbench (seeds 48 to 58) in the simulator, with their P_Skip, false motion and moving figure shares. Logs are in `build/porch/`. |
 | `make porch-model` | The same figures on the encoder model at 640x480, three noise strengths and every QP, failing on a missed target. Results are in `build/porch-model/`. |
 | `make format`, `make format-check` | Verible formatting of the SystemVerilog in `rtl/` and `dv/`. |
 
