@@ -351,6 +351,9 @@ Verification
        ``[mmap_base, mmap_base + mb_rows * Pitch)``
    * - queue
      - no beat is pushed into a full queue
+   * - first floor
+     - an IDR picture without ``ref_valid`` returns ``floor_max`` as its
+       floor
    * - ROI buffers
      - every ROI request and data beat carries a tag below 3, the number of
        row buffers

@@ -113,6 +113,13 @@ module gv_pre_chk
   )))
   else gv_chk_pkg::fail($sformatf("%m"));
 
+  // the first P picture of a stream starts from floor_max
+  a_first_floor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_out_valid && (pic_q.pic_type == PIC_IDR) && !state_out.ref_valid |->
+      state_out.noise_floor == pic_q.cfg.floor_max)
+  else gv_chk_pkg::fail($sformatf("%m"));
+
   // ROI row slots: requests and data name one of the slots
   a_roi_req_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
