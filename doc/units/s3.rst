@@ -461,12 +461,12 @@ Synthesis
 ---------
 
 Synthesis for ASAP7 at the slow corner and 1667 ps, with the level buffer and
-the block store of ``gv_tq`` as black boxes, gives about 105,600 cells, 25,200
+the block store of ``gv_tq`` as black boxes, gives about 103,900 cells, 24,200
 of them registers (``gv_tq`` included), and meets the clock with a worst setup
-slack of 3 ps inside the DC path of ``gv_tq``. In the whole design the path
-from the block number through the edge selects and the three-tap averages
-into the candidate registers missed by up to 243 ps, so the edge samples are
-registered before the averages, which costs one cycle per block.
-The source and prediction registers (3,072 bits each) stay below the size at
-which an array must use a RAM wrapper, and so do the loop's edge arrays
-(1,024 bits).
+slack of 34 ps in the accumulators of the Intra16x16 predictor. In the whole
+design the path from the block number through the edge selects and the
+three-tap averages into the candidate registers missed by up to 243 ps, so the
+edge samples are registered before the averages, which costs one cycle per
+block. The source and prediction registers (3,072 bits each) stay below the
+size at which an array must use a RAM wrapper, and so do the loop's edge
+arrays (1,024 bits).

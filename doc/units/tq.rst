@@ -279,13 +279,15 @@ Implementation notes
 
 * Every multiplier is split across registers. The quantizer registers the
   seven radix-4 digits of MF as one-hot selects together with the magnitude.
-  The next cycle forms three times the magnitude and registers the seven
-  selected partial products, the cycle after sums them and the rounding
-  offset in two halves, and the next adds the halves. The shift amount
-  leaves that cycle as a one-hot select of its ten values (15 to 24), and the
-  clamp and the negation of the last cycle work side by side. The
-  dequantizers form two shifted partial sums of the value and
-  normAdjust in one cycle and add them in the next.
+  The next cycle forms three times the magnitude. The cycle after selects
+  the seven partial products and reduces them and the rounding offset to a
+  sum and a carry vector, and the next adds the two with a carry select at
+  bit 16. The shift amount leaves that cycle as a one-hot select of its ten
+  values (15 to 24), and the clamp and the negation of the last cycle work
+  side by side. The dequantizers form two shifted partial sums of the value
+  and normAdjust in one cycle and add them in the next. The luma DC
+  dequantizer adds its rounding constant (2 for qp/6 of 0, 1 for qp/6 of 1)
+  in that add, so that its last cycle only shifts.
 * qp/6 and qp%6 come from a registered table lookup, and QP\ :sub:`C` from a
   constant table. The unit has no divider.
 * The block store is a ``gv_ram_1r1w`` of 24 words of 344 bits (levels,
@@ -341,8 +343,8 @@ Synthesis
 ---------
 
 Synthesis for ASAP7 at the slow corner and 1667 ps, with the block store as a
-black box, gives about 45,900 cells, 10,700 of them registers, and 7,020 um²
-of cell area, and meets the clock with a worst setup slack of 43 ps. The worst
+black box, gives about 45,400 cells, 10,700 of them registers, and 6,960 um²
+of cell area, and meets the clock with a worst setup slack of 49 ps. The worst
 paths are the column adds of the inverse Hadamard in the DC path. Synthesis
 builds adders as ripple chains of about 55 ps per bit at this corner, so the
 quantizer gives three times the magnitude and the carry-save reduction a

@@ -58,6 +58,7 @@ module gv_tq_dc
   logic                      prod_valid;
   gv_tq_meta_t               prod_meta;
   logic signed [  ProdW-1:0] prod_value    [Lanes];
+  logic        [        1:0] part_round;
   logic signed [    DqW-1:0] scaled        [Lanes];
 
   assign busy = closed_valid || first_valid || had_valid || inv_row_valid || inv_col_valid ||
@@ -216,14 +217,25 @@ module gv_tq_dc
 
   // dc scaling, with the product by normAdjust as shifted partial sums over two
   // cycles. LevelScale4x4 is 16 times normAdjust, which folds the clause
-  // 8.5.10 and 8.5.11 shifts into one rounding shift of two or one.
+  // 8.5.10 and 8.5.11 shifts into one rounding shift of two or one. The
+  // rounding constant of the luma shifts joins the low partial sum, because a
+  // carry chain after the shift select missed the clock.
+  always_comb begin
+    part_round = 2'd0;
+    if (inv_col_meta.kind == TQ_LUMA16 && inv_col_meta.qp_div == QdivW'(0)) begin
+      part_round = 2'd2;
+    end else if (inv_col_meta.kind == TQ_LUMA16 && inv_col_meta.qp_div == QdivW'(1)) begin
+      part_round = 2'd1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     part_meta <= inv_col_meta;
     for (int lane = 0; lane < Lanes; lane++) begin
       logic signed [ProdW-1:0] value;
       value = ProdW'(inv_col_value[lane]);
       part_low[lane] <= (inv_col_norm[0] ? value : '0) + (inv_col_norm[1] ? value <<< 1 : '0) +
-          (inv_col_norm[2] ? value <<< 2 : '0);
+          (inv_col_norm[2] ? value <<< 2 : '0) + ProdW'(part_round);
       part_high[lane] <= (inv_col_norm[3] ? value <<< 3 : '0) +
           (inv_col_norm[4] ? value <<< 4 : '0);
     end
@@ -236,9 +248,7 @@ module gv_tq_dc
     end
   end
 
-  // The rounding add matters only where qp_div is below the final shift, so
-  // it is done on the product beside the left shift instead of after it, to
-  // keep the shift select and the carry chain out of one path.
+  // shifts by qp_div less two for luma and less one for chroma
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       logic signed [DqW-1:0] up_two;
@@ -251,9 +261,9 @@ module gv_tq_dc
         if (prod_meta.qp_div >= QdivW'(2)) begin
           scaled[lane] = up_two;
         end else if (prod_meta.qp_div == QdivW'(1)) begin
-          scaled[lane] = DqW'((near + (ProdW + 1)'(1)) >>> 1);
+          scaled[lane] = DqW'(near >>> 1);
         end else begin
-          scaled[lane] = DqW'((near + (ProdW + 1)'(2)) >>> 2);
+          scaled[lane] = DqW'(near >>> 2);
         end
       end else begin
         if (prod_meta.qp_div >= QdivW'(1)) begin
