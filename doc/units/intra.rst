@@ -13,7 +13,7 @@ MB, the bottom rows of the neighbours above. The modes 0 to 2 of each of the
 16 luma 4x4 blocks, then every available Intra16x16 and chroma mode, pass
 through one 4x4 Hadamard pipeline at one block per cycle. The costs wait in a
 two-entry queue for the result of the same MB on ``fme_out``. Costing an MB
-takes at most 181 cycles when the source buffer is always ready, and the
+takes at most 182 cycles when the source buffer is always ready, and the
 sub-pel unit needs about 140 cycles for a still MB, which is never costed,
 and 560 for a refined one. The costs are therefore normally ready before the
 result, and the decision is taken in the first cycle that the result is
@@ -110,7 +110,7 @@ register and never read. The engine works on one MB at a time.
        order, then 8 blocks for each available chroma mode (four Cb blocks,
        then four Cr blocks).
    * - Drain
-     - 9
+     - 10
      - The last block leaves the prediction and SATD pipelines, and the
        costs are queued.
 
@@ -123,7 +123,7 @@ Costs are computed only for MBs that can use them:
 * ``PIC_P`` without ``force_pcm``, ``still`` or ``filler``.
 
 Other MBs get an entry without costs after the load, 28 cycles after the
-take. A costed MB with every mode available has its entry 181 cycles after
+take. A costed MB with every mode available has its entry 182 cycles after
 the take when the source is always ready.
 
 Each block passes through these stages:
@@ -150,7 +150,9 @@ Each block passes through these stages:
    * - S3
      - vertical Hadamard and magnitudes
    * - S4
-     - sum of the 16 magnitudes of the block
+     - sums of the magnitudes of each half of the block, 8 each
+   * - S5
+     - sum of the halves
    * - A
      - sum of the mode's blocks, or the lowest sum of an Intra4x4 block
    * - C

@@ -40,24 +40,40 @@ module gv_intra_satd
       .out_neg  (v_neg)
   );
 
-  // block sum
+  // Block sum in two halves over two cycles. One sum of all 32 terms right
+  // after the Hadamard left only a few picoseconds in the whole design.
+  logic half_valid;
+  gv_intra_tag_t half_tag;
+  logic [BlkSumW-1:0] half_sum[2];
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      out_valid <= 1'b0;
+      half_valid <= 1'b0;
+      out_valid  <= 1'b0;
     end else begin
-      out_valid <= v_valid;
+      half_valid <= v_valid;
+      out_valid  <= half_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (v_valid) begin
-      logic [BlkSumW-1:0] sum;
-      sum = '0;
-      for (int k = 0; k < 16; k++) begin
-        sum = sum + BlkSumW'(v_mag[k]) + BlkSumW'(v_neg[k]);
+      for (int half = 0; half < 2; half++) begin
+        logic [BlkSumW-1:0] sum;
+        sum = '0;
+        for (int k = 8 * half; k < 8 * half + 8; k++) begin
+          sum = sum + BlkSumW'(v_mag[k]) + BlkSumW'(v_neg[k]);
+        end
+        half_sum[half] <= sum;
       end
-      out_tag <= v_tag;
-      out_sum <= sum;
+      half_tag <= v_tag;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (half_valid) begin
+      out_tag <= half_tag;
+      out_sum <= half_sum[0] + half_sum[1];
     end
   end
 
