@@ -332,8 +332,12 @@ of those bytes after two zero bytes. The first MB of a slice always commits,
 because the cap minimum makes the largest MB fit in an empty slice. A skipped MB
 is checked in the same way, because it lengthens the run.
 
-After a replay the writer drops every chunk whose record carries the epoch of
-the replayed MB, until a record with another epoch arrives. The sequencer
+After a replay the writer drops every chunk until the sequencer's epoch
+changes, because the chunks that follow the replayed MB in the coder carry the
+same epoch. The drop is armed only when the replayed MB carries the current
+epoch, and it ends in the cycle after the epoch changes, so it never outlives a
+flush. The 4-bit epoch can therefore wrap any number of times while no MB
+arrives without a record of the current epoch being dropped. The sequencer
 replays the MB with a new epoch and, after a cap replay, with
 ``first_in_slice`` set. A new slice starts with the first MB that arrives while
 no slice is open. Chunks whose record epoch differs from the sequencer's
@@ -442,6 +446,9 @@ several capped slices.
      - Commit reports and bytes equal to the model
    * - MBs over 3,200 bits, one of them first in the picture
      - PCM replay reported, I_PCM MB written
+   * - A PCM replay in an IDR and a P picture followed by 16 flushes without a
+       chunk, so that the replayed MB returns with the dropped MB's epoch
+     - The replayed MB is taken and written as I_PCM
    * - Eight pictures on a 1 KB ring
      - Wrap bit and pointer, bytes across the wrap
    * - One failed burst

@@ -38,5 +38,8 @@ bind gv_bsw gv_bsw_chk u_bsw_chk (
     .pic_valid      (pic_in.valid),
     .pic_ready      (pic_in.ready),
     .done_valid     (done.valid),
-    .done_ready     (done.ready)
+    .done_ready     (done.ready),
+    .drop_valid     (drop_valid),
+    .drop_epoch     (drop_epoch),
+    .flush_epoch    (flush.epoch)
 );

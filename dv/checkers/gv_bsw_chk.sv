@@ -41,7 +41,10 @@ module gv_bsw_chk
     input logic                 pic_valid,
     input logic                 pic_ready,
     input logic                 done_valid,
-    input logic                 done_ready
+    input logic                 done_ready,
+    input logic                 drop_valid,
+    input logic [   EpochW-1:0] drop_epoch,
+    input logic [   EpochW-1:0] flush_epoch
 );
 
   // emulation prevention output: zero run of non-raw bytes and an escape just
@@ -252,6 +255,15 @@ module gv_bsw_chk
 
   a_no_response_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> !ring_idle);
+
+  // the drop after a replay holds only while the epoch of the replayed MB is
+  // current, so a later wrap of the epoch can never drop a record
+  a_drop_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+      rst_n
+  ) && drop_valid) |-> (drop_epoch == $past(
+      flush_epoch
+  )));
 
   // picture handshakes
   a_done_held :

@@ -290,6 +290,10 @@ module gv_bsw
       if (mb_layer_bits > MbLayerW'(MbLayerMaxBits)) begin
         over_limit <= 1'b1;
       end
+      // a drop ends once the epoch moves on, so no wrap of the epoch can revive it
+      if (drop_valid && (flush.epoch != drop_epoch)) begin
+        drop_valid <= 1'b0;
+      end
       if (bits_taken && state == ST_MB_BITS) begin
         cur_tc <= bits_in.tc;
         cur_i4_bottom <= bits_in.i4_bottom;
@@ -363,7 +367,6 @@ module gv_bsw
             if (stale_mb) begin
               state <= ST_DROP;
             end else begin
-              drop_valid <= 1'b0;
               cur_rec <= bits_in.rec;
               cur_kind <= bits_in.mb_kind;
               cur_skip <= (bits_in.mb_kind == MB_P_SKIP);
@@ -430,14 +433,14 @@ module gv_bsw
             // the MB is gone, so nothing after it may be discarded as its excess
             mb_layer_bits <= '0;
             over_limit <= 1'b0;
-            drop_valid <= 1'b1;
+            drop_valid <= (cur_rec.epoch == flush.epoch);
             drop_epoch <= cur_rec.epoch;
             state <= ST_MB_WAIT;
           end else if (ring_fail) begin
             status <= STATUS_RING_FULL;
             state  <= ST_ABORT;
           end else if (cap_fail && in_slice) begin
-            drop_valid <= 1'b1;
+            drop_valid <= (cur_rec.epoch == flush.epoch);
             drop_epoch <= cur_rec.epoch;
             state <= ST_CLOSE_RUN;
           end else begin

@@ -416,6 +416,8 @@ module tb_bsw;
   assign flush_if.epoch = EpochW'(epoch);
   bit sending;
   bit stop_sending;
+  int unsigned storm_flushes = 0;
+  int unsigned storm_left = 0;
   int window = 2;
   int gap_pct = 20;
 
@@ -458,7 +460,8 @@ module tb_bsw;
     forever begin
       int unsigned m;
       int unsigned ep;
-      while (stop_sending || next_to_send >= n_mbs || next_to_send > committed + window) begin
+      while (stop_sending || storm_left != 0 || next_to_send >= n_mbs ||
+             next_to_send > committed + window) begin
         @(posedge clk);
       end
       m  = next_to_send;
@@ -511,12 +514,21 @@ module tb_bsw;
           next_to_send  = m;
         end
         COMMIT_REPLAY_PCM: begin
-          epoch++;
+          if (storm_flushes != 0) storm_left = storm_flushes;
+          else epoch++;
           use_pcm[m]   = 1;
           next_to_send = m;
         end
         default:   ;
       endcase
+    end
+  end
+
+  // a storm of flushes after a replay, one epoch step a cycle and no MB between
+  always @(posedge clk) begin
+    if (storm_left != 0) begin
+      epoch++;
+      storm_left--;
     end
   end
 
@@ -984,6 +996,19 @@ module tb_bsw;
     fill_content(30, 0);
     mbs[3] = big_mb(3201);
     run_picture(STATUS_OK);
+
+    // a PCM replay followed by as many flushes as there are epochs, so that the
+    // replayed MB comes back with the epoch of the MB that was dropped
+    window = 0;
+    storm_flushes = 1 << EpochW;
+    for (int k = 0; k < 2; k++) begin
+      new_picture(STREAM_MAIN, k ? PIC_P : PIC_IDR, 4, 2, 0, 16384);
+      fill_content(k ? 30 : 0, 0);
+      mbs[2+k] = big_mb(3400);
+      run_picture(STATUS_OK);
+    end
+    storm_flushes = 0;
+    window = 2;
 
     // ring wrap on a small ring, consumed after each picture
     for (int k = 0; k < 8; k++) begin
