@@ -35,9 +35,10 @@ through these states, each boundary being a pointer into the ring:
    * - released
      - released by S3 (``s3_release``), slot free
 
-``src_next_ready`` is high when the next MB in order for S1 is complete. S1
-takes the MBs in raster order from the start of the run, S2 takes them in
-the same order, and S3 releases them in that order.
+``src_next_ready`` is high when the next MB in order for S1 is complete and
+no MB taken by S1 and not released has its address. S1 takes the MBs in
+raster order from the start of the run, S2 takes them in the same order, and
+S3 releases them in that order.
 
 Ports
 ~~~~~
@@ -190,11 +191,20 @@ cycle of a take still reads the previous MB.
 ``intra_rd`` and ``s3_rd`` name an MB by address. Each port keeps the slot of
 the last MB it named. The first request for another MB costs two cycles
 without ``req_ready``: the address is registered, then compared with every
-slot taken by S1 and not released. When two such slots hold the same address
-(two pictures in flight), the older one is chosen. ``req_ready`` is low while
-``fme_src`` reads and otherwise alternates between the two ports when both
-wait. The row comes back on ``rsp_row`` one cycle after the handshake, with
-``rsp_valid``.
+slot taken by S1 and not released, of which at most one matches (see below).
+``req_ready`` is low while ``fme_src`` reads and otherwise alternates between
+the two ports when both wait. The row comes back on ``rsp_row`` one cycle after
+the handshake, with ``rsp_valid``.
+
+Two pictures can be in flight at once, because a run may start as soon as S1
+has taken the last MB of the previous one. The next MB for S1 is therefore
+held back while an MB of the same address is taken and not released, and
+``src_next_ready`` stays low until S3 releases that MB. The address comparison
+is registered twice, so ``src_next_ready`` is low for the first three cycles
+after each take. Address alone then always names exactly one MB, so the
+clients need no picture tag. The wait occurs only when S1 to S3 hold at least
+as many MBs as the picture has, which pictures of the specification's sizes
+(at least 8 MBs) never reach while S1 to S3 hold fewer than 8.
 
 Rules for the clients
 ~~~~~~~~~~~~~~~~~~~~~
@@ -207,10 +217,6 @@ Rules for the clients
 * ``run_start`` comes at a picture start after every MB of the previous run
   has been taken by S1, or after a flush. A ``run_start`` in mid-run drops
   the MBs that S1 has not taken.
-* No two MBs taken by S1 and not released have the same address. This holds
-  while S1 to S3 hold fewer MBs than the smallest picture (8). Where two
-  such MBs share an address anyway, a row read names the older one, which
-  is right for S3 only.
 
 Read errors
 ~~~~~~~~~~~
@@ -434,6 +440,8 @@ assertions. ``gv_srcbuf_chk`` counts the rows written to each slot itself.
        24 rows per MB
    * - ``a_next_complete``
      - ``src_next_ready`` only for an MB with all 24 rows written
+   * - ``a_addr_unique``
+     - no two MBs taken by S1 and not released have the same address
    * - ``a_ime_take_ready``, ``a_fme_take_held``, ``a_release_order``
      - takes only of MBs that are there, releases in order with the right
        address
@@ -480,6 +488,10 @@ steps are:
    flight or from a random MB.
 #. Pictures that follow each other without a drain: 2560x32, 64x32,
    64x1080 and four of random even sizes.
+#. Twelve pictures of 1 to 3 MBs, each started once S1 has taken the last
+   MB of the previous one, with S3 holding each MB up to 300 cycles. S1 must
+   wait at least once for the release of an MB of the same address, and every
+   intra and S3 read must return the MB of its own picture.
 #. A ``run_start`` in mid-picture without a flush.
 #. Three 128x64 pictures with a persistent SLVERR on one luma byte, where
    ``bad`` must be set for the MB that reads it, may be set for the other

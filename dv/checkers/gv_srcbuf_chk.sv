@@ -138,6 +138,29 @@ module gv_srcbuf_chk
       slot_mb_addr[release_ptr[SlotW-1:0]] == s3_release_mb_addr)
   else gv_chk_pkg::fail($sformatf("%m"));
 
+  // no two MBs taken by S1 and not released share an address, so a row read
+  // by address names exactly one MB
+  logic address_clash;
+
+  always_comb begin
+    address_clash = 1'b0;
+    for (int i = 0; i < Slots; i++) begin
+      for (int j = i + 1; j < Slots; j++) begin
+        if (in_range(
+                SlotW'(i), release_ptr, taken
+            ) && in_range(
+                SlotW'(j), release_ptr, taken
+            ) && slot_mb_addr[i] == slot_mb_addr[j]) begin
+          address_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_addr_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !address_clash)
+  else gv_chk_pkg::fail($sformatf("%m"));
+
   // reads name held, complete MBs
   a_ime_read_held :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && (ime_req_valid && !flush) |-> s1_valid &&

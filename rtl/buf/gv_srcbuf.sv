@@ -57,6 +57,10 @@ module gv_srcbuf
   logic flushing;
   logic start_pending;
 
+  logic [MbAddrW-1:0] next_mb_addr;
+  logic [1:0] next_checked;
+  logic next_clash;
+
   logic restart;
   logic drop;
   logic s1_advance;
@@ -197,6 +201,27 @@ module gv_srcbuf
   always_comb begin
     for (int i = 0; i < Slots; i++) begin
       taken[i] = PtrW'(SlotW'(SlotW'(i) - release_ptr[SlotW-1:0])) < PtrW'(s1_ptr - release_ptr);
+    end
+  end
+
+  // an MB waits in the buffer while S1 to S3 hold another MB of its address
+  // (the same address of the previous picture), so that a row read by address
+  // always names exactly one MB
+  always_ff @(posedge clk) begin
+    if (!rst_n || drop || s1_advance) begin
+      next_checked <= '0;
+    end else if (!next_checked[1]) begin
+      next_checked <= next_checked + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    next_mb_addr <= slot_mb_addr[s1_ptr[SlotW-1:0]];
+    next_clash   <= 1'b0;
+    for (int i = 0; i < Slots; i++) begin
+      if (taken[i] && (slot_mb_addr[i] == next_mb_addr)) begin
+        next_clash <= 1'b1;
+      end
     end
   end
 
@@ -394,7 +419,6 @@ module gv_srcbuf
       .req_mb_addr  (intra_rd.req_mb_addr),
       .slot_mb_addr (slot_mb_addr),
       .taken        (taken),
-      .oldest_slot  (release_ptr[SlotW-1:0]),
       .release_valid(release_advance),
       .release_slot (release_ptr[SlotW-1:0]),
       .hit          (intra_hit),
@@ -411,7 +435,6 @@ module gv_srcbuf
       .req_mb_addr  (s3_rd.req_mb_addr),
       .slot_mb_addr (slot_mb_addr),
       .taken        (taken),
-      .oldest_slot  (release_ptr[SlotW-1:0]),
       .release_valid(release_advance),
       .release_slot (release_ptr[SlotW-1:0]),
       .hit          (s3_hit),
@@ -462,7 +485,8 @@ module gv_srcbuf
   assign fme_src.rsp_pixels = main_data;
 
   // status
-  assign src_next_ready = rst_n && !flushing && !start_pending && (s1_ptr != ready_ptr);
+  assign src_next_ready = rst_n && !flushing && !start_pending && (s1_ptr != ready_ptr) &&
+      next_checked[1] && !next_clash;
   assign bad = src_next_ready && slot_bad[s1_ptr[SlotW-1:0]];
   assign idle = !flushing && !start_pending && !fetch_busy && !beat_valid && !wr_valid &&
       (request_count == '0) &&

@@ -11,7 +11,6 @@ module gv_srcbuf_lookup
     input  logic [MbAddrW-1:0]              req_mb_addr,
     input  logic [  Slots-1:0][MbAddrW-1:0] slot_mb_addr,
     input  logic [  Slots-1:0]              taken,
-    input  logic [  SlotW-1:0]              oldest_slot,
     input  logic                            release_valid,
     input  logic [  SlotW-1:0]              release_slot,
     output logic                            hit,
@@ -24,34 +23,22 @@ module gv_srcbuf_lookup
   logic search;
   logic [MbAddrW-1:0] search_mb_addr;
 
-  // oldest taken slot holding the address: the first match at or after the
-  // oldest slot, else the first match below it
+  // the buffer holds at most one taken slot of an address
   logic [Slots-1:0] match;
-  logic [Slots-1:0] upper;
   logic found;
-  logic found_upper;
-  logic [SlotW-1:0] first_upper;
-  logic [SlotW-1:0] first_any;
   logic [SlotW-1:0] found_slot;
 
   always_comb begin
+    found_slot = '0;
     for (int i = 0; i < Slots; i++) begin
       match[i] = taken[i] && (slot_mb_addr[i] == search_mb_addr);
-      upper[i] = match[i] && (SlotW'(i) >= oldest_slot);
-    end
-    first_upper = '0;
-    first_any   = '0;
-    for (int i = Slots - 1; i >= 0; i--) begin
-      if (upper[i]) first_upper = SlotW'(i);
-      if (match[i]) first_any = SlotW'(i);
+      if (match[i]) found_slot |= SlotW'(i);
     end
   end
 
   assign found = |match;
-  assign found_upper = |upper;
-  assign found_slot = found_upper ? first_upper : first_any;
-  assign hit = cache_valid && (cache_mb_addr == req_mb_addr);
-  assign slot = cache_slot;
+  assign hit   = cache_valid && (cache_mb_addr == req_mb_addr);
+  assign slot  = cache_slot;
 
   // a new MB costs two cycles: the address is registered, then searched,
   // and every further row of it hits

@@ -305,6 +305,7 @@ module tb_srcbuf;
   int s1_reads_max = 40;
   int s1_fixed_work = 0;
   int stage_work_max = 30;
+  int s3_work_max = 30;
   int take_percent = 70;
 
   // read bookkeeping, one cycle behind the requests
@@ -340,6 +341,7 @@ module tb_srcbuf;
   int unsigned min_ahead = Slots;
   int unsigned min_ahead_mid = Slots;
   int unsigned s1_wait_cycles = 0;
+  int unsigned clash_cycles = 0;
 
   function automatic void check_rows(input string port, input mb_t mb, input int first_row,
                                      input logic [3:0][15:0][7:0] data, input int count);
@@ -460,6 +462,7 @@ module tb_srcbuf;
 
       // handshakes of the cycle that ended
       if (s1_want && !ime_take && !flushed && measured_takes != 0) s1_wait_cycles += measure;
+      if (s1_want && u_dut.next_clash) clash_cycles++;
       if (ime_take) begin
         automatic int expect_bad;
         s1_mb.pic  = run_pic_index;
@@ -560,7 +563,7 @@ module tb_srcbuf;
       s3_mb = s3_in.pop_front();
       s3_busy = 1'b1;
       s3_rows_left = $urandom_range(0, 30);
-      s3_hold = (s1_fixed_work != 0) ? s1_fixed_work : $urandom_range(0, stage_work_max);
+      s3_hold = (s1_fixed_work != 0) ? s1_fixed_work : $urandom_range(0, s3_work_max);
     end
     if (s3_busy) begin
       if (s3_if.req_valid && !s3_if.req_ready) begin
@@ -792,6 +795,22 @@ module tb_srcbuf;
       run_picture(p, $urandom_range(0, 3), $urandom_range(0, 1));
     end
     drain("overlapped pictures");
+
+    // pictures of fewer MBs than S1 to S3 hold, each started once S1 has taken
+    // the last MB of the previous one, with a slow S3, so that the next MB for S1
+    // often has the address of an MB of the previous picture still held
+    u_mem.set_read_latency(1, 20);
+    s3_work_max = 300;
+    for (int i = 0; i < 12; i++) begin
+      add_picture(16 * (1 + i % 3), (i % 4 == 3) ? 32 : 16, 1'b0, p);
+      run_picture(p, 0, 1'b1);
+    end
+    drain("small pictures");
+    s3_work_max = 30;
+    u_mem.set_read_latency(20, 150);
+    $display("small pictures: S1 waited %0d cycles for the release of an MB of the same address",
+             clash_cycles);
+    if (clash_cycles == 0) fail("no MB waited for an MB of the same address");
 
     // a restart in mid-picture without a flush
     add_picture(144, 96, 1'b0, p);
