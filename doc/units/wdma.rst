@@ -94,8 +94,11 @@ cannot break the AXI protocol.
 Beat buffers
 ------------
 
-Each client has a 16-beat buffer of data and strobes, and a beat is taken
-from the client whenever ``wready`` is high. The lengths of the client's
+Each client has a 16-beat buffer of data and strobes, a ``gv_ram_1r1w`` of 16
+words of 144 bits written at the address of a write pointer, and a beat is
+taken from the client whenever ``wready`` is high. A count of the beats written
+and not yet read gives the buffer's room, and the data channel reads the
+buffer of the current burst at a read pointer. The lengths of the client's
 accepted requests whose data is still arriving wait in a two-entry fill queue.
 ``wready`` is high while the fill queue is not empty and the buffer has room.
 When the beat that completes the request at the head of the fill queue is
@@ -131,8 +134,11 @@ One cycle after the grant, the burst's client and length are written into a
 data order FIFO, and its client and address into a response order FIFO. Both
 are 16 entries deep. The data channel serves the bursts in grant order: it takes the
 beats of the client at the head of the data order FIFO from that client's
-beat buffer, passes them through a two-entry buffer to AXI ``W``, and moves to
-the next burst after the last beat. The next burst's first beat can follow the
+beat buffer, passes them through a three-entry buffer to AXI ``W``, and moves
+to the next burst after the last beat. A beat is read from the RAM in the cycle
+in which it is taken for the bus and reaches the W buffer in the next cycle,
+so its entry is reserved at the read. The third entry covers that cycle, and
+the data channel still carries one beat per cycle while ``WREADY`` is high. The next burst's first beat can follow the
 previous burst's last beat in the next cycle. Data of a granted burst can
 reach the bus before its address is accepted, which AXI allows, but never
 before the grant. Since every granted burst is complete in its buffer, the
@@ -196,9 +202,11 @@ Reset
 While ``rst_n`` is low, ``AWVALID``, ``WVALID``, ``BREADY``, every
 ``req_ready``, ``wready`` and ``bvalid``, and ``err.valid`` are held low, from
 the first cycle of reset, so no transfer is offered or accepted. The first
-clock edge in reset clears the request queues, the beat buffers, the order
-FIFOs, the address queue, the data buffer, the arbitration pointer and the
-counts. Beats buffered for bursts not yet granted are dropped. Bursts in
+clock edge in reset clears the request queues, the pointers and counts of the
+beat buffers, the order FIFOs, the address queue, the data buffer, the
+arbitration pointer and the counts. The RAM contents are not reset, because a
+word is read only after it has been written. Beats buffered for bursts not yet
+granted are dropped. Bursts in
 flight are forgotten and their responses are never delivered, so the AXI
 subordinate must be reset with the DMA. A request presented in the first cycle
 after reset is accepted in that cycle.
@@ -256,8 +264,24 @@ backpressure. The phase fails when the other clients have not finished within
 Synthesis
 ---------
 
-Synthesis of ``gv_wdma`` alone for ASAP7 at the slow corner and 1667 ps gives
-about 30,200 cells, 8,400 of them registers, and 4,450 um², with a worst
-setup slack of 55 ps. The three beat buffers hold 6,912 bits in flip-flops and
-take most of the area. In the top the clients are not connected yet, so
-synthesis removes the buffers there.
+Synthesis of ``gv_wdma`` alone for ASAP7 at the slow corner and 1667 ps, with
+the three beat buffer RAMs (6,912 bits in all) as black boxes and the
+constraints of the whole design, gives the figures below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Measure
+     - Result
+   * - cells
+     - 6,674
+   * - registers
+     - 1,655
+   * - area
+     - 930 um\ :sup:`2`
+   * - worst setup slack
+     - +69 ps
+
+The worst path runs from ``rst_n``, which gates the AXI handshakes, into the
+W buffer.

@@ -18,7 +18,7 @@ bind gv_wdma gv_wdma_chk u_wdma_chk (
     .b_order_count (b_order_count),
     .queue_pop     (queue_pop),
     .queue_head    (queue_head),
-    .beat_out_valid(beat_out_valid),
+    .beat_out_valid(beat_present),
     .w_cur_valid   (w_cur_valid_q),
     .issue_valid   (issue_valid_q),
     .w_cur_client  (w_cur_client_q)

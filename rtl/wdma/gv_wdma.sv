@@ -19,10 +19,11 @@ module gv_wdma
   localparam int unsigned OutstandingW = $clog2(MaxWritesOutstanding + 1);
   localparam int unsigned AwQueueDepth = 2;
   localparam int unsigned AwQueueCountW = $clog2(AwQueueDepth + 1);
-  localparam int unsigned WBufDepth = 2;
+  localparam int unsigned WBufDepth = 3;
   localparam int unsigned WBufCountW = $clog2(WBufDepth + 1);
   localparam int unsigned BeatBufDepth = MaxWriteBurstBeats;
   localparam int unsigned BeatBufCountW = $clog2(BeatBufDepth + 1);
+  localparam int unsigned BeatAddrW = $clog2(BeatBufDepth);
 
   localparam logic [BeatsW-1:0] OneBeat = 1;
   localparam logic [2:0] AxiSizeBeat = 3'($clog2(BeatBytes));
@@ -115,9 +116,8 @@ module gv_wdma
   // beat buffers, filled by the clients and drained onto W in grant order
   logic         [NumWrClients-1:0]                    beat_in_ready;
   logic         [NumWrClients-1:0]                    beat_take;
-  logic         [NumWrClients-1:0]                    beat_out_valid;
   logic         [NumWrClients-1:0]                    beat_pop;
-  client_beat_t [NumWrClients-1:0]                    beat_head;
+  client_beat_t [NumWrClients-1:0]                    beat_rdata;
   logic         [NumWrClients-1:0][BeatBufCountW-1:0] beat_count;
   logic         [NumWrClients-1:0][    ReqCountW-1:0] complete_q;
   logic         [NumWrClients-1:0]                    burst_held;
@@ -165,21 +165,46 @@ module gv_wdma
         .count    (fill_count)
     );
 
-    gv_fifo #(
+    // beat buffer in RAM, read one cycle ahead of the W buffer
+    logic [BeatAddrW-1:0] beat_wr_ptr_q;
+    logic [BeatAddrW-1:0] beat_rd_ptr_q;
+
+    gv_ram_1r1w #(
         .Width(ClientBeatW),
         .Depth(BeatBufDepth)
-    ) u_beat_buf (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .clear    (1'b0),
-        .in_valid (beat_take[c]),
-        .in_ready (beat_in_ready[c]),
-        .in_data  (client_beat_t'{data: client_wdata[c], strb: client_wstrb[c]}),
-        .out_valid(beat_out_valid[c]),
-        .out_ready(beat_pop[c]),
-        .out_data (beat_head[c]),
-        .count    (beat_count[c])
+    ) u_beat_ram (
+        .clk  (clk),
+        .we   (beat_take[c]),
+        .waddr(beat_wr_ptr_q),
+        .wdata(client_beat_t'{data: client_wdata[c], strb: client_wstrb[c]}),
+        .re   (beat_pop[c]),
+        .raddr(beat_rd_ptr_q),
+        .rdata(beat_rdata[c])
     );
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        beat_wr_ptr_q <= '0;
+        beat_rd_ptr_q <= '0;
+        beat_count[c] <= '0;
+      end else begin
+        if (beat_take[c]) begin
+          beat_wr_ptr_q <= beat_wr_ptr_q + 1'b1;
+        end
+        if (beat_pop[c]) begin
+          beat_rd_ptr_q <= beat_rd_ptr_q + 1'b1;
+        end
+        case ({
+          beat_take[c], beat_pop[c]
+        })
+          2'b10:   beat_count[c] <= beat_count[c] + 1'b1;
+          2'b01:   beat_count[c] <= beat_count[c] - 1'b1;
+          default: beat_count[c] <= beat_count[c];
+        endcase
+      end
+    end
+
+    assign beat_in_ready[c] = (beat_count[c] != BeatBufCountW'(BeatBufDepth));
 
     // hold the handshakes low through the first reset cycle, before the registers clear
     assign client_req_ready[c] = queue_in_ready[c] && rst_n;
@@ -389,6 +414,9 @@ module gv_wdma
   client_t                    w_cur_client_q;
   logic    [      BeatsW-1:0] w_cur_left_q;
   logic                       w_cur_last;
+  logic                       w_read_q;
+  client_t                    w_read_client_q;
+  logic                       w_read_last_q;
   logic    [NumWrClients-1:0] w_cur_select;
   logic    [NumWrClients-1:0] beat_present;
   logic                       w_fire;
@@ -399,9 +427,11 @@ module gv_wdma
   w_beat_t                    w_buf_head;
   logic    [  WBufCountW-1:0] w_buf_count;
 
+  // a beat read from a beat buffer reaches the W buffer a cycle later, so its
+  // place there is reserved at the read
   assign w_cur_last = (w_cur_left_q == OneBeat);
   assign w_fire = w_cur_valid_q && |(beat_present & w_cur_select) &&
-      (w_buf_count != WBufCountW'(WBufDepth));
+      (32'(w_buf_count) + 32'(w_read_q) < WBufDepth);
   assign w_load = !w_cur_valid_q || (w_fire && w_cur_last);
   assign w_order_pop = w_load;
 
@@ -425,13 +455,27 @@ module gv_wdma
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_read_q <= 1'b0;
+      w_read_client_q <= '0;
+      w_read_last_q <= 1'b0;
+    end else begin
+      w_read_q <= w_fire;
+      if (w_fire) begin
+        w_read_client_q <= w_cur_client_q;
+        w_read_last_q   <= w_cur_last;
+      end
+    end
+  end
+
   // wlast comes from the burst length, not from the client
   always_comb begin
-    w_buf_in = '{data: '0, strb: '0, last: w_cur_last};
+    w_buf_in = '{data: '0, strb: '0, last: w_read_last_q};
     for (int unsigned c = 0; c < NumWrClients; c++) begin
-      if (w_cur_select[c]) begin
-        w_buf_in.data |= beat_head[c].data;
-        w_buf_in.strb |= beat_head[c].strb;
+      if (w_read_client_q == client_t'(c)) begin
+        w_buf_in.data |= beat_rdata[c].data;
+        w_buf_in.strb |= beat_rdata[c].strb;
       end
     end
   end
@@ -443,7 +487,7 @@ module gv_wdma
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (1'b0),
-      .in_valid (w_fire),
+      .in_valid (w_read_q),
       .in_ready (w_buf_in_ready),
       .in_data  (w_buf_in),
       .out_valid(w_buf_out_valid),
@@ -532,7 +576,6 @@ module gv_wdma
           axi.bid,
           axi.bresp[0],
           queue_out_valid,
-          beat_out_valid,
           aw_in_ready,
           w_order_in_ready,
           b_order_in_ready,
