@@ -241,11 +241,9 @@ because S1 to S3 hold up to 8 MBs and a group needs 4 free slots.
 Intra row buffer
 ----------------
 
-``gv_rowbuf`` keeps, for each of the 160 MB columns and each of two MB row
-parities, the unfiltered bottom luma row and the bottom interleaved CbCr row
-of a committed MB. The MB of row ``y`` is written to parity ``y & 1``, and a
-read for MB row ``y`` returns the MB of row ``y - 1`` from parity
-``(y - 1) & 1``, so row ``y - 1`` stays readable while row ``y`` commits.
+``gv_rowbuf`` keeps, for each of the 160 MB columns, the unfiltered bottom luma
+row and the bottom interleaved CbCr row of a committed MB. A read for MB
+(``x``, ``y``) returns the rows of MB (``x``, ``y - 1``).
 
 .. list-table::
    :header-rows: 1
@@ -265,10 +263,21 @@ read for MB row ``y`` returns the MB of row ``y - 1`` from parity
      - row of the MB above (``req_mb_x``, ``req_mb_y - 1``), luma for
        ``req_word`` 0 and chroma for 1, one cycle after the request
 
-Each read port has its own ``gv_ram_1r1w`` of 320 words of 256 bits (word
-``2 x + parity``), both written together. A read of the word written in the
-same cycle returns the old word. Only the low bit of an MB row is used. The
-contents are not reset.
+The rows are kept for one MB row only. The newest MB written waits in a
+register, and it is written to word ``x`` of the RAM together with the next
+write. Until then word ``x`` still holds MB (``x``, ``y - 1``), which the MB
+after (``x``, ``y``) reads as its neighbour D. A read is answered from the
+register when it names the MB below the one held there, and from the RAM
+otherwise. Each read port has its own ``gv_ram_1r1w`` of 160 words of 256 bits,
+both written together, because neither client can wait.
+
+A read of MB (``x``, ``y``) returns MB (``x``, ``y - 1``) from the write of
+that MB until the write of the MB that follows (``x``, ``y``) in raster
+order. The clients meet this rule, because the issue unit starts an MB only
+after the commit of the MB above and to the right (MB ``j - W + 1``), and the
+MBs that read (``x``, ``y - 1``) as B, C or D read it before their own commit,
+and none of them comes after the MB that follows (``x``, ``y``). A read in the cycle of a
+write sees the state before that write. The register is cleared by reset, the RAM contents are not.
 
 Reconstruction queue
 --------------------
@@ -505,8 +514,10 @@ blocks of each MB in random order with gaps), the writer (commits in order
 after random delays, some before the MB's end, replays followed by a flush)
 and a filter that reads the 24 rows with gaps and takes the record with row
 23. Records, samples and row buffer writes are compared with the MBs that
-the writer committed, and both row buffer ports read random entries of the
-written rows. The steps are: plain flow from the first cycle after reset with
+the writer committed. Both row buffer ports read every cycle with a
+probability of one half, three quarters of the reads near the newest row
+write (from that MB to one MB row after it) and the rest anywhere, and every
+read that the rule above allows is compared with the model. The steps are: plain flow from the first cycle after reset with
 a 160-column picture, replays with a slow filter, four early closes each
 followed by a picture, a close before any commit, early closes with most
 commits ahead of the MB end, and two resets in mid-traffic. A record of an

@@ -4,5 +4,6 @@ rtl/buf/gv_buf_pkg.sv
 rtl/buf/gv_srcbuf_fetch.sv
 rtl/buf/gv_srcbuf_lookup.sv
 rtl/buf/gv_srcbuf.sv
+rtl/buf/gv_rowbuf_port.sv
 rtl/buf/gv_rowbuf.sv
 rtl/buf/gv_recq.sv

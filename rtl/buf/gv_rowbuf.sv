@@ -12,34 +12,53 @@ module gv_rowbuf
           gv_rowbuf_rd_if.buffer                 rd_s3
 );
 
-  localparam int unsigned Words = 2 * MaxMbCols;
+  localparam int unsigned Words = MaxMbCols;
   localparam int unsigned WordW = 2 * AxiDataW;
   localparam int unsigned WordAddrW = $clog2(Words);
 
-  // word 2x + parity holds MB column x of the rows of that parity; each read
-  // port has its own copy, because neither can wait
+  // the newest MB waits in a register and reaches its column of the RAM with
+  // the next write, because the MB after it still reads the old word of that
+  // column as its neighbour D
+  logic pending_valid;
+  logic [MbXW-1:0] pending_mb_x;
+  logic [MbYW-1:0] pending_mb_y;
+  logic [WordW-1:0] pending_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_valid <= 1'b0;
+    end else if (wr_valid) begin
+      pending_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_valid) begin
+      pending_mb_x <= wr_mb_x;
+      pending_mb_y <= wr_mb_y;
+      pending_word <= {wr_chroma, wr_luma};
+    end
+  end
+
+  // each read port has its own copy, because neither can wait
+  logic ram_we;
   logic [WordAddrW-1:0] waddr;
-  logic [WordAddrW-1:0] intra_raddr;
-  logic [WordAddrW-1:0] s3_raddr;
   logic [WordW-1:0] intra_word;
   logic [WordW-1:0] s3_word;
-  logic intra_chroma;
-  logic s3_chroma;
 
-  assign waddr = WordAddrW'({wr_mb_x, wr_mb_y[0]});
-  assign intra_raddr = WordAddrW'({rd_intra.req_mb_x, !rd_intra.req_mb_y[0]});
-  assign s3_raddr = WordAddrW'({rd_s3.req_mb_x, !rd_s3.req_mb_y[0]});
+  assign ram_we = rst_n && wr_valid && pending_valid;
+  assign waddr  = WordAddrW'(pending_mb_x);
 
   gv_ram_1r1w #(
       .Width(WordW),
       .Depth(Words)
   ) u_intra (
       .clk  (clk),
-      .we   (rst_n && wr_valid),
+      .we   (ram_we),
       .waddr(waddr),
-      .wdata({wr_chroma, wr_luma}),
+      .wdata(pending_word),
       .re   (rd_intra.req_valid),
-      .raddr(intra_raddr),
+      .raddr(WordAddrW'(rd_intra.req_mb_x)),
       .rdata(intra_word)
   );
 
@@ -48,30 +67,40 @@ module gv_rowbuf
       .Depth(Words)
   ) u_s3 (
       .clk  (clk),
-      .we   (rst_n && wr_valid),
+      .we   (ram_we),
       .waddr(waddr),
-      .wdata({wr_chroma, wr_luma}),
+      .wdata(pending_word),
       .re   (rd_s3.req_valid),
-      .raddr(s3_raddr),
+      .raddr(WordAddrW'(rd_s3.req_mb_x)),
       .rdata(s3_word)
   );
 
-  always_ff @(posedge clk) begin
-    if (rd_intra.req_valid) begin
-      intra_chroma <= rd_intra.req_word;
-    end
-    if (rd_s3.req_valid) begin
-      s3_chroma <= rd_s3.req_word;
-    end
-  end
+  gv_rowbuf_port u_intra_port (
+      .clk          (clk),
+      .req_valid    (rd_intra.req_valid),
+      .req_mb_x     (rd_intra.req_mb_x),
+      .req_mb_y     (rd_intra.req_mb_y),
+      .req_word     (rd_intra.req_word),
+      .pending_valid(pending_valid),
+      .pending_mb_x (pending_mb_x),
+      .pending_mb_y (pending_mb_y),
+      .pending_word (pending_word),
+      .ram_word     (intra_word),
+      .rsp_row      (rd_intra.rsp_row)
+  );
 
-  assign rd_intra.rsp_row = intra_chroma ? intra_word[WordW-1:AxiDataW] : intra_word[AxiDataW-1:0];
-  assign rd_s3.rsp_row = s3_chroma ? s3_word[WordW-1:AxiDataW] : s3_word[AxiDataW-1:0];
-
-  // only the parity of the MB row selects a word
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_rows;
-  assign unused_rows = ^{wr_mb_y[MbYW-1:1], rd_intra.req_mb_y[MbYW-1:1], rd_s3.req_mb_y[MbYW-1:1]};
-  // verilator lint_on UNUSEDSIGNAL
+  gv_rowbuf_port u_s3_port (
+      .clk          (clk),
+      .req_valid    (rd_s3.req_valid),
+      .req_mb_x     (rd_s3.req_mb_x),
+      .req_mb_y     (rd_s3.req_mb_y),
+      .req_word     (rd_s3.req_word),
+      .pending_valid(pending_valid),
+      .pending_mb_x (pending_mb_x),
+      .pending_mb_y (pending_mb_y),
+      .pending_word (pending_word),
+      .ram_word     (s3_word),
+      .rsp_row      (rd_s3.rsp_row)
+  );
 
 endmodule

@@ -169,10 +169,14 @@ module tb_recq;
   int fill_taken = 0;
   bit dbf_slow = 1'b0;
 
-  // row buffer reads
+  // row buffer reads, and the newest row write of the current picture
   bit rd_pending[2];
   logic [AxiDataW-1:0] rd_expected[2];
   int unsigned row_reads = 0;
+  int unsigned pending_reads = 0;
+  int row_pic = -1;
+  int row_addr;
+  int row_cols = 1;
 
   // commands from the test steps
   bit cmd_close = 1'b0;
@@ -295,6 +299,7 @@ module tb_recq;
       rd_pending[1] = 1'b0;
       flush_pending = 1'b0;
       last_pic = -1;
+      row_pic = -1;
       if (cmd_release) begin
         // a new picture and its first MB in the first cycle out of reset
         cmd_release = 1'b0;
@@ -511,8 +516,19 @@ module tb_recq;
       end
       row_model[mb.y%2][mb.x] = {chroma, luma};
       row_model_valid[mb.y%2][mb.x] = 1'b1;
+      row_pic = mb.pic;
+      row_addr = mb.addr;
+      row_cols = pics[mb.pic].cols;
     end
   endtask
+
+  // a read for MB (x, y) returns MB (x, y - 1) from its write until the write
+  // of the MB after (x, y), the last one that reads it as a neighbour
+  function automatic bit row_readable(input int x, input int y);
+    int addr = y * row_cols + x;
+    return row_pic >= 0 && y >= 1 && x < row_cols && addr - row_cols <= row_addr &&
+        row_addr <= addr;
+  endfunction
 
   // row buffer reads of the MB row above, on both ports
   task automatic check_row_reads();
@@ -526,19 +542,27 @@ module tb_recq;
       if (rd_req_valid[port]) begin
         automatic int parity = 1 - rd_req_mb_y[port] % 2;
         automatic int x = rd_req_mb_x[port];
-        if (row_model_valid[parity][x]) begin
+        if (row_model_valid[parity][x] && row_readable(x, rd_req_mb_y[port])) begin
           rd_pending[port]  = 1'b1;
           rd_expected[port] = row_model[parity][x][rd_req_word[port]];
           row_reads++;
+          if (rd_req_mb_y[port] * row_cols + x - row_cols == row_addr) pending_reads++;
         end
       end
     end
   endtask
 
+  // reads of MBs near the newest row write, where the MB above may still
+  // wait in the row buffer's register, and of any MB
   task automatic drive_row_reads();
     for (int port = 0; port < 2; port++) begin
       automatic int x = $urandom_range(0, MaxMbCols - 1);
       automatic int y = 2 * $urandom_range(1, 60) + $urandom_range(0, 1);
+      if (row_pic >= 0 && $urandom_range(0, 3) != 0) begin
+        automatic int addr = row_addr + $urandom_range(0, row_cols);
+        x = addr % row_cols;
+        y = addr / row_cols;
+      end
       rd_req_valid[port] <= $urandom_range(0, 1);
       rd_req_mb_x[port]  <= MbXW'(x);
       rd_req_mb_y[port]  <= MbYW'(y);
@@ -780,8 +804,8 @@ module tb_recq;
     end
 
     $display(
-        "MBs committed %0d, records to the filter %0d (%0d fillers), row reads %0d, cycles %0d",
-        committed, dbf_taken, fill_taken, row_reads, cycle);
+        "MBs committed %0d, records to the filter %0d (%0d fillers), row reads %0d (%0d of the newest MB), cycles %0d",
+        committed, dbf_taken, fill_taken, row_reads, pending_reads, cycle);
     $display("commits ahead of the MB end %0d, of them dropped by a flush %0d, replays %0d",
              early_commits, dropped_early, replays);
     if (fill_taken == 0) fail("no filler record");
