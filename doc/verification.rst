@@ -701,6 +701,9 @@ simulations check it too. :doc:`units/formal` gives the depth of each proof.
        datapath left free
    * - The read DMA retires every outstanding transaction after an error
      - ``dv/formal/rdma/rdma.sby``, unbounded by k-induction
+   * - The writer's drop after a replay never outlives a change of the flush
+       epoch
+     - ``dv/formal/bsw/drop_epoch.sby``, unbounded by k-induction
 
 Mutants
 -------

@@ -483,8 +483,9 @@ The bound checker ``gv_bsw_chk`` holds the same properties as concurrent
 assertions in simulation: no forbidden three-byte pattern, accounted bits equal
 to emitted bits at every commit point, slice NAL units within the cap, chunk,
 burst and response handshakes, publication only with no write outstanding,
-marks below 32,768 bytes, and a start pointer and ring base that hold still
-over the two cycles before the ring starts.
+marks below 32,768 bytes, a start pointer and ring base that hold still
+over the two cycles before the ring starts, and a drop after a replay that
+holds only while the epoch of the replayed MB is current (``a_drop_epoch``).
 
 Two properties are proved with SymbiYosys on ``gv_bsw_pack`` with free inputs,
 commit points only when the packer is quiet, and restores at any commit point.
@@ -505,6 +506,21 @@ Both are bounded proofs from reset.
        plus the bits left in the accumulator, and the packer's byte count equals
        the bytes seen since the commit point
      - Bounded, 32 cycles
+
+A third proof places the whole writer with every input free, the flush epoch
+included, which may take any value in any cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Depth
+   * - ``drop_epoch``
+     - While the drop after a replay is armed, its epoch equals the flush
+       epoch of the previous cycle, so the drop ends in the cycle after the
+       epoch changes and a later wrap of the epoch cannot drop a record
+     - Unbounded, k-induction with k = 4
 
 Synthesis
 ---------

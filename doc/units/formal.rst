@@ -42,9 +42,15 @@ Proofs
      - ``dv/formal/ime/ime.sby``
      - ``bound``
      - unbounded, k-induction with k = 16
+   * - writer, drop after a replay
+     - ``dv/formal/bsw/drop_epoch.sby``
+     - (single task)
+     - unbounded, k-induction with k = 4
 
-Every file also has a task ``cover`` that reaches the interesting cases, so
-that the environment is known not to exclude them. On one core the queue
+Every file of these also has a task ``cover`` that reaches the interesting
+cases, so that the environment is known not to exclude them, except the
+writer's, because a cover run did not reach an armed drop within 48 cycles of
+reset. Its unit testbench arms the drop and then changes the epoch 16 times. On one core the queue
 proof takes about a minute, each search proof under 30 seconds and the search
 cover about 100 seconds.
 
@@ -142,11 +148,22 @@ with the answer), and that the cycles so far are within the budgets of the
 phases already finished, 31 cycles for the start and 28 for every iteration.
 With at most 20 iterations this gives at most 590 cycles.
 
+Writer drop
+~~~~~~~~~~~
+
+The wrapper ``gv_bsw_drop_fv`` places ``gv_bsw`` with the flush pulse and epoch
+as free inputs and every other input left undriven, which the script makes
+free in every cycle. A checker bound into the writer records the flush epoch
+of each cycle and asserts, after the first reset cycle, that whenever the drop
+is armed its epoch equals the epoch recorded in the previous cycle. The
+property is 1-inductive, so it needs no helper invariant.
+
 Checkers in simulation
 ----------------------
 
 The concurrent twins are in ``gv_regs_queue_chk`` (bound to
-``gv_regs_queue``) and ``gv_ime_bound_chk`` (bound to ``gv_ime``). The queue
+``gv_regs_queue``), ``gv_ime_bound_chk`` (bound to ``gv_ime``) and
+``gv_bsw_chk`` (``a_drop_epoch``, bound to ``gv_bsw``). The queue
 checker keeps a reference queue of the pushed jobs instead of a single followed
 job, and also asserts the wrapper's assumptions (push only when not full,
 consecutive job IDs, pop only when offered), which the register file must
