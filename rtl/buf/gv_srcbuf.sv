@@ -79,6 +79,10 @@ module gv_srcbuf
   logic push_ready;
   logic [1:0] request_count;
   logic fetch_busy;
+  logic record_valid;
+  logic [SlotW-1:0] record_slot;
+  logic [2:0] record_count;
+  logic [MbAddrW-1:0] record_mb_addr;
 
   // write side
   gv_src_tag_t beat_tag;
@@ -183,16 +187,34 @@ module gv_srcbuf
     end
   end
 
-  // per-slot address and read error flag
+  // per-slot address and read error flag, written in the cycle after the
+  // reservation to keep the slot decode off the fetch decision; no beat and
+  // no read reaches a slot that early
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_valid <= 1'b0;
+    end else begin
+      record_valid <= fetch_alloc && !drop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_alloc) begin
+      record_slot <= alloc_ptr[SlotW-1:0];
+      record_count <= fetch_count;
+      record_mb_addr <= fetch_mb_addr;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (wr_valid && wr_bad) begin
       slot_bad[wr_slot] <= 1'b1;
     end
-    if (fetch_alloc && !drop) begin
+    if (record_valid) begin
       for (int k = 0; k < FetchCols; k++) begin
-        if (3'(k) < fetch_count) begin
-          slot_mb_addr[SlotW'(alloc_ptr[SlotW-1:0]+SlotW'(k))] <= fetch_mb_addr + MbAddrW'(k);
-          slot_bad[SlotW'(alloc_ptr[SlotW-1:0]+SlotW'(k))] <= 1'b0;
+        if (3'(k) < record_count) begin
+          slot_mb_addr[SlotW'(record_slot+SlotW'(k))] <= record_mb_addr + MbAddrW'(k);
+          slot_bad[SlotW'(record_slot+SlotW'(k))] <= 1'b0;
         end
       end
     end
