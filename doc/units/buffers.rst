@@ -202,9 +202,9 @@ held back while an MB of the same address is taken and not released, and
 ``src_next_ready`` stays low until S3 releases that MB. The address comparison
 is registered twice, so ``src_next_ready`` is low for the first three cycles
 after each take. Address alone then always names exactly one MB, so the
-clients need no picture tag. The wait occurs only when S1 to S3 hold at least
-as many MBs as the picture has, which pictures of the specification's sizes
-(at least 8 MBs) never reach while S1 to S3 hold fewer than 8.
+clients need no picture tag. The wait occurs only when S1 to S3 hold as many
+MBs as the picture has. The smallest picture of the specification (64x32) has
+8 MBs, as many as S1 to S3 can hold.
 
 Rules for the clients
 ~~~~~~~~~~~~~~~~~~~~~
@@ -425,6 +425,61 @@ The queue knows the picture's last committed MB from the commit reports. A
 picture, which has no committed MB until its address 0 commits. The fill
 therefore starts at MB 0 when the picture closes before its first commit.
 
+Sizes
+-----
+
+The three buffers hold 23,552 bytes of RAM, behind ``gv_ram_1r1w``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 16 32
+
+   * - Buffer
+     - Arrays
+     - Bytes
+     - Set by
+   * - source, main copy
+     - 4 x 96 words of 128 bits
+     - 6,144
+     - 16 slots of 384 bytes
+   * - source, search copy
+     - 4 x 64 words of 128 bits
+     - 4,096
+     - 16 slots of 256 luma bytes
+   * - intra row buffer
+     - 2 x 160 words of 256 bits
+     - 10,240
+     - 160 MB columns of 32 bytes, one copy per read port
+   * - reconstruction queue
+     - 4 x 48 words of 128 bits
+     - 3,072
+     - 8 slots of 384 bytes
+
+The source buffer needs 16 slots. S1 to S3 hold up to 8 MBs (the metric
+``srcbuf_taken_peak`` of the cases ``throughput`` and ``throughput_cap`` of
+``make test-top`` is 8), and a group of 4 MB columns is requested only when 4
+slots are free. S1 takes its MB without waiting only when one group is
+complete ahead of it while the next group is in flight, which takes 8 + 4 + 4
+slots. With 12 slots the next group could be requested only once nothing was
+left ahead of S1, so S1 would wait for the read latency every fourth MB. The
+``tb_srcbuf`` throughput step (``make test-srcbuf``) finds at least 4 complete
+MBs ahead at every take of S1 and no wait. The search copy repeats the luma of
+every slot, because S1 reads four rows in every cycle without a ready while
+the main copy serves S2, intra and S3.
+
+The intra row buffer holds one MB row of the widest picture (2560 pixels, 160
+MB columns), with 16 luma and 16 chroma bytes per column. Both read ports must
+answer in the next cycle without a ready, and the wrapper has one read port, so
+each port has its own copy. Keeping a second MB row, as an earlier design did,
+is avoided by the register that holds the newest MB.
+
+The reconstruction queue holds an MB from the end of S3 until the filter has
+read it after its commit. Up to 7 MBs are held at once (the metric
+``recq_held_peak_capped`` of the case ``throughput_cap``, 6 in ``throughput``),
+because MBs wait for their commit in the CAVLC coder and the writer, and the
+filter is slowed by write backpressure. The ring pointers
+need a power of two, so the queue has 8 slots.
+
 Checks
 ------
 
@@ -529,26 +584,40 @@ and once from random initial state.
 Synthesis
 ---------
 
-The three modules, with the queue writing the row buffer, were synthesized
-together before they joined the top, for the slow corner of the ASAP7
-library (RVT cells) at 1,667 ps with 500 ps input and output delays, the RAM
+Each module was synthesized alone with the synthesis script of ``make
+synth``, for the slow corner of the ASAP7 library (RVT cells) at 1,667 ps with
+the constraints of the whole design (500 ps input and output delays), the RAM
 wrappers as black boxes, and slack taken from ideal clocks and fan-out wire
 loads.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 25 15 15 20 25
 
-   * - Measure
-     - Result
-   * - cells
-     - 19,128
-   * - registers
-     - 4,488
-   * - area
-     - 2,704 um\ :sup:`2`
-   * - worst setup slack
-     - +22.6 ps
+   * - Module
+     - Cells
+     - Registers
+     - Area (um\ :sup:`2`)
+     - Worst setup slack (ps)
+   * - ``gv_srcbuf``
+     - 7,155
+     - 1,275
+     - 977
+     - -50
+   * - ``gv_rowbuf``
+     - 1,919
+     - 532
+     - 302
+     - +488
+   * - ``gv_recq``
+     - 12,139
+     - 3,251
+     - 1,755
+     - +173
+
+The worst path of ``gv_srcbuf`` alone starts at the ``run_start`` port with
+its 500 ps input delay. In the whole design ``run_start`` comes from a
+register of the sequencer, and the design meets the clock in ``make synth``.
 
 The search for the slot of a new MB address, the repeat-row addresses and
 the padding of the straddling beat each have a register stage of their own

@@ -126,6 +126,22 @@ module tb_top;
       .irq          (irq)
   );
 
+  // most MBs held by S1 to S3 in the source buffer and by the reconstruction
+  // queue, reported by the throughput cases
+  int unsigned srcbuf_taken_peak = 0;
+  int unsigned recq_held_peak = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic int unsigned taken = int'(5'(u_dut.u_srcbuf.s1_ptr - u_dut.u_srcbuf.release_ptr));
+      automatic
+      int unsigned
+      held = int'(4'(u_dut.u_recq.wr_ptr - u_dut.u_recq.dbf_ptr)) + int'(u_dut.u_recq.assembling);
+      if (taken > srcbuf_taken_peak) srcbuf_taken_peak = taken;
+      if (held > recq_held_peak) recq_held_peak = held;
+    end
+  end
+
   // The block registers rst_n before the units take it. A two-state simulator
   // starts that register at a random value, so it is held low up to the first
   // clock edge, as the reset held at power-up would have set it.
@@ -582,6 +598,9 @@ module tb_top;
     if (cap != 0 && replays == 0)
       u_host.fail($sformatf("no P picture reached the cap of %0d bytes, expected slices", cap));
     $display("TB_METRIC: cycles_per_mb%s=%0d", pick(cap != 0, "_capped", ""), cycles / mbs);
+    $display("TB_METRIC: srcbuf_taken_peak%s=%0d", pick(cap != 0, "_capped", ""),
+             srcbuf_taken_peak);
+    $display("TB_METRIC: recq_held_peak%s=%0d", pick(cap != 0, "_capped", ""), recq_held_peak);
     if (cycles > CycleTarget * mbs)
       u_host.fail($sformatf(
                   "%0d cycles per MB over %0d P MBs with 150-cycle reads, expected %0d at most",
