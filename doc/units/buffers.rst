@@ -600,10 +600,10 @@ loads.
      - Area (um\ :sup:`2`)
      - Worst setup slack (ps)
    * - ``gv_srcbuf``
-     - 7,155
-     - 1,275
-     - 977
-     - -50
+     - 7,266
+     - 1,298
+     - 989
+     - -31
    * - ``gv_rowbuf``
      - 1,919
      - 532
@@ -615,9 +615,11 @@ loads.
      - 1,755
      - +173
 
-The worst path of ``gv_srcbuf`` alone starts at the ``run_start`` port with
-its 500 ps input delay. In the whole design ``run_start`` comes from a
-register of the sequencer, and the design meets the clock in ``make synth``.
+The worst paths of ``gv_srcbuf`` alone start at the ``rst_n`` and
+``run_start`` ports with their 500 ps input delay and end at the fetch
+addresses and the slot records. In the whole design both inputs come from
+registers (the unit's reset flop and the sequencer), and in ``make synth`` no
+endpoint of the three modules is among the failing ones.
 
 The search for the slot of a new MB address, the repeat-row addresses and
 the padding of the straddling beat each have a register stage of their own
