@@ -618,8 +618,7 @@ loads.
 The worst paths of ``gv_srcbuf`` alone start at the ``rst_n`` and
 ``run_start`` ports with their 500 ps input delay and end at the fetch
 addresses and the slot records. In the whole design both inputs come from
-registers (the unit's reset flop and the sequencer), and in ``make synth`` no
-endpoint of the three modules is among the failing ones.
+registers (the unit's reset flop and the sequencer).
 
 The search for the slot of a new MB address, the repeat-row addresses and
 the padding of the straddling beat each have a register stage of their own
