@@ -188,8 +188,8 @@ module gv_srcbuf
   end
 
   // per-slot address and read error flag, written in the cycle after the
-  // reservation to keep the slot decode off the fetch decision; no beat and
-  // no read reaches a slot that early
+  // reservation to keep the slot decode off the fetch decision. No beat and no
+  // read reaches a slot that early.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       record_valid <= 1'b0;
