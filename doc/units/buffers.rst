@@ -483,8 +483,9 @@ need a power of two, so the queue has 8 slots.
 Checks
 ------
 
-The bound checkers ``gv_srcbuf_chk`` and ``gv_recq_chk`` hold these
-assertions. ``gv_srcbuf_chk`` counts the rows written to each slot itself.
+The bound checkers ``gv_srcbuf_chk``, ``gv_rowbuf_chk`` and ``gv_recq_chk``
+hold these assertions. ``gv_srcbuf_chk`` counts the rows written to each slot
+itself, and ``gv_rowbuf_chk`` follows the MB row held in each column.
 
 .. list-table::
    :header-rows: 1
@@ -516,6 +517,9 @@ assertions. ``gv_srcbuf_chk`` counts the rows written to each slot itself.
        ``a_one_main_read``
      - row requests held until ready or withdrawn by a flush, responses one
        cycle after the request, one reader of the main copy a cycle
+   * - ``a_intra_row_held``, ``a_s3_row_held``
+     - every row buffer read of MB (``x``, ``y``) finds MB (``x``, ``y - 1``)
+       still held, in the register or in its column of the RAM
    * - ``a_dbf_stable``, ``a_dbf_order``, ``a_row_order``
      - filter record held until ready, records and row writes in raster
        order with the availability flags of their position
@@ -569,10 +573,9 @@ blocks of each MB in random order with gaps), the writer (commits in order
 after random delays, some before the MB's end, replays followed by a flush)
 and a filter that reads the 24 rows with gaps and takes the record with row
 23. Records, samples and row buffer writes are compared with the MBs that
-the writer committed. Both row buffer ports read every cycle with a
-probability of one half, three quarters of the reads near the newest row
-write (from that MB to one MB row after it) and the rest anywhere, and every
-read that the rule above allows is compared with the model. The steps are: plain flow from the first cycle after reset with
+the writer committed. Both row buffer ports read in half of the cycles, each
+read of an MB from the newest row write to one MB row after it that the rule
+above allows, and every read is compared with the model. The steps are: plain flow from the first cycle after reset with
 a 160-column picture, replays with a slow filter, four early closes each
 followed by a picture, a close before any commit, early closes with most
 commits ahead of the MB end, and two resets in mid-traffic. A record of an

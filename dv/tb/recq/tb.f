@@ -3,4 +3,6 @@
 dv/checkers/gv_chk_pkg.sv
 dv/checkers/gv_recq_chk.sv
 dv/checkers/gv_recq_bind.sv
+dv/checkers/gv_rowbuf_chk.sv
+dv/checkers/gv_rowbuf_bind.sv
 dv/tb/recq/tb_recq.sv

@@ -552,18 +552,14 @@ module tb_recq;
     end
   endtask
 
-  // reads of MBs near the newest row write, where the MB above may still
-  // wait in the row buffer's register, and of any MB
+  // reads of the MBs from the newest row write to one MB row after it, each
+  // issued only when the rule above allows it
   task automatic drive_row_reads();
     for (int port = 0; port < 2; port++) begin
-      automatic int x = $urandom_range(0, MaxMbCols - 1);
-      automatic int y = 2 * $urandom_range(1, 60) + $urandom_range(0, 1);
-      if (row_pic >= 0 && $urandom_range(0, 3) != 0) begin
-        automatic int addr = row_addr + $urandom_range(0, row_cols);
-        x = addr % row_cols;
-        y = addr / row_cols;
-      end
-      rd_req_valid[port] <= $urandom_range(0, 1);
+      automatic int addr = row_addr + $urandom_range(0, row_cols);
+      automatic int x = addr % row_cols;
+      automatic int y = addr / row_cols;
+      rd_req_valid[port] <= (row_pic >= 0) && row_readable(x, y) && ($urandom_range(0, 1) == 1);
       rd_req_mb_x[port]  <= MbXW'(x);
       rd_req_mb_y[port]  <= MbYW'(y);
       rd_req_word[port]  <= 1'($urandom);

@@ -23,6 +23,8 @@ dv/checkers/gv_srcbuf_chk.sv
 dv/checkers/gv_srcbuf_bind.sv
 dv/checkers/gv_recq_chk.sv
 dv/checkers/gv_recq_bind.sv
+dv/checkers/gv_rowbuf_chk.sv
+dv/checkers/gv_rowbuf_bind.sv
 dv/checkers/gv_refwin_chk.sv
 dv/checkers/gv_refwin_bind.sv
 dv/checkers/gv_pre_chk.sv
