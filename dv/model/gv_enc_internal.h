@@ -213,6 +213,10 @@ typedef struct {
   int first_in_slice;
   int force_pcm;
 
+  /* marked by a failed read, at S1 (source or reference luma) or only at S2 (reference chroma) */
+  int filler;
+  int filler_s1;
+
   int zero_sad;
   int still;
   int moving;

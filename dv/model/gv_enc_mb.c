@@ -415,7 +415,7 @@ void gv_enc_run_mb(gv_model_stream_t *s, gv_enc_picture_t *pic, gv_enc_mb_t *mb)
   memset(fme_res, 0, sizeof(fme_res));
 
   /* S1 */
-  if (!mb->force_pcm) {
+  if (!mb->force_pcm && !mb->filler_s1) {
     if (pic->pic_type == GV_MODEL_PIC_P) ime_mode = GV_IME_SEARCH;
     if (pic->idr && pic->zero_only) ime_mode = GV_IME_ZERO_ONLY;
   }
@@ -452,7 +452,8 @@ void gv_enc_run_mb(gv_model_stream_t *s, gv_enc_picture_t *pic, gv_enc_mb_t *mb)
     args[GV_FME_ARG_MB_X] = mb->mb_x;
     args[GV_FME_ARG_MB_Y] = mb->mb_y;
     args[GV_FME_ARG_QP] = mb->qp;
-    args[GV_FME_ARG_WORK] = pic->pic_type == GV_MODEL_PIC_P_SKIP ? GV_FME_WORK_SKIP_ONLY
+    args[GV_FME_ARG_WORK] = pic->pic_type == GV_MODEL_PIC_P_SKIP || mb->filler
+                                ? GV_FME_WORK_SKIP_ONLY
                             : mb->still                          ? GV_FME_WORK_STILL
                                                                  : GV_FME_WORK_REFINE;
     args[GV_FME_ARG_IME_X] = ime_res[GV_IME_RES_MV_X];
@@ -473,6 +474,10 @@ void gv_enc_run_mb(gv_model_stream_t *s, gv_enc_picture_t *pic, gv_enc_mb_t *mb)
 
   if (mb->force_pcm) {
     mb->kind = GV_MB_I_PCM;
+  } else if (pic->idr && mb->filler) {
+    mb->kind = GV_MB_I16;
+    mb->i16_mode = GV_I16_DC;
+    mb->chroma_mode = GV_CHROMA_DC;
   } else if (!pic->idr && fme_res[GV_FME_RES_FORCED]) {
     mb->kind = fme_res[GV_FME_RES_FORCED_KIND] == 0 ? GV_MB_P_SKIP : GV_MB_P_L0;
   } else {
@@ -515,6 +520,9 @@ void gv_enc_run_mb(gv_model_stream_t *s, gv_enc_picture_t *pic, gv_enc_mb_t *mb)
       edge_of(&s->rec, &s->rec, &at, 1 + comp, &edge);
       gv_enc_chroma_pred(&edge, mb->chroma_mode, &pred384[256 + 64 * comp]);
     }
+
+    /* a filler sends its prediction as its source, so it codes no residual */
+    if (mb->filler) memcpy(src384, pred384, sizeof(src384));
     gv_enc_residual(mb, 1, src384, pred384);
   } else if (mb->kind == GV_MB_I4) {
     intra_place_t at = place_of(pic, mb);
@@ -614,7 +622,8 @@ void gv_enc_commit_mb(gv_model_stream_t *s, gv_enc_picture_t *pic, const gv_enc_
   if (mb->still) info->flags |= GV_MODEL_MB_STILL;
   if (mb->moving) info->flags |= GV_MODEL_MB_MOVING;
   if (mb->roi) info->flags |= GV_MODEL_MB_ROI;
-  if (!pic->analysed) return;
+  if (mb->filler) info->flags |= GV_MODEL_MB_FILLER;
+  if (!pic->analysed || mb->filler) return;
   info->flags |= GV_MODEL_MB_ANALYSED;
 
   /* pre-analysis statistics and motion map, counted at commit */

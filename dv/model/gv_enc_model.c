@@ -186,6 +186,16 @@ int gv_model_stream_set_reference(gv_model_stream_t *s, const uint8_t *luma, con
   return 0;
 }
 
+int gv_model_stream_set_reference_sample(gv_model_stream_t *s, int plane, int x, int y, int value) {
+  int width = plane ? s->ref.width / 2 : s->ref.width;
+  int height = plane ? s->ref.height / 2 : s->ref.height;
+  if (plane < 0 || plane > 2 || !s->ref.plane[plane] || x < 0 || y < 0 || x >= width ||
+      y >= height)
+    return -1;
+  s->ref.plane[plane][(size_t)y * width + x] = (uint8_t)value;
+  return 0;
+}
+
 static int reserve_mbs(gv_model_stream_t *s, int mb_count) {
   if (mb_count <= s->mb_capacity) return 0;
   free(s->nbr);
@@ -247,8 +257,9 @@ static void deblock(gv_model_stream_t *s, const gv_enc_picture_t *pic) {
                                 rec->plane[1 + comp][(size_t)y * half_width + x]);
   for (int m = 0; m < prm->mb_count; m++) {
     const gv_model_mb_t *info = &s->mbs[m];
-    int intra = info->kind == GV_MB_I16 || info->kind == GV_MB_I4 || info->kind == GV_MB_I_PCM ||
-                (info->flags & GV_MODEL_MB_FILLER);
+    int closed = (info->flags & GV_MODEL_MB_FILLER) && !(info->flags & GV_MODEL_MB_COMMITTED);
+    int intra =
+        info->kind == GV_MB_I16 || info->kind == GV_MB_I4 || info->kind == GV_MB_I_PCM || closed;
     gv_dbf_model_set_mb(m % prm->mb_cols, m / prm->mb_cols, intra, info->kind == GV_MB_I_PCM,
                         info->deblock_qp, s->dbf_nz[m], info->mv_x, info->mv_y);
   }
@@ -360,6 +371,71 @@ static void mark_fillers(gv_model_stream_t *s, const gv_enc_picture_t *pic, int 
   }
 }
 
+/* failed rows clipped to the rows that are read; returns 0 when none is read */
+static int clip_rows(gv_model_rows_t rows, int limit, int *first, int *last) {
+  *first = rows.first < 0 ? 0 : rows.first;
+  *last = min_int(rows.first + rows.count - 1, limit - 1);
+  return rows.count > 0 && *first <= *last;
+}
+
+static int rows_meet(int first, int last, int low, int high) { return first <= high && low <= last; }
+
+/* MB rows whose MBs are all fillers after failed reads: rows that need a failed source row, and
+   rows whose reference window holds a failed row (luma at S1, chroma only at S2); returns the
+   failed read of the reference client */
+typedef struct {
+  int read_error;
+  int ref_error;
+  int s1[GV_ENC_ROWS_MAX];
+  int s2[GV_ENC_ROWS_MAX];
+} fault_rows_t;
+
+static void mark_fault_rows(const gv_model_job_t *job, const gv_enc_params_t *prm,
+                            int reads_reference, fault_rows_t *fault) {
+  int coded_height = 16 * prm->mb_rows;
+  int first;
+  int last;
+  memset(fault, 0, sizeof(*fault));
+  if (clip_rows(job->src_luma_failed, prm->height, &first, &last)) {
+    fault->read_error = 1;
+    for (int y = 0; y < prm->mb_rows; y++)
+      fault->s1[y] |= rows_meet(first, last, 16 * y, 16 * y + 15);
+  }
+  if (clip_rows(job->src_chroma_failed, prm->height / 2, &first, &last)) {
+    fault->read_error = 1;
+    for (int y = 0; y < prm->mb_rows; y++) fault->s1[y] |= rows_meet(first, last, 8 * y, 8 * y + 7);
+  }
+  if (!reads_reference) return;
+  if (clip_rows(job->ref_luma_failed, coded_height, &first, &last)) {
+    fault->ref_error = 1;
+    for (int y = 0; y < prm->mb_rows; y++)
+      fault->s1[y] |= rows_meet(first, last, 16 * y - 40, 16 * y + 55);
+  }
+  if (clip_rows(job->ref_chroma_failed, coded_height / 2, &first, &last)) {
+    fault->ref_error = 1;
+    for (int y = 0; y < prm->mb_rows; y++)
+      fault->s2[y] |= rows_meet(first, last, 8 * y - 20, 8 * y + 27);
+  }
+  fault->read_error |= fault->ref_error;
+}
+
+/* the reference as the window holds it: failed rows carry the bytes of the failed beats */
+static void overlay_failed_reads(gv_model_stream_t *s, const gv_model_job_t *job) {
+  gv_enc_pic_t *ref = &s->ref;
+  int half_width = ref->width / 2;
+  int first;
+  int last;
+  if (clip_rows(job->ref_luma_failed, ref->height, &first, &last))
+    for (int y = first; y <= last; y++)
+      for (int x = 0; x < ref->width; x++)
+        ref->plane[0][(size_t)y * ref->width + x] = job->failed_beat[x % 16];
+  if (clip_rows(job->ref_chroma_failed, ref->height / 2, &first, &last))
+    for (int y = first; y <= last; y++)
+      for (int x = 0; x < half_width; x++)
+        for (int comp = 0; comp < 2; comp++)
+          ref->plane[1 + comp][(size_t)y * half_width + x] = job->failed_beat[(2 * x + comp) % 16];
+}
+
 int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_out_t *out) {
   gv_model_state_t *st = &s->state;
   gv_model_state_t start = s->state;
@@ -426,6 +502,14 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
     return -1;
   gv_enc_rc_start(rc, prm, &start, pic.pic_type);
 
+  /* failed reads: the window is used by P pictures and by IDR pictures that search the zero
+     vector */
+  fault_rows_t fault;
+  int reads_reference = !pic.idr || pic.zero_only;
+  mark_fault_rows(job, prm, reads_reference, &fault);
+  if (fault.ref_error) overlay_failed_reads(s, job);
+  int read_fillers = 0;
+
   w->idr = pic.idr;
   w->mb_cols = prm->mb_cols;
   w->mb_rows = prm->mb_rows;
@@ -453,12 +537,18 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
       status = GV_MODEL_STATUS_ABORTED;
       break;
     }
+    if (job->ring_error && m >= job->ring_error_after) {
+      status = GV_MODEL_STATUS_RING_ERROR;
+      break;
+    }
     mb->mb_addr = m;
     mb->mb_x = m % prm->mb_cols;
     mb->mb_y = m / prm->mb_cols;
     mb->qp = rc->row_qp[mb->mb_y];
     mb->first_in_slice = first_in_slice;
     mb->force_pcm = force_pcm;
+    mb->filler_s1 = !force_pcm && fault.s1[mb->mb_y];
+    mb->filler = !force_pcm && (fault.s1[mb->mb_y] || fault.s2[mb->mb_y]);
     gv_enc_picture_t before = pic;
     gv_enc_writer_mark_t writer_before;
     gv_enc_writer_save(w, &writer_before);
@@ -483,6 +573,7 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
     note_commit(s, m, decision);
     if (decision == GV_MODEL_COMMIT_OK) {
       gv_enc_commit_mb(s, &pic, mb);
+      read_fillers += mb->filler;
       if (mb->mb_x == prm->mb_cols - 1)
         gv_enc_rc_row_end(rc, prm, mb->mb_y, gv_enc_writer_bits(w));
       m++;
@@ -508,12 +599,15 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
     }
   }
   committed = m;
+  if (job->ring_error && committed == prm->mb_count) status = GV_MODEL_STATUS_RING_ERROR;
+  int ring_error = status == GV_MODEL_STATUS_RING_ERROR;
 
-  /* early close */
+  /* early close; a ring error codes nothing more, because nothing of the picture is published */
   if (m < prm->mb_count) {
-    fillers = gv_enc_writer_close(w, m);
+    if (!ring_error) fillers = gv_enc_writer_close(w, m);
     mark_fillers(s, &pic, m);
   }
+  fillers += read_fillers;
 
   /* deblocking and the new reference */
   int recon_buf = st->ref_valid ? !st->ref_buf : 0;
@@ -533,16 +627,29 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
   /* stream state */
   gv_enc_rc_result_t rate;
   rate.pic_type = pic.pic_type;
-  rate.complete = status == GV_MODEL_STATUS_OK;
+  rate.complete = committed == prm->mb_count;
   rate.bytes = w->out_size;
   rate.analysed = pic.analysed;
   rate.sad_sum = pic.sad_sum;
   rate.counted = pic.counted;
-  gv_enc_rc_finish(rc, prm, &start, &rate, st);
+
+  /* a ring error in mid-picture ends the picture without a report of rate control */
+  if (ring_error && committed < prm->mb_count) {
+    st->prev_qp = rc->pic_qp;
+    st->prev_bytes = 0;
+  } else {
+    gv_enc_rc_finish(rc, prm, &start, &rate, st);
+  }
   if (pic.analysed) update_floor(st, &pic);
+
+  /* status after the writer's own, and the damaged reference */
+  int write_error = job->recon_write_error || (prm->mmap_enable && job->mmap_write_error);
+  if (status == GV_MODEL_STATUS_OK && fault.read_error) status = GV_MODEL_STATUS_READ_ERROR;
+  if (status == GV_MODEL_STATUS_OK && write_error) status = GV_MODEL_STATUS_WRITE_ERROR;
   st->ref_valid = 1;
   st->ref_buf = recon_buf;
-  st->ref_damaged = status != GV_MODEL_STATUS_OK;
+  st->ref_damaged = committed < prm->mb_count || ring_error || write_error ||
+                    (fault.ref_error && !pic.idr);
   st->frame_num = (uint32_t)w->frame_num;
   if (pic.idr) st->idr_pic_id = (st->idr_pic_id + 1) & 0xffffu;
   st->pics_since_idr = pic.idr ? 0 : st->pics_since_idr + 1;
@@ -557,7 +664,7 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
   out->pic_type = pic.pic_type;
   out->ref_buf = st->ref_buf;
   out->wake = pic.wake;
-  out->bytes = (uint32_t)w->out_size;
+  out->bytes = ring_error ? 0 : (uint32_t)w->out_size;
   out->ring_wrptr = advance_pointer(job->ring_wrptr, out->bytes, job->ring_size);
   out->slices = w->slices;
   out->fillers = fillers;
@@ -567,9 +674,9 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
   out->bucket_level = st->bucket_level;
   out->pic_qp = rc->pic_qp;
   out->row_qp = rc->row_qp;
-  out->nal = w->out;
+  out->nal = ring_error ? NULL : w->out;
   out->recon_written = 1;
-  out->recon_complete = status == GV_MODEL_STATUS_OK;
+  out->recon_complete = committed == prm->mb_count;
   out->recon_buf = recon_buf;
   out->coded_width = s->rec.width;
   out->coded_height = s->rec.height;

@@ -55,6 +55,12 @@ enum {
   GV_MODEL_MB_ANALYSED = 32
 };
 
+/* rows first to first + count - 1 of a plane, none when count is 0 */
+typedef struct {
+  int32_t first;
+  int32_t count;
+} gv_model_rows_t;
+
 typedef struct {
   /* stream context, raw register values */
   uint32_t size;
@@ -95,6 +101,19 @@ typedef struct {
      abort was taken after the writer had closed the slice for a cap replay of the next MB */
   int32_t abort_after;
   int32_t abort_at_replay;
+
+  /* bus faults: whole rows of each plane whose reads failed, the 16 bytes that every failed read
+     beat returned, a ring burst that failed twice after ring_error_after committed MBs, and write
+     errors on the reconstruction and the motion map */
+  gv_model_rows_t src_luma_failed;
+  gv_model_rows_t src_chroma_failed;
+  gv_model_rows_t ref_luma_failed;
+  gv_model_rows_t ref_chroma_failed;
+  uint8_t failed_beat[16];
+  int32_t ring_error;
+  int32_t ring_error_after;
+  int32_t recon_write_error;
+  int32_t mmap_write_error;
 } gv_model_job_t;
 
 typedef struct {
@@ -212,6 +231,10 @@ void gv_model_stream_set_state(gv_model_stream_t *s, const gv_model_state_t *sta
    returns 0, or -1 for a size outside the limits */
 int gv_model_stream_set_reference(gv_model_stream_t *s, const uint8_t *luma, const uint8_t *chroma,
                                   int32_t stride, int32_t coded_width, int32_t coded_height);
+
+/* replaces one sample of the reference picture (plane 0 luma, 1 Cb, 2 Cr), as memory holds it
+   after a failed write; returns 0, or -1 outside the picture */
+int gv_model_stream_set_reference_sample(gv_model_stream_t *s, int plane, int x, int y, int value);
 
 #ifdef __cplusplus
 }
