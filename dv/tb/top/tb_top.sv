@@ -604,9 +604,10 @@ module tb_top;
     job = u_host.new_job(0, scene(64, 64, 1), 26, "picture with a source read error");
     job.expect_status = StReadError;
     lo = job.src_luma + 16 * cfg.src_stride;
-    u_host.u_mem.add_error(1'b0, lo, lo + 16 * cfg.src_stride - 1, RespSlverr, 1'b0);
+    u_host.fail_rows(job, 0, 0, 16, 16);
     u_host.submit(job);
     u_host.wait_job(job);
+    u_host.u_mem.clear_errors();
     if (job.fillers < 1 || job.fillers > cfg.mb_cols())
       u_host.fail(
           $sformatf(

@@ -363,6 +363,65 @@ module tb_top_host
     if (rst_n && m_axi_arvalid && m_axi_arready) check_access(1'b0, m_axi_araddr, m_axi_arlen);
   end
 
+  // write bursts in flight; a failed one is kept with the running job, the oldest pending
+  int unsigned aw_addr[$];
+  int unsigned aw_bytes[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_addr.delete();
+      aw_bytes.delete();
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) begin
+        aw_addr.push_back(m_axi_awaddr);
+        aw_bytes.push_back(16 * (int'(m_axi_awlen) + 1));
+      end
+      if (m_axi_bvalid && m_axi_bready && aw_addr.size() != 0) begin
+        int unsigned addr = aw_addr.pop_front();
+        int unsigned bytes = aw_bytes.pop_front();
+        if (m_axi_bresp != 0 && pending.size() != 0) note_failed_write(pending[0], addr, bytes);
+      end
+    end
+  end
+
+  function automatic void note_failed_write(input tb_job job, input int unsigned addr,
+                                            input int unsigned bytes);
+    tb_stream_cfg c = job.cfg;
+    job.failed_write_lo.push_back(addr);
+    job.failed_write_hi.push_back(addr + bytes - 1);
+    for (int b = 0; b < 2; b++)
+    if (addr >= c.recon_base[b] && addr < c.recon_base[b] + c.recon_bytes())
+      job.recon_write_failed = 1'b1;
+    if (c.mode[ModeMmapEn] && addr >= c.mmap_base && addr < c.mmap_base + c.mmap_stride() * c.mb_rows())
+      job.mmap_write_failed = 1'b1;
+  endfunction
+
+  // reads of whole rows of a plane (0 luma, 1 chroma) of the source (client 0) or of the
+  // reference (client 1) fail until the errors are cleared
+  task automatic fail_rows(input tb_job job, input int client, input int plane, input int first,
+                           input int count);
+    tb_stream_cfg c = cfg[job.stream];
+    int unsigned base;
+    int unsigned stride;
+    if (client == 0) begin
+      base   = plane ? job.src_chroma : job.src_luma;
+      stride = c.src_stride;
+    end else begin
+      base   = c.recon_base[ref_buf[job.stream]] + (plane ? c.recon_stride * c.coded_height() : 0);
+      stride = c.recon_stride;
+    end
+    u_mem.add_error(1'b0, base + 32'(first) * stride, base + 32'(first + count) * stride - 1,
+                    RespSlverr, 1'b1);
+    case ({
+      client[0], plane[0]
+    })
+      2'b00: job.src_luma_failed = '{first, count};
+      2'b01: job.src_chroma_failed = '{first, count};
+      2'b10: job.ref_luma_failed = '{first, count};
+      default: job.ref_chroma_failed = '{first, count};
+    endcase
+  endtask
+
   // contexts
   task automatic program_stream(input int stream, input tb_stream_cfg c);
     logic [31:0] qp_limits = 32'(c.qp_min) | 32'(c.qp_max) << 8 | 32'(c.row_step) << 16;

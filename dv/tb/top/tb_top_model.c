@@ -38,7 +38,20 @@ enum {
   P_JOB_CTRL,
   P_ABORT_AFTER,
   P_ABORT_AT_REPLAY,
-  P_COUNT
+  P_SRC_LUMA_FAILED,
+  P_SRC_LUMA_FAILED_ROWS,
+  P_SRC_CHROMA_FAILED,
+  P_SRC_CHROMA_FAILED_ROWS,
+  P_REF_LUMA_FAILED,
+  P_REF_LUMA_FAILED_ROWS,
+  P_REF_CHROMA_FAILED,
+  P_REF_CHROMA_FAILED_ROWS,
+  P_RING_ERROR,
+  P_RING_ERROR_AFTER,
+  P_RECON_WRITE_ERROR,
+  P_MMAP_WRITE_ERROR,
+  P_FAILED_BEAT,
+  P_COUNT = P_FAILED_BEAT + 4
 };
 
 /* result words read back by tb_top_model_field */
@@ -138,6 +151,20 @@ int tb_top_model_encode(int stream, const int *params, const char *source) {
   job.roi_mask = NULL;
   job.abort_after = params[P_ABORT_AFTER];
   job.abort_at_replay = params[P_ABORT_AT_REPLAY];
+  job.src_luma_failed.first = params[P_SRC_LUMA_FAILED];
+  job.src_luma_failed.count = params[P_SRC_LUMA_FAILED_ROWS];
+  job.src_chroma_failed.first = params[P_SRC_CHROMA_FAILED];
+  job.src_chroma_failed.count = params[P_SRC_CHROMA_FAILED_ROWS];
+  job.ref_luma_failed.first = params[P_REF_LUMA_FAILED];
+  job.ref_luma_failed.count = params[P_REF_LUMA_FAILED_ROWS];
+  job.ref_chroma_failed.first = params[P_REF_CHROMA_FAILED];
+  job.ref_chroma_failed.count = params[P_REF_CHROMA_FAILED_ROWS];
+  job.ring_error = params[P_RING_ERROR];
+  job.ring_error_after = params[P_RING_ERROR_AFTER];
+  job.recon_write_error = params[P_RECON_WRITE_ERROR];
+  job.mmap_write_error = params[P_MMAP_WRITE_ERROR];
+  for (int k = 0; k < 16; k++)
+    job.failed_beat[k] = (uint8_t)((uint32_t)params[P_FAILED_BEAT + k / 4] >> (8 * (k % 4)));
 
   if (!streams[stream]) streams[stream] = gv_model_stream_new();
   status = gv_model_encode(streams[stream], &job, &result);
@@ -218,6 +245,12 @@ int tb_top_model_mb(int index, int field) {
 int tb_top_model_commit(int index, int field) {
   if (!have_result || !result.commits || index < 0 || index >= result.commit_count) return -1;
   return field ? result.commits[index].kind : result.commits[index].mb_addr;
+}
+
+/* a reference sample as memory holds it after a failed write of the reconstruction */
+int tb_top_model_patch(int stream, int plane, int x, int y, int value) {
+  if (stream < 0 || stream > 1 || !streams[stream]) return -1;
+  return gv_model_stream_set_reference_sample(streams[stream], plane, x, y, value);
 }
 
 void tb_top_model_reset(int stream) {

@@ -2,7 +2,7 @@ module tb_top_out;
   import tb_top_pkg::*;
 
   localparam logic [7:0] MmapPoison = 8'hEE;
-  localparam int ModelParams = 28;
+  localparam int ModelParams = 44;
   localparam int ModelStatus = 0;
   localparam int ModelPicType = 1;
   localparam int ModelRefBuf = 2;
@@ -28,7 +28,6 @@ module tb_top_out;
   localparam int ModelCommitReplayCap = 1;
   localparam int ModelCommitReplayPcm = 2;
   localparam int ModelFlagCommitted = 1;
-  localparam int ModelFlagFiller = 16;
   localparam int ParsedSlices = 1;
   localparam int ParsedPrefix14 = 2;
   localparam int ParsedPrefix15 = 3;
@@ -66,6 +65,13 @@ module tb_top_out;
   );
   import "DPI-C" function int tb_top_model_mmap(input int index);
   import "DPI-C" function void tb_top_model_reset(input int stream);
+  import "DPI-C" function int tb_top_model_patch(
+    input int stream,
+    input int plane,
+    input int x,
+    input int y,
+    input int value
+  );
   import "DPI-C" function int tb_top_model_mb(
     input int index,
     input int field
@@ -104,9 +110,8 @@ module tb_top_out;
   bit whole_started[2] = '{1'b0, 1'b0};
   tb_expect frames[2][$];
   int model_missing = 0;
-  int model_skipped = 0;
   int late_pops = 0;
-  bit model_lost[2];
+  int masked_bytes = 0;
 
   // the picture's bytes out of the ring, its motion map and its reference crop
   task automatic collect(input tb_job job, input bit last_of_stream);
@@ -333,6 +338,19 @@ module tb_top_out;
     params[25] = int'(tb_top.u_host.job_ctrl(job));
     params[26] = (job.status == StAborted) ? job.mbs : -1;
     params[27] = int'(job.status == StAborted && job.mbs inside {job.slice_first});
+    params[28] = job.src_luma_failed[0];
+    params[29] = job.src_luma_failed[1];
+    params[30] = job.src_chroma_failed[0];
+    params[31] = job.src_chroma_failed[1];
+    params[32] = job.ref_luma_failed[0];
+    params[33] = job.ref_luma_failed[1];
+    params[34] = job.ref_chroma_failed[0];
+    params[35] = job.ref_chroma_failed[1];
+    params[36] = int'(job.status == StRingError);
+    params[37] = job.mbs;
+    params[38] = int'(job.recon_write_failed);
+    params[39] = int'(job.mmap_write_failed);
+    for (int k = 0; k < 4; k++) params[40+k] = int'(tb_top.u_host.u_mem.ErrorData[32*k+:32]);
   endfunction
 
   function automatic void model_field(input tb_job job, input string name, input int seen,
@@ -348,12 +366,6 @@ module tb_top_out;
     int s = job.stream;
     tb_stream_cfg c = job.cfg;
 
-    // the model has no input for a bus error, so it loses step with the stream after one
-    if (model_lost[s] || job.status inside {StReadError, StWriteError, StRingError}) begin
-      model_lost[s] = 1'b1;
-      model_skipped++;
-      return;
-    end
     model_params(job, params);
     code = tb_top_model_encode(s, params,
                                $sformatf("%s/src_%0d.yuv", tb_top.u_host.out_dir, job.serial));
@@ -402,11 +414,22 @@ module tb_top_out;
         for (int row = 0; row < rows; row++) begin
           for (int col = 0; col < c.coded_width(); col++) begin
             int index = row * c.coded_width() + col;
-            if (int'(tb_top.u_host.u_mem.read_byte(
-                    base + 32'(row) * c.recon_stride + 32'(col)
-                )) != tb_top_model_recon(
-                    plane, index
-                )) begin
+            int unsigned addr = base + 32'(row) * c.recon_stride + 32'(col);
+            int seen = int'(tb_top.u_host.u_mem.read_byte(addr));
+            // a failed burst leaves memory as it was, and the next picture reads it so
+            if (job.write_failed(addr)) begin
+              masked_bytes++;
+              if (tb_top_model_patch(
+                      s, plane ? 1 + col % 2 : 0, plane ? col / 2 : col, row, seen
+                  ) != 0)
+                tb_top.u_host.fail($sformatf(
+                                   "%s: the model has no reference sample for byte %08h",
+                                   job.describe(),
+                                   addr
+                                   ));
+              continue;
+            end
+            if (seen != tb_top_model_recon(plane, index)) begin
               if (first_bad < 0) first_bad = plane * c.coded_width() * c.coded_height() + index;
               bad++;
             end
@@ -428,6 +451,7 @@ module tb_top_out;
         for (int col = 0; col < c.mb_cols(); col++) begin
           int expected = tb_top_model_mmap(row * pitch + col);
           int seen = int'(job.mmap[row*c.mb_cols()+col]);
+          if (job.write_failed(c.mmap_base + 32'(row * c.mmap_stride() + col))) continue;
           if (expected >= 0 && seen != expected) begin
             tb_top.u_host.fail($sformatf(
                                "%s: motion map of MB (%0d, %0d) is %02h, model %02h",
@@ -462,7 +486,6 @@ module tb_top_out;
     end
     if (!job.parsed || job.mb_kind.size() != count) return;
     for (int m = 0; m < count; m++) begin
-      if ((job.model_flags[m] & ModelFlagFiller) != 0) continue;
       if ((job.model_flags[m] & ModelFlagCommitted) == 0) continue;
       if (job.mb_kind[m] != job.model_kind[m] || job.mb_bits[m] != job.model_bits[m]) begin
         tb_top.u_host.fail($sformatf(
@@ -486,16 +509,15 @@ module tb_top_out;
     part[stream] = 0;
     whole_started[stream] = 1'b0;
     tb_top_parse_reset(stream);
-    model_lost[stream] = 1'b0;
     tb_top_model_reset(stream);
   endfunction
 
   // failures that belong to the run rather than to one job
   function automatic int summary();
-    if (model_skipped != 0)
+    if (masked_bytes != 0)
       $display(
-          "tb_top: %0d pictures from an AXI read error on were not compared with the model",
-          model_skipped
+          "tb_top: %0d bytes of the reconstruction lie in failed write bursts and were not compared",
+          masked_bytes
       );
     if (late_pops != 0)
       $display(

@@ -481,6 +481,22 @@ package tb_top_pkg;
     bit floor_read;
     logic [31:0] floor_seen;
 
+    // read faults as whole rows {first, count}, and the write bursts that failed
+    int src_luma_failed[2] = '{0, 0};
+    int src_chroma_failed[2] = '{0, 0};
+    int ref_luma_failed[2] = '{0, 0};
+    int ref_chroma_failed[2] = '{0, 0};
+    int unsigned failed_write_lo[$];
+    int unsigned failed_write_hi[$];
+    bit recon_write_failed;
+    bit mmap_write_failed;
+
+    function bit write_failed(input int unsigned addr);
+      foreach (failed_write_lo[i])
+      if (addr >= failed_write_lo[i] && addr <= failed_write_hi[i]) return 1'b1;
+      return 1'b0;
+    endfunction
+
     // the picture's MBs as parsed from its bytes
     bit parsed;
     int slice_first[$];
