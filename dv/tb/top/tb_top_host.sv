@@ -364,7 +364,7 @@ module tb_top_host
   end
 
   // write bursts in flight; a failed one is kept with the running job, the oldest pending
-  int unsigned aw_addr[$];
+  int unsigned aw_addr [$];
   int unsigned aw_bytes[$];
 
   always @(posedge clk) begin
@@ -401,8 +401,8 @@ module tb_top_host
   task automatic fail_rows(input tb_job job, input int client, input int plane, input int first,
                            input int count);
     tb_stream_cfg c = cfg[job.stream];
-    int unsigned base;
-    int unsigned stride;
+    int unsigned  base;
+    int unsigned  stride;
     if (client == 0) begin
       base   = plane ? job.src_chroma : job.src_luma;
       stride = c.src_stride;
@@ -415,9 +415,9 @@ module tb_top_host
     case ({
       client[0], plane[0]
     })
-      2'b00: job.src_luma_failed = '{first, count};
-      2'b01: job.src_chroma_failed = '{first, count};
-      2'b10: job.ref_luma_failed = '{first, count};
+      2'b00:   job.src_luma_failed = '{first, count};
+      2'b01:   job.src_chroma_failed = '{first, count};
+      2'b10:   job.ref_luma_failed = '{first, count};
       default: job.ref_chroma_failed = '{first, count};
     endcase
   endtask

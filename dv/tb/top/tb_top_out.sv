@@ -422,11 +422,9 @@ module tb_top_out;
               if (tb_top_model_patch(
                       s, plane ? 1 + col % 2 : 0, plane ? col / 2 : col, row, seen
                   ) != 0)
-                tb_top.u_host.fail($sformatf(
-                                   "%s: the model has no reference sample for byte %08h",
-                                   job.describe(),
-                                   addr
-                                   ));
+                tb_top.u_host.fail(
+                    $sformatf(
+                    "%s: the model has no reference sample for byte %08h", job.describe(), addr));
               continue;
             end
             if (seen != tb_top_model_recon(plane, index)) begin
