@@ -720,7 +720,8 @@ and the stream stays decodable.
      - The error is captured in BUS_ERR_ADDR and BUS_ERR_INFO and every
        outstanding beat is drained. The first MB that needs the failed data
        and the rest of its MB row are filler MBs. Status READ_ERROR
-     - IDR if reference data was lost
+     - IDR after a failed reference read in a P or skip-only picture,
+       otherwise unchanged
    * - AXI write error on the reconstruction or the motion map
      - The error is captured and the picture finishes. Status WRITE_ERROR
      - IDR
@@ -748,6 +749,61 @@ and the stream stays decodable.
    * - Illegal job parameters
      - Rejected at submission
      - Unchanged
+
+Bus errors
+~~~~~~~~~~
+
+An error counts for the job that is running when its response arrives, and
+the status follows the first rule that applies: the writer's own status
+(ABORTED, RING_FULL or RING_ERROR), then READ_ERROR, then WRITE_ERROR.
+
+An MB needs failed data when a beat of its source or of its reference window
+carried an error response. The source of MB row r is luma rows 16r to
+16r + 15 and chroma rows 8r to 8r + 7, and rows below the picture are not
+read. The reference window of MB row r holds reference luma rows 16r - 40
+to 16r + 55 and chroma rows 8r - 20 to 8r + 27 of the coded picture. It is
+read in P and skip-only pictures, and in IDR pictures whose stream has a
+valid reference of the same geometry. A failed beat marks the MBs whose
+window holds it, and a failed burst marks all of its beats, so a failed read
+of a whole row makes its MB rows filler rows from their first MB.
+
+Filler MBs are coded as follows, and they commit like other MBs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Picture
+     - Filler MB
+   * - P or skip-only
+     - P_Skip with the P_Skip vector, predicted from the reference window
+       as it was read
+   * - IDR
+     - I16x16 with DC luma and chroma prediction, no residual and the row QP
+
+The samples of a failed reference beat are used as the bus returned them, so
+a P_Skip filler whose prediction reads them reconstructs from that data and
+differs from the decoder's picture. CPL_FILLERS counts the committed fillers
+together with the MBs of an early close. Fillers write no motion map byte and
+are left out of the noise floor histogram and of rate control's SAD sum. An
+MB forced to I_PCM is never a filler.
+
+After a write error on the reconstruction or the motion map, the picture's
+bytes, completion and stream state are those of the picture without the
+error, apart from the status and REF_DAMAGED. The bytes of the failed burst
+hold whatever the memory system left there. The next picture is IDR, and
+when it reads its reference for pre-analysis it reads it as memory holds it.
+
+A ring burst that fails twice ends the picture, and no MB is coded after
+that. CPL_BYTES is 0, CPL_MBS counts the MBs committed before
+the end, CPL_SLICES the slices started by then, and CPL_FILLERS only the read
+error fillers among the committed MBs. The reconstruction holds the committed
+MBs and, after them, the fillers of an early close. When the picture ends
+before its last MB, rate control reports nothing, so PREV_QP is the picture
+QP, the stored picture size is 0, and BUCKET_LEVEL, the scene flag and
+SKIP_NEXT keep their values. When the failure follows the last MB, rate
+control counts the picture as complete with the bytes it coded. NOISE_FLOOR
+is updated from the committed MBs in both cases.
 
 Encoding rules
 ~~~~~~~~~~~~~~

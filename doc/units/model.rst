@@ -415,6 +415,9 @@ them through DPI-C with matching structures or through a small C wrapper.
      - read or load the stream state (``gv_model_state_t``)
    * - ``gv_model_stream_set_reference``
      - load the reference picture from a reconstruction buffer image
+   * - ``gv_model_stream_set_reference_sample``
+     - replace one reference sample, as memory holds it after a failed
+       write of the reconstruction
 
 ``gv_model_job_t`` holds the raw 32-bit register values, the memory images
 and the early close.
@@ -447,6 +450,18 @@ and the early close.
        count of the completion, because the closing skip run or the fillers
        then start a slice of their own. When the model's writer does not
        replay that MB for the cap, the abort is taken before the MB
+   * - ``src_luma_failed`` to ``ref_chroma_failed``
+     - whole rows of the source and reference planes (first row and count)
+       whose reads failed. The model marks the filler rows from them by the
+       section Bus errors of the Interface document, S1 fillers for source
+       rows and reference luma rows and S2 fillers for reference chroma rows
+   * - ``failed_beat``
+     - the 16 bytes that a failed read beat returned, which replace the
+       failed reference rows for the prediction of P_Skip fillers
+   * - ``ring_error``, ``ring_error_after``
+     - a ring burst failed twice after this many MBs had committed
+   * - ``recon_write_error``, ``mmap_write_error``
+     - a write of the reconstruction or of the motion map failed
 
 ``gv_model_out_t`` holds the results. Its arrays belong to the stream
 object and stay valid until the stream's next encode or free.
@@ -509,6 +524,20 @@ reconstructs them that way, so its reconstruction of such a picture equals
 the encoder's buffer and differs from what a decoder shows. ``recon_complete``
 is then clear, and the stream's next picture is IDR.
 
+Bus errors
+~~~~~~~~~~
+
+A filler of a read error runs the integer search in ``IME_BYPASS`` when it
+is marked at S1, and the search runs as usual when only S2 marks it. In P
+and skip-only pictures the refinement then forces P_Skip with the P_Skip
+vector, and in IDR pictures the MB is coded as I16x16 with DC modes and its
+prediction as its source. Fillers commit with ``GV_MODEL_MB_FILLER`` and
+``GV_MODEL_MB_COMMITTED`` set, and pre-analysis leaves them out. A ring error
+stops the MB loop as an abort does, but the writer codes no close and the
+picture publishes no bytes. The reconstruction still receives the fillers of
+an early close, which are told apart from read error fillers by a clear
+``GV_MODEL_MB_COMMITTED``.
+
 Rate control
 ~~~~~~~~~~~~
 
@@ -524,8 +553,9 @@ bytes of the open slice after emulation prevention) plus the bits of the
 open slice that do not fill a byte yet. The bits of a pending skip run are
 not written yet and do not count. At the end of the picture the rate fields
 of the state are written as the rules give them, with the SAD sum and MB
-count that pre-analysis counted. A picture is complete when it ends with
-status OK.
+count that pre-analysis counted. A picture is complete when every MB
+committed, whatever its status. After a ring error before the last MB the
+rate fields are not written, apart from ``prev_qp`` and ``prev_bytes``.
 
 Rules fixed by the model
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -134,9 +134,9 @@ prediction differs from the decoder's, so a failed window read in a picture
 other than IDR damages the reference, and the next picture of the stream is
 IDR. A failed source read loses no reference data. Fillers commit like any
 other MB, pre-analysis leaves them out of its statistics, and the completion
-counts them with the fillers of an early close. The reference model has no
-bus errors, so these rules are checked by the unit testbenches and by the
-top-level read error case.
+counts them with the fillers of an early close. The reference model takes
+the failed rows of each plane as an input, and the top-level testbench
+compares the pictures with read errors and every picture after them.
 
 Search mode
 -----------
