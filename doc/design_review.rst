@@ -217,9 +217,8 @@ Second review of the plan
      - The writer unit test closes P pictures by abort with the open slice
        within a few bytes of its cap (``make test-bsw``). Top case
        ``cap_sweep`` checks the skip run to the end of the picture in the
-       commit check under caps one byte apart. Open end to end: an abort at
-       a chosen distance from the cap, which the top-level testbench cannot
-       aim from the ports.
+       commit check under caps one byte apart. Top case ``abort_cap`` aborts
+       the P picture with the closing slice 0 to 4 bytes below the cap.
    * - R-6
      - At a row end, the window's padding columns take slots, the next
        row's first fetch does not fit, and S1 waits about 3,300 cycles, so

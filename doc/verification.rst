@@ -243,10 +243,17 @@ Every completion entry is checked as follows.
   reference model (``gv_enc_model.h``). The completion fields, WAKE, STATE,
   NOISE_FLOOR, the stream bytes, the reconstruction at coded size and every
   motion map byte that the model writes must be equal, and so must the kind
-  and bit count of every committed MB that is not a filler. After an abort
-  the model gets CPL_MBS as the committed MB count, and it takes the abort
-  at a cap replay when a slice of the picture starts at the first MB not
-  committed. Ring exhaustion follows in the model from the ring pointers.
+  and bit count of every committed MB, fillers of read errors included.
+  After an abort the model gets CPL_MBS as the committed MB count, and it
+  takes the abort at a cap replay when a slice of the picture starts at the
+  first MB not committed. Ring exhaustion follows in the model from the ring
+  pointers.
+- Bus faults, which the model takes as inputs: the rows whose reads the case
+  made fail, with the data of a failed beat, CPL_MBS after a ring burst that
+  failed twice, and the write bursts answered with an error, which a monitor
+  of the write channels keeps with the running job. The bytes of a failed
+  reconstruction or motion map burst are not compared, and the model's
+  reference takes them from memory, because the next picture reads them.
 
 The bytes of each stream are appended to a file of their own, and ffmpeg
 decodes it at the end of the case. Every decoded frame of a picture with
@@ -342,7 +349,8 @@ of every completion.
      - prints ``TB_METRIC: cycles_per_mb=N`` over the P pictures, at most 900
    * - 11
      - ``read_error``
-     - SLVERR on one source read in the second MB row of a P picture
+     - SLVERR on every read of the source luma rows of MB row 1 of a P
+       picture
      - READ_ERROR, 1 to ``mb_cols`` filler MBs, BUS_ERROR with its address
        and client, a picture after it
    * - 12, 112, 212
@@ -492,10 +500,63 @@ of every completion.
      - an I_PCM MB from a PCM replay below a P_Skip MB whose QP is 31 or
        more, so the edge filter acts on their edge (R-4)
 
-The model has no input for a bus error, so pictures of a stream from a read
-error, a write error or a ring write that failed twice on are not compared
-with the model, and the log says how many. The runs that fail are listed in
-:doc:`known_issues` with the unit that the failure points to.
+The cases of bus faults and recovery are in ``tb_top_fault``. Each clears
+its injected errors when the faulty job completes, checks the status, the
+capture in BUS_ERR_ADDR and BUS_ERR_INFO and the type of the next two
+pictures, and compares every picture with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 12 48 34
+
+   * - Seed
+     - Case
+     - Stimulus
+     - Checks beyond the above
+   * - 60
+     - ``recon_write_error``
+     - 64x64 with the motion map, SLVERR on every write of luma rows 28 to
+       31 of the reconstruction of a P picture, later on chroma rows 12 to
+       15 of another
+     - WRITE_ERROR, a failed burst seen, an IDR and a P picture next
+   * - 61
+     - ``mmap_write_error``
+     - SLVERR on the motion map beat of MB row 1 of a P picture
+     - WRITE_ERROR, an IDR and a P picture next
+   * - 62
+     - ``ring_write_error``
+     - 176x144 at QP 20, SLVERR once and then on every write of the ring
+       beat 32 bytes into a P picture
+     - OK after the retry, then RING_ERROR before the last MB, an IDR
+       picture next
+   * - 63
+     - ``ref_read_error``
+     - 64x128, reads of reference luma rows 120 and 121 fail in a P picture,
+       later reads of reference chroma row 60 in another
+     - READ_ERROR with MB rows 5 to 7 as P_Skip fillers (S1, then S2 marks),
+       an IDR picture next
+   * - 64
+     - ``src_read_error_idr``
+     - 64x96, source luma rows 20 to 23 and chroma rows 40 and 41 fail in the
+       first IDR picture, reference luma rows 90 and 91 in a forced IDR
+       picture
+     - READ_ERROR with 8 and then 12 I16x16 fillers, P pictures next
+   * - 65
+     - ``abort_cap``
+     - the content of ``cap_sweep``, a P picture aborted at a time found by
+       bisection so that the abort lands between the commits of MBs 3 and
+       12, then under caps 0 to 4 bytes above the closing slice
+     - the closing slice 1 to 4 bytes below the cap with MB 3 in slice 0, no
+       slice over the cap (R-5)
+   * - 66
+     - ``fault_rc``
+     - 64x64, ten pictures with rate control on (target 400 bytes, QP 10 to
+       44), failed reference rows in picture 3, a failed reconstruction
+       write in picture 6 and a failed source row in picture 8
+     - IDR pictures 4 and 7, a picture QP that moves
+
+The runs that fail are listed in :doc:`known_issues` with the unit that the
+failure points to.
 
 Coverage
 --------
@@ -746,13 +807,18 @@ ones, proves the partitions that contain them.
 Planned top-level tests
 -----------------------
 
-These tests are not written yet. They are listed in :doc:`known_issues`.
+The tests below were planned before the cases named with them were
+written. Those without a case are not written yet, and they are listed in
+:doc:`known_issues`.
 
 - Sequences at 640x480 and a pan.
 - All-zero and saturated pictures at QP 0 and 51.
 - Faults: AXI write errors on the reconstruction and the motion map and a
   reference read error, each leaving a decodable stream and an IDR picture
-  after reference damage.
+  after reference damage. These now run as ``recon_write_error``,
+  ``mmap_write_error`` and ``ref_read_error``, with ``ring_write_error`` and
+  ``fault_rc``.
 - Rate: recovery within five pictures after an illumination step and total
   size within 5% over 60 pictures, once rate control is built.
-- An abort next to the slice cap, and the ROI mask with the wake event.
+- An abort next to the slice cap, which now runs as ``abort_cap``, and the
+  ROI mask with the wake event.
