@@ -553,7 +553,14 @@ pictures, and compares every picture with the model.
      - 64x64, ten pictures with rate control on (target 400 bytes, QP 10 to
        44), failed reference rows in picture 3, a failed reconstruction
        write in picture 6 and a failed source row in picture 8
-     - IDR pictures 4 and 7, a picture QP that moves
+     - IDR pictures 4 and 7, a picture QP that moves, BUCKET_LEVEL equal to
+       the model
+   * - 67
+     - ``ring_error_rc``
+     - 176x144 with rate control on (target 900 bytes), a ring beat 32
+       bytes into picture 2 fails on every write
+     - RING_ERROR before the last MB, BUCKET_LEVEL and the job's QP in
+       STATE kept as the model gives them, an IDR picture next
 
 The runs that fail are listed in :doc:`known_issues` with the unit that the
 failure points to.

@@ -555,7 +555,8 @@ not written yet and do not count. At the end of the picture the rate fields
 of the state are written as the rules give them, with the SAD sum and MB
 count that pre-analysis counted. A picture is complete when every MB
 committed, whatever its status. After a ring error before the last MB the
-rate fields are not written, apart from ``prev_qp`` and ``prev_bytes``.
+rate fields are not written, apart from ``prev_qp``, which takes the job's
+QP, and ``prev_bytes``, which becomes 0.
 
 Rules fixed by the model
 ~~~~~~~~~~~~~~~~~~~~~~~~

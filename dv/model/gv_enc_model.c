@@ -633,9 +633,10 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
   rate.sad_sum = pic.sad_sum;
   rate.counted = pic.counted;
 
-  /* a ring error in mid-picture ends the picture without a report of rate control */
+  /* a ring error in mid-picture ends the picture without a report of rate control, so the
+     sequencer keeps the QP of the picture setup, which is the job's */
   if (ring_error && committed < prm->mb_count) {
-    st->prev_qp = rc->pic_qp;
+    st->prev_qp = prm->qp;
     st->prev_bytes = 0;
   } else {
     gv_enc_rc_finish(rc, prm, &start, &rate, st);

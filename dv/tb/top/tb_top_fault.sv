@@ -16,14 +16,15 @@ module tb_top_fault;
   localparam int AbortTries = 16;
   localparam int RatePictures = 10;
 
-  string names[7] = '{
+  string names[8] = '{
       "recon_write_error",
       "mmap_write_error",
       "ring_write_error",
       "ref_read_error",
       "src_read_error_idr",
       "abort_cap",
-      "fault_rc"
+      "fault_rc",
+      "ring_error_rc"
   };
 
   int seed = 1;
@@ -400,6 +401,48 @@ module tb_top_fault;
     tb_top.u_host.close_streams();
   endtask
 
+  // BUCKET_LEVEL against the model, which has just run the job
+  task automatic check_bucket(input tb_job job);
+    logic [31:0] level;
+    int expected = tb_top.u_host.u_out.model_bucket_level();
+    tb_top.u_host.reg_read(ctx_addr(0, CtxBucketLevel), level);
+    if (int'(level) != expected)
+      fail($sformatf("%s: BUCKET_LEVEL %0d, model %0d", job.describe(), level, expected));
+  endtask
+
+  // rate control through a ring burst that fails twice in mid-picture, which leaves the bucket
+  // and the scene flag as they were
+  task automatic run_ring_error_rc();
+    tb_stream_cfg cfg = tb_top.stream_cfg(0, 176, 144, DeepRing);
+    tb_job job;
+    int unsigned target;
+    cfg.mode = 1 << ModeRcEn;
+    cfg.rc_target = 900;
+    cfg.qp_min = 10;
+    cfg.qp_max = 44;
+    cfg.row_step = 2;
+    cfg.rc_bucket = 1_000_000;
+    cfg.rc_ctrl = 32'd1500 << 16 | 32'd100;
+    tb_top.open_stream(0, cfg);
+    tb_top.u_host.enable(1'b1);
+    for (int k = 0; k < 5; k++) begin
+      job = tb_top.u_host.new_job(0, tb_top.scene(176, 144, k), 24,
+                                  $sformatf("rate control picture %0d", k));
+      if (k == 2) begin
+        target = cfg.ring_base + ((tb_top.u_host.ring_ptr[0] & RingOffsetMask) + 32) & ~32'hF;
+        tb_top.u_host.u_mem.add_error(1'b1, target, target + 15, RespSlverr, 1'b1);
+        run_faulty(job, StRingError);
+        check_capture(job, 1'b1, WriteRing, target, target + 15);
+      end else begin
+        tb_top.u_host.submit(job);
+        tb_top.u_host.wait_job(job);
+      end
+      if (k == 3) expect_type(job, PicIdr);
+      check_bucket(job);
+    end
+    tb_top.u_host.close_streams();
+  endtask
+
   // rate control steps the QP through a failed reference read, a failed reconstruction write and
   // a failed source read
   task automatic run_fault_rc();
@@ -440,6 +483,7 @@ module tb_top_fault;
         end
       endcase
       if (k inside {3, 6, 8}) tb_top.u_host.reg_write(RegIrqStatus, 32'(1) << IrqBusError);
+      check_bucket(job);
       if (k inside {4, 7}) expect_type(job, PicIdr);
       qp_low  = job.state_seen[StatePrevQpLsb+:6] < qp_low ? job.state_seen[StatePrevQpLsb+:6] : qp_low;
       qp_high = job.state_seen[StatePrevQpLsb+:6] > qp_high ? job.state_seen[StatePrevQpLsb+:6] : qp_high;
@@ -458,6 +502,7 @@ module tb_top_fault;
       "src_read_error_idr": run_src_read_error_idr();
       "abort_cap": run_abort_cap();
       "fault_rc": run_fault_rc();
+      "ring_error_rc": run_ring_error_rc();
       default: fail($sformatf("no bus faults and recovery case named %s", name));
     endcase
   endtask

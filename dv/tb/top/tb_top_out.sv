@@ -16,6 +16,7 @@ module tb_top_out;
   localparam int ModelReconWritten = 13;
   localparam int ModelReconBuf = 15;
   localparam int ModelNoiseFloor = 11;
+  localparam int ModelBucketLevel = 12;
   localparam int ModelMmapPitch = 18;
   localparam int ModelMbCount = 20;
   localparam int ModelCommitCount = 21;
@@ -465,6 +466,11 @@ module tb_top_out;
       end
     end
   endtask
+
+  // BUCKET_LEVEL of the last job that the model ran
+  function automatic int model_bucket_level();
+    return tb_top_model_field(ModelBucketLevel);
+  endfunction
 
   // the model's MB decisions, kept with the job, and every MB's kind and bits as parsed
   function automatic void model_decisions(input tb_job job);
