@@ -233,6 +233,11 @@ module gv_axi_mem
     end
   endtask
 
+  // the data of every beat of a failed read burst
+  function automatic logic [AxiDataW-1:0] error_beat();
+    return ErrorData;
+  endfunction
+
   // error ranges
   function automatic logic [1:0] lookup_error(input bit is_write, input logic [AddrW-1:0] addr,
                                               input logic [AxiLenW-1:0] len);

@@ -157,7 +157,10 @@ module tb_top_out;
     end
 
     expect_frame.job = job;
-    expect_frame.compare = job.status == StOk && !job.late_pop;
+    // fillers of a failed source read reconstruct as the decoder does, those of a failed
+    // reference read do not
+    expect_frame.compare = (job.status == StOk || (job.status == StReadError &&
+        job.ref_luma_failed[1] == 0 && job.ref_chroma_failed[1] == 0)) && !job.late_pop;
     expect_frame.frame = new[c.width * c.height * 3 / 2];
     for (int row = 0; row < c.height * 3 / 2; row++) begin
       int unsigned base = c.recon_base[job.ref_buf] + 32'(row) * c.recon_stride;
@@ -311,6 +314,7 @@ module tb_top_out;
   // and motion map
   function automatic void model_params(input tb_job job, output int params[ModelParams]);
     tb_stream_cfg c = job.cfg;
+    logic [127:0] failed_beat = tb_top.u_host.u_mem.error_beat();
     params[0]  = c.height << 16 | c.width;
     params[1]  = int'(c.src_stride);
     params[2]  = int'(c.recon_stride);
@@ -351,7 +355,10 @@ module tb_top_out;
     params[37] = job.mbs;
     params[38] = int'(job.recon_write_failed);
     params[39] = int'(job.mmap_write_failed);
-    for (int k = 0; k < 4; k++) params[40+k] = int'(tb_top.u_host.u_mem.ErrorData[32*k+:32]);
+    params[40] = int'(failed_beat[31:0]);
+    params[41] = int'(failed_beat[63:32]);
+    params[42] = int'(failed_beat[95:64]);
+    params[43] = int'(failed_beat[127:96]);
   endfunction
 
   function automatic void model_field(input tb_job job, input string name, input int seen,
