@@ -9,7 +9,6 @@ module tb_top_limits;
   localparam int unsigned BigSourceChroma = 32'h0008_0000;
   localparam int unsigned RejectLuma = 32'h4800_0000;
   localparam int unsigned RejectChroma = 32'h4801_0000;
-  localparam int ModelParams = 28;
   localparam int ModelBucketLevel = 12;
   localparam int KindPSkip = 0;
   localparam int PreviewInFlight = 2;

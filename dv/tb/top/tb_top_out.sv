@@ -2,7 +2,6 @@ module tb_top_out;
   import tb_top_pkg::*;
 
   localparam logic [7:0] MmapPoison = 8'hEE;
-  localparam int ModelParams = 44;
   localparam int ModelStatus = 0;
   localparam int ModelPicType = 1;
   localparam int ModelRefBuf = 2;

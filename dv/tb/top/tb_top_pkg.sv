@@ -1,5 +1,8 @@
 package tb_top_pkg;
 
+  // job words handed to the C model, in the order of tb_top_model.c
+  localparam int ModelParams = 44;
+
   // global registers
   localparam logic [11:0] RegId = 12'h000;
   localparam logic [11:0] RegCtrl = 12'h004;
