@@ -562,6 +562,13 @@ pictures, and compares every picture with the model.
        bytes into picture 2 fails on every write
      - RING_ERROR before the last MB, BUCKET_LEVEL and the job's QP in
        STATE kept as the model gives them, an IDR picture next
+   * - 68
+     - ``read_error_edges``
+     - 100x70 with SRC_STRIDE 144, SLVERR on every source beat that starts
+       right of the width and on the luma rows below the picture, then a
+       DECERR on the last source chroma row of a P picture
+     - OK with no error captured, then READ_ERROR with MB row 4 as fillers,
+       DECERR captured, P pictures next
 
 The runs that fail are listed in :doc:`known_issues` with the unit that the
 failure points to.

@@ -16,7 +16,7 @@ module tb_top_fault;
   localparam int AbortTries = 16;
   localparam int RatePictures = 10;
 
-  string names[8] = '{
+  string names[9] = '{
       "recon_write_error",
       "mmap_write_error",
       "ring_write_error",
@@ -24,7 +24,8 @@ module tb_top_fault;
       "src_read_error_idr",
       "abort_cap",
       "fault_rc",
-      "ring_error_rc"
+      "ring_error_rc",
+      "read_error_edges"
   };
 
   int seed = 1;
@@ -410,6 +411,50 @@ module tb_top_fault;
       fail($sformatf("%s: BUCKET_LEVEL %0d, model %0d", job.describe(), level, expected));
   endtask
 
+  // reads that the source rules leave out never fail, and a DECERR on the last chroma row of a
+  // cropped picture makes its MB row fillers
+  task automatic run_read_error_edges();
+    tb_stream_cfg cfg = tb_top.stream_cfg(0, 100, 70, LargeRing);
+    tb_job job;
+    int unsigned lo;
+    logic [31:0] info;
+    cfg.src_stride = 144;
+    tb_top.open_stream(0, cfg);
+    tb_top.u_host.enable(1'b1);
+    job = tb_top.u_host.new_job(
+        0,
+        tb_top.scene(
+            100, 70, 0
+        ),
+        28,
+        "IDR picture with failures only where the source is not read"
+    );
+    for (int row = 0; row < 70 + 35; row++) begin
+      lo = (row < 70 ? job.src_luma + row * cfg.src_stride :
+                       job.src_chroma + (row - 70) * cfg.src_stride) + 112;
+      tb_top.u_host.u_mem.add_error(1'b0, lo, lo + 31, RespSlverr, 1'b1);
+    end
+    lo = job.src_luma + 70 * cfg.src_stride;
+    tb_top.u_host.u_mem.add_error(1'b0, lo, lo + 10 * cfg.src_stride - 1, RespSlverr, 1'b1);
+    run_faulty(job, StOk);
+    tb_top.u_host.reg_read(RegBusErrInfo, info);
+    if (info != 0)
+      fail($sformatf("%s: BUS_ERR_INFO %08h, expected no error", job.describe(), info));
+
+    job = tb_top.u_host.new_job(0, tb_top.scene(100, 70, 1), 28,
+                                "P picture with a DECERR on the last source chroma row");
+    tb_top.u_host.fail_rows(job, ReadSource, 1, 34, 1, RespDecerr);
+    run_faulty(job, StReadError);
+    expect_type(job, PicP);
+    expect_fillers(job, cfg.mb_cols());
+    tb_top.u_host.reg_read(RegBusErrInfo, info);
+    if (info !== (32'h8000_0000 | 32'(ReadSource) << BusErrClientLsb | 32'(RespDecerr)))
+      fail($sformatf("%s: BUS_ERR_INFO %08h, expected a source DECERR", job.describe(), info));
+    tb_top.u_host.reg_write(RegIrqStatus, 32'(1) << IrqBusError);
+    recover(cfg, 2, 28, PicP);
+    tb_top.u_host.close_streams();
+  endtask
+
   // rate control through a ring burst that fails twice in mid-picture, which leaves the bucket
   // and the scene flag as they were
   task automatic run_ring_error_rc();
@@ -503,6 +548,7 @@ module tb_top_fault;
       "abort_cap": run_abort_cap();
       "fault_rc": run_fault_rc();
       "ring_error_rc": run_ring_error_rc();
+      "read_error_edges": run_read_error_edges();
       default: fail($sformatf("no bus faults and recovery case named %s", name));
     endcase
   endtask

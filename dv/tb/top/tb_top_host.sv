@@ -403,7 +403,7 @@ module tb_top_host
   // reads of whole rows of a plane (0 luma, 1 chroma) of the source (client 0) or of the
   // reference (client 1) fail until the errors are cleared
   task automatic fail_rows(input tb_job job, input int client, input int plane, input int first,
-                           input int count);
+                           input int count, input logic [1:0] resp = RespSlverr);
     tb_stream_cfg c = cfg[job.stream];
     int unsigned  base;
     int unsigned  stride;
@@ -414,8 +414,8 @@ module tb_top_host
       base   = c.recon_base[ref_buf[job.stream]] + (plane ? c.recon_stride * c.coded_height() : 0);
       stride = c.recon_stride;
     end
-    u_mem.add_error(1'b0, base + 32'(first) * stride, base + 32'(first + count) * stride - 1,
-                    RespSlverr, 1'b1);
+    u_mem.add_error(1'b0, base + 32'(first) * stride, base + 32'(first + count) * stride - 1, resp,
+                    1'b1);
     case ({
       client[0], plane[0]
     })
