@@ -264,7 +264,9 @@ size change to the first size, so a case that changes the size closes the
 file at the change and ffmpeg decodes the parts on their own for the frame
 comparison, and the whole stream once more, which must decode without an
 error. The motion map is overwritten with 0xEE after it is read, so a byte
-that the next picture does not write is seen as such. A case that lets
+that the next picture does not write is seen as such. The byte of an MB
+that the model does not write, such as a filler's, must still hold 0xEE
+when the map was poisoned before the picture. A case that lets
 completions wait in the FIFO marks their jobs, because later pictures have
 reused the reconstruction buffers when they are popped. Their bytes are
 compared, their reconstruction is not.

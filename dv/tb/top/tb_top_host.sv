@@ -462,6 +462,7 @@ module tb_top_host
       allow(1'b1, c.mmap_base, c.mmap_stride() * c.mb_rows(), "mmap");
       for (int unsigned i = 0; i < c.mmap_stride() * c.mb_rows(); i++)
       u_mem.write_byte(c.mmap_base + i, u_out.MmapPoison);
+      u_out.mmap_poisoned[stream] = 1'b1;
     end
     if (c.mode[ModeRoiEn])
       allow(1'b0, c.roi_base, 16 * ((c.mb_cols() + 127) / 128) * c.mb_rows(), "roi");
@@ -860,6 +861,8 @@ module tb_top_host
              ));
       ring_ptr[s] = advance(ring_ptr[s], job.bytes, c.ring_size);
       u_out.collect(job, !later_job_of(s));
+    end else if (coded) begin
+      u_out.read_mmap(job, !later_job_of(s));
     end
 
     // stream state as the interface defines it

@@ -113,6 +113,9 @@ module tb_top_out;
   int late_pops = 0;
   int masked_bytes = 0;
 
+  // every motion map byte of the stream holds MmapPoison
+  bit mmap_poisoned[2] = '{1'b0, 1'b0};
+
   // the picture's bytes out of the ring, its motion map and its reference crop
   task automatic collect(input tb_job job, input bit last_of_stream);
     int s = job.stream;
@@ -144,16 +147,7 @@ module tb_top_out;
     whole_started[s] = 1'b1;
     foreach (job.stream_bytes[i]) tb_top_put(whole_slot[s], job.stream_bytes[i]);
 
-    // the map is poisoned after it is read, so a byte the next picture leaves alone stands out
-    if (c.mode[ModeMmapEn]) begin
-      for (int row = 0; row < c.mb_rows(); row++) begin
-        for (int col = 0; col < c.mb_cols(); col++) begin
-          int unsigned addr = c.mmap_base + 32'(row) * c.mmap_stride() + 32'(col);
-          job.mmap.push_back(tb_top.u_host.u_mem.read_byte(addr));
-          if (last_of_stream) tb_top.u_host.u_mem.write_byte(addr, MmapPoison);
-        end
-      end
-    end
+    read_mmap(job, last_of_stream);
 
     expect_frame.job = job;
     // fillers of a failed source read reconstruct as the decoder does, those of a failed
@@ -168,6 +162,22 @@ module tb_top_out;
       expect_frame.frame[row*c.width+col] = tb_top.u_host.u_mem.read_byte(base + 32'(col));
     end
     frames[s].push_back(expect_frame);
+  endtask
+
+  // The map is poisoned after it is read, so a byte the next picture leaves alone stands out. A
+  // picture dropped after a ring error has written its map too.
+  task automatic read_mmap(input tb_job job, input bit last_of_stream);
+    tb_stream_cfg c = job.cfg;
+    job.mmap_clean = mmap_poisoned[job.stream];
+    mmap_poisoned[job.stream] = last_of_stream;
+    if (!c.mode[ModeMmapEn]) return;
+    for (int row = 0; row < c.mb_rows(); row++) begin
+      for (int col = 0; col < c.mb_cols(); col++) begin
+        int unsigned addr = c.mmap_base + 32'(row) * c.mmap_stride() + 32'(col);
+        job.mmap.push_back(tb_top.u_host.u_mem.read_byte(addr));
+        if (last_of_stream) tb_top.u_host.u_mem.write_byte(addr, MmapPoison);
+      end
+    end
   endtask
 
   // every MB of the picture from its own bytes: kind, macroblock_layer() bits and escapes
@@ -457,6 +467,16 @@ module tb_top_out;
           int expected = tb_top_model_mmap(row * pitch + col);
           int seen = int'(job.mmap[row*c.mb_cols()+col]);
           if (job.write_failed(c.mmap_base + 32'(row * c.mmap_stride() + col))) continue;
+          if (expected < 0 && job.mmap_clean && seen != MmapPoison) begin
+            tb_top.u_host.fail($sformatf(
+                               "%s: motion map of MB (%0d, %0d) written with %02h, model writes none",
+                               job.describe(),
+                               col,
+                               row,
+                               seen
+                               ));
+            return;
+          end
           if (expected >= 0 && seen != expected) begin
             tb_top.u_host.fail($sformatf(
                                "%s: motion map of MB (%0d, %0d) is %02h, model %02h",

@@ -493,6 +493,7 @@ package tb_top_pkg;
     int unsigned failed_write_hi[$];
     bit recon_write_failed;
     bit mmap_write_failed;
+    bit mmap_clean;
 
     function bit write_failed(input int unsigned addr);
       foreach (failed_write_lo[i])
