@@ -43,6 +43,9 @@ module tb_top_corner;
     int corner_x[4] = '{0, 3, 0, 3};
     int corner_y[4] = '{0, 3, 3, 0};
     string names[4] = '{"top left", "bottom right", "bottom left", "top right"};
+    // a FLOOR_MAX of 0 keeps the first P picture's noise floor at 0, so the smooth corner MBs
+    // are searched instead of being still
+    cfg.pre_floor = 32'd32;
     tb_top.open_stream(0, cfg);
     tb_top.u_host.enable(1'b1);
     for (int k = 0; k < 4; k++) begin
