@@ -84,7 +84,8 @@ to ``mb_cols * mb_rows - 1``. Each record (``gv_mb_rec_t``) holds:
    * - ``first_in_slice``
      - set for MB 0 and for an MB replayed after a slice cap
    * - ``qp``
-     - the row QP from rate control
+     - the row QP from rate control, replaced in S3 by the QP that the MB is
+       coded with ("Residual and reconstruction stage", section QP)
    * - ``force_pcm``
      - set for an MB replayed after ``COMMIT_REPLAY_PCM``
    * - ``filler``
@@ -149,11 +150,17 @@ Search mode
      - Integer search mode
    * - ``PIC_P``, not ``force_pcm``
      - ``IME_SEARCH``
-   * - ``PIC_IDR`` with a valid reference of the same geometry, not
-       ``force_pcm``
+   * - ``PIC_P`` with ``force_pcm``, or ``PIC_IDR`` with a valid reference
+       of the same geometry
      - ``IME_ZERO_ONLY``, so pre-analysis still runs
    * - any other
      - ``IME_BYPASS``
+
+A forced I_PCM MB is searched with the zero vector only, so that
+pre-analysis gives it the SAD and flags of its first pass. In bypass it
+would reach its commit with a SAD of 0 and every flag clear, and a moving MB
+coded as I_PCM at low QP would be missing from the motion map, the moving
+count and the histogram.
 
 Neighbour data
 --------------
@@ -177,9 +184,19 @@ The decision is made on each MB after sub-pel refinement, in this order:
 #. A filler of an IDR picture: I16x16 with DC modes.
 #. A P picture with ``forced`` in the refinement result (still, filler or
    skip-only MB): ``forced_kind`` with the refinement's vector.
-#. A P picture: P_L0_16x16 with the refined vector when its ``cost`` is at
-   most the intra cost.
+#. A P picture: P_L0_16x16 with the refined vector when the record's
+   ``moving`` is clear or its ``cost`` is at most the intra cost.
 #. Intra4x4 when ``cost4`` is below ``cost16``, and I16x16 otherwise.
+
+An MB of a P picture that pre-analysis does not flag as moving is never
+coded intra, because the intra estimate misjudges exactly those MBs. It
+predicts from source samples, while the inter cost is measured against the
+reconstructed reference. On noisy static content at high QP the reference of
+some MBs holds a coding error of several levels per sample that the intra
+estimate does not see and that an intra MB at the same QP does not remove
+either. Such an MB was coded as I16x16 in every
+picture, and up to 10% of the MBs of a static scene were not P_Skip. As
+P_L0_16x16 it is coded as P_Skip whenever its residual quantizes to zero.
 
 The Intra16x16 cost is ``cost16 = satd16 + lambda(qp) * 8``, with ``lambda``
 the table of the integer search. ``satd16`` is the smallest SATD of the
