@@ -826,15 +826,16 @@ hold whatever the memory system left there. The next picture is IDR, and
 when it reads its reference for pre-analysis it reads it as memory holds it.
 
 A ring burst that fails twice ends the picture, and no MB is coded after
-that. CPL_BYTES is 0, CPL_MBS counts the MBs committed before
-the end, CPL_SLICES the slices started by then, and CPL_FILLERS only the read
-error fillers among the committed MBs. The reconstruction holds the committed
-MBs and, after them, the fillers of an early close. When the picture ends
-before its last MB, rate control reports nothing, so PREV_QP is the job's QP
-(JOB_CTRL.QP, also under rate control), the stored picture size is 0, and BUCKET_LEVEL, the scene flag and
-SKIP_NEXT keep their values. When the failure follows the last MB, rate
-control counts the picture as complete with the bytes it coded. NOISE_FLOOR
-is updated from the committed MBs in both cases.
+that. CPL_BYTES is 0, CPL_MBS counts the MBs committed before the end,
+CPL_SLICES the slices started by then, and CPL_FILLERS only the read error
+fillers among the committed MBs. The reconstruction holds the committed MBs
+and, after them, the fillers of an early close. When the picture ends before
+its last MB, rate control has no rate state for it. PREV_QP is then the
+job's QP (JOB_CTRL.QP, also under rate control), the stored picture size is
+0, and BUCKET_LEVEL, the scene flag and SKIP_NEXT keep their values. When
+the failure follows the last MB, rate control counts the picture as complete
+with the bytes it coded. NOISE_FLOOR is updated from the committed MBs in
+both cases.
 
 Encoding rules
 ~~~~~~~~~~~~~~
