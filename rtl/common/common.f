@@ -25,6 +25,11 @@ rtl/common/gv_srcbuf_rd_if.sv
 rtl/common/gv_rowbuf_rd_if.sv
 rtl/common/gv_s2dec_if.sv
 rtl/common/gv_nbr_rd_if.sv
+rtl/common/macros/fakeram_256x64.sv
+rtl/common/macros/fakeram_256x128.sv
+rtl/common/macros/fakeregfile_32x46.sv
+rtl/common/macros/fakeregfile_64x64.sv
+rtl/common/macros/fakeregfile_128x64.sv
 rtl/common/gv_ram_sp.sv
 rtl/common/gv_ram_1r1w.sv
 rtl/common/gv_fifo.sv
