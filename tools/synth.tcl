@@ -1,11 +1,7 @@
-# the RAM wrappers are kept as black boxes, one per parameter set, because
-# every array over the memory limit becomes a macro in the layout flow.
-
 lassign $argv top file_list sdc out_dir threads dont_use
 set libraries [lrange $argv 6 end]
-set ram_wrappers {gv_ram_sp gv_ram_1r1w}
 
-# libraries
+# libraries, the RAM macros last because the first sets the time unit
 read_liberty -dont_use $dont_use {*}$libraries
 
 # sources from the flat file list
@@ -25,11 +21,12 @@ for {set index 0} {$index < [llength $words]} {incr index} {
     lappend defines [lindex $words [incr index]]
   } elseif {[string match "+define+*" $word]} {
     lappend defines {*}[split [string range $word 8 end] +]
-  } else {
+  } elseif {![string match "*/macros/*" $word]} {
+    # the simulation models of the RAM macros give way to their library cells
     lappend sources $word
   }
 }
-set options [list -top $top -boxes_by_parameters]
+set options [list -top $top]
 foreach include $includes {
   if {$include ne ""} {
     lappend options -include $include
@@ -40,9 +37,6 @@ foreach define $defines {
     lappend options -define $define
   }
 }
-foreach wrapper $ram_wrappers {
-  lappend options -blackbox $wrapper
-}
 set_thread_count $threads
 set_design_rules -same_polarity
 set_reset_inputs rst_n
@@ -50,8 +44,12 @@ read_rtl {*}$options {*}$sources
 link_design $top
 read_sdc $sdc
 
+# buffer nets to many register and macro data pins here, because a RAM macro
+# pin loads an address net about ten times as much as a register does
+set_layout_estimate -figures {pin_trees 4}
+
 # build
-synthesize -effort medium
+synthesize -effort medium -stages $out_dir/stages
 
 # netlist and reports
 file mkdir $out_dir
@@ -68,5 +66,7 @@ puts "== worst hold slack"
 report_worst_slack -min
 puts "== setup paths"
 report_checks -path_delay max -group_path_count 5
+puts "== layout estimate"
+report_estimate -path_count 4
 puts "== hold paths"
 report_checks -path_delay min -group_path_count 3

@@ -17,3 +17,10 @@ SYNTH := gatesyn tools/synth.tcl
 
 # the router takes the place of openroad in the stock layout flow
 ROUTER_EXE = $(shell command -v laypnr)
+
+# equivalence of a routed netlist with its RTL
+EQUIV := tools/equiv.sh
+
+# the synthesized netlist in the simulator, with the kit's cell models and
+# without their timing checks, from unknown state
+SIM_GATE = poppy sim -nospecify -f {filelist} {netlist} {cells} --top {top} --seed {seed} +seed={seed}
