@@ -32,6 +32,7 @@ COVERAGE_TARGET ?= 90
 TEST_TIMEOUT ?= 300
 FORMAL_TIMEOUT ?= 900
 BUILD_TIMEOUT ?= 1200
+GATE_TIMEOUT ?= 7200
 TEST_ARGS = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) \
   --sim-run '$(SIM_RUN)' --sim-random-state '$(SIM_RANDOM_STATE)' \
   --verilator-build '$(VERILATOR_BUILD)' --verilator-run '$(VERILATOR_RUN)'
@@ -46,9 +47,18 @@ SLOW_LIBS := $(addprefix $(ASAP7_LIB_DIR)/, \
   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz)
 DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+# RAM macros, one simulation model each in rtl/common/macros
+RAM_MACROS := $(basename $(notdir $(wildcard rtl/common/macros/*.sv)))
+MACRO_LIBS := $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(RAM_MACROS)))
+
+SYNTH_TOP ?= gv_venc_top
+SYNTH_JOBS ?= 3
+PNR_CORES ?= 3
+PNR_UNITS ?= gv_regs gv_rdma gv_wdma
+
 SV_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
-.PHONY: help ci lint elab test coverage formal mutants mutants-equiv synth pnr format format-check check-tools versions clean
+.PHONY: help ci lint elab test coverage formal mutants mutants-equiv synth synth-netlist pnr pnr-unit equiv gate format format-check check-tools versions clean
 
 help:
 	@echo "make ci            lint, test, coverage, elab, mutants and formal, stopping at the first failure"
@@ -60,8 +70,10 @@ help:
 	@echo "make mutants       the mutant rows enabled in CI"
 	@echo "make mutants-equiv the equivalence proofs of surviving mutants"
 	@echo "make formal        every proof under dv/formal"
-	@echo "make synth         the whole design for ASAP7 at 1667 ps, reports in $(BUILD)/synth"
-	@echo "make pnr           synthesis, then the layout flow at both corners, in $(BUILD)/pnr"
+	@echo "make synth         the whole design for ASAP7 at 1667 ps (SYNTH_TOP=unit for one unit)"
+	@echo "make pnr           synthesis and layout at both corners of UNIT, or of each of PNR_UNITS"
+	@echo "make equiv         the routed netlist of UNIT against its RTL"
+	@echo "make gate          one top-level case on the synthesized netlist, from unknown state"
 	@echo "make format        format the SystemVerilog in place"
 	@echo "make format-check  list SystemVerilog files that need formatting"
 	@echo "make check-tools   check that every tool is on PATH"
@@ -144,23 +156,72 @@ mutants:
 mutants-equiv:
 	@$(PYTHON) scripts/mutant_equiv.py --jobs $(JOBS) --out $(BUILD)/mutants-equiv
 
-# synthesis
+# synthesis, of the whole design or of one unit (SYNTH_TOP=gv_regs)
 
-synth:
+synth: synth-netlist
+	@$(PYTHON) scripts/flow_summary.py synth $(BUILD)/synth/$(SYNTH_TOP)/synth.log
+
+synth-netlist:
 	@test -f $(BUILD)/lists/venc.f || { echo "synth: rtl/gv_venc.f not found"; exit 1; }
 	@test -d "$(ASAP7_LIB_DIR)" || { echo "synth: no ASAP7 libraries in '$(ASAP7_LIB_DIR)', set FLOW_HOME"; exit 1; }
-	@mkdir -p $(BUILD)/synth
-	$(SYNTH) $(call top_of,venc) $(BUILD)/lists/venc.f syn/gv_venc.sdc $(BUILD)/synth \
-	  $(JOBS) "$(DONT_USE)" $(SLOW_LIBS) 2>&1 | tee $(BUILD)/synth/synth.log
+	@mkdir -p $(BUILD)/synth/$(SYNTH_TOP)
+	$(SYNTH) $(SYNTH_TOP) $(BUILD)/lists/venc.f syn/gv_venc.sdc $(BUILD)/synth/$(SYNTH_TOP) \
+	  $(SYNTH_JOBS) "$(DONT_USE)" $(SLOW_LIBS) $(MACRO_LIBS) > $(BUILD)/synth/$(SYNTH_TOP)/synth.log 2>&1 \
+	  || { tail -n 20 $(BUILD)/synth/$(SYNTH_TOP)/synth.log; exit 1; }
 
-# layout of the synthesized netlist by the stock flow, at both corners
+# layout of one unit (UNIT=gv_regs) by the stock flow at both corners, or of
+# every unit in PNR_UNITS one after another
 
-pnr: synth
-	@mkdir -p $(BUILD)/pnr
-	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/gv_venc_top.v OPENROAD_EXE=$(ROUTER_EXE) \
-	  NUM_CORES=$(JOBS) > $(BUILD)/pnr/flow.log 2>&1 || { tail -n 40 $(BUILD)/pnr/flow.log; exit 1; }
-	@$(PYTHON) scripts/flow_summary.py $(BUILD)/pnr/logs/asap7/gv_venc/base
+pnr:
+	@for unit in $(or $(UNIT),$(PNR_UNITS)); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || exit 1; \
+	done
+
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "pnr-unit: set UNIT"; exit 1; }
+	$(MAKE) --no-print-directory synth-netlist SYNTH_TOP=$(UNIT)
+	@# layout repairs the netlist, so its slack and not that of synthesis decides
+	@$(PYTHON) scripts/flow_summary.py synth $(BUILD)/synth/$(UNIT)/synth.log || true
+	@rm -rf $(BUILD)/pnr/$(UNIT) && mkdir -p $(BUILD)/pnr/$(UNIT)
+	$(MAKE) -C $(BUILD)/pnr/$(UNIT) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  DESIGN_NAME=$(UNIT) SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/$(UNIT)/$(UNIT).v \
+	  OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(PNR_CORES) > $(BUILD)/pnr/$(UNIT)/flow.log 2>&1 \
+	  || { tail -n 40 $(BUILD)/pnr/$(UNIT)/flow.log; exit 1; }
+	$(MAKE) -C $(BUILD)/pnr/$(UNIT) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  DESIGN_NAME=$(UNIT) SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/$(UNIT)/$(UNIT).v \
+	  OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(PNR_CORES) RUN_SCRIPT=$(CURDIR)/syn/corners.tcl \
+	  RUN_LOG_NAME_STEM=6_corners run > $(BUILD)/pnr/$(UNIT)/corners.log 2>&1 \
+	  || { tail -n 40 $(BUILD)/pnr/$(UNIT)/corners.log; exit 1; }
+	@$(PYTHON) scripts/flow_summary.py layout $(BUILD)/pnr/$(UNIT) | tee $(BUILD)/pnr/$(UNIT)/summary.txt
+
+# equivalence of a routed unit with its RTL
+
+equiv:
+	@test -n "$(UNIT)" || { echo "equiv: set UNIT"; exit 1; }
+	@test -f $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v || { echo "equiv: no routed netlist of $(UNIT), run make pnr UNIT=$(UNIT)"; exit 1; }
+	@rm -rf $(BUILD)/equiv/$(UNIT) && mkdir -p $(BUILD)/equiv/$(UNIT)/in
+	$(EQUIV) $(UNIT) $(BUILD)/lists/venc.f $(BUILD)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v \
+	  $(BUILD)/synth/$(UNIT)/stages $(BUILD)/equiv/$(UNIT) "$(RAM_MACROS)" $(SLOW_LIBS) $(MACRO_LIBS)
+
+# one top-level case on the netlist of make synth, started from unknown state
+
+GATE_SEED ?= 2
+CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gate:
+	@test -f $(BUILD)/synth/gv_venc_top/gv_venc_top.v || { echo "gate: no netlist, run make synth"; exit 1; }
+	@rm -rf $(BUILD)/gate/$(GATE_SEED) && mkdir -p $(BUILD)/gate/$(GATE_SEED)
+	@command=$$(echo '$(SIM_GATE)' | sed -e 's|{filelist}|dv/tb/top/gate.f|' \
+	  -e 's|{netlist}|$(BUILD)/synth/gv_venc_top/gv_venc_top.v|' -e 's|{cells}|$(CELL_MODELS)|' \
+	  -e 's|{top}|tb_top|' -e 's|{seed}|$(GATE_SEED)|g'); \
+	echo "$$command +out_dir=$(BUILD)/gate/$(GATE_SEED)"; \
+	timeout $(GATE_TIMEOUT) $$command +out_dir=$(BUILD)/gate/$(GATE_SEED) > $(BUILD)/gate/$(GATE_SEED)/sim.log 2>&1 \
+	  && status=0 || status=$$?; \
+	passes=$$(grep -c '^TB_RESULT: PASS$$' $(BUILD)/gate/$(GATE_SEED)/sim.log || true); \
+	tail -n 5 $(BUILD)/gate/$(GATE_SEED)/sim.log; \
+	if [ $$status -ne 0 ] || [ "$$passes" != 1 ]; then echo "gate: FAIL (exit $$status)"; exit 1; fi; \
+	echo "gate: PASS, seed $(GATE_SEED)"
 
 # formatting
 
@@ -183,4 +244,4 @@ versions:
 	@$(TOOL_VERSIONS); verilator --version; slang --version | head -n 1; sby --version
 
 clean:
-	rm -rf $(BUILD)/lists $(BUILD)/test $(BUILD)/coverage $(BUILD)/mutants $(BUILD)/formal $(BUILD)/synth $(BUILD)/pnr
+	rm -rf $(BUILD)/lists $(BUILD)/test $(BUILD)/coverage $(BUILD)/mutants $(BUILD)/formal $(BUILD)/synth $(BUILD)/pnr $(BUILD)/equiv $(BUILD)/gate
