@@ -129,11 +129,15 @@ module tb_top;
   // The block registers rst_n before the units take it. A two-state simulator
   // starts that register at a random value, so it is held low up to the first
   // clock edge, as the reset held at power-up would have set it.
+  // The synthesized netlist has no such register name, and its run starts from
+  // X to show that the reset alone brings the block to a known state.
+`ifndef GV_NETLIST
   initial begin
     force u_dut.u_reset.unit_rst_n = '0;
     @(posedge clk);
     #1 release u_dut.u_reset.unit_rst_n;
   end
+`endif
 
   tb_top_host u_host (
       .clk          (clk),
