@@ -65,7 +65,9 @@ module gv_ram_1r1w #(
       padded_wdata = PaddedW'(wdata);
     end
 
-    // the row of the last read picks the output, so rdata holds while re is low
+    // Every row reads, so that the read enable of the macros waits for no
+    // address decode. The row of the last read picks the output, so rdata
+    // holds while re is low.
     always_ff @(posedge clk) begin
       if (re) begin
         read_row_q <= read_row;
@@ -74,11 +76,9 @@ module gv_ram_1r1w #(
 
     for (genvar row = 0; row < Rows; row++) begin : g_row
       logic row_we;
-      logic row_re;
 
       always_comb begin
         row_we = we && (write_row == RowW'(row));
-        row_re = re && (read_row == RowW'(row));
       end
 
       for (genvar column = 0; column < Columns; column++) begin : g_column
@@ -86,7 +86,7 @@ module gv_ram_1r1w #(
           fakeregfile_32x46 u_macro (
               .rclk     (clk),
               .wclk     (clk),
-              .ren_in   (row_re),
+              .ren_in   (re),
               .raddr_in (macro_raddr),
               .rdata_out(row_rdata[row][column*MacroWidth+:MacroWidth]),
               .wen_in   (row_we),
@@ -98,7 +98,7 @@ module gv_ram_1r1w #(
           fakeregfile_64x64 u_macro (
               .rclk     (clk),
               .wclk     (clk),
-              .ren_in   (row_re),
+              .ren_in   (re),
               .raddr_in (macro_raddr),
               .rdata_out(row_rdata[row][column*MacroWidth+:MacroWidth]),
               .wen_in   (row_we),
@@ -110,7 +110,7 @@ module gv_ram_1r1w #(
           fakeregfile_128x64 u_macro (
               .rclk     (clk),
               .wclk     (clk),
-              .ren_in   (row_re),
+              .ren_in   (re),
               .raddr_in (macro_raddr),
               .rdata_out(row_rdata[row][column*MacroWidth+:MacroWidth]),
               .wen_in   (row_we),
