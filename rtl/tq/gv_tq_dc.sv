@@ -31,7 +31,7 @@ module gv_tq_dc
   logic        [        3:0] position;
 
   logic signed [   HadW-1:0] matrix        [Lanes];
-  logic signed [   HadW-1:0] quad          [    4];
+  logic signed [   HadW-1:0] row_sum       [Lanes];
   logic signed [   HadW-1:0] first_next    [Lanes];
   logic                      closed_valid;
   gv_tq_meta_t               closed_meta;
@@ -79,30 +79,31 @@ module gv_tq_dc
   end
 
   // forward transform, rows of the luma matrix or the whole chroma block,
-  // one cycle after the group closed so that it reads registers only. the
-  // chroma block is picked and completed with the closing dc a cycle early.
+  // one cycle after the group closed so that it reads registers only. The
+  // chroma block takes row 0 of the matrix, and its four sums are those of
+  // the luma row in another order, so the block type picks results only and
+  // never sits in front of the adders.
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       matrix[lane] = HadW'(collect_luma[lane]);
     end
     for (int lane = 0; lane < 4; lane++) begin
-      quad[lane] = HadW'(closed_quad[lane]);
+      matrix[lane] = HadW'(closed_quad[lane]);
     end
-    for (int lane = 0; lane < Lanes; lane++) begin
-      first_next[lane] = '0;
+    for (int row = 0; row < 4; row++) begin
+      row_sum[row*4+0] = matrix[row*4+0] + matrix[row*4+1] + matrix[row*4+2] + matrix[row*4+3];
+      row_sum[row*4+1] = matrix[row*4+0] + matrix[row*4+1] - matrix[row*4+2] - matrix[row*4+3];
+      row_sum[row*4+2] = matrix[row*4+0] - matrix[row*4+1] - matrix[row*4+2] + matrix[row*4+3];
+      row_sum[row*4+3] = matrix[row*4+0] - matrix[row*4+1] + matrix[row*4+2] - matrix[row*4+3];
     end
-    if (closed_luma) begin
-      for (int row = 0; row < 4; row++) begin
-        first_next[row*4+0] = matrix[row*4+0] + matrix[row*4+1] + matrix[row*4+2] + matrix[row*4+3];
-        first_next[row*4+1] = matrix[row*4+0] + matrix[row*4+1] - matrix[row*4+2] - matrix[row*4+3];
-        first_next[row*4+2] = matrix[row*4+0] - matrix[row*4+1] - matrix[row*4+2] + matrix[row*4+3];
-        first_next[row*4+3] = matrix[row*4+0] - matrix[row*4+1] + matrix[row*4+2] - matrix[row*4+3];
+    first_next = row_sum;
+    if (!closed_luma) begin
+      first_next[1] = row_sum[3];
+      first_next[2] = row_sum[1];
+      first_next[3] = row_sum[2];
+      for (int lane = 4; lane < Lanes; lane++) begin
+        first_next[lane] = '0;
       end
-    end else begin
-      first_next[0] = quad[0] + quad[1] + quad[2] + quad[3];
-      first_next[1] = quad[0] - quad[1] + quad[2] - quad[3];
-      first_next[2] = quad[0] + quad[1] - quad[2] - quad[3];
-      first_next[3] = quad[0] - quad[1] - quad[2] + quad[3];
     end
   end
 
@@ -123,8 +124,13 @@ module gv_tq_dc
     closed_meta.dc <= 1'b1;
     closed_luma <= is_luma;
     for (int lane = 0; lane < 4; lane++) begin
-      closed_quad[lane] <= (coef_valid && position[1:0] == 2'(lane)) ? coef_dc :
-          collect_chroma[chroma_sel][lane];
+      if (coef_valid && position == 4'(lane)) begin
+        closed_quad[lane] <= coef_dc;
+      end else if (is_luma) begin
+        closed_quad[lane] <= collect_luma[lane];
+      end else begin
+        closed_quad[lane] <= collect_chroma[chroma_sel][lane];
+      end
     end
     first_meta  <= closed_meta;
     first_value <= first_next;
