@@ -267,6 +267,126 @@ client. The writer publishes a picture in the ring only after all of its ring
 writes are acknowledged, and a picture reads its reference only after the
 previous picture of the stream has every write acknowledged.
 
+Memories
+--------
+
+Every array of the design sits behind one of two wrappers in
+``rtl/common``. ``gv_ram_1r1w`` has one write port and one read port, and a
+read of the word written in the same cycle returns the old word.
+``gv_ram_sp`` has one port that reads or writes. Both give the read data in
+the cycle after the read. An array of up to 4,096 bits stays in flip-flops
+inside its wrapper. A larger one is built from the ASAP7 platform's RAM
+macros, tiled in columns for the width and in rows for the depth. Every row
+of a register file wrapper reads on each read, so that the read enable of
+the macros waits for no address decode, and the row of the last read selects
+the output. The design holds 139 macros.
+
+The platform has one-port macros without a write mask (``fakeram``) and
+register files with one read and one write port (``fakeregfile``), whose
+write mask the wrapper holds at all ones. ``gv_ram_1r1w`` therefore takes the
+register files, the shallowest shape that holds its depth, and ``gv_ram_sp``
+takes the one-port macros. No wrapper needs a write mask, and none needs two
+ports of one kind, so no array had to be split. The read data of ``gv_ram_1r1w``
+holds while ``re`` is low. That of ``gv_ram_sp`` holds until the next access
+and is undefined after a write, as the one-port macro's is, and its only user
+(the deblocking filter's line buffers) takes the data in the cycle after the
+read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 10 14 28
+
+   * - Unit
+     - Array
+     - Wrapper
+     - Words x bits
+     - Macros
+   * - ``gv_nbr``
+     - neighbour store, 2 instances
+     - 1R1W
+     - 160 x 90
+     - 4 ``fakeregfile_128x64`` each
+   * - ``gv_srcbuf``
+     - search banks, 4 instances
+     - 1R1W
+     - 64 x 128
+     - 2 ``fakeregfile_64x64`` each
+   * - ``gv_srcbuf``
+     - main banks, 4 instances
+     - 1R1W
+     - 96 x 128
+     - 2 ``fakeregfile_128x64`` each
+   * - ``gv_refwin``
+     - luma banks, 8 instances
+     - 1R1W
+     - 192 x 128
+     - 4 ``fakeregfile_128x64`` each
+   * - ``gv_refwin``
+     - chroma banks, 8 instances
+     - 1R1W
+     - 96 x 128
+     - 2 ``fakeregfile_128x64`` each
+   * - ``gv_fme``
+     - prediction store
+     - 1R1W
+     - 128 x 128
+     - 2 ``fakeregfile_128x64``
+   * - ``gv_tq``
+     - block store
+     - 1R1W
+     - 24 x 343
+     - 8 ``fakeregfile_32x46``
+   * - ``gv_s3``
+     - level buffer
+     - 1R1W
+     - 64 x 208
+     - 4 ``fakeregfile_64x64``
+   * - ``gv_cavlc``
+     - chunk buffer
+     - 1R1W
+     - 512 x 39
+     - 4 ``fakeregfile_128x64``
+   * - ``gv_bsw``
+     - byte stage
+     - 1R1W
+     - 1024 x 8
+     - 8 ``fakeregfile_128x64``
+   * - ``gv_bsw``
+     - ring beats
+     - 1R1W
+     - 128 x 144
+     - 3 ``fakeregfile_128x64``
+   * - ``gv_rowbuf``
+     - row buffer, 2 instances
+     - 1R1W
+     - 320 x 256
+     - 12 ``fakeregfile_128x64`` each
+   * - ``gv_recq``
+     - reconstruction banks, 4 instances
+     - 1R1W
+     - 48 x 128
+     - 2 ``fakeregfile_64x64`` each
+   * - ``gv_dbf``
+     - luma line buffer
+     - one-port
+     - 640 x 128
+     - 3 ``fakeram_256x128``
+   * - ``gv_dbf``
+     - chroma line buffer
+     - one-port
+     - 320 x 128
+     - 2 ``fakeram_256x128``
+   * - ``gv_dbf``
+     - edge row
+     - one-port
+     - 160 x 35
+     - 1 ``fakeram_256x64``
+
+The simulation models of the five macros are in ``rtl/common/macros`` and
+carry the macro names, so that the netlist binds them to the platform's
+views. Every testbench runs on them. Synthesis leaves them out and takes the
+macros' Liberty views instead.
+
 Reset
 -----
 

@@ -246,9 +246,9 @@ two lowest scan positions of every block, so each block codes total_zeros and
 13 runs. It ran at about 595 cycles per MB for Intra4x4 and P_L0_16x16 MBs and
 525 for Intra16x16 MBs.
 
-The chunk buffer holds 512 chunks (16,384 bits) in a ``gv_ram_1r1w``. Its fill
-count follows the writes and reads a cycle late, so one chunk is kept spare and
-at most 511 are held. Every MB must fit in it, because the drain of an MB waits
+The chunk buffer holds 512 chunks in a ``gv_ram_1r1w``, four
+``fakeregfile_128x64`` macros in layout. Its fill count follows the writes
+and reads a cycle late, so one chunk is kept spare and at most 511 are held. Every MB must fit in it, because the drain of an MB waits
 for its last code word. The largest MB that levels within plus or minus 2063
 allow is about 11,400 bits (357 chunks), so no MB stalls the coder for lack of
 space once the previous MBs have drained. A descriptor FIFO of four entries carries the MB fields of the

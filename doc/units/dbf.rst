@@ -305,7 +305,10 @@ Two line buffers, each a ``gv_ram_sp`` instance, hold the bottom rows of the
 MB row above in filtered form. The luma buffer has 640 words of 128 bits
 (word 4x + r holds row 12 + r of MB column x), and the chroma buffer 320 words
 of 128 bits (word 2x + r holds interleaved chroma row 6 + r of MB column x).
-The edge row is a third ``gv_ram_sp`` of 160 words.
+The edge row is a third ``gv_ram_sp`` of 160 words. In layout the luma buffer
+is three ``fakeram_256x128`` macros, the chroma buffer two, and the edge row
+one ``fakeram_256x64``. A line buffer word must be taken in the cycle after
+its read, because the one-port macro gives no defined output after a write.
 
 MB (x, y) reads word x of each buffer in its load phase when y is not 0. Its
 output phase writes the rows of MB (x-1, y), which its own left edge was the

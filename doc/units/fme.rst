@@ -309,7 +309,8 @@ vector's.
 Prediction buffer
 -----------------
 
-The prediction RAM holds two buffers of 48 words of 128 bits. A word holds 16
+The prediction RAM holds two buffers of 48 words of 128 bits, in two
+``fakeregfile_128x64`` macros in layout. A word holds 16
 samples, sample k in bits 8k+7 to 8k.
 
 .. list-table::

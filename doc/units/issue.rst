@@ -322,7 +322,8 @@ Each read port (``rd_issue``, ``rd_s3``) returns the entry of ``req_mb_x``
 one cycle after the request and holds it until the next request. A read in
 the cycle of a write to the same column returns the entry before the write.
 The store is 14,400 bits, so it is built from two ``gv_ram_1r1w`` instances
-of 160 words of 90 bits, one for each read port, written alike. Its contents
+of 160 words of 90 bits, one for each read port, written alike. Each is four
+``fakeregfile_128x64`` macros in layout. Its contents
 are not reset, and a column is read only after an MB of the picture has
 committed in it.
 

@@ -181,6 +181,9 @@ of four picture rows, so the bank of a row is the same in the picture and in
 the slot. Fill writes use the write ports of the same RAMs, so a fill never
 delays a read.
 
+In layout each luma bank (192 words) is four ``fakeregfile_128x64`` macros and
+each chroma bank (96 words) two.
+
 Fill
 ----
 

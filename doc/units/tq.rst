@@ -288,11 +288,15 @@ Implementation notes
 * qp/6 and qp%6 come from a registered table lookup, and QP\ :sub:`C` from a
   constant table. The unit has no divider.
 * The block store is a ``gv_ram_1r1w`` of 24 words of 344 bits (levels,
-  prediction, qp/6 and qp%6). Groups whose DC values are ready wait in a
-  four-entry FIFO and are replayed in closing order.
+  prediction, qp/6 and qp%6), eight ``fakeregfile_32x46`` macros in layout.
+  Groups whose DC values are ready wait in a four-entry FIFO and are
+  replayed in closing order.
 * The chroma DC block is read out of its collection registers in the cycle
   of the closing block, with that block's DC coefficient put in its place, so
-  that the 2x2 Hadamard starts from registers. A replay read is not
+  that the 2x2 Hadamard starts from registers. The block takes the place of
+  row 0 of the luma matrix, whose four row sums are its Hadamard outputs in
+  another order, so that the block type selects results and never the
+  inputs of the adders. A replay read is not
   issued in a cycle where a ``TQ_LUMA4`` block will enter the inverse path.
 * Every valid bit, group counter, busy flag and the replay state are reset.
   The data registers are not, because no valid bit points at them after reset.
