@@ -24,6 +24,7 @@ bind gv_refwin gv_refwin_chk u_refwin_chk (
     .s2_adv_ready(s2_adv_ready),
     .s1_grant    (s1_grant),
     .s2_grant    (s2_grant),
+    .s2_pick     (s2_pick),
     .chroma_read (chroma_read),
     .luma_slot   (luma_slot),
     .luma_col    (luma_col),

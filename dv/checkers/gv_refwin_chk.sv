@@ -27,6 +27,7 @@ module gv_refwin_chk
     input logic                                     s2_adv_ready,
     input logic                                     s1_grant,
     input logic                                     s2_grant,
+    input logic                                     s2_pick,
     input logic                                     chroma_read,
     input logic           [              SlotW-1:0] luma_slot,
     input logic signed    [                    3:0] luma_col,
@@ -83,6 +84,10 @@ module gv_refwin_chk
   assign luma_mb_y = s2_grant ? s2_mb_y : s1_mb_y;
 
   // reads hit resident slots of the right column
+  a_luma_pick :
+  assert property (rst_n && (s1_grant || s2_grant) |-> s2_pick == s2_grant)
+  else note("a_luma_pick");
+
   a_luma_tag :
   assert property (rst_n && (s1_grant || s2_grant) |-> tag_ok(
       tags[luma_slot], luma_mb_x, luma_mb_y, luma_col

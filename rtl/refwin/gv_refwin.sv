@@ -146,6 +146,7 @@ module gv_refwin
   logic s2_turn;
   logic s1_grant;
   logic s2_grant;
+  logic s2_pick;
   logic luma_read;
 
   assign s1_can_read = rst_n && running && !start && s1_active;
@@ -155,6 +156,11 @@ module gv_refwin
   assign s1_win.req_ready = s1_can_read && !(s2_can_read && s2_win.req_valid && s2_turn);
   assign s2_win.req_ready = s2_can_read && (s2_turn || !(s1_can_read && s1_win.req_valid));
   assign luma_read = s1_grant || s2_grant;
+
+  // The address select leaves out the reset and run terms that both grants
+  // share, which keeps them off the path into the RAM address. It equals
+  // s2_grant in every cycle with a read.
+  assign s2_pick = s2_active && s2_win.req_valid && (s2_turn || !s1_win.req_valid);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -193,13 +199,13 @@ module gv_refwin
     );
   end
 
-  assign luma_base_slot = s2_grant ? s2_ctx.base_slot : s1_ctx.base_slot;
-  assign luma_cols_left = s2_grant ? s2_ctx.cols_left : s1_ctx.cols_left;
-  assign luma_cols_right = s2_grant ? s2_ctx.cols_right : s1_ctx.cols_right;
-  assign luma_top = s2_grant ? s2_ctx.luma_top : s1_ctx.luma_top;
-  assign luma_bottom = s2_grant ? s2_ctx.luma_bottom : s1_ctx.luma_bottom;
-  assign luma_x = s2_grant ? ElemOffW'(s2_win.req_x) : ElemOffW'(s1_win.req_x);
-  assign luma_y = s2_grant ? ElemOffW'(s2_win.req_y) : ElemOffW'(s1_win.req_y);
+  assign luma_base_slot = s2_pick ? s2_ctx.base_slot : s1_ctx.base_slot;
+  assign luma_cols_left = s2_pick ? s2_ctx.cols_left : s1_ctx.cols_left;
+  assign luma_cols_right = s2_pick ? s2_ctx.cols_right : s1_ctx.cols_right;
+  assign luma_top = s2_pick ? s2_ctx.luma_top : s1_ctx.luma_top;
+  assign luma_bottom = s2_pick ? s2_ctx.luma_bottom : s1_ctx.luma_bottom;
+  assign luma_x = s2_pick ? ElemOffW'(s2_win.req_x) : ElemOffW'(s1_win.req_x);
+  assign luma_y = s2_pick ? ElemOffW'(s2_win.req_y) : ElemOffW'(s1_win.req_y);
 
   gv_refwin_store #(
       .ElemBytes(1),
