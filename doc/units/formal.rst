@@ -125,7 +125,7 @@ output buffer. The cycle counter for a phase restarts at every iteration.
      - at most 30 cycles without stall from acceptance to the first iteration,
        and at most 27 from one iteration to the next or to the result
    * - ``cycle_bound``
-     - at most 600 cycles without stall from acceptance to the result
+     - at most 620 cycles without stall from acceptance to the result
 
 Both search proofs need helper invariants on the search state and prove them
 together with their properties. They state that

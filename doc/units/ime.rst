@@ -328,9 +328,11 @@ otherwise not used.
 
 With the window always ready, the answer given in the cycle after the pulse and
 room in the output buffer, every MB's result enters the output buffer within
-600 cycles of its acceptance (``CycleBound``). One iteration of four
-candidates takes 26 cycles and one of three takes 22, so the longest search
-(20 iterations, 63 candidates) takes about 460 cycles.
+620 cycles of its acceptance (``CycleBound``). One iteration of four
+candidates takes 27 cycles and one of three takes 23, so the longest search
+(20 iterations, 63 candidates) takes about 480 cycles. The bound was 600
+cycles with a window read latency of 2, and each iteration waits one cycle
+more for its last SAD since the window registers its read address.
 
 Flush
 -----
@@ -381,7 +383,7 @@ Verification
      - at most 63 candidates counted and at most 63 read per MB, and at most
        2 read for a still MB
    * - cycle bound
-     - at most 600 cycles from acceptance to the result, not counting cycles
+     - at most 620 cycles from acceptance to the result, not counting cycles
        with a window request refused, cycles with ``pa_ans_ready`` high, and
        cycles in which a finished result waits for room in the output buffer
    * - one result per MB

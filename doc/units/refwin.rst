@@ -111,7 +111,7 @@ A read is a 16x4 luma block (``gv_win_rd_if``) or a block of 8 CbCr pairs by
 4 rows (``gv_win_crd_if``) at a signed offset (``req_x``, ``req_y``) from the
 top-left sample of the stage's current MB. Luma offsets count pixels and
 chroma offsets count CbCr pairs and chroma rows. The block is returned with
-``rsp_valid`` exactly ``WinReadLatency`` (2) cycles after the handshake.
+``rsp_valid`` exactly ``WinReadLatency`` (3) cycles after the handshake.
 A stage may present a read in every cycle, and reads are answered in order.
 
 .. list-table::
@@ -180,6 +180,14 @@ The row is counted from the top of the slot, and the slot top is a multiple
 of four picture rows, so the bank of a row is the same in the picture and in
 the slot. Fill writes use the write ports of the same RAMs, so a fill never
 delays a read.
+
+A read takes three cycles. In the handshake cycle the offsets are clamped and
+the bank addresses are formed, and they are registered. The banks are read in
+the next cycle, and in the third the words are shifted, clamped and
+registered as the response. The address register keeps the clamps and the
+slot and row sums off the path into the RAM macros. A fill write to a word
+that a registered read address names in the same cycle is not a hazard,
+because a slot is refilled only after both stages have released it.
 
 In layout each luma bank (192 words) is four ``fakeregfile_128x64`` macros and
 each chroma bank (96 words) two.

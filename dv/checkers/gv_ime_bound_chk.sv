@@ -23,8 +23,8 @@ module gv_ime_bound_chk
   localparam int unsigned CycleW = 10;
   localparam int unsigned ReadW = 7;
   localparam int unsigned VisitW = 5;
-  localparam int unsigned StartBound = 30;
-  localparam int unsigned IterBound = 27;
+  localparam int unsigned StartBound = 28 + WinReadLatency;
+  localparam int unsigned IterBound = 25 + WinReadLatency;
 
   logic active;
   logic read_fire;

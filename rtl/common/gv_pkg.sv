@@ -26,7 +26,7 @@ package gv_pkg;
   // reference window
   localparam int unsigned WinOffXW = 8;
   localparam int unsigned WinOffYW = 7;
-  localparam int unsigned WinReadLatency = 2;
+  localparam int unsigned WinReadLatency = 3;
   localparam int SearchRangeX = 61;
   localparam int SearchRangeY = 37;
 

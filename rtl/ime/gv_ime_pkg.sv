@@ -8,7 +8,7 @@ package gv_ime_pkg;
   // bounds checked by the bound checker only
   /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned CandMax = 2 + 4 + (IterMax - 1) * 3;
-  localparam int unsigned CycleBound = 600;
+  localparam int unsigned CycleBound = 620;
   /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned GroupsPerCand = 4;
 

@@ -184,6 +184,7 @@ module gv_refwin
   logic [3:0][15:0][7:0] luma_rsp;
   logic [1:0] luma_owner_q;
   logic [1:0] luma_owner_qq;
+  logic [1:0] luma_owner_qqq;
 
   // The element indexes of both stages' reads are registered apart and chosen
   // by the registered owner, which keeps the late grant out of their sums.
@@ -235,16 +236,18 @@ module gv_refwin
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      luma_owner_q  <= '0;
-      luma_owner_qq <= '0;
+      luma_owner_q   <= '0;
+      luma_owner_qq  <= '0;
+      luma_owner_qqq <= '0;
     end else begin
-      luma_owner_q  <= {s2_grant, s1_grant};
-      luma_owner_qq <= luma_owner_q;
+      luma_owner_q   <= {s2_grant, s1_grant};
+      luma_owner_qq  <= luma_owner_q;
+      luma_owner_qqq <= luma_owner_qq;
     end
   end
 
-  assign s1_win.rsp_valid  = rst_n && luma_rsp_valid && luma_owner_qq[0];
-  assign s2_win.rsp_valid  = rst_n && luma_rsp_valid && luma_owner_qq[1];
+  assign s1_win.rsp_valid  = rst_n && luma_rsp_valid && luma_owner_qqq[0];
+  assign s2_win.rsp_valid  = rst_n && luma_rsp_valid && luma_owner_qqq[1];
   assign s1_win.rsp_pixels = luma_rsp;
   assign s2_win.rsp_pixels = luma_rsp;
 

@@ -21,7 +21,7 @@ module gv_refwin_store
     input  logic        [    RowW-1:0]                     rd_top,
     input  logic        [    RowW-1:0]                     rd_bottom,
     // element indexes of the read, formed and registered by the caller and
-    // valid in the cycle after the read
+    // valid in the cycle after the request
     input  logic        [MaxElems-1:0][MaxIndexW-1:0]      sel_index,
     output logic        [   SlotW-1:0]                     rd_slot,
     output logic signed [         3:0]                     rd_col,
@@ -108,6 +108,33 @@ module gv_refwin_store
   assign rd_slot = slot_first;
   assign rd_col  = first_col;
 
+  // The bank addresses are registered before the RAMs, because the clamps,
+  // the slot sums and the row sums of the address stage leave no time for
+  // the macro's setup. This adds the third cycle of the read latency.
+  logic read_a;
+  logic first_odd_a;
+  logic [3:0][1:0] row_bank_a;
+  logic [RowBanks-1:0][1:0][BankAddrW-1:0] bank_raddr_a;
+  logic [MaxElems-1:0][MaxIndexW-1:0] sel_index_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_a <= 1'b0;
+    end else begin
+      read_a <= rd_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_en) begin
+      bank_raddr_a <= bank_raddr;
+      first_odd_a  <= slot_first[0];
+      for (int row = 0; row < 4; row++) begin
+        row_bank_a[row] <= rows[row][1:0];
+      end
+    end
+  end
+
   // banks
   logic [RowBanks-1:0][1:0][AxiDataW-1:0] bank_rdata;
 
@@ -121,8 +148,8 @@ module gv_refwin_store
           .we   (bank_we[bank][parity]),
           .waddr(bank_waddr),
           .wdata(wr_data),
-          .re   (rd_en),
-          .raddr(bank_raddr[bank][parity]),
+          .re   (read_a),
+          .raddr(bank_raddr_a[bank][parity]),
           .rdata(bank_rdata[bank][parity])
       );
     end
@@ -139,22 +166,21 @@ module gv_refwin_store
     if (!rst_n) begin
       read_q <= 1'b0;
     end else begin
-      read_q <= rd_en;
+      read_q <= read_a;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rd_en) begin
-      first_odd_q <= slot_first[0];
-      for (int row = 0; row < 4; row++) begin
-        row_bank_q[row] <= rows[row][1:0];
-      end
+    if (read_a) begin
+      first_odd_q <= first_odd_a;
+      row_bank_q  <= row_bank_a;
+      sel_index_q <= sel_index;
     end
   end
 
   always_comb begin
     for (int elem = 0; elem < SlotElems; elem++) begin
-      elem_index[elem] = IndexW'(sel_index[elem]);
+      elem_index[elem] = IndexW'(sel_index_q[elem]);
     end
   end
 

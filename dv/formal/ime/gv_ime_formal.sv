@@ -24,8 +24,8 @@ module gv_ime_formal
   localparam int unsigned VisitW = 5;
 
   // cycles without stall of the start and of one iteration
-  localparam int unsigned StartBound = 30;
-  localparam int unsigned IterBound = 27;
+  localparam int unsigned StartBound = 28 + WinReadLatency;
+  localparam int unsigned IterBound = 25 + WinReadLatency;
 
   // search states by value, because enum members of an instance are out of reach here
   localparam logic [2:0] StatePlan = 3'd4;
@@ -248,7 +248,7 @@ module gv_ime_formal
   logic search_agree;
   logic pipe_agree;
   logic zero_ahead;
-  localparam int unsigned PipeStages = 7;
+  localparam int unsigned PipeStages = WinReadLatency + 5;
   logic [PipeStages-1:0] pipe_valid;
   gv_ime_tag_t pipe_tag[PipeStages];
 
@@ -302,17 +302,17 @@ module gv_ime_formal
 
   // candidates in the SAD pipeline belong to the current iteration
   always_comb begin
-    pipe_valid = {
-      u_dut.u_sad.line_valid[0],
-      u_dut.u_sad.line_valid[1],
+    for (int stage = 0; stage < WinReadLatency; stage++) begin
+      pipe_valid[PipeStages-1-stage] = u_dut.u_sad.line_valid[stage];
+      pipe_tag[PipeStages-1-stage]   = u_dut.u_sad.line_tag[stage];
+    end
+    pipe_valid[4:0] = {
       u_dut.u_sad.diff_valid,
       u_dut.u_sad.quad_valid,
       u_dut.u_sad.row_valid,
       u_dut.u_sad.group_valid,
       u_dut.u_sad.out_valid
     };
-    pipe_tag[6] = u_dut.u_sad.line_tag[0];
-    pipe_tag[5] = u_dut.u_sad.line_tag[1];
     pipe_tag[4] = u_dut.u_sad.diff_tag;
     pipe_tag[3] = u_dut.u_sad.quad_tag;
     pipe_tag[2] = u_dut.u_sad.row_tag;
@@ -379,8 +379,8 @@ module gv_ime_formal
 
   // proof helpers: a phase is its window reads plus the cycles spent waiting for
   // the youngest candidate to leave the SAD pipeline
-  localparam int unsigned DrainDepth = 10;
-  localparam int unsigned AnswerDepth = 11;
+  localparam int unsigned DrainDepth = PipeStages + 3;
+  localparam int unsigned AnswerDepth = PipeStages + 4;
   localparam int unsigned GroupsPerIter = 16;
   logic [CycleW-1:0] youngest_depth;
   logic cycle_agree;
@@ -388,10 +388,10 @@ module gv_ime_formal
   always_comb begin
     youngest_depth = '0;
     if (u_dut.batch_done_q) begin
-      youngest_depth = CycleW'(9);
+      youngest_depth = CycleW'(PipeStages + 2);
     end
     if (u_dut.cost_valid_q && u_dut.cost_last_q) begin
-      youngest_depth = CycleW'(8);
+      youngest_depth = CycleW'(PipeStages + 1);
     end
     for (int stage = 0; stage < PipeStages; stage++) begin
       if (pipe_valid[stage] && pipe_tag[stage].last && pipe_tag[stage].group == 2'd3) begin

@@ -9,7 +9,7 @@ range: depth 16
 bound: mode prove
 bound: depth 16
 cover: mode cover
-cover: depth 40
+cover: depth 44
 
 [engines]
 range: smtbmc bitwuzla

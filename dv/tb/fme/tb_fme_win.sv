@@ -12,11 +12,27 @@ module tb_fme_win (
 
   int unsigned state = 0;
 
-  logic        stage_valid;
-  int          stage_x;
-  int          stage_y;
-  int          stage_mb_x;
-  int          stage_mb_y;
+  // requests wait WinReadLatency - 1 cycles before their data is built
+  localparam int unsigned Stages = WinReadLatency - 1;
+
+  logic line_valid  [Stages];
+  int   line_x      [Stages];
+  int   line_y      [Stages];
+  int   line_mb_x   [Stages];
+  int   line_mb_y   [Stages];
+  logic stage_valid;
+  int   stage_x;
+  int   stage_y;
+  int   stage_mb_x;
+  int   stage_mb_y;
+
+  always_comb begin
+    stage_valid = line_valid[Stages-1];
+    stage_x = line_x[Stages-1];
+    stage_y = line_y[Stages-1];
+    stage_mb_x = line_mb_x[Stages-1];
+    stage_mb_y = line_mb_y[Stages-1];
+  end
 
   function automatic int unsigned next_rand();
     if (state == 0) begin
@@ -28,20 +44,30 @@ module tb_fme_win (
     return state;
   endfunction
 
-  // the response is built one cycle after the handshake and seen one cycle later
+  // the response is built WinReadLatency - 1 cycles after the handshake and
+  // seen one cycle later
   always @(posedge clk) begin
     int unsigned noise;
     win.req_ready <= (next_rand() % 100) < ready_percent;
 
     if (!rst_n) begin
-      stage_valid   <= 1'b0;
+      for (int index = 0; index < Stages; index++) begin
+        line_valid[index] <= 1'b0;
+      end
       win.rsp_valid <= 1'b0;
     end else begin
-      stage_valid   <= win.req_valid && win.req_ready;
-      stage_x       <= int'(win.req_x);
-      stage_y       <= int'(win.req_y);
-      stage_mb_x    <= mb_x;
-      stage_mb_y    <= mb_y;
+      line_valid[0] <= win.req_valid && win.req_ready;
+      line_x[0] <= int'(win.req_x);
+      line_y[0] <= int'(win.req_y);
+      line_mb_x[0] <= mb_x;
+      line_mb_y[0] <= mb_y;
+      for (int index = 1; index < Stages; index++) begin
+        line_valid[index] <= line_valid[index-1];
+        line_x[index] <= line_x[index-1];
+        line_y[index] <= line_y[index-1];
+        line_mb_x[index] <= line_mb_x[index-1];
+        line_mb_y[index] <= line_mb_y[index-1];
+      end
       win.rsp_valid <= stage_valid;
     end
 
@@ -56,12 +82,6 @@ module tb_fme_win (
           win.rsp_pixels[row][column] <= 8'(noise >> (2 * column + row));
         end
       end
-    end
-  end
-
-  initial begin
-    if (WinReadLatency != 2) begin
-      $fatal(1, "tb_fme_win models a window read latency of 2");
     end
   end
 

@@ -139,13 +139,13 @@ module tb_ime;
   longint      cycle;
   longint      last_progress;
 
-  int          ref_pic             [MaxHeight] [MaxWidth];
-  int          src_pic             [MaxHeight] [MaxWidth];
+  int          ref_pic             [       MaxHeight] [MaxWidth];
+  int          src_pic             [       MaxHeight] [MaxWidth];
   int          pic_width;
   int          pic_height;
-  int          pic_mv_x            [MaxPicMbs];
-  int          pic_mv_y            [MaxPicMbs];
-  bit          pic_inter           [MaxPicMbs];
+  int          pic_mv_x            [       MaxPicMbs];
+  int          pic_mv_y            [       MaxPicMbs];
+  bit          pic_inter           [       MaxPicMbs];
 
   int          cur_mb_x;
   int          cur_mb_y;
@@ -156,18 +156,19 @@ module tb_ime;
   int          left_y;
 
   // monitor state
-  ime_item     presented_q         [        $];
-  ime_item     exp_q               [        $];
-  ime_item     pa_q                [        $];
+  ime_item     presented_q         [               $];
+  ime_item     exp_q               [               $];
+  ime_item     pa_q                [               $];
   ime_item     owner;
-  int          reads_x             [        $];
-  int          reads_y             [        $];
+  int          reads_x             [               $];
+  int          reads_y             [               $];
   int          group;
   int          group_x;
   int          group_y;
-  bit          last_win_fire;
-  int          last_win_group;
-  bit          skip_src_check;
+  // window handshakes of the last WinReadLatency - 1 cycles, newest first
+  bit          last_win_fire       [WinReadLatency-1];
+  int          last_win_group      [WinReadLatency-1];
+  int          skip_src_check;
   bit          pa_pending;
   bit          pa_offering;
   bit          pa_ready_owed;
@@ -183,16 +184,16 @@ module tb_ime;
   int          worst_raw_cycles;
   int          worst_candidates;
   int          mbs_checked;
-  int          mode_count          [        4];
+  int          mode_count          [               4];
   int          still_count;
-  int          qp_count            [        3];
+  int          qp_count            [               3];
   int          bound_hits;
   int          early_stops;
   int          range_x_hits;
   int          range_y_hits;
   int          range_skips;
   int          tie_mbs;
-  int          past_edge           [        4];
+  int          past_edge           [               4];
   int          past_corner;
   int          pred_clamped;
   int          flushes;
@@ -210,7 +211,7 @@ module tb_ime;
   bit          debug;
   int          rounds;
   longint      release_cycle;
-  scenario_t   plan                [        $];
+  scenario_t   plan                [               $];
 
   gv_ime dut (
       .clk         (clk),
@@ -472,8 +473,8 @@ module tb_ime;
     pa_ready_owed = 1'b0;
     pa_item = null;
     measuring = 1'b0;
-    last_win_fire = 1'b0;
-    skip_src_check = 1'b1;
+    last_win_fire = '{default: 1'b0};
+    skip_src_check = WinReadLatency - 1;
   endfunction
 
   function automatic void check_result(input ime_item item);
@@ -617,21 +618,32 @@ module tb_ime;
         end
       end
 
-      // source reads follow each window handshake by one cycle
-      if (!skip_src_check) begin
-        if (src_if.req_valid != last_win_fire) begin
+      // source reads follow each window handshake by WinReadLatency - 1 cycles
+      if (skip_src_check == 0) begin
+        if (src_if.req_valid != last_win_fire[WinReadLatency-2]) begin
           report($sformatf(
-                 "source request %0b one cycle after window handshake %0b",
+                 "source request %0b %0d cycles after window handshake %0b",
                  src_if.req_valid,
-                 last_win_fire
+                 WinReadLatency - 1,
+                 last_win_fire[WinReadLatency-2]
                  ));
-        end else if (src_if.req_valid && int'(src_if.req_group) != last_win_group) begin
-          report($sformatf("source group %0d, window group %0d", src_if.req_group, last_win_group));
+        end else if (src_if.req_valid &&
+                     int'(src_if.req_group) != last_win_group[WinReadLatency-2]) begin
+          report($sformatf(
+                 "source group %0d, window group %0d",
+                 src_if.req_group,
+                 last_win_group[WinReadLatency-2]
+                 ));
         end
+      end else begin
+        skip_src_check--;
       end
-      skip_src_check = 1'b0;
-      last_win_fire  = win_fire;
-      last_win_group = group;
+      for (int index = WinReadLatency - 2; index > 0; index--) begin
+        last_win_fire[index]  = last_win_fire[index-1];
+        last_win_group[index] = last_win_group[index-1];
+      end
+      last_win_fire[0]  = win_fire;
+      last_win_group[0] = group;
       if (win_fire) group = (group + 1) % GroupsPerCand;
 
       // pre-analysis
