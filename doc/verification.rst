@@ -743,6 +743,42 @@ ones, proves the partitions that contain them.
    * - Waived
      - M006, M012
 
+Release checks
+--------------
+
+These checks run outside CI, because each takes minutes to hours.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - What passes
+   * - ``make synth``
+     - The whole design meets 1667 ps at the slow corner in synthesis,
+       with every report section present.
+   * - ``make pnr UNIT=name``
+     - The unit is placed and routed with every net routed, no router DRC
+       violation, and no negative setup or hold slack at the slow (WC) and
+       fast (BC) corners. The constraints give every port a minimum and a
+       maximum delay.
+   * - ``make equiv UNIT=name``
+     - The routed netlist of the unit is proved equal to its RTL, with the
+       RAM macros compared at their pins. Only a proof passes, and no
+       answer fails.
+   * - ``make gate``
+     - The top-level case ``idr_p`` passes on the synthesized netlist of the
+       whole design, which starts from unknown state.
+
+The gate-level run uses ``dv/tb/top/gate.f``, which holds the top-level
+testbench and the macro models without the RTL and its bound checkers,
+because those name registers of the RTL. ``GV_NETLIST`` also drops the
+testbench's force of the registered reset, so the netlist leaves the unknown
+state by the reset alone. The checker ``gv_venc_known_chk`` is bound to the
+netlist's top and fails if PREADY, PSLVERR, AWVALID, WVALID, BREADY, ARVALID,
+RREADY or ``irq`` is unknown at any clock edge from the second edge with
+``rst_n`` low on.
+
 Planned top-level tests
 -----------------------
 

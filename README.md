@@ -73,8 +73,10 @@ Every target runs from the repository root and writes only below `build/`.
 | `make mutants` | The mutants of `dv/mutants/mutants.tsv` that are enabled in CI, each applied to a copy of the repository and run against its catching test. |
 | `make formal` | Every SymbiYosys task under `dv/formal/`, in parallel. |
 | `make mutants-equiv` | The eqy proofs that surviving mutants are equivalent to the design (outside CI, minutes each). |
-| `make synth` | The whole design synthesized for ASAP7 at the slow corner and timed at 1667 ps. Reports are in `build/synth/`. |
-| `make pnr` | `make synth`, then the stock OpenROAD flow with the router on the whole design, from `syn/config.mk` and `syn/gv_venc.sdc`, timed at the slow (WC) and fast (BC) corners. Results are in `build/pnr/`. It has not been run on the whole design, because the layout configuration lists no RAM macro yet. |
+| `make synth` | The whole design synthesized for ASAP7 at the slow corner and timed at 1667 ps, with the RAM macros as library cells. `SYNTH_TOP=gv_regs` takes one unit. Reports are in `build/synth/TOP/`. It fails on a missing report section or a negative slack. |
+| `make pnr UNIT=gv_regs` | Synthesis of one unit, then the stock OpenROAD flow with the router, from `syn/config.mk` and `syn/gv_venc.sdc`, timed at the slow (WC) and fast (BC) corners by `syn/corners.tcl`. Without `UNIT` it lays out each unit of `PNR_UNITS` in turn. The design (about 410,000 cells) is laid out unit by unit, never whole, with the same configuration and constraints for every unit. Results are in `build/pnr/UNIT/`, and the run fails on a missing report, an unrouted net, a router DRC violation or a negative setup or hold slack at either corner. |
+| `make equiv UNIT=gv_regs` | The routed netlist of `make pnr` proved equal to the unit's RTL by the equivalence checker, with the RAM macros compared at their pins. Results are in `build/equiv/UNIT/`. |
+| `make gate` | The top-level testbench on the netlist of `make synth` (case `idr_p`, `GATE_SEED=2`), with the kit's cell models and the macro models, started from unknown state. It passes when the case passes and every control output is known from the second reset edge on. Results are in `build/gate/`. |
 | `make format`, `make format-check` | Verible formatting of the SystemVerilog in `rtl/` and `dv/`. |
 
 A run passes only when it exits with status 0 and prints exactly one line `TB_RESULT: PASS`. Runs that are known to fail are listed with their reasons in `dv/known_issues.txt`, and they are reported without failing `make test`. The summary ends with a line of the form `N passed, M failed`, where M counts only failures that are not listed.
