@@ -14,7 +14,7 @@ export SDC_FILE = $(GV_ROOT)/syn/gv_venc.sdc
 RAM_MACROS ?= $(basename $(notdir $(wildcard $(GV_ROOT)/rtl/common/macros/*.sv)))
 export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 5 5
 export GDS_ALLOW_EMPTY = fake.*
 
 # timed at the slow corner and checked at both
@@ -27,3 +27,6 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
+
+# pins on every track, because several units have more than a thousand ports
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
