@@ -23,10 +23,9 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION ?= 40
+# a low utilization, because the pins of units with many ports need the
+# perimeter, and pin access at the macro edges needs the room
+export CORE_UTILIZATION ?= 25
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
-
-# pins on every track, because several units have more than a thousand ports
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
