@@ -44,9 +44,11 @@ read_rtl {*}$options {*}$sources
 link_design $top
 read_sdc $sdc
 
-# buffer nets to many register and macro data pins here, because a RAM macro
-# pin loads an address net about ten times as much as a register does
-set_layout_estimate -figures {pin_trees 4}
+# Buffer nets to many register and macro data pins here, because a RAM macro
+# pin loads an address net about ten times as much as a register does. Aim
+# at 90% of the period, so that the netlist leaves the layout 167 ps for
+# wires and the clock tree beyond what the estimate already counts.
+set_layout_estimate -figures {pin_trees 4 aim 0.9}
 
 # build
 synthesize -effort medium -stages $out_dir/stages
