@@ -11,7 +11,7 @@ import re
 import sys
 from pathlib import Path
 
-SYNTH_SECTIONS = ["results", "area", "cells", "worst setup slack", "setup paths"]
+SYNTH_SECTIONS = ["results", "area", "cells", "worst setup slack", "setup paths", "layout estimate"]
 SYNTH_FIGURES = [
     ("cells", r"^cells (\d+)$"),
     ("registers", r"^registers (\d+)$"),
@@ -57,7 +57,15 @@ def synth(log_path):
             raise Missing(f"'{label}' missing in the results of {log_path}")
         figures[label] = float(match.group(1))
         print(f"{label:<34} {match.group(1)}")
-    return figures["worst setup slack (ps)"] >= 0
+    estimate = text.split("== layout estimate", 1)[1].split("\n== ", 1)[0]
+    slacks = [float(value) for value in re.findall(r"^Path from .* slack (-?[\d.]+)$", estimate, re.M)]
+    unused = re.findall(r"^Module .* the aim leaves (-?[\d.]+) unused$", estimate, re.M)
+    if not slacks or not unused:
+        raise Missing(f"no path or aim in the layout estimate of {log_path}")
+    # path slacks count against the aimed share of the period
+    margin = min(slacks) + min(float(value) for value in unused)
+    print(f"{'estimated slack in layout (ps)':<34} {margin:.4f}")
+    return figures["worst setup slack (ps)"] >= 0 and margin >= 0
 
 
 def metric(metrics, key, source):
