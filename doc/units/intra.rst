@@ -35,6 +35,12 @@ Ports
    * - ``rst_n``
      - input
      - synchronous reset, active low
+   * - ``run_start``
+     - input
+     - one-cycle pulse, a run of MBs starts
+   * - ``run_pic``
+     - input ``gv_pic_t``
+     - picture setup of the run, valid with ``run_start``
    * - ``flush``
      - ``gv_flush_if.dst``
      - drops every MB in the unit
@@ -169,11 +175,10 @@ each component is the last luma sample, the last Cb sample (byte 14) and the
 last Cr sample (byte 15) of D's rows.
 
 Availability needs the picture width in MBs, which the record does not carry.
-The unit keeps it from the records of MB row 1, where it equals
-``mb_addr - mb_x``, and uses the stored value for rows 2 and below. Every MB
-of rows 0 and 1 of a picture reaches the sub-pel unit before any MB of row 2,
-also after a flush, because a replay starts after the last committed MB. The
-stored width is kept over a flush and cleared by reset.
+The unit loads ``run_pic.mb_cols`` at every ``run_start``, as the other units
+of the pipeline do. A run starts only when the pipeline is idle or has just
+been flushed, and the runs of one picture share its geometry, so the stored
+width always belongs to the MBs in the unit.
 
 The SATD of a mode is the sum of the absolute Hadamard coefficients of its
 blocks, halved and truncated, as the sub-pel unit defines it: over the 16
@@ -217,8 +222,8 @@ first that applies:
      - I16x16 with DC modes
    * - not ``PIC_IDR``, ``forced`` in the result
      - ``forced_kind``
-   * - not ``PIC_IDR``, ``inter`` in the result and (no costs, or ``cost``
-       at most the intra cost)
+   * - not ``PIC_IDR``, ``inter`` in the result and (no costs, ``moving``
+       clear in the record, or ``cost`` at most the intra cost)
      - P_L0_16x16
    * - ``cost4`` below ``cost16``
      - Intra4x4
@@ -268,8 +273,9 @@ I_PCM and uses no left samples.
 
 While ``rst_n`` is low, ``fme_out.ready``, ``dec_valid``, ``s2_out.valid``,
 ``src_rd.req_valid`` and ``row_rd.req_valid`` are low. Reset clears the same
-state as a flush and the stored picture width. An MB taken in the first cycle
-after reset is accepted.
+state as a flush. The stored picture width is not reset, because the
+sequencer starts a run before it issues an MB. An MB taken in the first cycle
+after reset is accepted, also when ``run_start`` comes in the same cycle.
 
 Verification
 ------------
@@ -301,8 +307,9 @@ Verification
    * - rules
      - I_PCM exactly for ``force_pcm``, I16x16 or Intra4x4 for every other
        MB of an IDR picture, a prediction for every inter MB, I16x16 with DC
-       modes for a filler of an IDR picture and P_Skip for a filler of a P
-       picture
+       modes for a filler of an IDR picture, P_Skip for a filler of a P
+       picture, and an inter kind for every MB of another picture with an
+       inter result and ``moving`` clear
    * - modes available
      - vertical needs ``mb_y`` above 0 and ``mb_addr - slice_first_mb``
        above ``mb_x``, horizontal needs ``mb_x`` above 0 and ``mb_addr``
@@ -310,8 +317,11 @@ Verification
        ``mb_x + 1``, for the chroma mode of an Intra4x4 MB too, and an
        Intra4x4 MB has ``i16_mode`` 0
    * - C available
-     - ``c_avail`` follows the rule above, with the width taken from the
-       records of MB row 1 on ``s2_out``
+     - ``c_avail`` follows the rule above, with the width of the last
+       ``run_start``
+   * - predictor blocks
+     - no chroma block number above 7 enters the predictor, whose chroma
+       source index uses the low three bits of the block number
 
 The testbench (``dv/tb/intra``) replaces the sub-pel unit, the source buffer
 and the row buffer with models. The C reference model of the decision,
@@ -324,11 +334,14 @@ testbench compares every mode SATD, every Intra4x4 block minimum and every
 cost entry inside the unit, every ``dec`` and every MB on ``s2_out`` with the
 models. It runs IDR, P, skip-only and bypassed pictures of random, smooth,
 striped, flat and extreme content, refinement costs at and next to the intra
-cost, short refinements that take two MBs before the first result,
-backpressure on every port, flushes with cap and PCM replays followed by
-records of the old epoch, flushes in the cycle after a take, and resets in
-mid-picture followed by a take in the first cycle after reset. It fails a
-decision that comes more than 3 cycles after a result whose costs were ready.
+cost with ``moving`` set or clear at random, short refinements that take two
+MBs before the first result, backpressure on every port, flushes with cap and
+PCM replays followed by records of the old epoch, flushes in the cycle after a
+take, and resets in mid-picture followed by a take in the first cycle after
+reset, once with a run that resumes with a new slice in MB row 2. It fails a
+decision that comes more than 3 cycles after a result whose costs were ready,
+and a run in which no MB without ``moving`` kept its inter kind against a
+lower intra cost.
 
 Some content is aimed at the choice between the intra kinds, and the
 testbench fails a scenario whose content no longer gives the intended result:
@@ -358,10 +371,10 @@ Synthesis
 ---------
 
 Synthesis of the unit alone for ASAP7 at the slow corner and 1667 ps, with
-the constraints of the whole design, gives about 29,700 cells, 7,400 of them
-registers, and meets the clock with a worst setup slack of 81 ps. The worst
-path runs from the take register through the neighbour availability into the
-MB queue, and the sum of the 16 magnitudes of a block follows with 102 ps.
+the constraints of the whole design, gives about 29,500 cells, 7,400 of them
+registers, and meets the clock with a worst setup slack of 123 ps, in the sum
+of the 16 magnitudes of a block. The neighbour availability at the take
+compares with the registered picture width and no longer limits the clock.
 The Intra4x4 minimum, the sum of the minima and ``cost4`` each have a
 register stage of their own. The 24 source rows (3,072 bits) are kept in
 registers.

@@ -140,9 +140,10 @@ each MB is:
    * - every other field
      - 0
 
-The search mode in ``s1_ctx`` is ``IME_BYPASS`` for a forced I_PCM MB,
-``IME_SEARCH`` in a ``PIC_P`` picture, ``IME_ZERO_ONLY`` in a ``PIC_IDR``
-picture with ``run_window`` set, and ``IME_BYPASS`` otherwise.
+The search mode in ``s1_ctx`` is ``IME_SEARCH`` in a ``PIC_P`` picture,
+except ``IME_ZERO_ONLY`` for a forced I_PCM MB there. It is also
+``IME_ZERO_ONLY`` in a ``PIC_IDR`` picture with ``run_window`` set, forced or
+not, and ``IME_BYPASS`` otherwise.
 
 Commit interlock
 ----------------
@@ -322,7 +323,8 @@ Each read port (``rd_issue``, ``rd_s3``) returns the entry of ``req_mb_x``
 one cycle after the request and holds it until the next request. A read in
 the cycle of a write to the same column returns the entry before the write.
 The store is 14,400 bits, so it is built from two ``gv_ram_1r1w`` instances
-of 160 words of 90 bits, one for each read port, written alike. Its contents
+of 160 words of 90 bits, one for each read port, written alike. Each is four
+``fakeregfile_128x64`` macros in layout. Its contents
 are not reset, and a column is read only after an MB of the picture has
 committed in it.
 

@@ -117,7 +117,8 @@ pulse in an analysed picture and 6 cycles after it in any other, when
 
 ``state_out`` equals the captured ``state_in`` except for ``noise_floor`` and
 ``prev_sad_sum``, and the sequencer writes back these two fields. In a picture
-that is not analysed both fields are returned unchanged.
+that is not analysed both fields are returned unchanged, except for the floor
+of an IDR picture without a valid reference (section Noise floor).
 
 Decision
 --------
@@ -172,7 +173,9 @@ row h - 1, which happens when a replay restarts in the previous row, still
 finds its row. The commit interlock of the sequencer keeps every replay within
 one row of the search position, so a request for an older row never occurs.
 A request is presented only while its buffer is free, so room for every beat
-is reserved.
+is reserved. The buffers are selected by comparing the request index and the
+data tag with each buffer number, so an index past the last buffer selects
+none and never reads beyond the buffer arrays.
 
 Commit
 ------
@@ -243,11 +246,17 @@ bin i at which ``C * 64 >= N * P`` gives the new floor:
    noise_floor = min(64 * (i + 1), floor_max)
 
 The floor is left at its previous value when N is 0 (an empty or closed
-picture with no counted MB) or when every counted MB was still, because the
-floor then already lies above the noise of the scene. ``prev_sad_sum`` is set
-to the picture SAD sum in every analysed picture. The clamp to ``floor_max``
-keeps an illumination step from raising the floor so far that every MB of the
-following pictures is still.
+picture with no counted MB). ``prev_sad_sum`` is set to the picture SAD sum in
+every analysed picture. The clamp to ``floor_max`` keeps an illumination step
+from raising the floor so far that every MB of the following pictures is
+still.
+
+An IDR picture whose captured state has ``ref_valid`` clear is not analysed,
+and it returns ``floor_max`` as ``noise_floor``. The first P picture of a
+stream, after reset or ``RESET_STATE``, therefore takes both thresholds from
+``floor_max``. No picture of the stream has been compared with a reference
+yet, and a floor of 0 would flag every MB of that picture as moving. The
+floor measured in that P picture is used from the second P picture on.
 
 Storage
 -------
@@ -342,11 +351,16 @@ Verification
        ``[mmap_base, mmap_base + mb_rows * Pitch)``
    * - queue
      - no beat is pushed into a full queue
+   * - ROI buffers
+     - every ROI request and data beat carries a tag below 3, the number of
+       row buffers
 
 The unit testbench (``tb_pre``) drives the search, commit and sequencer sides
 and answers both DMA clients from a memory model. Its scoreboard follows this
 document. It covers decisions on random SADs and on SADs equal to a threshold,
 gains of 0 and 255, floors over random pictures with several percentiles and
-the clamp in two consecutive illumination steps, ROI masks with a bad read,
+the clamp in two consecutive illumination steps, floors after pictures whose
+counted MBs were all still, the floor of IDR pictures without a reference,
+ROI masks with a bad read,
 motion maps byte for byte at widths of 4 and 160 MBs, replays and early
 closes, wake at the threshold, and a reset in mid-picture.

@@ -111,7 +111,7 @@ A read is a 16x4 luma block (``gv_win_rd_if``) or a block of 8 CbCr pairs by
 4 rows (``gv_win_crd_if``) at a signed offset (``req_x``, ``req_y``) from the
 top-left sample of the stage's current MB. Luma offsets count pixels and
 chroma offsets count CbCr pairs and chroma rows. The block is returned with
-``rsp_valid`` exactly ``WinReadLatency`` (2) cycles after the handshake.
+``rsp_valid`` exactly ``WinReadLatency`` (3) cycles after the handshake.
 A stage may present a read in every cycle, and reads are answered in order.
 
 .. list-table::
@@ -148,6 +148,12 @@ combinationally on ``req_valid`` of the other stage and on ``start``, so
 neither stage may derive its ``req_valid`` from its ``req_ready``. The chroma
 store is read by S2 alone and never stalls a read of a current MB.
 
+A stage may withdraw a waiting read in the cycle of a pipeline flush (a slice
+cap or I_PCM replay, or an abort), because it drops its current MB then. The
+window serves only reads that are taken, so a withdrawn read leaves no state
+behind. The requesting stage's checker holds the rule that a read is kept
+until it is taken outside a flush.
+
 Storage and banking
 -------------------
 
@@ -180,6 +186,17 @@ The row is counted from the top of the slot, and the slot top is a multiple
 of four picture rows, so the bank of a row is the same in the picture and in
 the slot. Fill writes use the write ports of the same RAMs, so a fill never
 delays a read.
+
+A read takes three cycles. In the handshake cycle the offsets are clamped and
+the bank addresses are formed, and they are registered. The banks are read in
+the next cycle, and in the third the words are shifted, clamped and
+registered as the response. The address register keeps the clamps and the
+slot and row sums off the path into the RAM macros. A fill write to a word
+that a registered read address names in the same cycle is not a hazard,
+because a slot is refilled only after both stages have released it.
+
+In layout each luma bank (192 words) is four ``fakeregfile_128x64`` macros and
+each chroma bank (96 words) two.
 
 Fill
 ----
@@ -257,7 +274,8 @@ The bound checker ``gv_refwin_chk`` asserts that:
 * no slot is refilled while an unreleased MB's window holds it,
 * the number of columns issued and not yet released never exceeds 16, and the
   descriptor queue never overflows,
-* requests, reads and advances hold their payload stable while they wait,
+* the window's own fill requests and the advances hold their payload stable
+  while they wait, and the chroma read and the S2 read do as well,
 * every read is answered exactly ``WinReadLatency`` cycles after it was
   accepted.
 

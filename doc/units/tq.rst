@@ -39,12 +39,13 @@ with those values, one block per cycle.
    * - 4
      - coefficient magnitude, quantization multiplier and rounding offset
    * - 5
-     - three times the magnitude, radix-4 partial products of magnitude and
-       multiplier
+     - three times the magnitude, radix-4 digit selects of the multiplier
    * - 6
-     - partial products summed with the offset in two halves
+     - radix-4 partial products and the offset reduced to a sum and a carry
+       vector by four rounds of 3:2 compressors
    * - 7
-     - halves added, shift decoded
+     - sum and carry added, with the upper 13 bits formed for both carries
+       from the lower 16, shift decoded
    * - 8
      - shift, clamp and sign, giving the levels
    * - 9
@@ -288,11 +289,15 @@ Implementation notes
 * qp/6 and qp%6 come from a registered table lookup, and QP\ :sub:`C` from a
   constant table. The unit has no divider.
 * The block store is a ``gv_ram_1r1w`` of 24 words of 344 bits (levels,
-  prediction, qp/6 and qp%6). Groups whose DC values are ready wait in a
-  four-entry FIFO and are replayed in closing order.
+  prediction, qp/6 and qp%6), eight ``fakeregfile_32x46`` macros in layout.
+  Groups whose DC values are ready wait in a four-entry FIFO and are
+  replayed in closing order.
 * The chroma DC block is read out of its collection registers in the cycle
   of the closing block, with that block's DC coefficient put in its place, so
-  that the 2x2 Hadamard starts from registers. A replay read is not
+  that the 2x2 Hadamard starts from registers. The block takes the place of
+  row 0 of the luma matrix, whose four row sums are its Hadamard outputs in
+  another order, so that the block type selects results and never the
+  inputs of the adders. A replay read is not
   issued in a cycle where a ``TQ_LUMA4`` block will enter the inverse path.
 * Every valid bit, group counter, busy flag and the replay state are reset.
   The data registers are not, because no valid bit points at them after reset.
@@ -340,9 +345,12 @@ Synthesis
 ---------
 
 Synthesis for ASAP7 at the slow corner and 1667 ps, with the block store as a
-black box, gives about 46,200 cells, 11,800 of them registers, and meets the
-clock with a worst setup slack of 43 ps. The worst paths are the column
-adds of the inverse Hadamard in the DC path. Synthesis builds adders as ripple
-chains of about 55 ps per bit at this corner, so the quantizer gives three
-times the magnitude, the partial product sums and the final add of the halves
-a cycle each.
+black box, gives about 45,900 cells, 10,700 of them registers, and 7,020 um²
+of cell area, and meets the clock with a worst setup slack of 43 ps. The worst
+paths are the column adds of the inverse Hadamard in the DC path. Synthesis
+builds adders as ripple chains of about 55 ps per bit at this corner, so the
+quantizer gives three times the magnitude and the carry-save reduction a
+cycle each, and it splits the final add in two halves. It registers the
+magnitude, its triple and the sum and carry vectors rather than the seven
+partial products of each lane, because these are narrower. Its worst path
+has about 490 ps of slack.

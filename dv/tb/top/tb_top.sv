@@ -145,11 +145,15 @@ module tb_top;
   // The block registers rst_n before the units take it. A two-state simulator
   // starts that register at a random value, so it is held low up to the first
   // clock edge, as the reset held at power-up would have set it.
+  // The synthesized netlist has no such register name, and its run starts from
+  // X to show that the reset alone brings the block to a known state.
+`ifndef GV_NETLIST
   initial begin
     force u_dut.u_reset.unit_rst_n = '0;
     @(posedge clk);
     #1 release u_dut.u_reset.unit_rst_n;
   end
+`endif
 
   tb_top_host u_host (
       .clk          (clk),
@@ -623,9 +627,10 @@ module tb_top;
     job = u_host.new_job(0, scene(64, 64, 1), 26, "picture with a source read error");
     job.expect_status = StReadError;
     lo = job.src_luma + 16 * cfg.src_stride;
-    u_host.u_mem.add_error(1'b0, lo, lo + 16 * cfg.src_stride - 1, RespSlverr, 1'b0);
+    u_host.fail_rows(job, 0, 0, 16, 16);
     u_host.submit(job);
     u_host.wait_job(job);
+    u_host.u_mem.clear_errors();
     if (job.fillers < 1 || job.fillers > cfg.mb_cols())
       u_host.fail(
           $sformatf(

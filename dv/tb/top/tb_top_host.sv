@@ -166,6 +166,10 @@ module tb_top_host
   int ref_buf[2];
   bit ref_damaged[2];
   bit damage_unknown[2];
+
+  // a skip-only request of rate control, known only when STATE was read after the picture
+  bit skip_next[2];
+  bit skip_unknown[2];
   int frame_num[2];
   int pics_since_idr[2];
   int prev_qp[2];
@@ -363,6 +367,65 @@ module tb_top_host
     if (rst_n && m_axi_arvalid && m_axi_arready) check_access(1'b0, m_axi_araddr, m_axi_arlen);
   end
 
+  // write bursts in flight; a failed one is kept with the running job, the oldest pending
+  int unsigned aw_addr [$];
+  int unsigned aw_bytes[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_addr.delete();
+      aw_bytes.delete();
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) begin
+        aw_addr.push_back(m_axi_awaddr);
+        aw_bytes.push_back(16 * (int'(m_axi_awlen) + 1));
+      end
+      if (m_axi_bvalid && m_axi_bready && aw_addr.size() != 0) begin
+        int unsigned addr = aw_addr.pop_front();
+        int unsigned bytes = aw_bytes.pop_front();
+        if (m_axi_bresp != 0 && pending.size() != 0) note_failed_write(pending[0], addr, bytes);
+      end
+    end
+  end
+
+  function automatic void note_failed_write(input tb_job job, input int unsigned addr,
+                                            input int unsigned bytes);
+    tb_stream_cfg c = job.cfg;
+    job.failed_write_lo.push_back(addr);
+    job.failed_write_hi.push_back(addr + bytes - 1);
+    for (int b = 0; b < 2; b++)
+    if (addr >= c.recon_base[b] && addr < c.recon_base[b] + c.recon_bytes())
+      job.recon_write_failed = 1'b1;
+    if (c.mode[ModeMmapEn] && addr >= c.mmap_base && addr < c.mmap_base + c.mmap_stride() * c.mb_rows())
+      job.mmap_write_failed = 1'b1;
+  endfunction
+
+  // reads of whole rows of a plane (0 luma, 1 chroma) of the source (client 0) or of the
+  // reference (client 1) fail until the errors are cleared
+  task automatic fail_rows(input tb_job job, input int client, input int plane, input int first,
+                           input int count, input logic [1:0] resp = RespSlverr);
+    tb_stream_cfg c = cfg[job.stream];
+    int unsigned  base;
+    int unsigned  stride;
+    if (client == 0) begin
+      base   = plane ? job.src_chroma : job.src_luma;
+      stride = c.src_stride;
+    end else begin
+      base   = c.recon_base[ref_buf[job.stream]] + (plane ? c.recon_stride * c.coded_height() : 0);
+      stride = c.recon_stride;
+    end
+    u_mem.add_error(1'b0, base + 32'(first) * stride, base + 32'(first + count) * stride - 1, resp,
+                    1'b1);
+    case ({
+      client[0], plane[0]
+    })
+      2'b00:   job.src_luma_failed = '{first, count};
+      2'b01:   job.src_chroma_failed = '{first, count};
+      2'b10:   job.ref_luma_failed = '{first, count};
+      default: job.ref_chroma_failed = '{first, count};
+    endcase
+  endtask
+
   // contexts
   task automatic program_stream(input int stream, input tb_stream_cfg c);
     logic [31:0] qp_limits = 32'(c.qp_min) | 32'(c.qp_max) << 8 | 32'(c.row_step) << 16;
@@ -399,6 +462,7 @@ module tb_top_host
       allow(1'b1, c.mmap_base, c.mmap_stride() * c.mb_rows(), "mmap");
       for (int unsigned i = 0; i < c.mmap_stride() * c.mb_rows(); i++)
       u_mem.write_byte(c.mmap_base + i, u_out.MmapPoison);
+      u_out.mmap_poisoned[stream] = 1'b1;
     end
     if (c.mode[ModeRoiEn])
       allow(1'b0, c.roi_base, 16 * ((c.mb_cols() + 127) / 128) * c.mb_rows(), "roi");
@@ -709,6 +773,7 @@ module tb_top_host
     if (c.width != r.width || c.height != r.height || c.recon_stride != r.recon_stride ||
         c.recon_base[0] != r.recon_base[0] || c.recon_base[1] != r.recon_base[1])
       return PicIdr;
+    if (skip_next[s]) return PicSkipOnly;
     return PicP;
   endfunction
 
@@ -744,6 +809,9 @@ module tb_top_host
     if (!status_allowed(job))
       fail({what, ": status ", status_name(job.status), ", expected ", expected_status(job)});
     if (damage_unknown[s] && coded && job.pic_type inside {PicIdr, PicP})
+      type_expected = job.pic_type;
+    if (skip_unknown[s] && type_expected inside {PicP, PicSkipOnly} &&
+        job.pic_type inside {PicP, PicSkipOnly})
       type_expected = job.pic_type;
     if (job.pic_type != type_expected)
       fail($sformatf(
@@ -793,12 +861,16 @@ module tb_top_host
              ));
       ring_ptr[s] = advance(ring_ptr[s], job.bytes, c.ring_size);
       u_out.collect(job, !later_job_of(s));
+    end else if (coded) begin
+      u_out.read_mmap(job, !later_job_of(s));
     end
 
     // stream state as the interface defines it
     if (coded) begin
       ref_valid[s] = 1'b1;
-      if (job.pic_type != PicSkipOnly) ref_buf[s] = buf_expected;
+      ref_buf[s] = buf_expected;
+      skip_next[s] = 1'b0;
+      skip_unknown[s] = c.mode[ModeRcEn];
       frame_num[s] = (job.pic_type == PicIdr) ? 0 : (frame_num[s] + 1) % 65536;
       pics_since_idr[s] = (job.pic_type == PicIdr) ? 0 : pics_since_idr[s] + 1;
       prev_qp[s] = job.qp;
@@ -812,12 +884,16 @@ module tb_top_host
       job.state_seen = state;
       // rate control picks the picture QP, which the model checks
       if (c.mode[ModeRcEn] && coded) prev_qp[s] = int'(state[StatePrevQpLsb+:6]);
+      if (skip_unknown[s]) begin
+        skip_next[s] = state[StateSkipNext];
+        skip_unknown[s] = 1'b0;
+      end
       if (damage_unknown[s]) begin
         ref_damaged[s] = state[StateRefDamaged];
         damage_unknown[s] = 1'b0;
       end
-      if (state !== {16'(frame_num[s]), 2'b00, 6'(prev_qp[s]), 5'b00000, ref_damaged[s],
-                     1'(ref_buf[s]), ref_valid[s]})
+      if (state !== {16'(frame_num[s]), 2'b00, 6'(prev_qp[s]), 4'b0000, skip_next[s],
+                     ref_damaged[s], 1'(ref_buf[s]), ref_valid[s]})
         fail($sformatf(
              "%s: STATE %08h, expected FRAME_NUM %0d PREV_QP %0d DAMAGED %0d REF_BUF %0d VALID %0d",
              what,
@@ -871,6 +947,8 @@ module tb_top_host
     ref_buf[stream] = 0;
     ref_damaged[stream] = 1'b0;
     damage_unknown[stream] = 1'b0;
+    skip_next[stream] = 1'b0;
+    skip_unknown[stream] = 1'b0;
     frame_num[stream] = 0;
     pics_since_idr[stream] = 0;
     prev_qp[stream] = 0;

@@ -38,7 +38,20 @@ enum {
   P_JOB_CTRL,
   P_ABORT_AFTER,
   P_ABORT_AT_REPLAY,
-  P_COUNT
+  P_SRC_LUMA_FAILED,
+  P_SRC_LUMA_FAILED_ROWS,
+  P_SRC_CHROMA_FAILED,
+  P_SRC_CHROMA_FAILED_ROWS,
+  P_REF_LUMA_FAILED,
+  P_REF_LUMA_FAILED_ROWS,
+  P_REF_CHROMA_FAILED,
+  P_REF_CHROMA_FAILED_ROWS,
+  P_RING_ERROR,
+  P_RING_ERROR_AFTER,
+  P_RECON_WRITE_ERROR,
+  P_MMAP_WRITE_ERROR,
+  P_FAILED_BEAT,
+  P_COUNT = P_FAILED_BEAT + 4
 };
 
 /* result words read back by tb_top_model_field */
@@ -90,6 +103,15 @@ static int read_source(const char *path, int width, int height, int stride, uint
   return ok ? 0 : -1;
 }
 
+/* ROI masks as stored at ROI_BASE, up to 32 bytes for each of 128 MB rows */
+enum { ROI_BYTES = 32 * 128 };
+static uint8_t roi_masks[2][ROI_BYTES];
+
+void tb_top_model_roi(int stream, int index, int value) {
+  if (stream >= 0 && stream < 2 && index >= 0 && index < ROI_BYTES)
+    roi_masks[stream][index] = (uint8_t)value;
+}
+
 /* returns the completion status of the job, or -1 when the model could not run it */
 int tb_top_model_encode(int stream, const int *params, const char *source) {
   gv_model_job_t job;
@@ -135,9 +157,23 @@ int tb_top_model_encode(int stream, const int *params, const char *source) {
   job.job_ctrl = (uint32_t)params[P_JOB_CTRL];
   job.src_luma = luma;
   job.src_chroma = chroma;
-  job.roi_mask = NULL;
+  job.roi_mask = roi_masks[stream];
   job.abort_after = params[P_ABORT_AFTER];
   job.abort_at_replay = params[P_ABORT_AT_REPLAY];
+  job.src_luma_failed.first = params[P_SRC_LUMA_FAILED];
+  job.src_luma_failed.count = params[P_SRC_LUMA_FAILED_ROWS];
+  job.src_chroma_failed.first = params[P_SRC_CHROMA_FAILED];
+  job.src_chroma_failed.count = params[P_SRC_CHROMA_FAILED_ROWS];
+  job.ref_luma_failed.first = params[P_REF_LUMA_FAILED];
+  job.ref_luma_failed.count = params[P_REF_LUMA_FAILED_ROWS];
+  job.ref_chroma_failed.first = params[P_REF_CHROMA_FAILED];
+  job.ref_chroma_failed.count = params[P_REF_CHROMA_FAILED_ROWS];
+  job.ring_error = params[P_RING_ERROR];
+  job.ring_error_after = params[P_RING_ERROR_AFTER];
+  job.recon_write_error = params[P_RECON_WRITE_ERROR];
+  job.mmap_write_error = params[P_MMAP_WRITE_ERROR];
+  for (int k = 0; k < 16; k++)
+    job.failed_beat[k] = (uint8_t)((uint32_t)params[P_FAILED_BEAT + k / 4] >> (8 * (k % 4)));
 
   if (!streams[stream]) streams[stream] = gv_model_stream_new();
   status = gv_model_encode(streams[stream], &job, &result);
@@ -145,6 +181,29 @@ int tb_top_model_encode(int stream, const int *params, const char *source) {
   free(luma);
   free(chroma);
   return status;
+}
+
+/* the model's submission check of a job, 0 or the rejection code */
+int tb_top_model_check(const int *params) {
+  gv_model_job_t job;
+  memset(&job, 0, sizeof(job));
+  job.size = (uint32_t)params[P_SIZE];
+  job.src_stride = (uint32_t)params[P_SRC_STRIDE];
+  job.recon_stride = (uint32_t)params[P_RECON_STRIDE];
+  job.recon_base0 = (uint32_t)params[P_RECON_BASE0];
+  job.recon_base1 = (uint32_t)params[P_RECON_BASE1];
+  job.mmap_base = (uint32_t)params[P_MMAP_BASE];
+  job.roi_base = (uint32_t)params[P_ROI_BASE];
+  job.ring_base = (uint32_t)params[P_RING_BASE];
+  job.ring_size = (uint32_t)params[P_RING_SIZE];
+  job.slice_cap = (uint32_t)params[P_SLICE_CAP];
+  job.mode = (uint32_t)params[P_MODE];
+  job.qp_limits = (uint32_t)params[P_QP_LIMITS];
+  job.rc_ctrl = (uint32_t)params[P_RC_CTRL];
+  job.job_src_luma = (uint32_t)params[P_JOB_SRC_LUMA];
+  job.job_src_chroma = (uint32_t)params[P_JOB_SRC_CHROMA];
+  job.job_ctrl = (uint32_t)params[P_JOB_CTRL];
+  return gv_model_check(&job);
 }
 
 int tb_top_model_field(int index) {
@@ -218,6 +277,12 @@ int tb_top_model_mb(int index, int field) {
 int tb_top_model_commit(int index, int field) {
   if (!have_result || !result.commits || index < 0 || index >= result.commit_count) return -1;
   return field ? result.commits[index].kind : result.commits[index].mb_addr;
+}
+
+/* a reference sample as memory holds it after a failed write of the reconstruction */
+int tb_top_model_patch(int stream, int plane, int x, int y, int value) {
+  if (stream < 0 || stream > 1 || !streams[stream]) return -1;
+  return gv_model_stream_set_reference_sample(streams[stream], plane, x, y, value);
 }
 
 void tb_top_model_reset(int stream) {
