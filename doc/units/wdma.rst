@@ -94,19 +94,27 @@ cannot break the AXI protocol.
 Beat buffers
 ------------
 
-Each client has a 16-beat buffer of data and strobes, a ``gv_ram_1r1w`` of 16
-words of 144 bits written at the address of a write pointer, and a beat is
-taken from the client whenever ``wready`` is high. A count of the beats written
-and not yet read gives the buffer's room, and the data channel reads the
-buffer of the current burst at a read pointer. The lengths of the client's
-accepted requests whose data is still arriving wait in a two-entry fill queue.
-``wready`` is high while the fill queue is not empty and the buffer has room.
-When the beat that completes the request at the head of the fill queue is
-taken, that length leaves the fill queue and the client's count of complete
-requests rises by one. The count falls by one at each grant of the client.
-Requests complete in request order, so a complete request is always the head
-of the client's request queue, and the client is eligible for a grant while
-its count is not zero.
+Each client has a 16-beat buffer of data and strobes. The buffers of the three
+clients share one ``gv_ram_1r1w`` of 48 words of 144 bits, in which client
+``c`` owns words ``16 c`` to ``16 c + 15`` and keeps a write and a read pointer
+into them. A beat is taken from the client whenever ``wready`` is high and
+enters a two-entry skid buffer of its own client. In every cycle one skid
+buffer writes its oldest beat into the RAM, the clients taking turns in
+round-robin order among those that wait, so ``wready`` never depends on another
+client. A client's room is 16 beats less the beats in its skid buffer and in
+its part of the RAM. With one client writing, its beats pass the skid buffer
+at one per cycle.
+
+The lengths of the client's accepted requests whose data is still arriving
+wait in a two-entry fill queue. ``wready`` is high while the fill queue is not
+empty and the client has room. The beat that completes the request at the
+head of the fill queue is marked in the skid buffer, and that length leaves
+the fill queue. When the marked beat is written into the RAM, the client's
+count of complete requests rises by one. The count falls by one at each grant
+of the client. Requests complete in request order, so a complete request is
+always the head of the client's request queue, and the client is eligible for
+a grant while its count is not zero. A granted burst therefore has every beat
+in the RAM before its address is issued.
 
 A burst of 16 beats needs the whole buffer, so the client's next burst can
 only complete as the previous one drains onto the bus. With three clients
@@ -135,9 +143,10 @@ data order FIFO, and its client and address into a response order FIFO. Both
 are 16 entries deep. The data channel serves the bursts in grant order: it takes the
 beats of the client at the head of the data order FIFO from that client's
 beat buffer, passes them through a three-entry buffer to AXI ``W``, and moves
-to the next burst after the last beat. A beat is read from the RAM in the cycle
-in which it is taken for the bus and reaches the W buffer in the next cycle,
-so its entry is reserved at the read. The third entry covers that cycle, and
+to the next burst after the last beat. A beat is read from the RAM at the read
+pointer of the current client in the cycle in which it is taken for the bus,
+and reaches the W buffer in the next cycle, so its entry is reserved at the
+read. The third entry covers that cycle, and
 the data channel still carries one beat per cycle while ``WREADY`` is high. The next burst's first beat can follow the
 previous burst's last beat in the next cycle. Data of a granted burst can
 reach the bus before its address is accepted, which AXI allows, but never
@@ -202,8 +211,8 @@ Reset
 While ``rst_n`` is low, ``AWVALID``, ``WVALID``, ``BREADY``, every
 ``req_ready``, ``wready`` and ``bvalid``, and ``err.valid`` are held low, from
 the first cycle of reset, so no transfer is offered or accepted. The first
-clock edge in reset clears the request queues, the pointers and counts of the
-beat buffers, the order FIFOs, the address queue, the data buffer, the
+clock edge in reset clears the request queues, the skid buffers, the pointers
+and counts of the beat buffers, the order FIFOs, the address queue, the data buffer, the
 arbitration pointer and the counts. The RAM contents are not reset, because a
 word is read only after it has been written. Beats buffered for bursts not yet
 granted are dropped. Bursts in
@@ -264,9 +273,9 @@ backpressure. The phase fails when the other clients have not finished within
 Synthesis
 ---------
 
-Synthesis of ``gv_wdma`` alone for ASAP7 at the slow corner and 1667 ps, with
-the three beat buffer RAMs (6,912 bits in all) as black boxes and the
-constraints of the whole design, gives the figures below.
+``make synth SYNTH_TOP=gv_wdma`` synthesizes the unit alone for ASAP7 at the
+slow corner and 1667 ps, with the beat RAM (6,912 bits) mapped to three
+64x64 register file macros, and the constraints of the whole design.
 
 .. list-table::
    :header-rows: 1
@@ -275,13 +284,13 @@ constraints of the whole design, gives the figures below.
    * - Measure
      - Result
    * - cells
-     - 6,674
+     - 9,342
    * - registers
-     - 1,655
+     - 2,535
    * - area
-     - 930 um\ :sup:`2`
+     - 2,044 um\ :sup:`2`
    * - worst setup slack
-     - +69 ps
+     - +250 ps
 
-The worst path runs from ``rst_n``, which gates the AXI handshakes, into the
-W buffer.
+The same run on the earlier design, which held the three beat buffers in
+flip-flops, gave 30,182 cells, 8,416 registers and 4,450 um\ :sup:`2`.

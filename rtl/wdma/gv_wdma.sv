@@ -24,6 +24,10 @@ module gv_wdma
   localparam int unsigned BeatBufDepth = MaxWriteBurstBeats;
   localparam int unsigned BeatBufCountW = $clog2(BeatBufDepth + 1);
   localparam int unsigned BeatAddrW = $clog2(BeatBufDepth);
+  localparam int unsigned BeatRamDepth = NumWrClients * BeatBufDepth;
+  localparam int unsigned BeatRamAddrW = $clog2(BeatRamDepth);
+  localparam int unsigned SkidDepth = 2;
+  localparam int unsigned SkidCountW = $clog2(SkidDepth + 1);
 
   localparam logic [BeatsW-1:0] OneBeat = 1;
   localparam logic [2:0] AxiSizeBeat = 3'($clog2(BeatBytes));
@@ -58,11 +62,17 @@ module gv_wdma
     logic                last;
   } w_beat_t;
 
+  typedef struct packed {
+    client_beat_t beat;
+    logic         burst_end;
+  } skid_beat_t;
+
   localparam int unsigned WOrderW = $bits(w_order_t);
   localparam int unsigned BOrderW = $bits(b_order_t);
   localparam int unsigned AwEntryW = $bits(aw_entry_t);
   localparam int unsigned ClientBeatW = $bits(client_beat_t);
   localparam int unsigned WBeatW = $bits(w_beat_t);
+  localparam int unsigned SkidBeatW = $bits(skid_beat_t);
 
   // client ports gathered into arrays
   logic       [NumWrClients-1:0]               client_req_valid;
@@ -106,21 +116,25 @@ module gv_wdma
   assign mmap_wr.idle = client_idle[WR_CLIENT_MMAP];
 
   // request queues
-  logic         [NumWrClients-1:0]                    queue_in_ready;
-  logic         [NumWrClients-1:0]                    queue_out_valid;
-  logic         [NumWrClients-1:0]                    queue_pop;
-  gv_wr_req_t   [NumWrClients-1:0]                    queue_head;
-  logic         [NumWrClients-1:0][    ReqCountW-1:0] queue_count;
-  logic         [NumWrClients-1:0][ OutstandingW-1:0] outstanding;
+  logic       [NumWrClients-1:0]                    queue_in_ready;
+  logic       [NumWrClients-1:0]                    queue_out_valid;
+  logic       [NumWrClients-1:0]                    queue_pop;
+  gv_wr_req_t [NumWrClients-1:0]                    queue_head;
+  logic       [NumWrClients-1:0][    ReqCountW-1:0] queue_count;
+  logic       [NumWrClients-1:0][ OutstandingW-1:0] outstanding;
 
   // beat buffers, filled by the clients and drained onto W in grant order
-  logic         [NumWrClients-1:0]                    beat_in_ready;
-  logic         [NumWrClients-1:0]                    beat_take;
-  logic         [NumWrClients-1:0]                    beat_pop;
-  client_beat_t [NumWrClients-1:0]                    beat_rdata;
-  logic         [NumWrClients-1:0][BeatBufCountW-1:0] beat_count;
-  logic         [NumWrClients-1:0][    ReqCountW-1:0] complete_q;
-  logic         [NumWrClients-1:0]                    burst_held;
+  logic       [NumWrClients-1:0]                    beat_in_ready;
+  logic       [NumWrClients-1:0]                    beat_take;
+  logic       [NumWrClients-1:0]                    beat_pop;
+  logic       [NumWrClients-1:0][BeatBufCountW-1:0] beat_count;
+  logic       [NumWrClients-1:0][    BeatAddrW-1:0] beat_wr_ptr;
+  logic       [NumWrClients-1:0][    BeatAddrW-1:0] beat_rd_ptr;
+  logic       [NumWrClients-1:0]                    skid_valid;
+  skid_beat_t [NumWrClients-1:0]                    skid_head;
+  logic       [NumWrClients-1:0]                    ram_grant;
+  logic       [NumWrClients-1:0][    ReqCountW-1:0] complete_q;
+  logic       [NumWrClients-1:0]                    burst_held;
 
   for (genvar c = 0; c < NumWrClients; c++) begin : g_queue
     logic                 req_take;
@@ -165,37 +179,44 @@ module gv_wdma
         .count    (fill_count)
     );
 
-    // beat buffer in RAM, read one cycle ahead of the W buffer
-    logic [BeatAddrW-1:0] beat_wr_ptr_q;
-    logic [BeatAddrW-1:0] beat_rd_ptr_q;
+    // a beat waits in a two-entry skid buffer for its turn at the shared
+    // beat RAM, so wready never depends on the other clients
+    logic                  skid_in_ready;
+    logic [SkidCountW-1:0] skid_count;
 
-    gv_ram_1r1w #(
-        .Width(ClientBeatW),
-        .Depth(BeatBufDepth)
-    ) u_beat_ram (
-        .clk  (clk),
-        .we   (beat_take[c]),
-        .waddr(beat_wr_ptr_q),
-        .wdata(client_beat_t'{data: client_wdata[c], strb: client_wstrb[c]}),
-        .re   (beat_pop[c]),
-        .raddr(beat_rd_ptr_q),
-        .rdata(beat_rdata[c])
+    gv_fifo #(
+        .Width(SkidBeatW),
+        .Depth(SkidDepth)
+    ) u_skid (
+        .clk(clk),
+        .rst_n(rst_n),
+        .clear(1'b0),
+        .in_valid(beat_take[c]),
+        .in_ready(skid_in_ready),
+        .in_data(skid_beat_t
+'{beat: client_beat_t'{data: client_wdata[c], strb: client_wstrb[c]}, burst_end: fill_done}
+        ),
+        .out_valid(skid_valid[c]),
+        .out_ready(ram_grant[c]),
+        .out_data(skid_head[c]),
+        .count(skid_count)
     );
 
+    // the client's region of the beat RAM
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        beat_wr_ptr_q <= '0;
-        beat_rd_ptr_q <= '0;
-        beat_count[c] <= '0;
+        beat_wr_ptr[c] <= '0;
+        beat_rd_ptr[c] <= '0;
+        beat_count[c]  <= '0;
       end else begin
-        if (beat_take[c]) begin
-          beat_wr_ptr_q <= beat_wr_ptr_q + 1'b1;
+        if (ram_grant[c]) begin
+          beat_wr_ptr[c] <= beat_wr_ptr[c] + 1'b1;
         end
         if (beat_pop[c]) begin
-          beat_rd_ptr_q <= beat_rd_ptr_q + 1'b1;
+          beat_rd_ptr[c] <= beat_rd_ptr[c] + 1'b1;
         end
         case ({
-          beat_take[c], beat_pop[c]
+          ram_grant[c], beat_pop[c]
         })
           2'b10:   beat_count[c] <= beat_count[c] + 1'b1;
           2'b01:   beat_count[c] <= beat_count[c] - 1'b1;
@@ -204,7 +225,8 @@ module gv_wdma
       end
     end
 
-    assign beat_in_ready[c] = (beat_count[c] != BeatBufCountW'(BeatBufDepth));
+    assign beat_in_ready[c] = skid_in_ready &&
+        (32'(beat_count[c]) + 32'(skid_count) < BeatBufDepth);
 
     // hold the handshakes low through the first reset cycle, before the registers clear
     assign client_req_ready[c] = queue_in_ready[c] && rst_n;
@@ -225,7 +247,7 @@ module gv_wdma
           fill_taken_q <= fill_taken_q + 1'b1;
         end
         case ({
-          fill_done, queue_pop[c]
+          ram_grant[c] && skid_head[c].burst_end, queue_pop[c]
         })
           2'b10:   complete_q[c] <= complete_q[c] + 1'b1;
           2'b01:   complete_q[c] <= complete_q[c] - 1'b1;
@@ -234,7 +256,8 @@ module gv_wdma
       end
     end
 
-    // requests complete in order, so a complete one is always at the head
+    // a request is complete once its last beat is in the RAM, and requests
+    // complete in order, so a complete one is always at the head
     assign burst_held[c] = (complete_q[c] != '0);
 
     // the fill queue's count and ready are implied by the request queue's
@@ -410,22 +433,92 @@ module gv_wdma
   );
 
   // write data steering
-  logic                       w_cur_valid_q;
-  client_t                    w_cur_client_q;
-  logic    [      BeatsW-1:0] w_cur_left_q;
-  logic                       w_cur_last;
-  logic                       w_read_q;
-  client_t                    w_read_client_q;
-  logic                       w_read_last_q;
-  logic    [NumWrClients-1:0] w_cur_select;
-  logic    [NumWrClients-1:0] beat_present;
-  logic                       w_fire;
-  logic                       w_load;
-  logic                       w_buf_in_ready;
-  logic                       w_buf_out_valid;
-  w_beat_t                    w_buf_in;
-  w_beat_t                    w_buf_head;
-  logic    [  WBufCountW-1:0] w_buf_count;
+  logic                            w_cur_valid_q;
+  client_t                         w_cur_client_q;
+  logic         [      BeatsW-1:0] w_cur_left_q;
+  logic                            w_cur_last;
+  logic                            w_read_q;
+  logic                            w_read_last_q;
+  logic         [NumWrClients-1:0] w_cur_select;
+  logic         [NumWrClients-1:0] beat_present;
+  logic                            w_fire;
+  logic                            w_load;
+  logic                            w_buf_in_ready;
+  logic                            w_buf_out_valid;
+  w_beat_t                         w_buf_in;
+  w_beat_t                         w_buf_head;
+  logic         [  WBufCountW-1:0] w_buf_count;
+
+  // shared beat RAM, written from the skid buffers in turn and read by W.
+  // Client c owns the 16 words from 16 c on.
+  client_t                         ram_rr_q;
+  client_t                         ram_winner;
+  logic                            ram_write;
+  logic         [BeatRamAddrW-1:0] ram_waddr;
+  logic         [BeatRamAddrW-1:0] ram_raddr;
+  client_beat_t                    ram_wdata;
+  client_beat_t                    beat_rdata;
+
+  // first waiting skid buffer at or after the pointer, else the first below it
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    ram_winner = '0;
+    for (int unsigned c = 0; c < NumWrClients; c++) begin
+      if (!found && skid_valid[c] && client_t'(c) >= ram_rr_q) begin
+        found = 1'b1;
+        ram_winner = client_t'(c);
+      end
+    end
+    for (int unsigned c = 0; c < NumWrClients; c++) begin
+      if (!found && skid_valid[c]) begin
+        found = 1'b1;
+        ram_winner = client_t'(c);
+      end
+    end
+  end
+
+  assign ram_write = |skid_valid;
+
+  for (genvar c = 0; c < NumWrClients; c++) begin : g_ram_grant
+    assign ram_grant[c] = ram_write && (ram_winner == client_t'(c));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ram_rr_q <= '0;
+    end else if (ram_write) begin
+      ram_rr_q <= next_client(ram_winner);
+    end
+  end
+
+  always_comb begin
+    ram_wdata = '0;
+    ram_waddr = '0;
+    ram_raddr = '0;
+    for (int unsigned c = 0; c < NumWrClients; c++) begin
+      if (ram_winner == client_t'(c)) begin
+        ram_wdata = skid_head[c].beat;
+        ram_waddr = BeatRamAddrW'(c * BeatBufDepth) + BeatRamAddrW'(beat_wr_ptr[c]);
+      end
+      if (w_cur_client_q == client_t'(c)) begin
+        ram_raddr = BeatRamAddrW'(c * BeatBufDepth) + BeatRamAddrW'(beat_rd_ptr[c]);
+      end
+    end
+  end
+
+  gv_ram_1r1w #(
+      .Width(ClientBeatW),
+      .Depth(BeatRamDepth)
+  ) u_beat_ram (
+      .clk  (clk),
+      .we   (ram_write),
+      .waddr(ram_waddr),
+      .wdata(ram_wdata),
+      .re   (w_fire),
+      .raddr(ram_raddr),
+      .rdata(beat_rdata)
+  );
 
   // a beat read from a beat buffer reaches the W buffer a cycle later, so its
   // place there is reserved at the read
@@ -458,27 +551,17 @@ module gv_wdma
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       w_read_q <= 1'b0;
-      w_read_client_q <= '0;
       w_read_last_q <= 1'b0;
     end else begin
       w_read_q <= w_fire;
       if (w_fire) begin
-        w_read_client_q <= w_cur_client_q;
-        w_read_last_q   <= w_cur_last;
+        w_read_last_q <= w_cur_last;
       end
     end
   end
 
   // wlast comes from the burst length, not from the client
-  always_comb begin
-    w_buf_in = '{data: '0, strb: '0, last: w_read_last_q};
-    for (int unsigned c = 0; c < NumWrClients; c++) begin
-      if (w_read_client_q == client_t'(c)) begin
-        w_buf_in.data |= beat_rdata[c].data;
-        w_buf_in.strb |= beat_rdata[c].strb;
-      end
-    end
-  end
+  assign w_buf_in = '{data: beat_rdata.data, strb: beat_rdata.strb, last: w_read_last_q};
 
   gv_fifo #(
       .Width(WBeatW),
