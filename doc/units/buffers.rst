@@ -587,11 +587,10 @@ and once from random initial state.
 Synthesis
 ---------
 
-Each module was synthesized alone with the synthesis script of ``make
-synth``, for the slow corner of the ASAP7 library (RVT cells) at 1,667 ps with
-the constraints of the whole design (500 ps input and output delays), the RAM
-wrappers as black boxes, and slack taken from ideal clocks and fan-out wire
-loads.
+Each module was synthesized alone by ``make synth SYNTH_TOP=<module>``, for
+the slow corner of the ASAP7 library (RVT cells) at 1,667 ps with the
+constraints of the whole design, and the RAM wrappers mapped to register file
+macros. The area includes the macros.
 
 .. list-table::
    :header-rows: 1
@@ -603,26 +602,24 @@ loads.
      - Area (um\ :sup:`2`)
      - Worst setup slack (ps)
    * - ``gv_srcbuf``
-     - 7,266
+     - 7,256
      - 1,298
-     - 989
-     - -31
+     - 5,028
+     - +151
    * - ``gv_rowbuf``
-     - 1,919
-     - 532
-     - 302
-     - +488
+     - 2,209
+     - 534
+     - 4,748
+     - +343
    * - ``gv_recq``
-     - 12,139
+     - 12,152
      - 3,251
-     - 1,755
-     - +173
+     - 3,592
+     - +248
 
-The worst paths of ``gv_srcbuf`` alone start at the ``rst_n`` and
-``run_start`` ports with their 500 ps input delay and end at the fetch
-addresses and the slot records. In the whole design both inputs come from
-registers (the unit's reset flop and the sequencer).
+The row buffer of two MB rows took 6,716 um\ :sup:`2` in the same run.
 
-The search for the slot of a new MB address, the repeat-row addresses and
-the padding of the straddling beat each have a register stage of their own
-to meet the clock.
+The search for the slot of a new MB address, the slot records of a
+reservation, the comparison of the next MB's address with the held MBs, the
+repeat-row addresses and the padding of the straddling beat each have a
+register stage of their own to meet the clock.
