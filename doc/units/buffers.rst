@@ -474,8 +474,9 @@ each port has its own copy. Keeping a second MB row, as an earlier design did,
 is avoided by the register that holds the newest MB.
 
 The reconstruction queue holds an MB from the end of S3 until the filter has
-read it after its commit. Up to 7 MBs are held at once (the metric
-``recq_held_peak_capped`` of the case ``throughput_cap``, 6 in ``throughput``),
+read it after its commit. Up to 7 MBs are held at once (the metrics
+``recq_held_peak`` and ``recq_held_peak_capped`` of the cases ``throughput``
+and ``throughput_cap`` of ``make test-top``),
 because MBs wait for their commit in the CAVLC coder and the writer, and the
 filter is slowed by write backpressure. The ring pointers
 need a power of two, so the queue has 8 slots.
