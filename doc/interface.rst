@@ -258,7 +258,9 @@ high outside reset.
 Register map
 ------------
 
-Fields not listed read as 0 and ignore writes. Every RW field resets to 0.
+Fields not listed read as 0 and ignore writes. Every RW field resets to 0,
+except the pre-analysis settings of the stream contexts (section Stream
+contexts).
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -454,11 +456,9 @@ RESET_STATE is refused with PSLVERR, and has no effect, while a job of the
 stream is queued or running. A job counts as running from its hand-over to
 the encoder until its completion entry is pushed.
 
-The pre-analysis fields reset to 0 like every other field, which makes no MB
-still and every MB with a nonzero SAD moving, so software must program them
-before the first job of a stream. The values below are the default settings,
-with which the static scene and moving figure figures of the requirements are
-measured.
+The pre-analysis fields reset to the default settings below, with which the
+static scene and moving figure figures of the requirements are measured.
+RESET_STATE leaves them unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -916,7 +916,8 @@ AXI valid and ready inputs are ignored, so no port offers or accepts a
 transfer. RREADY is high from the second cycle after ``rst_n`` rises.
 
 Reset clears every register, the job queue, the completion FIFO, both stream
-contexts and both stream states, and the job ID counter restarts at 0. Jobs
+contexts (the pre-analysis settings take their defaults) and both stream
+states, and the job ID counter restarts at 0. Jobs
 that were queued or running are dropped without a completion entry, and AXI
 transactions in flight are abandoned, so the memory system must be reset with
 the block.

@@ -110,7 +110,13 @@ module gv_regs_ctx
   // configuration registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cfg <= '0;
+      cfg                  <= '0;
+      cfg.still_gain       <= StillGainReset;
+      cfg.motion_gain      <= MotionGainReset;
+      cfg.still_offset     <= StillOffsetReset;
+      cfg.motion_offset    <= MotionOffsetReset;
+      cfg.floor_percentile <= FloorPercentileReset;
+      cfg.floor_max        <= FloorMaxReset;
     end else if (write) begin
       case (offset)
         CtxSize: begin

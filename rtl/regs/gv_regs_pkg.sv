@@ -97,6 +97,14 @@ package gv_regs_pkg;
   localparam int unsigned FloorPercentileLsb = 0;
   localparam int unsigned FloorMaxLsb = 16;
 
+  // pre-analysis settings after reset, with which the porch targets are met
+  localparam logic [7:0] StillGainReset = 8'h20;
+  localparam logic [7:0] MotionGainReset = 8'h30;
+  localparam logic [15:0] StillOffsetReset = 16'd256;
+  localparam logic [15:0] MotionOffsetReset = 16'd1024;
+  localparam logic [5:0] FloorPercentileReset = 6'd32;
+  localparam logic [15:0] FloorMaxReset = 16'd2048;
+
   localparam int unsigned StateRefValidBit = 0;
   localparam int unsigned StateRefBufBit = 1;
   localparam int unsigned StateRefDamagedBit = 2;

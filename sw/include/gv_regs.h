@@ -117,6 +117,12 @@
 #define GV_PRE_FLOOR_MAX_SHIFT  16
 #define GV_PRE_FLOOR_MAX_MASK   (0xFFFFu << GV_PRE_FLOOR_MAX_SHIFT)
 
+/* reset values of the pre-analysis settings */
+#define GV_PRE_GAIN_RESET          0x00003020u
+#define GV_PRE_STILL_OFFSET_RESET  256u
+#define GV_PRE_MOTION_OFFSET_RESET 1024u
+#define GV_PRE_FLOOR_RESET         ((2048u << GV_PRE_FLOOR_MAX_SHIFT) | 32u)
+
 #define GV_WAKE_THRESHOLD_MASK 0x7FFFu
 
 #define GV_RING_PTR_OFFSET_MASK 0x7FFFFFFFu

@@ -211,6 +211,11 @@ module tb_regs;
       for (int offset = 0; offset < 256; offset += 4) begin
         ctx_word[s][offset] = '0;
       end
+      // pre-analysis defaults of the interface document
+      ctx_word[s][PRE_GAIN] = 32'h0000_3020;
+      ctx_word[s][PRE_STILL_OFFSET] = 32'd256;
+      ctx_word[s][PRE_MOTION_OFFSET] = 32'd1024;
+      ctx_word[s][PRE_FLOOR] = (32'd2048 << 16) | 32'd32;
     end
     foreach (glob_word[a]) glob_word[a] = '0;
     glob_word[CTRL] = '0;
