@@ -71,7 +71,8 @@ module tb_top_regs;
     tb_top.u_host.fail(message);
   endfunction
 
-  // every register of the map, reset value 0 except ID
+  // every register of the map, reset value 0 except ID and the pre-analysis
+  // defaults of the interface document
   task automatic check_reset_values();
     logic [11:0] zero[$] = '{
         RegCtrl,
@@ -96,8 +97,17 @@ module tb_top_regs;
         RegCplPop
     };
     for (int s = 0; s < 2; s++) begin
-      for (int offset = 0; offset <= 'h50; offset += 4) zero.push_back(ctx_addr(s, 12'(offset)));
+      for (int offset = 0; offset <= 'h50; offset += 4) begin
+        if (offset < int'(CtxPreGain) || offset > int'(CtxPreFloor)) begin
+          zero.push_back(ctx_addr(s, 12'(offset)));
+        end
+      end
       for (int offset = 'h60; offset <= 'h74; offset += 4) zero.push_back(ctx_addr(s, 12'(offset)));
+      tb_top.u_host.expect_reg(ctx_addr(s, CtxPreGain), '1, 32'h0000_3020, "reset value");
+      tb_top.u_host.expect_reg(ctx_addr(s, CtxPreStillOffset), '1, 32'd256, "reset value");
+      tb_top.u_host.expect_reg(ctx_addr(s, CtxPreMotionOffset), '1, 32'd1024, "reset value");
+      tb_top.u_host.expect_reg(ctx_addr(s, CtxPreFloor), '1, (32'd2048 << 16) | 32'd32,
+                               "reset value");
     end
     tb_top.u_host.expect_reg(RegId, '1, IdValue, "ID");
     foreach (zero[i]) tb_top.u_host.expect_reg(zero[i], '1, '0, "reset value");
