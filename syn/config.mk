@@ -14,7 +14,7 @@ export SDC_FILE = $(GV_ROOT)/syn/gv_venc.sdc
 RAM_MACROS ?= $(basename $(notdir $(wildcard $(GV_ROOT)/rtl/common/macros/*.sv)))
 export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 5 5
+export MACRO_PLACE_HALO = 10 10
 # macros are not drawn to the die edge, where they trapped the pins on metal 4
 export RTLMP_BOUNDARY_WT = 0
 export GDS_ALLOW_EMPTY = fake.*
