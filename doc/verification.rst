@@ -700,6 +700,19 @@ pictures, and compares every picture with the model.
        DECERR on the last source chroma row of a P picture
      - OK with no error captured, then READ_ERROR with MB row 4 as fillers,
        DECERR captured, P pictures next
+   * - 69
+     - ``abort_read_error``
+     - 64x128, failed source rows of MB row 1 and failed reference luma rows
+       120 and 121 in a P picture aborted 3,000 to 6,000 cycles after it
+       starts
+     - ABORTED, CPL_FILLERS holding the committed fillers of the reads and
+       those of the close, an IDR picture next
+   * - 70
+     - ``read_error_replay``
+     - 64x64 noise IDR picture at QP 0 with a cap of 800 and the source rows
+       of MB row 1 failed
+     - READ_ERROR with 4 fillers across cap and I_PCM replays, P pictures
+       next
 
 The runs that fail are listed in :doc:`known_issues` with the unit that the
 failure points to.

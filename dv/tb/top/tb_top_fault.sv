@@ -16,7 +16,7 @@ module tb_top_fault;
   localparam int AbortTries = 16;
   localparam int RatePictures = 10;
 
-  string names[9] = '{
+  string names[11] = '{
       "recon_write_error",
       "mmap_write_error",
       "ring_write_error",
@@ -25,7 +25,9 @@ module tb_top_fault;
       "abort_cap",
       "fault_rc",
       "ring_error_rc",
-      "read_error_edges"
+      "read_error_edges",
+      "abort_read_error",
+      "read_error_replay"
   };
 
   int seed = 1;
@@ -456,6 +458,55 @@ module tb_top_fault;
     tb_top.u_host.close_streams();
   endtask
 
+  // an abort of a P picture whose rows 1 and 5 to 7 are fillers of failed reads, so CPL_FILLERS
+  // holds the committed fillers and those of the close
+  task automatic run_abort_read_error();
+    tb_stream_cfg cfg = tb_top.stream_cfg(0, 64, 128, LargeRing);
+    tb_rng rng = new(seed);
+    tb_job job;
+    tb_top.open_stream(0, cfg);
+    tb_top.u_host.enable(1'b1);
+    encode(tb_top.scene(64, 128, 0), 26, "picture before the fault", job);
+    job = tb_top.u_host.new_job(0, tb_top.scene(64, 128, 1), 26,
+                                "P picture with failed reads, aborted");
+    tb_top.u_host.fail_rows(job, ReadSource, 0, 16, 16);
+    tb_top.u_host.fail_rows(job, ReadReference, 0, 120, 2);
+    tb_top.u_host.submit(job);
+    tb_top.u_host.wait_busy(job, 4000);
+    repeat (rng.range(3000, 6000)) @(posedge tb_top.clk);
+    tb_top.u_host.abort(job, AbortRunning);
+    tb_top.u_host.wait_job(job);
+    tb_top.u_host.u_mem.clear_errors();
+    if (job.status != StAborted)
+      fail($sformatf("%s: %s, expected the abort to land", job.describe(), status_name(job.status)
+           ));
+    tb_top.u_host.reg_write(RegIrqStatus, 32'(1) << IrqBusError);
+    recover(cfg, 2, 26, PicIdr);
+    tb_top.u_host.close_streams();
+  endtask
+
+  // fillers of a failed source read in an IDR picture of noise at QP 0 under a cap of 800, where
+  // slices close at fillers and the replayed MBs stay fillers
+  task automatic run_read_error_replay();
+    tb_stream_cfg cfg = tb_top.stream_cfg(0, 64, 64, LargeRing);
+    tb_rng rng = new(seed);
+    tb_picture noise = new(64, 64);
+    tb_job job;
+    cfg.slice_cap = 800;
+    noise.noise_fill(rng);
+    tb_top.open_stream(0, cfg);
+    tb_top.u_host.enable(1'b1);
+    job = tb_top.u_host.new_job(0, noise, 0, "IDR picture of noise with a failed source row");
+    tb_top.u_host.fail_rows(job, ReadSource, 0, 16, 16);
+    run_faulty(job, StReadError);
+    expect_fillers(job, cfg.mb_cols());
+    if (job.slices < 2)
+      fail($sformatf("%s: %0d slices, expected cap replays", job.describe(), job.slices));
+    tb_top.u_host.reg_write(RegIrqStatus, 32'(1) << IrqBusError);
+    recover(cfg, 1, 26, PicP);
+    tb_top.u_host.close_streams();
+  endtask
+
   // rate control through a ring burst that fails twice in mid-picture, which leaves the bucket
   // and the scene flag as they were
   task automatic run_ring_error_rc();
@@ -550,6 +601,8 @@ module tb_top_fault;
       "fault_rc": run_fault_rc();
       "ring_error_rc": run_ring_error_rc();
       "read_error_edges": run_read_error_edges();
+      "abort_read_error": run_abort_read_error();
+      "read_error_replay": run_read_error_replay();
       default: fail($sformatf("no bus faults and recovery case named %s", name));
     endcase
   endtask

@@ -838,7 +838,9 @@ module tb_top_host
            job.fillers,
            total
            ));
-    if (job.status inside {StAborted, StRingFull} && job.mbs + job.fillers != total)
+    // committed fillers of failed reads count on top of those of the close
+    if (job.status inside {StAborted, StRingFull} && (job.mbs + job.fillers < total ||
+        job.mbs + job.fillers > total + (job.read_faults() ? job.mbs : 0)))
       fail($sformatf(
            "%s: %s with CPL_MBS %0d and CPL_FILLERS %0d, expected %0d MBs in all",
            what,

@@ -495,6 +495,11 @@ package tb_top_pkg;
     bit mmap_write_failed;
     bit mmap_clean;
 
+    function bit read_faults();
+      return src_luma_failed[1] != 0 || src_chroma_failed[1] != 0 || ref_luma_failed[1] != 0 ||
+          ref_chroma_failed[1] != 0;
+    endfunction
+
     function bit write_failed(input int unsigned addr);
       foreach (failed_write_lo[i])
       if (addr >= failed_write_lo[i] && addr <= failed_write_hi[i]) return 1'b1;
