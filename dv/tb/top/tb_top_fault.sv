@@ -500,6 +500,7 @@ module tb_top_fault;
     tb_top.u_host.fail_rows(job, ReadSource, 0, 16, 16);
     run_faulty(job, StReadError);
     expect_fillers(job, cfg.mb_cols());
+    if (job.pcm_mbs == 0) fail($sformatf("%s: no I_PCM MB, expected PCM replays", job.describe()));
     if (job.slices < 2)
       fail($sformatf("%s: %0d slices, expected cap replays", job.describe(), job.slices));
     tb_top.u_host.reg_write(RegIrqStatus, 32'(1) << IrqBusError);
