@@ -795,9 +795,10 @@ carried an error response. The source of MB row r is luma rows 16r to
 read. The reference window of MB row r holds reference luma rows 16r - 40
 to 16r + 55 and chroma rows 8r - 20 to 8r + 27 of the coded picture. It is
 read in P and skip-only pictures, and in IDR pictures whose stream has a
-valid reference of the same geometry. A failed beat marks the MBs whose
-window holds it, and a failed burst marks all of its beats, so a failed read
-of a whole row makes its MB rows filler rows from their first MB.
+valid reference of the same geometry. A failed beat marks every MB that
+needs it, and a failed burst marks all of its beats, so a failed read of a
+whole row makes each MB row that needs the row a filler row from its first
+MB.
 
 Filler MBs are coded as follows, and they commit like other MBs.
 
