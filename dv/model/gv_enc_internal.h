@@ -175,17 +175,32 @@ typedef struct {
 /* rate control of one picture */
 enum { GV_ENC_ROWS_MAX = 128 };
 
+/* bits per row of the last complete picture of a stream, kept by rate control beside the stream
+   state */
+typedef struct {
+  int valid;
+  int rows;
+  int total;
+  int cumulative[GV_ENC_ROWS_MAX];
+} gv_enc_rc_table_t;
+
 typedef struct {
   int pic_qp;
   int fixed_rows;
+  int shaped;
+  int shift;
+  int share_total;
+  long long normalized;
+  int share_rows[GV_ENC_ROWS_MAX];
   long long effective_target;
   int rows;
   int32_t row_qp[GV_ENC_ROWS_MAX];
   long long row_bits[GV_ENC_ROWS_MAX];
+  gv_enc_rc_table_t *table;
 } gv_enc_rc_t;
 
-void gv_enc_rc_start(gv_enc_rc_t *rc, const gv_enc_params_t *prm, const gv_model_state_t *start,
-                     int pic_type);
+void gv_enc_rc_start(gv_enc_rc_t *rc, gv_enc_rc_table_t *table, const gv_enc_params_t *prm,
+                     const gv_model_state_t *start, int pic_type);
 
 /* end of MB row `row`, with the bits of the picture accounted up to and including its last MB */
 void gv_enc_rc_row_end(gv_enc_rc_t *rc, const gv_enc_params_t *prm, int row, long long bits);
@@ -278,6 +293,7 @@ struct gv_model_stream {
   gv_enc_writer_t writer;
   gv_enc_mb_t pass;
   gv_enc_rc_t rc;
+  gv_enc_rc_table_t rc_table;
 
   int mb_capacity;
   gv_enc_nbr_t *nbr;

@@ -424,7 +424,7 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
   if (pic.pic_type != GV_MODEL_PIC_IDR &&
       (s->ref.width != s->src.width || s->ref.height != s->src.height))
     return -1;
-  gv_enc_rc_start(rc, prm, &start, pic.pic_type);
+  gv_enc_rc_start(rc, &s->rc_table, prm, &start, pic.pic_type);
 
   w->idr = pic.idr;
   w->mb_cols = prm->mb_cols;

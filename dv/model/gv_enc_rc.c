@@ -3,6 +3,8 @@
 #include "gv_enc_internal.h"
 #include "gv_enc_model.h"
 
+enum { SHARE_MAX = 4095, SHARE_TOTAL_MIN = 32, SHARE_SCALE_BITS = 9, ROW_RANGE = 3 };
+
 static long long min_ll(long long a, long long b) { return a < b ? a : b; }
 
 static long long max_ll(long long a, long long b) { return a > b ? a : b; }
@@ -13,32 +15,36 @@ static int clip_qp(const gv_enc_params_t *prm, long long qp) {
   return (int)qp;
 }
 
-/* picture step tables, in 32nds of the effective target */
-static const int normal_raise[] = {33, 44, 64};
-static const int normal_lower[] = {31, 24, 16};
-static const int recompute_raise[] = {34, 38, 43, 48, 54, 60, 68, 76, 85, 96, 108, 121};
-static const int recompute_lower[] = {30, 27, 24, 21, 19, 17, 15, 13, 12, 11, 10, 8};
+/* picture step, in 32nds of the effective target */
+static const int picture_raise[] = {38, 54, 76, 108};
+static const int picture_lower[] = {27, 19, 13, 10};
 
-/* row offsets, in eighths of the target's share of the rows so far */
-static const int row_raise[] = {17, 18, 20, 24, 32, 48, 64};
-static const int row_lower[] = {15, 12, 10};
+/* row offsets, in 32nds of the row budget */
+static const int row_raise[ROW_RANGE] = {34, 38, 43};
+static const int row_lower[ROW_RANGE] = {30, 27, 24};
+
+/* 16 times 2 to the power of offset / 6, for offsets -3 to 3 */
+static const int row_weight[2 * ROW_RANGE + 1] = {11, 13, 14, 16, 18, 20, 23};
 
 #define COUNT_OF(table) ((int)(sizeof(table) / sizeof((table)[0])))
 
-static int picture_step(long long size, long long target, int recompute) {
-  const int *raise = recompute ? recompute_raise : normal_raise;
-  const int *lower = recompute ? recompute_lower : normal_lower;
-  int raise_count = recompute ? COUNT_OF(recompute_raise) : COUNT_OF(normal_raise);
-  int lower_count = recompute ? COUNT_OF(recompute_lower) : COUNT_OF(normal_lower);
+static int picture_step(long long size, long long target) {
   int step = 0;
-  for (int k = 0; k < raise_count; k++) step += 32 * size >= raise[k] * target;
-  for (int k = 0; k < lower_count; k++) step -= 32 * size < lower[k] * target;
+  for (int k = 0; k < COUNT_OF(picture_raise); k++) step += 32 * size >= picture_raise[k] * target;
+  for (int k = 0; k < COUNT_OF(picture_lower); k++) step -= 32 * size < picture_lower[k] * target;
   return step;
 }
 
-void gv_enc_rc_start(gv_enc_rc_t *rc, const gv_enc_params_t *prm, const gv_model_state_t *start,
-                     int pic_type) {
+static int bit_length(long long value) {
+  int length = 0;
+  while (value >> length) length++;
+  return length;
+}
+
+void gv_enc_rc_start(gv_enc_rc_t *rc, gv_enc_rc_table_t *table, const gv_enc_params_t *prm,
+                     const gv_model_state_t *start, int pic_type) {
   memset(rc, 0, sizeof(*rc));
+  rc->table = table;
   rc->rows = prm->mb_rows;
   rc->fixed_rows = !prm->rc_enable || pic_type == GV_MODEL_PIC_P_SKIP;
 
@@ -55,21 +61,37 @@ void gv_enc_rc_start(gv_enc_rc_t *rc, const gv_enc_params_t *prm, const gv_model
       rc->pic_qp = clip_qp(prm, start->prev_qp);
     else
       rc->pic_qp = clip_qp(prm, (long long)start->prev_qp +
-                                    picture_step(start->prev_bytes, rc->effective_target,
-                                                 start->scene_change));
+                                    picture_step(start->prev_bytes, rc->effective_target));
   }
   for (int r = 0; r < rc->rows; r++) rc->row_qp[r] = rc->pic_qp;
+
+  /* row budget from the shape of the stream's last complete picture, or even */
+  rc->shift = (int)max_ll(bit_length(prm->rc_target) + 3 - SHARE_SCALE_BITS, 0);
+  rc->shaped = !rc->fixed_rows && start->ref_valid && table->valid && table->rows == rc->rows &&
+               table->total >= SHARE_TOTAL_MIN;
+  for (int r = 0; r < rc->rows; r++) rc->share_rows[r] = rc->shaped ? table->cumulative[r] : r + 1;
+  rc->share_total = rc->shaped ? table->total : rc->rows;
 }
 
 void gv_enc_rc_row_end(gv_enc_rc_t *rc, const gv_enc_params_t *prm, int row, long long bits) {
+  long long row_bits = bits - (row > 0 ? rc->row_bits[row - 1] : 0);
   rc->row_bits[row] = bits;
-  if (rc->fixed_rows || row + 2 >= rc->rows) return;
+  if (rc->fixed_rows) return;
 
-  long long share = 8 * rc->effective_target * (row + 1);
-  long long scaled = 16 * bits * rc->rows;
+  /* shape entry, with the row's bits brought back to the picture QP */
+  int weight = row_weight[rc->row_qp[row] - rc->pic_qp + ROW_RANGE];
+  rc->normalized += (row_bits * weight) >> 4;
+  rc->table->valid = 0;
+  rc->table->cumulative[row] = (int)min_ll(rc->normalized >> rc->shift, SHARE_MAX);
+  if (row + 2 >= rc->rows) return;
+
+  long long committed = 32 * bits * rc->share_total;
+  long long budget = 8 * rc->effective_target * rc->share_rows[row];
   int offset = 0;
-  for (int k = 0; k < COUNT_OF(row_raise); k++) offset += scaled >= row_raise[k] * share;
-  for (int k = 0; k < COUNT_OF(row_lower); k++) offset -= scaled < row_lower[k] * share;
+  for (int k = 0; k < ROW_RANGE; k++) {
+    offset += committed >= row_raise[k] * budget;
+    offset -= committed < row_lower[k] * budget;
+  }
 
   long long above = rc->row_qp[row + 1];
   long long qp = min_ll(max_ll(rc->pic_qp + offset, above - prm->row_step), above + prm->row_step);
@@ -92,22 +114,33 @@ void gv_enc_rc_finish(const gv_enc_rc_t *rc, const gv_enc_params_t *prm,
   st->bucket_level = (uint32_t)min_ll(max_ll(level, 0), prm->rc_bucket);
 
   if (result->pic_type == GV_MODEL_PIC_P_SKIP || !result->complete) {
-    st->prev_qp = result->pic_type == GV_MODEL_PIC_P_SKIP ? start->prev_qp : rc->pic_qp;
+    st->prev_qp = start->prev_qp;
     st->prev_bytes = start->prev_bytes;
     st->scene_change = start->scene_change;
     st->skip_next = 0;
     return;
   }
 
+  rc->table->valid = 1;
+  rc->table->rows = rc->rows;
+  rc->table->total = rc->table->cumulative[rc->rows - 1];
+
   long long difference = (long long)result->sad_sum - (long long)start->prev_sad_sum;
   if (difference < 0) difference = -difference;
   int scene_sad = result->analysed && prm->scene_threshold != 0 &&
                   difference > (long long)prm->scene_threshold * result->counted;
-  int after_idr = result->pic_type == GV_MODEL_PIC_P && start->pics_since_idr == 0;
 
-  st->prev_qp = rc->pic_qp;
-  st->prev_bytes = (uint32_t)result->bytes;
-  st->scene_change = scene_sad || after_idr;
+  /* the picture of a scene change leaves the model as it was, and the next one sets it */
+  int hold = result->pic_type == GV_MODEL_PIC_P && scene_sad && !start->scene_change &&
+             start->pics_since_idr != 0;
+  if (hold) {
+    st->prev_qp = start->prev_qp;
+    st->prev_bytes = start->prev_bytes;
+  } else {
+    st->prev_qp = result->pic_type == GV_MODEL_PIC_P ? rc->row_qp[rc->rows - 1] : rc->pic_qp;
+    st->prev_bytes = (uint32_t)result->bytes;
+  }
+  st->scene_change = scene_sad;
   st->skip_next = result->pic_type == GV_MODEL_PIC_P && prm->bucket_high != 0 &&
                   100LL * st->bucket_level > (long long)prm->bucket_high * prm->rc_bucket;
 }

@@ -349,8 +349,11 @@ static int check_rate_rules(void) {
   gv_model_state_t start;
   gv_model_state_t after;
   gv_enc_rc_t rc;
+  gv_enc_rc_table_t table;
   gv_enc_rc_result_t result;
   int errors = 0;
+
+  memset(&table, 0, sizeof(table));
 
   memset(&prm, 0, sizeof(prm));
   memset(&start, 0, sizeof(start));
@@ -371,23 +374,23 @@ static int check_rate_rules(void) {
   start.prev_sad_sum = 100000;
 
   /* pay-back 62 of 300, effective target 938, size ratio 1500/938: normal +2, recompute +4 */
-  gv_enc_rc_start(&rc, &prm, &start, GV_MODEL_PIC_P);
+  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P);
   errors += rc.effective_target != 938 || rc.pic_qp != 32;
   start.scene_change = 1;
-  gv_enc_rc_start(&rc, &prm, &start, GV_MODEL_PIC_P);
+  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P);
   errors += rc.pic_qp != 34;
   start.scene_change = 0;
 
   /* 2,400 bits in the first of 9 rows against a share of 938 bytes: offset +5, held to the step */
-  gv_enc_rc_start(&rc, &prm, &start, GV_MODEL_PIC_P);
+  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P);
   gv_enc_rc_row_end(&rc, &prm, 0, 2400);
   errors += rc.row_qp[1] != 32 || rc.row_qp[2] != 34;
-  gv_enc_rc_start(&rc, &prm, &start, GV_MODEL_PIC_P_SKIP);
+  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P_SKIP);
   gv_enc_rc_row_end(&rc, &prm, 0, 2400);
   errors += rc.pic_qp != 30 || rc.row_qp[2] != 30;
 
   /* bucket 2400 + 1500 - 1000 held at 2800, over 80%, and a SAD change of 200,000 over 99 MBs */
-  gv_enc_rc_start(&rc, &prm, &start, GV_MODEL_PIC_P);
+  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P);
   result.pic_type = GV_MODEL_PIC_P;
   result.complete = 1;
   result.bytes = 1500;
@@ -408,7 +411,7 @@ static int check_rate_rules(void) {
   /* rate control off */
   prm.rc_enable = 0;
   start.skip_next = 1;
-  gv_enc_rc_start(&rc, &prm, &start, GV_MODEL_PIC_P_SKIP);
+  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P_SKIP);
   result.complete = 1;
   after = start;
   gv_enc_rc_finish(&rc, &prm, &start, &result, &after);
