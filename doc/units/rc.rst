@@ -3,19 +3,22 @@ Rate control
 
 Rate control (``gv_rc``) chooses the QP of every MB row and keeps the rate
 state of each stream from one picture to the next. At picture start it
-derives the picture QP from the previous picture of the same stream, its size
-against the stream's target and the level of a leaky bucket. While the
-picture is coded it counts the bits of every accounting event of the writer,
-and at the end of row ``r`` it sets the QP of row ``r + 2`` from the bits
-committed so far. At picture end it updates the bucket, detects a scene
-change from the zero-vector SADs of the committed MBs and returns the new
-rate state, which the sequencer writes back to the stream context. The state
-asks for a skip-only picture next when the bucket passes its high mark.
+derives the picture QP from the stream state, which holds the size of a
+reference picture and the QP it ended with, and from the level of a leaky
+bucket. While the picture is coded it counts the bits of every accounting
+event of the writer, and at the end of row ``r`` it sets the QP of row
+``r + 2`` by comparing the bits committed so far with the picture's budget
+for rows 0 to ``r``. The budget is shared among the rows in proportion to the
+bits that the stream's last complete picture spent on them, so every picture
+is steered to its own size. At picture end it updates the bucket, detects a
+scene change from the zero-vector SADs of the committed MBs and returns the
+new rate state, which the sequencer writes back to the stream context. The
+state asks for a skip-only picture next when the bucket passes its high mark.
 
 Every result is a function of the picture setup, the stream state, the
-stream configuration, the accounted bits and the committed MBs, never of the
-cycles at which they arrive. The comparisons use products of small integers
-and no divider.
+stream configuration, the accounted bits, the committed MBs and the row
+table of the stream, never of the cycles at which they arrive. The
+comparisons use products of small integers and no divider.
 
 Rate rules
 ----------
@@ -33,7 +36,7 @@ rounding).
    * - ``s``
      - The stream state ``state_in`` sampled at the picture setup handshake
    * - ``T``
-     - ``cfg.rc_target``, target bytes per picture (RC_TARGET)
+     - ``cfg.rc_target``, target bytes per picture (RC_TARGET, 24 bits)
    * - ``B``
      - ``cfg.rc_bucket_size``, bucket size in bytes (RC_BUCKET)
    * - ``H``
@@ -44,6 +47,9 @@ rounding).
      - ``cfg.qp_min``, ``cfg.qp_max``, ``cfg.qp_row_step`` (QP_LIMITS)
    * - ``R``
      - ``pic.mb_rows``
+   * - ``A(r)``
+     - The bits of the picture accounted up to and including the event
+       that ends row ``r``, with ``A(-1) = 0``
    * - ``clip(x)``
      - ``Qmin`` when ``x < Qmin``, otherwise ``Qmax`` when ``x > Qmax``,
        otherwise ``x``
@@ -70,7 +76,9 @@ pictures while every picture stays close to the target:
 Picture QP
 ~~~~~~~~~~
 
-The picture QP ``Q`` is the first of these that applies:
+The state holds a reference picture for the QP: ``s.prev_qp`` is the QP at
+which it ended and ``s.prev_bytes`` its size. The picture QP ``Q`` is the
+first of these that applies:
 
 #. A skip-only picture (``pic.pic_type`` is ``PIC_P_SKIP``):
    ``Q = clip(s.prev_qp)``.
@@ -79,69 +87,111 @@ The picture QP ``Q`` is the first of these that applies:
 #. The picture after an IDR picture (``s.pics_since_idr`` is 0):
    ``Q = clip(s.prev_qp)``, because the size of an IDR picture says little
    about the pictures that follow it.
-#. Any other picture, IDR or P: ``Q = clip(s.prev_qp + d)``, with ``d`` a
-   signed step from the table below.
-
-The step compares ``P = s.prev_bytes`` with multiples of ``Te`` in 32nds:
+#. Any other picture, IDR or P: ``Q = clip(s.prev_qp + d)`` with the signed
+   step
 
 .. code-block:: none
 
-   d = count(32 * P >= m * Te, U) - count(32 * P < m * Te, N)
+   P = s.prev_bytes
+   d = count(32 * P >= m * Te, {38, 54, 76, 108})
+       - count(32 * P < m * Te, {27, 19, 13, 10})
 
-.. list-table::
-   :header-rows: 1
-   :widths: 24 38 38
-
-   * - Table
-     - ``U`` (raise)
-     - ``N`` (lower)
-   * - Normal, ``s.scene_change`` clear
-     - 33, 44, 64
-     - 31, 24, 16
-   * - Recompute, ``s.scene_change`` set
-     - 34, 38, 43, 48, 54, 60, 68, 76, 85, 96, 108, 121
-     - 30, 27, 24, 21, 19, 17, 15, 13, 12, 11, 10, 8
-
-The normal table moves the QP by at most 3, about half of what the size
-ratio asks for, and leaves it unchanged while ``P`` lies within 1/32 of
-``Te``. The recompute table steps by ``6 * log2(P / Te)`` rounded to the
-nearest integer and limited to plus or minus 12, which is the QP change that
-brings a picture of size ``P`` to ``Te`` when the size halves every 6 QP. With
-``Te`` equal to 0 every raise entry holds, so ``d`` is 3 or 12.
+The step is 0 while ``P`` lies within about 19% of ``Te``, because the rows
+of a picture make up such errors, and it is at most 4 either way. With
+``Te`` equal to 0 every raise entry holds, so ``d`` is 4.
 
 Row QP
 ~~~~~~
 
 Rows 0 and 1 are coded with ``Q``. The QP ``q[r + 2]`` of each further row is
 set at the accounting event that ends row ``r``, for ``r`` from 0 to
-``R - 3``. With ``A`` the bits of the picture accounted up to and including
-that event, the committed bits are compared with the target's share of rows
-0 to ``r``:
+``R - 3``. The committed bits ``A(r)`` are compared with the budget of rows
+0 to ``r``, which is ``8 * Te * N(r) / N``, with ``N(r)`` and ``N`` taken from
+the row table of the stream (next section) when it is usable, and
+``N(r) = r + 1`` and ``N = R`` otherwise:
 
 .. code-block:: none
 
-   V = A * R
-   W = 8 * Te * (r + 1)
-   o = count(16 * V >= m * W, {17, 18, 20, 24, 32, 48, 64})
-       - count(16 * V < m * W, {15, 12, 10})
+   V = 32 * A(r) * N
+   W = 8 * Te * N(r)
+   o = count(V >= m * W, {34, 38, 43}) - count(V < m * W, {30, 27, 24})
    u = min(max(Q + o, q[r + 1] - Step), q[r + 1] + Step)      (signed)
    q[r + 2] = clip(u)
 
-The offset ``o`` runs from -3 (below 5/8 of the share) to +7 (four times the
-share or more) and is taken from the picture QP, so the row QP follows the
-running error without winding up. The first entries lie 1/16 from the
-share, so the rows also trim the error left by the whole-QP steps of the
-picture QP. Because ``q[r + 1]`` lies within the limits, every
-row differs from the row above it by at most ``Step``. A ``Step`` of 0 keeps
-every row at ``Q``. A skip-only picture codes every row with ``Q``.
+The offset ``o`` runs from -3 to +3 and is 6 times the base-2 logarithm of
+``A(r)`` over the budget, rounded to the nearest integer. It is taken from
+the picture QP, so the rows follow the running error without winding up.
+Because ``q[r + 1]`` lies within the limits, every row differs from the row
+above it by at most ``Step``. A ``Step`` of 0 keeps every row at ``Q``. A
+skip-only picture codes every row with ``Q``.
+
+Row table
+~~~~~~~~~
+
+Rate control keeps one row table for each of the two streams. It is not
+part of the stream state and is not written back to the stream context. A
+table holds 128 entries ``c[0..127]`` of 12 bits, a valid flag, a 7-bit row
+count ``Rt`` and a 12-bit total ``Ct``. The entries are kept in a
+``gv_ram_1r1w`` of 256 entries of 12 bits addressed by stream and row, and
+the flag, count and total in registers. Reset clears both valid flags, and
+nothing else clears them.
+
+A picture uses the table of its stream when all of these hold at its setup:
+rate control is on, the picture is not skip-only, ``s.ref_valid`` is set, the
+table is valid, ``Rt`` equals ``R`` and ``Ct`` is at least 32. It then takes
+``N(r) = c[r]`` as the table held it at the setup and ``N = Ct``. Note that
+the picture also writes the table, so entry ``r`` must be read before the
+picture's own entry ``r`` is written.
+
+Every row end of a picture with rate control on that is not skip-only
+writes the entry of its row. The bits of the row are brought back to the
+picture QP by a weight from its offset ``k = q[r] - Q``, which lies within
+-3 and +3:
+
+.. code-block:: none
+
+   sh      = max(len(T) - 6, 0)      len(x): bit length of x, len(0) = 0
+   b       = A(r) - A(r - 1)
+   Y(r)    = Y(r - 1) + ((b * w[k]) >> 4)      Y(-1) = 0
+   c[r]    = min(Y(r) >> sh, 4095)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 10 10 10 10 10 10
+
+   * - ``k``
+     - -3
+     - -2
+     - -1
+     - 0
+     - 1
+     - 2
+     - 3
+   * - ``w[k]``
+     - 11
+     - 13
+     - 14
+     - 16
+     - 18
+     - 20
+     - 23
+
+The weight is 16 times ``2^(k / 6)``, rounded. The shift ``sh`` places a
+picture of the target size at 256 to 511 units, so an entry saturates only
+above eight times the target. ``Y`` is kept in 40 bits. The first row end of
+a picture clears the valid flag. A complete IDR or P picture sets it at its
+``pic_end`` event, with ``Rt = R`` and ``Ct = c[R - 1]``. A picture closed
+early therefore leaves the table invalid once one of its rows has ended,
+and a picture without a row end, a skip-only picture and a picture with
+rate control off leave it as it was.
 
 Bucket and skip-only pictures
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 At the accounting event with ``pic_end``, ``Pb`` is the picture's size in
 bytes (the sum of ``bits`` over its events, shifted right by 3). The bit sum
-of a picture, here and in ``A`` above, is kept in 32 bits, which no picture
-fills. The bucket level becomes:
+of a picture, here and in ``A(r)`` above, is kept in 32 bits, which no
+picture fills. The bucket level becomes:
 
 .. code-block:: none
 
@@ -160,9 +210,9 @@ skip-only picture never asks for another, so at most every other picture is
 skip-only. The sequencer makes the next picture skip-only when ``skip_next``
 is set and the picture is not IDR for any other reason.
 
-A skip-only picture leaves the picture QP, the size and the scene flag of
-the state unchanged, so the next picture steps from the picture before it.
-Its bytes still enter the bucket.
+A skip-only picture leaves the reference of the picture QP and the scene
+flag unchanged, so the next picture steps from the picture before it. Its
+bytes still enter the bucket.
 
 Scene change
 ~~~~~~~~~~~~
@@ -178,38 +228,43 @@ the sum of the last analysed picture, written by pre-analysis.
 
 .. code-block:: none
 
-   scene_sad   = analysed and (S != 0) and (|Z - s.prev_sad_sum| > S * Nz)
-   after_idr   = (pic.pic_type == PIC_P) and (s.pics_since_idr == 0)
-   scene_change = scene_sad or after_idr
+   scene_change = analysed and (S != 0) and (|Z - s.prev_sad_sum| > S * Nz)
+   hold         = (pic.pic_type == PIC_P) and scene_change
+                  and not s.scene_change and (s.pics_since_idr != 0)
 
-A threshold of 0 turns the SAD test off. ``after_idr`` makes the first P
-picture after an IDR picture a reference for the recompute table, because
-the step after an IDR picture is skipped. After an illumination step the SAD
-sum jumps in the picture of the step and falls back in the next one, so both
-are flagged and the QP is recomputed twice, once up and once down.
+A threshold of 0 turns the SAD test off. The picture of a scene change, such
+as a light switched on, is mostly coded as intra MBs, so its size says
+nothing about the pictures after it. Such a picture (``hold``) leaves the
+reference of the picture QP as it was, and the next picture, which is
+flagged as well when the SAD sum falls back, becomes the new reference
+because ``s.scene_change`` is then set. The first P picture after an IDR
+picture always becomes the reference.
 
 Picture end and early close
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A picture is complete when the ``pic_end`` event ends its last row, that is
 when ``R`` row ends were accounted. A picture closed early (abort or full
-ring) ends with fewer. It keeps its QP in the state, so that the IDR picture
-that follows steps from it, but not its size, which says nothing about the
-QP. The fields of the state returned at picture end are:
+ring) ends with fewer, and like a skip-only picture it leaves the reference
+of the picture QP and the scene flag as they were. The fields of the state
+returned at picture end are:
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 28 26 26
+   :widths: 18 20 20 14 28
 
    * - Field
-     - Complete IDR or P picture
-     - Picture closed early
-     - Skip-only picture
+     - Complete P picture
+     - Complete IDR picture
+     - ``hold``
+     - Closed early or skip-only
    * - ``prev_qp``
-     - ``Q``
+     - ``q[R - 1]``
      - ``Q``
      - ``s.prev_qp``
+     - ``s.prev_qp``
    * - ``prev_bytes``
+     - ``Pb``
      - ``Pb``
      - ``s.prev_bytes``
      - ``s.prev_bytes``
@@ -217,18 +272,22 @@ QP. The fields of the state returned at picture end are:
      - ``L``
      - ``L``
      - ``L``
+     - ``L``
    * - ``scene_change``
      - ``scene_change``
-     - ``s.scene_change``
+     - ``scene_change``
+     - 1
      - ``s.scene_change``
    * - ``skip_next``
-     - as above (P only)
+     - as above
      - 0
+     - as above
      - 0
 
-Every other field is returned as ``s``. A skip-only picture closed early
-takes the skip-only column. A picture without a ``pic_end`` event before the
-next setup handshake (no room in the ring at its start) returns no state.
+The ``hold`` column applies to a complete P picture for which ``hold`` is
+set. Every other field is returned as ``s``. A picture without a ``pic_end``
+event before the next setup handshake (no room in the ring at its start)
+returns no state.
 
 Rate control off
 ~~~~~~~~~~~~~~~~
@@ -243,12 +302,17 @@ off.
 Limits of the rules
 ~~~~~~~~~~~~~~~~~~~
 
-The bucket only counts bytes above target, so the long-run size follows the
-target through the picture steps and the row offsets. A picture pays back at
-most a sixteenth of the target, so an excess of more than about 3.7 targets
-(a large first IDR picture and an illumination step together) is not fully
-paid back within 60 pictures. A bucket that is smaller than the excess of a
-picture loses the part of it above ``B``, which is never paid back.
+The last two rows of a picture are set before any of their bits are seen,
+so the rows can only trim the error of a picture whose size at ``Q`` lies
+within about 3 QP of its budget. Content whose size changes by much more
+than a factor of 2 per 6 QP (noise near the quantizer's dead zone) makes
+the row offsets overshoot. The bucket only counts bytes above target, so
+the long-run size follows the target through the picture steps and the row
+offsets. A picture pays back at most a sixteenth of the target, so an
+excess of more than about 3.7 targets (a large first IDR picture and an
+illumination step together) is not fully paid back within 60 pictures. A
+bucket that is smaller than the excess of a picture loses the part of it
+above ``B``, which is never paid back.
 
 Ports
 -----

@@ -373,40 +373,56 @@ static int check_rate_rules(void) {
   start.bucket_level = 2400;
   start.prev_sad_sum = 100000;
 
-  /* pay-back 62 of 300, effective target 938, size ratio 1500/938: normal +2, recompute +4 */
+  /* pay-back 62 of 300, effective target 938, size ratio 1500/938: step +1 */
   gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P);
-  errors += rc.effective_target != 938 || rc.pic_qp != 32;
-  start.scene_change = 1;
-  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P);
-  errors += rc.pic_qp != 34;
-  start.scene_change = 0;
+  errors += rc.effective_target != 938 || rc.pic_qp != 31;
 
-  /* 2,400 bits in the first of 9 rows against a share of 938 bytes: offset +5, held to the step */
-  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P);
+  /* 2,400 bits in the first of 9 even rows against 938 bytes: offset +3, held to the step, and
+     the table entry 2400 >> 4 */
   gv_enc_rc_row_end(&rc, &prm, 0, 2400);
-  errors += rc.row_qp[1] != 32 || rc.row_qp[2] != 34;
+  errors += rc.row_qp[1] != 31 || rc.row_qp[2] != 33 || table.valid || table.cumulative[0] != 150;
   gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P_SKIP);
   gv_enc_rc_row_end(&rc, &prm, 0, 2400);
   errors += rc.pic_qp != 30 || rc.row_qp[2] != 30;
 
-  /* bucket 2400 + 1500 - 1000 held at 2800, over 80%, and a SAD change of 200,000 over 99 MBs */
+  /* a shaped budget of a quarter of the picture after row 0: 1,876 bits keep the QP, 1,600 bits
+     lower it by 1 */
+  table.valid = 1;
+  table.rows = 9;
+  table.total = 400;
+  table.cumulative[0] = 100;
   gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P);
+  gv_enc_rc_row_end(&rc, &prm, 0, 1876);
+  errors += !rc.shaped || rc.row_qp[2] != 31;
+  table.valid = 1;
+  table.cumulative[0] = 100;
+  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P);
+  gv_enc_rc_row_end(&rc, &prm, 0, 1600);
+  errors += rc.row_qp[2] != 30;
+
+  /* bucket 2400 + 1500 - 1000 held at 2800, over 80%, and a SAD change of 200,000 over 99 MBs:
+     the picture of the scene change holds the reference, the next one takes its last row QP */
   result.pic_type = GV_MODEL_PIC_P;
   result.complete = 1;
-  result.bytes = 1500;
+  result.bytes = 1200;
   result.analysed = 1;
   result.sad_sum = 300000;
   result.counted = 99;
   after = start;
   gv_enc_rc_finish(&rc, &prm, &start, &result, &after);
-  errors += after.bucket_level != 2800 || !after.skip_next || !after.scene_change ||
-            after.prev_qp != 32 || after.prev_bytes != 1500;
+  errors += after.bucket_level != 2600 || !after.skip_next || !after.scene_change ||
+            after.prev_qp != 30 || after.prev_bytes != 1500 || !table.valid || table.rows != 9;
+  start.scene_change = 1;
+  after = start;
+  gv_enc_rc_finish(&rc, &prm, &start, &result, &after);
+  errors += !after.scene_change || after.prev_qp != 31 || after.prev_bytes != 1200;
+  start.scene_change = 0;
   result.counted = 101;
   result.complete = 0;
   after = start;
   gv_enc_rc_finish(&rc, &prm, &start, &result, &after);
   errors +=
-      after.skip_next || after.scene_change || after.prev_qp != 32 || after.prev_bytes != 1500;
+      after.skip_next || after.scene_change || after.prev_qp != 30 || after.prev_bytes != 1500;
 
   /* rate control off */
   prm.rc_enable = 0;
@@ -416,7 +432,7 @@ static int check_rate_rules(void) {
   after = start;
   gv_enc_rc_finish(&rc, &prm, &start, &result, &after);
   errors += rc.pic_qp != 20 || after.prev_qp != 20 || after.bucket_level != 2400 ||
-            after.skip_next || after.prev_bytes != 1500;
+            after.skip_next || after.prev_bytes != 1200;
   return errors;
 }
 
