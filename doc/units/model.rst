@@ -525,7 +525,11 @@ open slice that do not fill a byte yet. The bits of a pending skip run are
 not written yet and do not count. At the end of the picture the rate fields
 of the state are written as the rules give them, with the SAD sum and MB
 count that pre-analysis counted. A picture is complete when it ends with
-status OK.
+status OK. The row table of the rules is kept in the stream object beside
+the state. ``gv_model_stream_reset`` and ``gv_model_stream_set_state`` leave
+it as it is, because a reset of the stream state does not clear the table of
+rate control either, and only a new stream object starts without one, as
+the block does after reset.
 
 Rules fixed by the model
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -591,9 +595,11 @@ random pictures: the integer search and sub-pel refinement with
 ``gv_ime_model_mb`` and ``gv_fme_model_mb``, the intra mode decision with
 ``gv_intra_ref_mb``, and, on 20 N random MBs, the S3 residual path with
 ``gv_s3_ref_mb``. It also checks the rate rules on values worked out by hand:
-the effective target, a normal and a recomputed picture step, a row step
-held to QP_LIMITS.ROW_STEP, a skip-only picture, the bucket at its size with
-a skip-only request, a scene change, an early close and rate control off.
+the effective target, a picture step, a row step held to
+QP_LIMITS.ROW_STEP with its row table entry, two row steps against a row
+table, a skip-only picture, the bucket with a skip-only request, the picture
+of a scene change and the one after it, an early close and rate control
+off.
 
 .. code-block:: sh
 
