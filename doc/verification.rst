@@ -38,9 +38,14 @@ Tests in CI
 
 ``make test`` runs every testbench under ``dv/tb`` on the seeds listed
 beside it (1 and 2 by default), once from a random initial state when its
-``dut`` file names a module, and once in Verilator. A run passes only when it exits cleanly and prints
-``TB_RESULT: PASS``. Runs listed in ``dv/known_issues.txt`` are reported but
-do not fail the target.
+``dut`` file names a module, and once in Verilator. A seed marked
+``sim-only`` in the seeds file runs in the simulator alone, with its reason
+beside it, and its lines and branches are not counted by ``make coverage``.
+The top level marks its two longest cases (``vga`` and ``strip``) so, because
+a Verilator build without optimization does not finish their one to two
+million cycles in the time a run is given. A run passes only when it exits
+cleanly and prints ``TB_RESULT: PASS``. Runs listed in
+``dv/known_issues.txt`` are reported but do not fail the target.
 
 Each run gets a folder of its own below the test output folder, named after
 the testbench, the kind of run and the seed (for example ``s4/sim.2``), and
@@ -217,7 +222,8 @@ source is also written to the run folder as raw NV12. With ``+content=NAME``
 the cases that show a moving square take their pictures from that sequence of
 the content generator instead. The cases of the design review live in
 ``tb_top_review``, the corner cases of the requirements in
-``tb_top_corner`` and the Intra4x4 cases in ``tb_top_i4``.
+``tb_top_corner``, the Intra4x4 cases in ``tb_top_i4`` and the content and
+parameter limit cases in ``tb_top_limits``.
 
 Every completion entry is checked as follows.
 
@@ -492,10 +498,237 @@ of every completion.
      - an I_PCM MB from a PCM replay below a P_Skip MB whose QP is 31 or
        more, so the edge filter acts on their edge (R-4)
 
+Porch cases
+~~~~~~~~~~~
+
+The cases of ``tb_top_porch`` (seeds 48 to 58) measure the static porch of
+the requirements in the RTL, and ``make porch`` runs them and prints their
+figures. Their content comes from ``porch_cases.sh`` in ``dv/tests/cases``,
+SMPTE HD bars with ffmpeg's Gaussian noise filter, renewed in every picture.
+Every picture is compared with the model as in every other case, and the
+default pre-analysis settings of :doc:`interface` are used. Each case takes
+0.4 to 0.8 million cycles, so CI runs them in the simulator alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 40 30
+
+   * - Seeds
+     - Case
+     - Pictures
+     - Checks
+   * - 48 to 56
+     - ``porch_noiseN_qpQ``
+     - 176x144 at noise strength N (6, 12 or 18) and QP Q (0, 28 or 51),
+       motion map on: 12 pictures of the still scene on the main stream,
+       then 12 on the preview stream with a 64x96 figure of a sine texture
+       that appears in picture 2 at (10, 24) and moves 6 pixels to the right
+       in every later picture
+     - over the P pictures, from the motion map: P_Skip on at least 97% and
+       moving on at most 1% of the MBs that the figure covers in neither the
+       picture nor the one before, and moving on at least 95% of the MBs
+       that it covers in part or in whole
+   * - 57
+     - ``porch_roi_wake``
+     - 176x144 at noise strength 12 and QP 28, ROI on MB columns 4 to 6 of
+       MB rows 2 to 5, WAKE_THRESHOLD 4: 16 pictures of a 32x48 figure that
+       appears at the left edge in picture 2 and moves 12 pixels to the right
+       in every later picture, through the region and out of it
+     - the ROI bit of every map byte against the mask, the completion's
+       WAKE and IRQ_STATUS.WAKE_MAIN set in exactly the pictures whose
+       moving MBs inside the region reach the threshold in the model, at
+       least one such picture, and at least one picture with motion outside
+       the region only and no wake
+   * - 58
+     - ``porch_pcm``
+     - 176x144 at noise strength 18 and QP 0 with IDR_PERIOD 2, motion map
+       on: 6 pictures of the figure sequence
+     - I_PCM replays in P pictures and in IDR pictures with a reference,
+       whose map bytes and floor the model checks
+
+Each porch case prints the three figures for the RTL and for the model. With
+the RTL of the porch rules, every picture of seeds 48 to 58 matched the
+model, so the two agree, and ``make porch`` gave the figures below (the
+P_Skip and false motion shares over 1,814 still MBs, the flagged share over
+336 figure MBs).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 24 24 24
+
+   * - Noise strength
+     - QP
+     - P_Skip
+     - False motion
+     - Figure flagged
+   * - 6
+     - 0
+     - 99.8%
+     - 0.0%
+     - 95.2%
+   * - 6
+     - 28
+     - 100.0%
+     - 0.0%
+     - 97.0%
+   * - 6
+     - 51
+     - 99.4%
+     - 0.0%
+     - 69.9%
+   * - 12
+     - 0
+     - 100.0%
+     - 0.0%
+     - 85.4%
+   * - 12
+     - 28
+     - 100.0%
+     - 0.0%
+     - 88.9%
+   * - 12
+     - 51
+     - 99.2%
+     - 0.0%
+     - 72.0%
+   * - 18
+     - 0
+     - 100.0%
+     - 0.0%
+     - 88.9%
+   * - 18
+     - 28
+     - 100.0%
+     - 0.0%
+     - 87.5%
+   * - 18
+     - 51
+     - 98.3%
+     - 0.1%
+     - 73.5%
+
+The P_Skip and false motion targets are met in every case, the first P
+picture of each stream included. The figure target is met only at strength
+6 and QP 0 and 28, so seeds 50 to 56 fail and are listed in
+``dv/known_issues.txt``. At 176x144 the figure covers at most 5 by 7 MBs, and
+the MBs at its edges that it covers only in part change less than the noise
+margin, which weighs more than at 640x480, where the model meets the target
+except at strength 18 and QP 47 to 49 (Reference model, section Results).
+At QP 51 the reference also holds a poor copy of the figure. In the ROI case
+the figure wakes the block in pictures 8 to 11, with 4 to 6 moving MBs
+inside the region, not in pictures 6 and 7 with 3 and 2, and not in
+pictures 2 to 5 and 12 to 15 with 6 to 9 moving MBs outside it only.
+
 The model has no input for a bus error, so pictures of a stream from a read
 error, a write error or a ring write that failed twice on are not compared
 with the model, and the log says how many. The runs that fail are listed in
 :doc:`known_issues` with the unit that the failure points to.
+
+Content and parameter limits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These cases take seeds 80 to 99 and run pictures whose content, size or job
+parameters lie at the specification's limits. Each picture after such a
+limit is checked like any other, so a case also shows that the stream goes
+on. The large pictures take their sources from 1 MB slots of their own.
+Rate control follows the rules of :doc:`units/rc` in both the RTL and the
+model, and the rate cases compare the two, with BUCKET_LEVEL read after
+every picture and compared with the model's level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 12 48 34
+
+   * - Seed
+     - Case
+     - Stimulus
+     - Checks beyond the above
+   * - 80
+     - ``zero``
+     - 96x64 pictures with every byte 0, an IDR and a P picture at QP 0,
+       a forced IDR and a P picture at QP 51, then a textured P picture at
+       QP 26
+     - the picture types, and the levels coded with escapes in the log
+   * - 81
+     - ``flare``
+     - 96x64 night-mode pictures (grey, dim texture, noise) with a lamp
+       halo whose core saturates a fifth of the luma, an IDR picture, a
+       grown flare and a picture of 255 everywhere as P pictures, all at
+       QP 0 and again at QP 51 from a forced IDR picture, then a textured
+       P picture
+     - as ``zero``
+   * - 82
+     - ``extremes``
+     - 96x64 with a slice cap of 1,000, an all-zero IDR picture at QP 0,
+       then P pictures of 255, 0, 255 and 0 at QP 0, 0, 51 and 51, a flare
+       at QP 0 and a textured picture
+     - as ``zero``
+   * - 83
+     - ``reject``
+     - main and preview 64x32 with motion map, a main IDR picture, then 67
+       submissions of each stream that each break one check of
+       :doc:`interface` (section
+       Job life cycle): sizes on both sides of every limit, QP and QP
+       limits, each misaligned address and stride, strides below the width
+       and the coded width, each pair of written buffers and each written
+       buffer against each source plane overlapping by one beat, rings one
+       beat below their minimum and caps below 800, BUCKET_HIGH, and two
+       faults at once. Near misses (adjacent buffers, buffers ignored while
+       their enable is clear, overlapping source planes, a ring past the top
+       of the address space, the largest size, the smallest rings) break only
+       BUCKET_HIGH. Meanwhile two pictures of the other stream are kept in
+       flight, with 0 to 600 cycles between submissions. With ENABLE clear
+       the queue is filled
+       with preview jobs, and main and preview jobs are submitted to it.
+       Then two main P pictures, the second at QP 51 with both QP limits 51
+       and BUCKET_HIGH 100
+     - every code in SUBMIT_STATUS, equal to the model's submission check,
+       JOB_ID kept, IRQ_STATUS.REJECT set and cleared, REJ_QUEUE_FULL on
+       the full queue, STATE of the refused stream unchanged, the main
+       pictures after as P pictures, every picture of the other stream OK
+       and compared with the model
+   * - 84
+     - ``vga``
+     - preview 640x480, an IDR and two P pictures of a panning texture with a
+       moving square and noise at QP 28, FLOOR_MAX 512, motion map on
+     - prints ``TB_METRIC: 640x480_cycles=N``
+   * - 85
+     - ``strip``
+     - main 2560x64, as ``vga`` with a slice cap of 1,500
+     - prints ``TB_METRIC: 2560x64_cycles=N``
+   * - 86
+     - ``rc_cap``
+     - 176x144 with rate control on (target 3,000 bytes, bucket 12,000, QP
+       limits 10 and 44, row step 2) and a slice cap of 800, an IDR and five
+       P pictures of a noisy pan from QP 20
+     - every slice NAL unit, found again in the bytes, at most 800 bytes
+       with its start code, their count equal to CPL_SLICES, at least two
+       pictures with more than one slice, prints
+       ``TB_METRIC: rc_cap_largest_slice=N`` and ``rc_cap_slices=N``
+   * - 87
+     - ``rc_skip``
+     - 64x64 noisy pan with rate control on (target 60 bytes, bucket 600,
+       BUCKET_HIGH 50, QP limits 20 and 51, row step 2), ten pictures from
+       QP 30
+     - BUCKET_LEVEL at RC_BUCKET at least once, a skip-only picture
+       (PIC_TYPE 2) only after a P picture whose STATE has SKIP_NEXT, at
+       least one of them, every MB of it P_Skip and none asking for another,
+       prints ``TB_METRIC: rc_skip_only_pictures=N``
+   * - 88
+     - ``rc_scene``
+     - 96x64 ``illumination_step`` pictures of the content generator (eight,
+       brighter from picture 4) with rate control on (target 250 bytes,
+       bucket 5,000, QP limits 10 and 51, row step 1), with SCENE_THRESHOLD
+       2,000, then after RESET_STATE with SCENE_THRESHOLD 0
+     - the picture after the step coded more than 3 QP above the step
+       picture with the threshold (the recompute table), and within 3 QP
+       of it without, prints ``TB_METRIC: rc_scene_qp_step=N`` and
+       ``rc_scene_qp_step_without_threshold=N``
+
+All of these cases run in ``make test-top``. The longest, ``vga``, takes
+2,025,093 cycles and 61 to 90 seconds in the simulator, and ``strip`` takes
+1,102,307 cycles and 44 to 55 seconds (``make test-top``, cases ``vga`` and
+``strip``).
 
 Coverage
 --------
@@ -746,13 +979,16 @@ ones, proves the partitions that contain them.
 Planned top-level tests
 -----------------------
 
-These tests are not written yet. They are listed in :doc:`known_issues`.
+The tests below were planned for the top level. Those written so far name
+the case that runs them, and the others are listed in :doc:`known_issues`.
 
-- Sequences at 640x480 and a pan.
-- All-zero and saturated pictures at QP 0 and 51.
+- Sequences at 640x480 and a pan: ``vga``, and ``strip`` at the full
+  2560-pixel width.
+- All-zero and saturated pictures at QP 0 and 51: ``zero``, ``flare`` and
+  ``extremes``.
 - Faults: AXI write errors on the reconstruction and the motion map and a
   reference read error, each leaving a decodable stream and an IDR picture
   after reference damage.
 - Rate: recovery within five pictures after an illumination step and total
   size within 5% over 60 pictures, once rate control is built.
-- An abort next to the slice cap, and the ROI mask with the wake event.
+- An abort next to the slice cap.

@@ -90,6 +90,15 @@ static int read_source(const char *path, int width, int height, int stride, uint
   return ok ? 0 : -1;
 }
 
+/* ROI masks as stored at ROI_BASE, up to 32 bytes for each of 128 MB rows */
+enum { ROI_BYTES = 32 * 128 };
+static uint8_t roi_masks[2][ROI_BYTES];
+
+void tb_top_model_roi(int stream, int index, int value) {
+  if (stream >= 0 && stream < 2 && index >= 0 && index < ROI_BYTES)
+    roi_masks[stream][index] = (uint8_t)value;
+}
+
 /* returns the completion status of the job, or -1 when the model could not run it */
 int tb_top_model_encode(int stream, const int *params, const char *source) {
   gv_model_job_t job;
@@ -135,7 +144,7 @@ int tb_top_model_encode(int stream, const int *params, const char *source) {
   job.job_ctrl = (uint32_t)params[P_JOB_CTRL];
   job.src_luma = luma;
   job.src_chroma = chroma;
-  job.roi_mask = NULL;
+  job.roi_mask = roi_masks[stream];
   job.abort_after = params[P_ABORT_AFTER];
   job.abort_at_replay = params[P_ABORT_AT_REPLAY];
 
@@ -145,6 +154,29 @@ int tb_top_model_encode(int stream, const int *params, const char *source) {
   free(luma);
   free(chroma);
   return status;
+}
+
+/* the model's submission check of a job, 0 or the rejection code */
+int tb_top_model_check(const int *params) {
+  gv_model_job_t job;
+  memset(&job, 0, sizeof(job));
+  job.size = (uint32_t)params[P_SIZE];
+  job.src_stride = (uint32_t)params[P_SRC_STRIDE];
+  job.recon_stride = (uint32_t)params[P_RECON_STRIDE];
+  job.recon_base0 = (uint32_t)params[P_RECON_BASE0];
+  job.recon_base1 = (uint32_t)params[P_RECON_BASE1];
+  job.mmap_base = (uint32_t)params[P_MMAP_BASE];
+  job.roi_base = (uint32_t)params[P_ROI_BASE];
+  job.ring_base = (uint32_t)params[P_RING_BASE];
+  job.ring_size = (uint32_t)params[P_RING_SIZE];
+  job.slice_cap = (uint32_t)params[P_SLICE_CAP];
+  job.mode = (uint32_t)params[P_MODE];
+  job.qp_limits = (uint32_t)params[P_QP_LIMITS];
+  job.rc_ctrl = (uint32_t)params[P_RC_CTRL];
+  job.job_src_luma = (uint32_t)params[P_JOB_SRC_LUMA];
+  job.job_src_chroma = (uint32_t)params[P_JOB_SRC_CHROMA];
+  job.job_ctrl = (uint32_t)params[P_JOB_CTRL];
+  return gv_model_check(&job);
 }
 
 int tb_top_model_field(int index) {
