@@ -22,7 +22,8 @@ module gv_rc_chk
     input logic                        state_ready,
     input stream_e                     state_stream,
     input logic                        state_none,
-    input gv_stream_state_t            state_out
+    input gv_stream_state_t            state_out,
+    input logic                        table_busy
 );
 
   localparam int RowLead = 2;
@@ -180,6 +181,13 @@ module gv_rc_chk
                      setup.cfg.qp_row_step
                      ));
 
+  // rows within 3 of the picture QP, which rows 0 and 1 carry
+  a_row_offset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && answer && answered[0] && !held_flat |->
+      (qp <= answered_qp[0] + 3) && (qp + 3 >= answered_qp[0]))
+  else gv_chk_pkg::fail($sformatf("%m: row %0d QP %0d, picture QP %0d", row, qp, answered_qp[0]));
+
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && answer && answered[row] |-> qp == answered_qp[row])
   else
@@ -208,6 +216,11 @@ module gv_rc_chk
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && pic_fire |-> !owed || state_fire)
   else
     gv_chk_pkg::fail($sformatf("%m: picture set up before the report of the one before was taken"));
+
+  // the row table of the picture before is complete when the next is set up
+  a_table_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && pic_fire |-> !table_busy)
+  else gv_chk_pkg::fail($sformatf("%m: picture set up while the row table is written"));
 
   a_over_once :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && pic_over |-> seen && !over)

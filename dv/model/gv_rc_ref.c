@@ -3,14 +3,15 @@
 #include <stdint.h>
 #include <string.h>
 
-enum { MAX_ROWS = 256, TABLE_LEN = 12 };
+enum { MAX_ROWS = 128, STREAMS = 2, ENTRY_MAX = 4095, TOTAL_MIN = 32 };
 
-static const int normal_raise[] = {33, 44, 64};
-static const int normal_lower[] = {31, 24, 16};
-static const int recompute_raise[TABLE_LEN] = {34, 38, 43, 48, 54, 60, 68, 76, 85, 96, 108, 121};
-static const int recompute_lower[TABLE_LEN] = {30, 27, 24, 21, 19, 17, 15, 13, 12, 11, 10, 8};
-static const int row_raise[] = {17, 18, 20, 24, 32, 48, 64};
-static const int row_lower[] = {15, 12, 10};
+static const int step_raise[] = {38, 54, 76, 108};
+static const int step_lower[] = {27, 19, 13, 10};
+static const int row_raise[] = {34, 38, 43};
+static const int row_lower[] = {30, 27, 24};
+
+/* weights of the row offsets -3 to +3 */
+static const uint64_t weight[] = {11, 13, 14, 16, 18, 20, 23};
 
 struct config {
   int rc_enable;
@@ -33,8 +34,16 @@ struct state {
   int scene_change;
 };
 
+struct table {
+  int valid;
+  int rows;
+  uint64_t total;
+  uint64_t entry[MAX_ROWS];
+};
+
 static struct config cfg;
 static struct state st;
+static struct table tables[STREAMS];
 
 static struct {
   int pic_type;
@@ -44,10 +53,17 @@ static struct {
   int64_t qp;
   uint64_t target;
   int analysed;
+  int shaped;
+  int writes_table;
+  int shift;
+  uint64_t share[MAX_ROWS];
+  uint64_t share_total;
   int row_qp[MAX_ROWS];
   int rows_final;
   int rows_ended;
   uint64_t bits;
+  uint64_t row_start_bits;
+  uint64_t weighted;
   uint32_t sad_sum;
   uint64_t sad_count;
   int ended;
@@ -62,6 +78,19 @@ static int64_t clip(int64_t qp) {
 
 static int64_t min64(int64_t a, int64_t b) { return a < b ? a : b; }
 static int64_t max64(int64_t a, int64_t b) { return a > b ? a : b; }
+
+static int bit_length(uint64_t x) {
+  int length = 0;
+  while (x) {
+    length++;
+    x >>= 1;
+  }
+  return length;
+}
+
+void gv_rc_ref_reset(void) {
+  for (int s = 0; s < STREAMS; s++) tables[s].valid = 0;
+}
 
 void gv_rc_ref_config(int rc_enable, int target, int bucket_size, int bucket_high,
                       int scene_threshold, int qp_min, int qp_max, int row_step) {
@@ -86,46 +115,54 @@ void gv_rc_ref_state(int ref_valid, int pics_since_idr, int prev_qp, int prev_by
   st.scene_change = scene_change != 0;
 }
 
-/* signed step: entries of raise that hold minus entries of lower that hold */
-static int64_t table_step(uint64_t scaled, uint64_t base, const int *raise, int raise_len,
-                          const int *lower, int lower_len) {
-  int64_t step = 0;
+/* signed count: entries of raise that hold minus entries of lower that hold */
+static int64_t table_count(uint64_t value, uint64_t base, const int *raise, int raise_len,
+                           const int *lower, int lower_len) {
+  int64_t count = 0;
   for (int i = 0; i < raise_len; i++)
-    if (scaled >= (uint64_t)raise[i] * base) step++;
+    if (value >= (uint64_t)raise[i] * base) count++;
   for (int i = 0; i < lower_len; i++)
-    if (scaled < (uint64_t)lower[i] * base) step--;
-  return step;
+    if (value < (uint64_t)lower[i] * base) count--;
+  return count;
 }
 
 static int64_t picture_qp(void) {
   int64_t step;
-  uint64_t scaled = 32 * st.prev_bytes;
 
   if (!cfg.rc_enable) return pic.pic_qp;
   if (pic.pic_type == GV_RC_PIC_P_SKIP) return clip(st.prev_qp);
   if (!st.ref_valid) return clip(pic.pic_qp);
   if (st.pics_since_idr == 0) return clip(st.prev_qp);
-  if (st.scene_change)
-    step = table_step(scaled, pic.target, recompute_raise, TABLE_LEN, recompute_lower, TABLE_LEN);
-  else
-    step = table_step(scaled, pic.target, normal_raise, 3, normal_lower, 3);
+  step = table_count(32 * st.prev_bytes, pic.target, step_raise, 4, step_lower, 4);
   return clip(st.prev_qp + step);
 }
 
 int gv_rc_ref_start(int pic_type, int pic_qp, int stream, int mb_rows) {
   uint64_t drain;
+  struct table *t;
 
   memset(&pic, 0, sizeof(pic));
   pic.pic_type = pic_type;
   pic.pic_qp = pic_qp;
-  pic.stream = stream;
+  pic.stream = stream & 1;
   pic.rows = mb_rows < MAX_ROWS ? mb_rows : MAX_ROWS;
+  t = &tables[pic.stream];
 
   drain = st.bucket_level >> 3;
   if (drain > (cfg.target >> 4)) drain = cfg.target >> 4;
   pic.target = cfg.target - drain;
   pic.qp = picture_qp();
   pic.analysed = pic_type == GV_RC_PIC_P || (pic_type == GV_RC_PIC_IDR && st.ref_valid);
+
+  /* row shares from the table as it is now, or even over the rows */
+  pic.writes_table = cfg.rc_enable && pic_type != GV_RC_PIC_P_SKIP;
+  pic.shaped = pic.writes_table && st.ref_valid && t->valid && t->rows == mb_rows &&
+               t->total >= TOTAL_MIN;
+  for (int row = 0; row < pic.rows; row++)
+    pic.share[row] = pic.shaped ? t->entry[row] : (uint64_t)(row + 1);
+  pic.share_total = pic.shaped ? t->total : (uint64_t)mb_rows;
+  pic.shift = bit_length(cfg.target) - 6;
+  if (pic.shift < 0) pic.shift = 0;
 
   for (int row = 0; row < 2 && row < pic.rows; row++) pic.row_qp[row] = (int)pic.qp;
   pic.rows_final = pic.rows < 2 ? pic.rows : 2;
@@ -135,68 +172,89 @@ int gv_rc_ref_start(int pic_type, int pic_qp, int stream, int mb_rows) {
 
 static int hold_rows(void) { return !cfg.rc_enable || pic.pic_type == GV_RC_PIC_P_SKIP; }
 
-static void row_end(int row) {
+/* QP of row + 2 at the end of row */
+static void decide_row(int row) {
   int64_t offset;
   int64_t above;
   int64_t limited;
-  uint64_t committed = 2 * pic.bits * (uint64_t)pic.rows;
-  uint64_t share = pic.target * (uint64_t)(row + 1);
+  uint64_t committed = 32 * pic.bits * pic.share_total;
+  uint64_t budget = 8 * pic.target * pic.share[row];
 
   if (row + 2 >= pic.rows) return;
   above = pic.row_qp[row + 1];
   if (hold_rows()) {
     pic.row_qp[row + 2] = (int)pic.qp;
   } else {
-    offset = table_step(committed, share, row_raise, 7, row_lower, 3);
+    offset = table_count(committed, budget, row_raise, 3, row_lower, 3);
     limited = min64(max64(pic.qp + offset, above - cfg.row_step), above + cfg.row_step);
     pic.row_qp[row + 2] = (int)clip(limited);
   }
   pic.rows_final = row + 3;
 }
 
+/* entry of the row in the stream's table */
+static void write_entry(int row) {
+  struct table *t = &tables[pic.stream];
+  uint64_t row_bits = pic.bits - pic.row_start_bits;
+  int64_t k = pic.row_qp[row] - pic.qp;
+  uint64_t entry;
+
+  if (!pic.writes_table) return;
+  if (row == 0) t->valid = 0;
+  if (k < -3) k = -3;
+  if (k > 3) k = 3;
+  pic.weighted = (pic.weighted + ((row_bits * weight[k + 3]) >> 4)) & 0xffffffffffull;
+  entry = pic.weighted >> pic.shift;
+  t->entry[row] = entry > ENTRY_MAX ? ENTRY_MAX : entry;
+}
+
 static void picture_end(void) {
   uint64_t bytes = pic.bits >> 3;
   int64_t level = (int64_t)st.bucket_level + (int64_t)bytes - (int64_t)cfg.target;
   int complete = pic.rows_ended == pic.rows;
-  int skip_only = pic.pic_type == GV_RC_PIC_P_SKIP;
-  int scene_sad;
-  int after_idr;
+  int p_picture = pic.pic_type == GV_RC_PIC_P;
+  int scene_change;
+  int hold;
   uint64_t sad_diff;
   int64_t *res = pic.result;
+  struct table *t = &tables[pic.stream];
 
   level = min64(max64(level, 0), (int64_t)cfg.bucket_size);
   sad_diff = pic.sad_sum > st.prev_sad_sum ? pic.sad_sum - st.prev_sad_sum
                                            : st.prev_sad_sum - pic.sad_sum;
-  scene_sad = pic.analysed && cfg.scene_threshold != 0 &&
-              sad_diff > cfg.scene_threshold * pic.sad_count;
-  after_idr = pic.pic_type == GV_RC_PIC_P && st.pics_since_idr == 0;
+  scene_change = pic.analysed && cfg.scene_threshold != 0 &&
+                 sad_diff > cfg.scene_threshold * pic.sad_count;
+  hold = p_picture && scene_change && !st.scene_change && st.pics_since_idr != 0;
+
+  if (pic.writes_table && complete) {
+    t->valid = 1;
+    t->rows = pic.rows;
+    t->total = t->entry[pic.rows - 1];
+  }
 
   res[GV_RC_RES_PIC_QP] = pic.qp;
   res[GV_RC_RES_TARGET] = (int64_t)pic.target;
+  res[GV_RC_RES_BUCKET_LEVEL] = level;
+  res[GV_RC_RES_SKIP_NEXT] = 0;
   if (!cfg.rc_enable) {
     res[GV_RC_RES_PREV_QP] = pic.qp;
     res[GV_RC_RES_PREV_BYTES] = (int64_t)(uint32_t)bytes;
     res[GV_RC_RES_BUCKET_LEVEL] = (int64_t)st.bucket_level;
     res[GV_RC_RES_SCENE_CHANGE] = 0;
-    res[GV_RC_RES_SKIP_NEXT] = 0;
-  } else if (skip_only) {
+  } else if (pic.pic_type == GV_RC_PIC_P_SKIP || !complete) {
     res[GV_RC_RES_PREV_QP] = st.prev_qp;
     res[GV_RC_RES_PREV_BYTES] = (int64_t)st.prev_bytes;
-    res[GV_RC_RES_BUCKET_LEVEL] = level;
     res[GV_RC_RES_SCENE_CHANGE] = st.scene_change;
-    res[GV_RC_RES_SKIP_NEXT] = 0;
-  } else if (!complete) {
-    res[GV_RC_RES_PREV_QP] = pic.qp;
-    res[GV_RC_RES_PREV_BYTES] = (int64_t)st.prev_bytes;
-    res[GV_RC_RES_BUCKET_LEVEL] = level;
-    res[GV_RC_RES_SCENE_CHANGE] = st.scene_change;
-    res[GV_RC_RES_SKIP_NEXT] = 0;
   } else {
-    res[GV_RC_RES_PREV_QP] = pic.qp;
-    res[GV_RC_RES_PREV_BYTES] = (int64_t)(uint32_t)bytes;
-    res[GV_RC_RES_BUCKET_LEVEL] = level;
-    res[GV_RC_RES_SCENE_CHANGE] = scene_sad || after_idr;
-    res[GV_RC_RES_SKIP_NEXT] = pic.pic_type == GV_RC_PIC_P && cfg.bucket_high != 0 &&
+    if (hold) {
+      res[GV_RC_RES_PREV_QP] = st.prev_qp;
+      res[GV_RC_RES_PREV_BYTES] = (int64_t)st.prev_bytes;
+    } else {
+      res[GV_RC_RES_PREV_QP] = p_picture ? pic.row_qp[pic.rows - 1] : pic.qp;
+      res[GV_RC_RES_PREV_BYTES] = (int64_t)(uint32_t)bytes;
+    }
+    res[GV_RC_RES_SCENE_CHANGE] = scene_change;
+    res[GV_RC_RES_SKIP_NEXT] = p_picture && cfg.bucket_high != 0 &&
                                100 * (uint64_t)level > cfg.bucket_high * cfg.bucket_size;
   }
   pic.ended = 1;
@@ -205,8 +263,10 @@ static void picture_end(void) {
 void gv_rc_ref_acct(int bits, int row_end_flag, int pic_end) {
   if (pic.ended) return;
   pic.bits = (pic.bits + (uint32_t)bits) & 0xffffffffu;
-  if (row_end_flag) {
-    row_end(pic.rows_ended);
+  if (row_end_flag && pic.rows_ended < pic.rows) {
+    decide_row(pic.rows_ended);
+    write_entry(pic.rows_ended);
+    pic.row_start_bits = pic.bits;
     pic.rows_ended++;
   }
   if (pic_end) picture_end();
@@ -225,6 +285,15 @@ int gv_rc_ref_row_qp(int row) {
 }
 
 int gv_rc_ref_rows_final(void) { return pic.rows_final; }
+
+int gv_rc_ref_shaped(void) { return pic.shaped; }
+
+int gv_rc_ref_share(int row) {
+  if (row < 0 || row >= pic.rows) return -1;
+  return (int)pic.share[row];
+}
+
+int gv_rc_ref_share_total(void) { return (int)pic.share_total; }
 
 int gv_rc_ref_result(int field) {
   if (field < 0 || field >= GV_RC_RES_COUNT || !pic.ended) return -1;

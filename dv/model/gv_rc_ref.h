@@ -21,6 +21,9 @@ enum {
   GV_RC_RES_COUNT
 };
 
+/* reset of the unit, which clears the valid flags of both row tables */
+void gv_rc_ref_reset(void);
+
 /* stream configuration and state of the next picture, 32-bit fields as
    their bit patterns */
 void gv_rc_ref_config(int rc_enable, int target, int bucket_size, int bucket_high,
@@ -41,6 +44,11 @@ int gv_rc_ref_row_qp(int row);
 
 /* number of rows whose QP is final */
 int gv_rc_ref_rows_final(void);
+
+/* the picture's row shares N(r) and N, and whether they come from the table */
+int gv_rc_ref_share(int row);
+int gv_rc_ref_share_total(void);
+int gv_rc_ref_shaped(void);
 
 /* returned state after the picture end, -1 before it */
 int gv_rc_ref_result(int field);

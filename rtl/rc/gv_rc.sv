@@ -89,7 +89,6 @@ module gv_rc
       .target      (target),
       .ref_valid   (start_state.ref_valid),
       .after_idr   (after_idr),
-      .scene_change(start_state.scene_change),
       .prev_qp     (start_state.prev_qp),
       .prev_bytes  (start_state.prev_bytes),
       .bucket_level(start_state.bucket_level),
@@ -153,12 +152,15 @@ module gv_rc
   logic [BitsHighW-1:0] bits_high;
   logic [  MbRowsW-1:0] rows_ended;
   logic                 row_event;
+  logic                 row_event_decide;
   logic [     MbYW-1:0] row_event_row;
-  logic [  MbRowsW-1:0] row_event_done;
+  logic                 complete_event;
   logic                 end_pending;
   logic                 end_go;
 
-  assign acct_own = active && event_valid && event_stream == stream && !pic_fire;
+  // The next picture is set up only after this one has ended, so active is
+  // already low in the cycle of a setup.
+  assign acct_own = active && event_valid && event_stream == stream;
 
   // a picture that the writer ended without a pic_end event has no rate state
   assign none_go  = over_q && active && !(acct_own && event_pic_end);
@@ -171,10 +173,12 @@ module gv_rc
       bits_carry <= 1'b0;
       bits_high <= '0;
       row_event <= 1'b0;
+      complete_event <= 1'b0;
       end_pending <= 1'b0;
       end_go <= 1'b0;
     end else begin
       row_event <= 1'b0;
+      complete_event <= 1'b0;
       end_go <= 1'b0;
 
       if (pic_fire) begin
@@ -189,11 +193,12 @@ module gv_rc
         bits_carry <= 1'b0;
         if (acct_own) begin
           {bits_carry, bits_low} <= (BitsLowW + 1)'(bits_low) + (BitsLowW + 1)'(event_bits);
-          if (event_row_end) begin
+          if (event_row_end && rows_ended < mb_rows) begin
             rows_ended <= rows_ended + 1'b1;
-            row_event  <= (rows_ended + MbRowsW'(RowLead)) < mb_rows;
+            row_event  <= 1'b1;
           end
           if (event_pic_end) begin
+            complete_event <= (rows_ended + MbRowsW'(event_row_end)) == mb_rows;
             active <= 1'b0;
             end_pending <= !qp_ready;
             end_go <= qp_ready;
@@ -217,32 +222,102 @@ module gv_rc
   // accumulator has no 32-bit carry chain. The sum is exact in every cycle.
   assign pic_bits = {bits_high + BitsHighW'(bits_carry), bits_low};
 
+  // bits of the current row, kept the same way and restarted by the event
+  // after a row end, so that the row table needs no wide subtraction
+  logic [    BitsW-1:0] row_bits;
+  logic [ BitsLowW-1:0] row_low;
+  logic                 row_carry;
+  logic [BitsHighW-1:0] row_high;
+  logic                 row_restart;
+
   always_ff @(posedge clk) begin
-    if (acct_own && event_row_end) begin
-      row_event_row  <= MbYW'(rows_ended);
-      row_event_done <= rows_ended + 1'b1;
+    if (!rst_n || pic_fire) begin
+      row_low <= '0;
+      row_carry <= 1'b0;
+      row_high <= '0;
+      row_restart <= 1'b0;
+    end else if (acct_own && row_restart) begin
+      {row_carry, row_low} <= (BitsLowW + 1)'(event_bits);
+      row_high <= '0;
+      row_restart <= event_row_end;
+    end else if (acct_own) begin
+      {row_carry, row_low} <= (BitsLowW + 1)'(row_low) + (BitsLowW + 1)'(event_bits);
+      row_high <= row_high + BitsHighW'(row_carry);
+      row_restart <= event_row_end;
+    end else begin
+      row_carry <= 1'b0;
+      row_high  <= row_high + BitsHighW'(row_carry);
     end
   end
 
-  // row end with the bits up to it, registered before the multipliers
-  logic               row_go;
-  logic [   MbYW-1:0] row_go_row;
-  logic [MbRowsW-1:0] row_go_done;
-  logic [  BitsW-1:0] row_go_bits;
+  assign row_bits = {row_high + BitsHighW'(row_carry), row_low};
+
+  always_ff @(posedge clk) begin
+    if (acct_own && event_row_end) begin
+      row_event_row <= MbYW'(rows_ended);
+      row_event_decide <= (rows_ended + MbRowsW'(RowLead)) < mb_rows;
+    end
+  end
+
+  // row end with the bits up to it, then with its share of the budget
+  logic             row_go;
+  logic             row_go_decide;
+  logic [ MbYW-1:0] row_go_row;
+  logic [BitsW-1:0] row_go_bits;
+  logic [BitsW-1:0] row_go_own_bits;
+  logic             row_in;
+  logic [ MbYW-1:0] row_in_row;
+  logic [BitsW-1:0] row_in_bits;
 
   always_ff @(posedge clk) begin
     if (!rst_n || pic_fire) begin
       row_go <= 1'b0;
+      row_in <= 1'b0;
     end else begin
       row_go <= row_event;
+      row_in <= row_go && row_go_decide;
     end
   end
 
   always_ff @(posedge clk) begin
-    row_go_row  <= row_event_row;
-    row_go_done <= row_event_done;
+    row_go_row <= row_event_row;
+    row_go_decide <= row_event_decide;
     row_go_bits <= pic_bits;
+    row_go_own_bits <= row_bits;
+    row_in_row <= row_go_row;
+    row_in_bits <= row_go_bits;
   end
+
+  // row table of the stream
+  logic [ShareW-1:0] share_total;
+  logic [ShareW-1:0] share;
+  logic [   QpW-1:0] row_go_qp;
+  logic              setup_writes;
+  logic              setup_usable;
+
+  assign setup_writes = pic_in.pic.cfg.rc_enable && pic_in.pic.pic_type != PIC_P_SKIP;
+  assign setup_usable = setup_writes && state_in.ref_valid;
+
+  gv_rc_table u_table (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .setup       (pic_fire),
+      .setup_stream(pic_in.pic.stream),
+      .setup_rows  (pic_in.pic.mb_rows),
+      .setup_target(pic_in.pic.cfg.rc_target),
+      .setup_writes(setup_writes),
+      .setup_usable(setup_usable),
+      .share_total (share_total),
+      .read        (row_event),
+      .read_row    (row_event_row),
+      .share       (share),
+      .row_valid   (row_go),
+      .row_index   (row_go_row),
+      .row_bits    (row_go_own_bits),
+      .row_qp      (row_go_qp),
+      .pic_qp      (pic_qp),
+      .complete    (complete_event)
+  );
 
   // zero-vector SAD sum of the committed MBs, counted as pre-analysis does,
   // with a pending carry as for the bit count
@@ -253,7 +328,7 @@ module gv_rc
   logic [ SadHighW-1:0] sad_high;
   logic [SadCountW-1:0] sad_count;
 
-  assign commit_own = active && analysed && counted_valid && counted_stream == stream && !pic_fire;
+  assign commit_own = active && analysed && counted_valid && counted_stream == stream;
 
   always_ff @(posedge clk) begin
     if (!rst_n || pic_fire) begin
@@ -282,24 +357,24 @@ module gv_rc
   assign hold = !rc_enable || pic_type == PIC_P_SKIP;
 
   gv_rc_row u_row (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .flush       (pic_fire),
-      .load        (qp_done),
-      .hold        (hold),
-      .pic_qp      (pic_qp),
-      .qp_min      (qp_min),
-      .qp_max      (qp_max),
-      .row_step    (row_step),
-      .mb_rows     (mb_rows),
-      .target_eff  (target_eff),
-      .in_valid    (row_go),
-      .in_row      (row_go_row),
-      .in_rows_done(row_go_done),
-      .in_bits     (row_go_bits),
-      .out_valid   (row_done),
-      .out_row     (row_done_row),
-      .out_qp      (row_done_qp)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (pic_fire),
+      .load       (qp_done),
+      .hold       (hold),
+      .pic_qp     (pic_qp),
+      .qp_min     (qp_min),
+      .qp_max     (qp_max),
+      .row_step   (row_step),
+      .share_total(share_total),
+      .target_eff (target_eff),
+      .in_valid   (row_in),
+      .in_row     (row_in_row),
+      .in_share   (share),
+      .in_bits    (row_in_bits),
+      .out_valid  (row_done),
+      .out_row    (row_done_row),
+      .out_qp     (row_done_qp)
   );
 
   // final row QPs, one slot per row modulo 4
@@ -335,6 +410,12 @@ module gv_rc
   assign row_qp.req_ready = rst_n && qp_ready && (MbRowsW'(row_qp.row) < rows_final);
   assign row_qp.qp = slot_qp[row_qp.row[SlotW-1:0]];
 
+  // QP of the row that ended, and of the last row
+  logic [SlotW-1:0] last_row;
+
+  assign row_go_qp = slot_qp[row_go_row[SlotW-1:0]];
+  assign last_row  = mb_rows[SlotW-1:0] - 1'b1;
+
   // rate state at picture end
   gv_rc_end u_end (
       .clk            (clk),
@@ -348,6 +429,7 @@ module gv_rc
       .analysed       (analysed),
       .after_idr      (after_idr),
       .pic_qp         (pic_qp),
+      .last_qp        (slot_qp[last_row]),
       .pic_bits       (pic_bits),
       .sad_sum        (sad_sum),
       .sad_count      (sad_count),

@@ -13,6 +13,7 @@ module gv_rc_end
     input  logic                             analysed,
     input  logic                             after_idr,
     input  logic             [      QpW-1:0] pic_qp,
+    input  logic             [      QpW-1:0] last_qp,
     input  logic             [    BitsW-1:0] pic_bits,
     input  logic             [  SadSumW-1:0] sad_sum,
     input  logic             [SadCountW-1:0] sad_count,
@@ -38,8 +39,7 @@ module gv_rc_end
   // report context, taken at go and carried to the output
   typedef enum logic [1:0] {
     REPORT_OFF,
-    REPORT_SKIP_ONLY,
-    REPORT_CLOSED,
+    REPORT_KEEP,
     REPORT_COMPLETE
   } report_e;
 
@@ -50,6 +50,7 @@ module gv_rc_end
   logic                             analysed_q;
   logic                             after_idr_q;
   logic             [      QpW-1:0] pic_qp_q;
+  logic             [      QpW-1:0] last_qp_q;
   logic             [         31:0] bytes;
   logic             [  BucketW-1:0] bucket_size_q;
   logic             [    HighW-1:0] bucket_high_q;
@@ -98,10 +99,8 @@ module gv_rc_end
     if (go) begin
       if (!rc_enable) begin
         kind <= REPORT_OFF;
-      end else if (pic_type == PIC_P_SKIP) begin
-        kind <= REPORT_SKIP_ONLY;
-      end else if (!complete) begin
-        kind <= REPORT_CLOSED;
+      end else if (pic_type == PIC_P_SKIP || !complete) begin
+        kind <= REPORT_KEEP;
       end else begin
         kind <= REPORT_COMPLETE;
       end
@@ -110,6 +109,7 @@ module gv_rc_end
       analysed_q <= analysed;
       after_idr_q <= after_idr;
       pic_qp_q <= pic_qp;
+      last_qp_q <= last_qp;
       bytes <= pic_bits >> 3;
       bucket_size_q <= bucket_size;
       bucket_high_q <= bucket_high;
@@ -230,6 +230,11 @@ module gv_rc_end
     end
   end
 
+  // a P picture of a scene change keeps the reference of the picture QP
+  logic hold;
+
+  assign hold = p_picture && scene_sad && !state_q.scene_change && !after_idr_q;
+
   // returned state
   logic             report_valid;
   stream_e          report_stream;
@@ -245,20 +250,17 @@ module gv_rc_end
         report.scene_change = 1'b0;
         report.skip_next = 1'b0;
       end
-      REPORT_SKIP_ONLY: begin
-        report.bucket_level = level;
-        report.skip_next = 1'b0;
-      end
-      REPORT_CLOSED: begin
-        report.prev_qp = pic_qp_q;
+      REPORT_KEEP: begin
         report.bucket_level = level;
         report.skip_next = 1'b0;
       end
       default: begin
-        report.prev_qp = pic_qp_q;
-        report.prev_bytes = bytes;
+        if (!hold) begin
+          report.prev_qp = p_picture ? last_qp_q : pic_qp_q;
+          report.prev_bytes = bytes;
+        end
         report.bucket_level = level;
-        report.scene_change = scene_sad || (p_picture && after_idr_q);
+        report.scene_change = scene_sad;
         report.skip_next = p_picture && over_mark;
       end
     endcase

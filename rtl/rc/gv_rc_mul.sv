@@ -1,7 +1,8 @@
 module gv_rc_mul #(
-    parameter  int unsigned AW = 24,
-    parameter  int unsigned BW = 8,
-    localparam int unsigned PW = AW + BW
+    parameter  int unsigned AW      = 24,
+    parameter  int unsigned BW      = 8,
+    parameter  bit          StaticB = 1'b0,
+    localparam int unsigned PW      = AW + BW
 ) (
     input  logic          clk,
     input  logic [AW-1:0] a,
@@ -20,10 +21,29 @@ module gv_rc_mul #(
   typedef logic [PW-1:0] word_t;
 
   logic [ADigits*ADigitW-1:0] a_digits;
-  logic [BDigits*BDigitW-1:0] b_digits;
 
   assign a_digits = (ADigits * ADigitW)'(a);
-  assign b_digits = (BDigits * BDigitW)'(b);
+
+  // A b that holds still for many cycles is copied once for each digit of a,
+  // each copy one cycle after the one before so that synthesis keeps them
+  // apart, which cuts the fan-out of b. It must then be stable ADigits cycles
+  // before a is applied.
+  logic [BDigits*BDigitW-1:0] b_digits[ADigits];
+
+  if (StaticB) begin : g_static_b
+    always_ff @(posedge clk) begin
+      b_digits[0] <= (BDigits * BDigitW)'(b);
+      for (int i = 1; i < ADigits; i++) begin
+        b_digits[i] <= b_digits[i-1];
+      end
+    end
+  end else begin : g_b
+    always_comb begin
+      for (int i = 0; i < ADigits; i++) begin
+        b_digits[i] = (BDigits * BDigitW)'(b);
+      end
+    end
+  end
 
   // stage 1: 8 by 4 digit products
   logic [ADigitW+BDigitW-1:0] digit_product[ADigits][BDigits];
@@ -31,7 +51,7 @@ module gv_rc_mul #(
   always_ff @(posedge clk) begin
     for (int i = 0; i < ADigits; i++) begin
       for (int j = 0; j < BDigits; j++) begin
-        digit_product[i][j] <= a_digits[i*ADigitW+:ADigitW] * b_digits[j*BDigitW+:BDigitW];
+        digit_product[i][j] <= a_digits[i*ADigitW+:ADigitW] * b_digits[i][j*BDigitW+:BDigitW];
       end
     end
   end

@@ -13,7 +13,6 @@ module gv_rc_pic
     input  logic      [     TargetW-1:0] target,
     input  logic                         ref_valid,
     input  logic                         after_idr,
-    input  logic                         scene_change,
     input  logic      [         QpW-1:0] prev_qp,
     input  logic      [            31:0] prev_bytes,
     input  logic      [BucketLevelW-1:0] bucket_level,
@@ -22,7 +21,7 @@ module gv_rc_pic
     output logic      [     TargetW-1:0] target_eff
 );
 
-  localparam int unsigned TableLen = 12;
+  localparam int unsigned TableLen = 4;
   localparam int unsigned IndexW = $clog2(TableLen);
   localparam int unsigned FactorW = 7;
   localparam int unsigned ProductW = TargetW + FactorW;
@@ -30,68 +29,9 @@ module gv_rc_pic
   localparam int unsigned CountW = $clog2(TableLen + 1);
   localparam int unsigned MulLatency = 3;
 
-  // raise and lower factors in 32nds of the target, 0 where a table is shorter
-  function automatic logic [FactorW-1:0] raise_factor(input logic recompute,
-                                                      input logic [IndexW-1:0] index);
-    logic [FactorW-1:0] factor;
-    factor = '0;
-    if (recompute) begin
-      case (index)
-        4'd0: factor = 7'd34;
-        4'd1: factor = 7'd38;
-        4'd2: factor = 7'd43;
-        4'd3: factor = 7'd48;
-        4'd4: factor = 7'd54;
-        4'd5: factor = 7'd60;
-        4'd6: factor = 7'd68;
-        4'd7: factor = 7'd76;
-        4'd8: factor = 7'd85;
-        4'd9: factor = 7'd96;
-        4'd10: factor = 7'd108;
-        4'd11: factor = 7'd121;
-        default: factor = '0;
-      endcase
-    end else begin
-      case (index)
-        4'd0: factor = 7'd33;
-        4'd1: factor = 7'd44;
-        4'd2: factor = 7'd64;
-        default: factor = '0;
-      endcase
-    end
-    return factor;
-  endfunction
-
-  function automatic logic [FactorW-1:0] lower_factor(input logic recompute,
-                                                      input logic [IndexW-1:0] index);
-    logic [FactorW-1:0] factor;
-    factor = '0;
-    if (recompute) begin
-      case (index)
-        4'd0: factor = 7'd30;
-        4'd1: factor = 7'd27;
-        4'd2: factor = 7'd24;
-        4'd3: factor = 7'd21;
-        4'd4: factor = 7'd19;
-        4'd5: factor = 7'd17;
-        4'd6: factor = 7'd15;
-        4'd7: factor = 7'd13;
-        4'd8: factor = 7'd12;
-        4'd9: factor = 7'd11;
-        4'd10: factor = 7'd10;
-        4'd11: factor = 7'd8;
-        default: factor = '0;
-      endcase
-    end else begin
-      case (index)
-        4'd0: factor = 7'd31;
-        4'd1: factor = 7'd24;
-        4'd2: factor = 7'd16;
-        default: factor = '0;
-      endcase
-    end
-    return factor;
-  endfunction
+  // raise and lower factors in 32nds of the target
+  localparam logic [FactorW-1:0] RaiseFactor[TableLen] = '{7'd38, 7'd54, 7'd76, 7'd108};
+  localparam logic [FactorW-1:0] LowerFactor[TableLen] = '{7'd27, 7'd19, 7'd13, 7'd10};
 
   // effective target
   logic [TargetW-1:0] drain;
@@ -152,8 +92,8 @@ module gv_rc_pic
   end
 
   always_ff @(posedge clk) begin
-    raise_in <= raise_factor(scene_change, index);
-    lower_in <= lower_factor(scene_change, index);
+    raise_in <= RaiseFactor[index];
+    lower_in <= LowerFactor[index];
   end
 
   gv_rc_mul #(
@@ -179,8 +119,6 @@ module gv_rc_pic
   // walk position alongside the products
   logic [MulLatency-1:0] mul_valid;
   logic [MulLatency-1:0] mul_last;
-  logic [MulLatency-1:0] raise_used;
-  logic [MulLatency-1:0] lower_used;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
@@ -190,11 +128,6 @@ module gv_rc_pic
       mul_valid <= {mul_valid[MulLatency-2:0], factor_valid};
       mul_last  <= {mul_last[MulLatency-2:0], factor_last};
     end
-  end
-
-  always_ff @(posedge clk) begin
-    raise_used <= {raise_used[MulLatency-2:0], raise_in != '0};
-    lower_used <= {lower_used[MulLatency-2:0], lower_in != '0};
   end
 
   // compare with 32 times the previous size
@@ -217,8 +150,8 @@ module gv_rc_pic
   end
 
   always_ff @(posedge clk) begin
-    raise_hit <= raise_used[MulLatency-1] && (scaled >= ScaledW'(raise_product));
-    lower_hit <= lower_used[MulLatency-1] && (scaled < ScaledW'(lower_product));
+    raise_hit <= scaled >= ScaledW'(raise_product);
+    lower_hit <= scaled < ScaledW'(lower_product);
   end
 
   // count the entries that hold

@@ -20,6 +20,12 @@ package gv_rc_pkg;
   // signed QP arithmetic: a QP, a step of up to 12 and a row step of up to 7
   localparam int unsigned SQpW = QpW + 3;
 
+  // row table entries, the shift of a picture of the target size to 256 to 511
+  // units, and the least total of a usable table
+  localparam int unsigned ShareW = 12;
+  localparam int unsigned ShareShiftBase = 6;
+  localparam int unsigned ShareTotalMin = 32;
+
   // rows 0 and 1 take the picture QP, row r + 2 is set at the end of row r
   localparam int unsigned RowLead = 2;
   localparam int unsigned QpSlots = 4;

@@ -11,69 +11,57 @@ module gv_rc_row
     input  logic [    QpW-1:0] qp_min,
     input  logic [    QpW-1:0] qp_max,
     input  logic [  StepW-1:0] row_step,
-    input  logic [MbRowsW-1:0] mb_rows,
+    input  logic [ ShareW-1:0] share_total,
     input  logic [TargetW-1:0] target_eff,
     input  logic               in_valid,
     input  logic [   MbYW-1:0] in_row,
-    input  logic [MbRowsW-1:0] in_rows_done,
+    input  logic [ ShareW-1:0] in_share,
     input  logic [  BitsW-1:0] in_bits,
     output logic               out_valid,
     output logic [   MbYW-1:0] out_row,
     output logic [    QpW-1:0] out_qp
 );
 
-  localparam int unsigned CommittedW = BitsW + MbRowsW;
-  localparam int unsigned ShareW = TargetW + MbRowsW;
-  localparam int unsigned CompareW = CommittedW + 1;
-  localparam int unsigned ShareLowW = ShareW / 2;
-  localparam int unsigned ShareHighW = ShareW - ShareLowW;
-  localparam int unsigned FactorW = 7;
-  localparam int unsigned PartW = ShareHighW + FactorW;
+  localparam int unsigned CommittedW = BitsW + ShareW;
+  localparam int unsigned BudgetW = TargetW + ShareW;
+  localparam int unsigned CompareW = CommittedW + 3;
+  localparam int unsigned PieceW = BudgetW / 3;
+  localparam int unsigned FactorW = 6;
+  localparam int unsigned PartW = PieceW + FactorW;
   localparam int unsigned CompareLowW = CompareW / 2;
   localparam int unsigned MulLatency = 3;
   localparam int unsigned Lead = MulLatency + 3;
-  localparam int unsigned Factors = 10;
-  localparam int unsigned Raises = 7;
-  localparam int unsigned RaiseCountW = 3;
-  localparam int unsigned LowerCountW = 2;
-  localparam int unsigned OffsetW = 5;
+  localparam int unsigned Factors = 6;
+  localparam int unsigned Raises = 3;
+  localparam int unsigned CountW = 2;
+  localparam int unsigned OffsetW = 4;
 
-  // share factors in 16ths, the raise entries first
-  localparam logic [FactorW-1:0] Factor[Factors] = '{
-      7'd17,
-      7'd18,
-      7'd20,
-      7'd24,
-      7'd32,
-      7'd48,
-      7'd64,
-      7'd15,
-      7'd12,
-      7'd10
-  };
+  // budget factors in quarters, the raise entries first
+  localparam logic [FactorW-1:0] Factor[Factors] = '{6'd34, 6'd38, 6'd43, 6'd30, 6'd27, 6'd24};
 
-  // committed bits times the rows, and the target times the rows ended
+  // committed bits times the table total, and the target times the row's share
   logic [CommittedW-1:0] committed;
-  logic [    ShareW-1:0] share;
+  logic [   BudgetW-1:0] budget;
 
   gv_rc_mul #(
-      .AW(BitsW),
-      .BW(MbRowsW)
+      .AW     (BitsW),
+      .BW     (ShareW),
+      .StaticB(1'b1)
   ) u_committed_mul (
       .clk    (clk),
       .a      (in_bits),
-      .b      (mb_rows),
+      .b      (share_total),
       .product(committed)
   );
 
   gv_rc_mul #(
       .AW(TargetW),
-      .BW(MbRowsW)
-  ) u_share_mul (
+      .BW(ShareW)
+  ) u_budget_mul (
       .clk    (clk),
       .a      (target_eff),
-      .b      (in_rows_done),
-      .product(share)
+      .b      (in_share),
+      .product(budget)
   );
 
   logic [Lead-1:0] lead_valid;
@@ -94,11 +82,12 @@ module gv_rc_row
     end
   end
 
-  // multiples of the share against twice the committed bits, each wide add
-  // and compare split in two register stages to keep the carry chains short
+  // multiples of the budget against four times the committed bits, each wide
+  // add and compare split in two register stages to keep the carry chains short
   logic [CompareW-1:0] committed_part;
-  logic [CompareW-1:0] committed_x2;
+  logic [CompareW-1:0] committed_x4;
   logic [   PartW-1:0] part_low       [Factors];
+  logic [   PartW-1:0] part_middle    [Factors];
   logic [   PartW-1:0] part_high      [Factors];
   logic [CompareW-1:0] multiple       [Factors];
   logic [ Factors-1:0] low_ge;
@@ -107,18 +96,21 @@ module gv_rc_row
   logic [ Factors-1:0] at_least;
 
   always_ff @(posedge clk) begin
-    committed_part <= CompareW'(committed) << 1;
-    committed_x2   <= committed_part;
+    committed_part <= CompareW'(committed) << 2;
+    committed_x4   <= committed_part;
     for (int index = 0; index < Factors; index++) begin
-      part_low[index] <= PartW'(share[ShareLowW-1:0]) * PartW'(Factor[index]);
-      part_high[index] <= PartW'(share[ShareW-1:ShareLowW]) * PartW'(Factor[index]);
-      multiple[index][ShareLowW-1:0] <= part_low[index][ShareLowW-1:0];
-      multiple[index][CompareW-1:ShareLowW] <=
-          (CompareW - ShareLowW)'(part_low[index][PartW-1:ShareLowW]) +
-          (CompareW - ShareLowW)'(part_high[index]);
-      low_ge[index] <= committed_x2[CompareLowW-1:0] >= multiple[index][CompareLowW-1:0];
-      high_gt[index] <= committed_x2[CompareW-1:CompareLowW] > multiple[index][CompareW-1:CompareLowW];
-      high_eq[index] <= committed_x2[CompareW-1:CompareLowW] == multiple[index][CompareW-1:CompareLowW];
+      part_low[index] <= PartW'(budget[PieceW-1:0]) * PartW'(Factor[index]);
+      part_middle[index] <= PartW'(budget[2*PieceW-1:PieceW]) * PartW'(Factor[index]);
+      part_high[index] <= PartW'(budget[BudgetW-1:2*PieceW]) * PartW'(Factor[index]);
+      // the low and high parts do not overlap, so only the middle one is added
+      multiple[index][PieceW-1:0] <= part_low[index][PieceW-1:0];
+      multiple[index][CompareW-1:PieceW] <=
+          ((CompareW - PieceW)'(part_high[index]) << PieceW |
+           (CompareW - PieceW)'(part_low[index][PartW-1:PieceW])) +
+          (CompareW - PieceW)'(part_middle[index]);
+      low_ge[index] <= committed_x4[CompareLowW-1:0] >= multiple[index][CompareLowW-1:0];
+      high_gt[index] <= committed_x4[CompareW-1:CompareLowW] > multiple[index][CompareW-1:CompareLowW];
+      high_eq[index] <= committed_x4[CompareW-1:CompareLowW] == multiple[index][CompareW-1:CompareLowW];
     end
   end
 
@@ -137,17 +129,17 @@ module gv_rc_row
     end
   end
 
-  logic [RaiseCountW-1:0] raise_sum;
-  logic [LowerCountW-1:0] lower_sum;
+  logic [CountW-1:0] raise_sum;
+  logic [CountW-1:0] lower_sum;
 
   always_comb begin
     raise_sum = '0;
     for (int index = 0; index < Raises; index++) begin
-      raise_sum = raise_sum + RaiseCountW'(at_least[index]);
+      raise_sum = raise_sum + CountW'(at_least[index]);
     end
     lower_sum = '0;
     for (int index = Raises; index < Factors; index++) begin
-      lower_sum = lower_sum + LowerCountW'(!at_least[index]);
+      lower_sum = lower_sum + CountW'(!at_least[index]);
     end
   end
 

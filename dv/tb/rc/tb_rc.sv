@@ -16,12 +16,12 @@ module tb_rc;
   localparam int unsigned InitResetCycles = 5;
   localparam int unsigned MaxResetCycles = 4;
   localparam int unsigned MaxSetupGap = 4;
-  localparam int unsigned NormalFactors = 6;
-  localparam int unsigned SweepPictures = 60;
+  localparam int unsigned StepFactors = 8;
+  localparam int unsigned SweepPictures = 2 * StepFactors;
 
   // latencies of the unit document, counted from the cycle of the event
-  localparam int unsigned QpReadyCycles = 22;
-  localparam int unsigned RowReadyCycles = 12;
+  localparam int unsigned QpReadyCycles = 14;
+  localparam int unsigned RowReadyCycles = 13;
   localparam int unsigned StateCycles = 10;
   localparam int unsigned NoneCycles = 2;
   localparam int unsigned MaxOverWait = 40;
@@ -141,6 +141,7 @@ module tb_rc;
 
   // coverage of the rules
   int unsigned rc_pictures = 0;
+  int unsigned shaped_pictures = 0;
   int unsigned skip_pictures = 0;
   int unsigned idr_pictures = 0;
   int unsigned early_pictures = 0;
@@ -171,80 +172,14 @@ module tb_rc;
     return longint'(cfg.rc_target) - drain;
   endfunction
 
-  function automatic int unsigned table_factor(input logic recompute);
-    int unsigned factors[$];
-    if (recompute) begin
-      factors = '{
-          34,
-          38,
-          43,
-          48,
-          54,
-          60,
-          68,
-          76,
-          85,
-          96,
-          108,
-          121,
-          30,
-          27,
-          24,
-          21,
-          19,
-          17,
-          15,
-          13,
-          12,
-          11,
-          10,
-          8
-      };
-    end else begin
-      factors = '{33, 44, 64, 31, 24, 16};
-    end
-    return factors[$urandom%factors.size()];
-  endfunction
-
-  // every factor of both picture QP tables, normal first
-  function automatic int unsigned sweep_factor(input int unsigned index);
-    int unsigned factors[$] = '{
-        33,
-        44,
-        64,
-        31,
-        24,
-        16,
-        34,
-        38,
-        43,
-        48,
-        54,
-        60,
-        68,
-        76,
-        85,
-        96,
-        108,
-        121,
-        30,
-        27,
-        24,
-        21,
-        19,
-        17,
-        15,
-        13,
-        12,
-        11,
-        10,
-        8
-    };
+  // factors of the picture step, raise entries first
+  function automatic int unsigned step_factor(input int unsigned index);
+    int unsigned factors[StepFactors] = '{38, 54, 76, 108, 27, 19, 13, 10};
     return factors[index];
   endfunction
 
   function automatic int unsigned row_factor();
-    int unsigned factors[$] = '{10, 12, 15, 17, 18, 20, 24, 32, 48, 64};
+    int unsigned factors[$] = '{24, 27, 30, 34, 38, 43};
     return factors[$urandom%factors.size()];
   endfunction
 
@@ -296,8 +231,9 @@ module tb_rc;
         requests, request_waits, repeats, early_requests, foreign_events);
     $display("tb_rc: %0d values aimed at a boundary, %0d reports without state, %0d cycles held",
              aimed, none_reports, held_reports);
+    $display("tb_rc: %0d pictures with row shares from the table", shaped_pictures);
     if (rc_pictures == 0 || skip_pictures == 0 || early_pictures == 0 || scene_reports == 0 ||
-        row_changes == 0 || none_reports == 0 || held_reports == 0) begin
+        row_changes == 0 || none_reports == 0 || held_reports == 0 || shaped_pictures == 0) begin
       report("a rule was never exercised");
     end
     if (errors == 0) begin
@@ -399,9 +335,8 @@ module tb_rc;
       context_state[stream].pics_since_idr = 16'(pick(1, 1000));
       context_state[stream].prev_qp = QpW'(pick(12, 39));
       context_state[stream].bucket_level = chance(50) ? '0 : $urandom;
-      context_state[stream].scene_change = pictures_started >= 2 * NormalFactors;
       context_state[stream].prev_bytes = 32'
-          ((longint'(sweep_factor(pictures_started / 2)) *
+          ((longint'(step_factor(pictures_started / 2)) *
             target_of(stream_cfg[stream], context_state[stream]) + 31) / 32 - pictures_started % 2);
     end
 
@@ -417,8 +352,8 @@ module tb_rc;
     // previous size next to a step of the picture QP table
     if (pictures_started >= SweepPictures && chance(30)) begin
       context_state[stream].prev_bytes = 32'(boundary(
-          table_factor(
-              context_state[stream].scene_change
+          step_factor(
+              $urandom % StepFactors
           ),
           target_of(
               stream_cfg[stream], context_state[stream]
@@ -497,6 +432,7 @@ module tb_rc;
                picture.mb_cols, picture.mb_rows, picture_end.name(), model_qp);
     end
     if (cfg.rc_enable) rc_pictures++;
+    if (gv_rc_ref_shaped() != 0) shaped_pictures++;
     if (picture.pic_type == PIC_P_SKIP) skip_pictures++;
     if (picture.pic_type == PIC_IDR) idr_pictures++;
     if (picture_end == END_EARLY || picture_end == END_AT_ONCE) early_pictures++;
@@ -555,6 +491,7 @@ module tb_rc;
       stale_picture = 1'b0;
       picture_seen  = 1'b0;
       foreach (context_state[s]) context_state[s] = random_state();
+      gv_rc_ref_reset();
       return;
     end
 
@@ -809,7 +746,8 @@ module tb_rc;
     state = context_state[picture.stream];
     cfg   = picture.cfg;
     if (!acct_if.pic_end) begin
-      wanted = boundary(row_factor(), target_of(cfg, state) * (next_y + 1), 2 * picture.mb_rows);
+      wanted = boundary(row_factor(), target_of(cfg, state) * gv_rc_ref_share(next_y),
+                        4 * gv_rc_ref_share_total());
       if (wanted >= bits_sent && wanted - bits_sent <= MaxEventBits) begin
         acct_if.bits = 19'(wanted - bits_sent);
         aimed++;

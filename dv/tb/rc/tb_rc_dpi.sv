@@ -1,5 +1,6 @@
 package tb_rc_dpi;
 
+  import "DPI-C" function void gv_rc_ref_reset();
   import "DPI-C" function void gv_rc_ref_config(
     input int rc_enable,
     input int target,
@@ -38,6 +39,9 @@ package tb_rc_dpi;
   );
   import "DPI-C" function int gv_rc_ref_row_qp(input int row);
   import "DPI-C" function int gv_rc_ref_rows_final();
+  import "DPI-C" function int gv_rc_ref_share(input int row);
+  import "DPI-C" function int gv_rc_ref_share_total();
+  import "DPI-C" function int gv_rc_ref_shaped();
   import "DPI-C" function int gv_rc_ref_result(input int field);
 
   // fields of gv_rc_ref_result

@@ -1,0 +1,288 @@
+module gv_rc_table
+  import gv_pkg::*;
+  import gv_rc_pkg::*;
+(
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  setup,
+    input  stream_e               setup_stream,
+    input  logic    [MbRowsW-1:0] setup_rows,
+    input  logic    [TargetW-1:0] setup_target,
+    input  logic                  setup_writes,
+    input  logic                  setup_usable,
+    output logic    [ ShareW-1:0] share_total,
+    input  logic                  read,
+    input  logic    [   MbYW-1:0] read_row,
+    output logic    [ ShareW-1:0] share,
+    input  logic                  row_valid,
+    input  logic    [   MbYW-1:0] row_index,
+    input  logic    [  BitsW-1:0] row_bits,
+    input  logic    [    QpW-1:0] row_qp,
+    input  logic    [    QpW-1:0] pic_qp,
+    input  logic                  complete
+);
+
+  localparam int unsigned EntryMax = (1 << ShareW) - 1;
+  localparam int unsigned TableAddrW = MbYW + 1;
+  localparam int unsigned WeightW = 5;
+  localparam int unsigned WeightedW = BitsW + WeightW;
+  localparam int unsigned SumW = 40;
+  localparam int unsigned YLowW = 20;
+  localparam int unsigned YHighW = SumW - YLowW;
+  localparam int unsigned MulLatency = 3;
+  localparam int unsigned ShiftW = 5;
+  localparam int unsigned LenW = $clog2(TargetW + 1);
+
+  // valid flag, row count and total of each stream's table
+  logic    [NumStreams-1:0] table_valid;
+  logic    [   MbRowsW-1:0] table_rows  [NumStreams];
+  logic    [    ShareW-1:0] table_total [NumStreams];
+
+  // picture
+  stream_e                  stream;
+  logic    [   MbRowsW-1:0] rows;
+  logic                     writes;
+  logic    [    ShiftW-1:0] shift;
+  logic    [      LenW-1:0] target_len;
+  logic                     shaped;
+
+  always_comb begin
+    target_len = '0;
+    for (int bit_index = 0; bit_index < TargetW; bit_index++) begin
+      if (setup_target[bit_index]) begin
+        target_len = LenW'(bit_index + 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      stream <= setup_stream;
+      rows <= setup_rows;
+      writes <= setup_writes;
+      shift <= (target_len > LenW'(ShareShiftBase)) ? ShiftW'(target_len - LenW'(ShareShiftBase)) :
+          '0;
+      shaped <= setup_usable && table_valid[setup_stream] &&
+          (table_rows[setup_stream] == setup_rows) &&
+          (table_total[setup_stream] >= ShareW'(ShareTotalMin));
+      if (setup_usable && table_valid[setup_stream] && (table_rows[setup_stream] == setup_rows) &&
+          (table_total[setup_stream] >= ShareW'(ShareTotalMin))) begin
+        share_total <= table_total[setup_stream];
+      end else begin
+        share_total <= ShareW'(setup_rows);
+      end
+    end
+  end
+
+  // entries, read at the row end before the picture's own entry is written
+  logic                  write_valid;
+  logic [TableAddrW-1:0] write_addr;
+  logic [    ShareW-1:0] write_data;
+  logic [    ShareW-1:0] read_data;
+  logic                  read_q;
+  logic [      MbYW-1:0] read_row_q;
+
+  gv_ram_1r1w #(
+      .Width(ShareW),
+      .Depth(NumStreams * MaxMbRows)
+  ) u_ram (
+      .clk  (clk),
+      .we   (write_valid),
+      .waddr(write_addr),
+      .wdata(write_data),
+      .re   (read),
+      .raddr({stream, read_row}),
+      .rdata(read_data)
+  );
+
+  // the rows so far stand in for the table when it is not used
+  always_ff @(posedge clk) begin
+    read_q <= read;
+    read_row_q <= read_row;
+    if (read_q) begin
+      share <= shaped ? read_data : ShareW'(read_row_q) + 1'b1;
+    end
+  end
+
+  // bits of the row and the weight of its offset from the picture QP
+  logic                      weigh_valid;
+  logic                      weigh_last;
+  logic        [   MbYW-1:0] weigh_row;
+  logic        [  BitsW-1:0] weigh_bits;
+  logic        [WeightW-1:0] weigh_weight;
+  logic signed [      QpW:0] offset;
+  logic        [WeightW-1:0] weight;
+
+  assign offset = $signed({1'b0, row_qp}) - $signed({1'b0, pic_qp});
+
+  always_comb begin
+    case (offset)
+      -(QpW + 1)'(3): weight = WeightW'(11);
+      -(QpW + 1)'(2): weight = WeightW'(13);
+      -(QpW + 1)'(1): weight = WeightW'(14);
+      (QpW + 1)'(1): weight = WeightW'(18);
+      (QpW + 1)'(2): weight = WeightW'(20);
+      (QpW + 1)'(3): weight = WeightW'(23);
+      default: weight = WeightW'(16);
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || setup) begin
+      weigh_valid <= 1'b0;
+    end else begin
+      weigh_valid <= row_valid && writes;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_valid) begin
+      weigh_row <= row_index;
+      weigh_last <= (MbRowsW'(row_index) + 1'b1) == rows;
+      weigh_bits <= row_bits;
+      weigh_weight <= weight;
+    end
+  end
+
+  // the low four bits of the product fall below the weight's 16ths
+  // verilator lint_off UNUSEDSIGNAL
+  logic [WeightedW-1:0] weighted;
+  // verilator lint_on UNUSEDSIGNAL
+
+  gv_rc_mul #(
+      .AW(BitsW),
+      .BW(WeightW)
+  ) u_weight_mul (
+      .clk    (clk),
+      .a      (weigh_bits),
+      .b      (weigh_weight),
+      .product(weighted)
+  );
+
+  logic [MulLatency-1:0] mul_valid;
+  logic [MulLatency-1:0] mul_last;
+  logic [      MbYW-1:0] mul_row   [MulLatency];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || setup) begin
+      mul_valid <= '0;
+    end else begin
+      mul_valid <= {mul_valid[MulLatency-2:0], weigh_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    mul_last   <= {mul_last[MulLatency-2:0], weigh_last};
+    mul_row[0] <= weigh_row;
+    for (int stage = 1; stage < MulLatency; stage++) begin
+      mul_row[stage] <= mul_row[stage-1];
+    end
+  end
+
+  // weighted sum of the rows so far, with a pending carry between its halves
+  logic [    YLowW-1:0] sum_low;
+  logic                 sum_carry;
+  logic [   YHighW-1:0] sum_high;
+  logic [WeightedW-5:0] addend;
+
+  assign addend = weighted[WeightedW-1:4];
+
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      sum_low   <= '0;
+      sum_carry <= 1'b0;
+      sum_high  <= '0;
+    end else if (mul_valid[MulLatency-1]) begin
+      {sum_carry, sum_low} <= (YLowW + 1)'(sum_low) + (YLowW + 1)'(addend[YLowW-1:0]);
+      sum_high <= sum_high + YHighW'(sum_carry) + YHighW'(addend[WeightedW-5:YLowW]);
+    end
+  end
+
+  // entry: the sum scaled down and saturated
+  logic            sum_valid;
+  logic            sum_last;
+  logic [MbYW-1:0] sum_row;
+  logic            scale_valid;
+  logic            scale_last;
+  logic [MbYW-1:0] scale_row;
+  logic [SumW-1:0] scaled;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || setup) begin
+      sum_valid   <= 1'b0;
+      scale_valid <= 1'b0;
+    end else begin
+      sum_valid   <= mul_valid[MulLatency-1];
+      scale_valid <= sum_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sum_last <= mul_last[MulLatency-1];
+    sum_row <= mul_row[MulLatency-1];
+    scale_last <= sum_last;
+    scale_row <= sum_row;
+    scaled <= {sum_high + YHighW'(sum_carry), sum_low} >> shift;
+  end
+
+  logic              last_done;
+  logic [ShareW-1:0] last_entry;
+  logic              ended;
+  logic [ShareW-1:0] entry;
+
+  assign entry = (scaled > SumW'(EntryMax)) ? ShareW'(EntryMax) : ShareW'(scaled);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || setup) begin
+      write_valid <= 1'b0;
+    end else begin
+      write_valid <= scale_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scale_valid) begin
+      write_addr <= {stream, scale_row};
+      write_data <= entry;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_valid <= '0;
+      last_done <= 1'b0;
+      ended <= 1'b0;
+    end else if (setup) begin
+      last_done <= 1'b0;
+      ended <= 1'b0;
+    end else begin
+      // the first row end of a picture that writes the table clears it
+      if (row_valid && writes && row_index == '0) begin
+        table_valid[stream] <= 1'b0;
+      end
+      // the last entry and the picture end may come in either order
+      if (scale_valid && scale_last) begin
+        if (ended || (complete && writes)) begin
+          table_valid[stream] <= 1'b1;
+          table_rows[stream] <= rows;
+          table_total[stream] <= entry;
+          ended <= 1'b0;
+        end else begin
+          last_done  <= 1'b1;
+          last_entry <= entry;
+        end
+      end else if (complete && writes) begin
+        if (last_done) begin
+          table_valid[stream] <= 1'b1;
+          table_rows[stream] <= rows;
+          table_total[stream] <= last_entry;
+          last_done <= 1'b0;
+        end else begin
+          ended <= 1'b1;
+        end
+      end
+    end
+  end
+
+
+endmodule
