@@ -19,6 +19,5 @@ bind gv_rc gv_rc_chk u_rc_chk (
     .state_stream(state_stream),
     .state_none(state_none),
     .state_out(state_out),
-    .table_busy  (u_table.weigh_valid || (|u_table.mul_valid) || u_table.sum_valid ||
-                  u_table.scale_valid || u_table.ended)
+    .table_busy((|u_table.mul_valid) || u_table.sum_valid || u_table.scale_valid || u_table.ended)
 );

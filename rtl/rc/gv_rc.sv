@@ -231,7 +231,7 @@ module gv_rc
   logic                 row_restart;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || pic_fire) begin
+    if (!rst_n || pic_start) begin
       row_low <= '0;
       row_carry <= 1'b0;
       row_high <= '0;
@@ -331,7 +331,7 @@ module gv_rc
   assign commit_own = active && analysed && counted_valid && counted_stream == stream;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || pic_fire) begin
+    if (!rst_n || pic_start) begin
       sad_low   <= '0;
       sad_carry <= 1'b0;
       sad_high  <= '0;

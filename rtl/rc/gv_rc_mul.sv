@@ -1,8 +1,8 @@
 module gv_rc_mul #(
-    parameter  int unsigned AW      = 24,
-    parameter  int unsigned BW      = 8,
-    parameter  bit          StaticB = 1'b0,
-    localparam int unsigned PW      = AW + BW
+    parameter  int unsigned AW         = 24,
+    parameter  int unsigned BW         = 8,
+    parameter  bit          InputStage = 1'b0,
+    localparam int unsigned PW         = AW + BW
 ) (
     input  logic          clk,
     input  logic [AW-1:0] a,
@@ -21,24 +21,24 @@ module gv_rc_mul #(
   typedef logic [PW-1:0] word_t;
 
   logic [ADigits*ADigitW-1:0] a_digits;
+  logic [BDigits*BDigitW-1:0] b_digits [ADigits];
 
-  assign a_digits = (ADigits * ADigitW)'(a);
-
-  // A b that holds still for many cycles is copied once for each digit of a,
-  // each copy one cycle after the one before so that synthesis keeps them
-  // apart, which cuts the fan-out of b. It must then be stable ADigits cycles
-  // before a is applied.
-  logic [BDigits*BDigitW-1:0] b_digits[ADigits];
-
-  if (StaticB) begin : g_static_b
+  // The input stage registers a, and b once for each digit of a, because b
+  // otherwise drives every digit product. The copies are equal, and keep
+  // stops synthesis from joining them into one.
+  if (InputStage) begin : g_input_stage
     always_ff @(posedge clk) begin
-      b_digits[0] <= (BDigits * BDigitW)'(b);
-      for (int i = 1; i < ADigits; i++) begin
-        b_digits[i] <= b_digits[i-1];
+      a_digits <= (ADigits * ADigitW)'(a);
+    end
+    for (genvar i = 0; i < ADigits; i++) begin : g_copy
+      (* keep *)
+      always_ff @(posedge clk) begin
+        b_digits[i] <= (BDigits * BDigitW)'(b);
       end
     end
-  end else begin : g_b
+  end else begin : g_direct
     always_comb begin
+      a_digits = (ADigits * ADigitW)'(a);
       for (int i = 0; i < ADigits; i++) begin
         b_digits[i] = (BDigits * BDigitW)'(b);
       end
@@ -133,10 +133,25 @@ module gv_rc_mul #(
     high_carry_q <= merge_carry[PW-1:LowW];
   end
 
-  // stage 3: high half
+  // stage 3: high half, its upper part formed for both carries from its lower part
+  localparam int unsigned HighLowW = HighW / 2;
+  localparam int unsigned HighTopW = HighW - HighLowW;
+
+  logic [  HighLowW:0] high_low;
+  logic [HighTopW-1:0] high_top;
+  logic [HighTopW-1:0] high_top_carry;
+
+  always_comb begin
+    high_low = (HighLowW + 1)'(high_sum_q[HighLowW-1:0]) +
+        (HighLowW + 1)'(high_carry_q[HighLowW-1:0]) + (HighLowW + 1)'(low_carry_q);
+    high_top = high_sum_q[HighW-1:HighLowW] + high_carry_q[HighW-1:HighLowW];
+    high_top_carry = high_sum_q[HighW-1:HighLowW] + high_carry_q[HighW-1:HighLowW] + 1'b1;
+  end
+
   always_ff @(posedge clk) begin
-    product[LowW-1:0]  <= low_q;
-    product[PW-1:LowW] <= high_sum_q + high_carry_q + HighW'(low_carry_q);
+    product[LowW-1:0] <= low_q;
+    product[LowW+HighLowW-1:LowW] <= high_low[HighLowW-1:0];
+    product[PW-1:LowW+HighLowW] <= high_low[HighLowW] ? high_top_carry : high_top;
   end
 
 endmodule

@@ -28,9 +28,12 @@ module gv_rc_row
   localparam int unsigned PieceW = BudgetW / 3;
   localparam int unsigned FactorW = 6;
   localparam int unsigned PartW = PieceW + FactorW;
+  localparam int unsigned GapW = PieceW - FactorW;
+  localparam int unsigned MiddleW = 2 * PieceW + FactorW;
+  localparam int unsigned TopW = PartW - FactorW;
   localparam int unsigned CompareLowW = CompareW / 2;
-  localparam int unsigned MulLatency = 3;
-  localparam int unsigned Lead = MulLatency + 3;
+  localparam int unsigned MulLatency = 4;
+  localparam int unsigned Lead = MulLatency + 4;
   localparam int unsigned Factors = 6;
   localparam int unsigned Raises = 3;
   localparam int unsigned CountW = 2;
@@ -44,9 +47,9 @@ module gv_rc_row
   logic [   BudgetW-1:0] budget;
 
   gv_rc_mul #(
-      .AW     (BitsW),
-      .BW     (ShareW),
-      .StaticB(1'b1)
+      .AW        (BitsW),
+      .BW        (ShareW),
+      .InputStage(1'b1)
   ) u_committed_mul (
       .clk    (clk),
       .a      (in_bits),
@@ -55,8 +58,9 @@ module gv_rc_row
   );
 
   gv_rc_mul #(
-      .AW(TargetW),
-      .BW(ShareW)
+      .AW        (TargetW),
+      .BW        (ShareW),
+      .InputStage(1'b1)
   ) u_budget_mul (
       .clk    (clk),
       .a      (target_eff),
@@ -82,35 +86,56 @@ module gv_rc_row
     end
   end
 
-  // multiples of the budget against four times the committed bits, each wide
-  // add and compare split in two register stages to keep the carry chains short
-  logic [CompareW-1:0] committed_part;
-  logic [CompareW-1:0] committed_x4;
-  logic [   PartW-1:0] part_low       [Factors];
-  logic [   PartW-1:0] part_middle    [Factors];
-  logic [   PartW-1:0] part_high      [Factors];
-  logic [CompareW-1:0] multiple       [Factors];
+  // Multiples of the budget against four times the committed bits. Each
+  // factor takes its own copy of the budget, the budget is multiplied in three
+  // pieces, and the pieces are added over two stages before the split compare.
+  logic [CompareW-1:0] committed_x4  [      3];
+  logic [ BudgetW-1:0] budget_copy   [Factors];
+  logic [   PartW-1:0] part_low      [Factors];
+  logic [   PartW-1:0] part_middle   [Factors];
+  logic [   PartW-1:0] part_high     [Factors];
+  logic [ MiddleW-1:0] multiple_low  [Factors];
+  logic                multiple_carry[Factors];
+  logic [    TopW-1:0] multiple_top  [Factors];
+  logic [CompareW-1:0] multiple      [Factors];
   logic [ Factors-1:0] low_ge;
   logic [ Factors-1:0] high_gt;
   logic [ Factors-1:0] high_eq;
   logic [ Factors-1:0] at_least;
 
-  always_ff @(posedge clk) begin
-    committed_part <= CompareW'(committed) << 2;
-    committed_x4   <= committed_part;
+  for (genvar index = 0; index < Factors; index++) begin : g_copy
+    (* keep *)
+    always_ff @(posedge clk) begin
+      budget_copy[index] <= budget;
+    end
+  end
+
+  always_comb begin
     for (int index = 0; index < Factors; index++) begin
-      part_low[index] <= PartW'(budget[PieceW-1:0]) * PartW'(Factor[index]);
-      part_middle[index] <= PartW'(budget[2*PieceW-1:PieceW]) * PartW'(Factor[index]);
-      part_high[index] <= PartW'(budget[BudgetW-1:2*PieceW]) * PartW'(Factor[index]);
+      multiple[index] = {
+        (CompareW - MiddleW)'(multiple_top[index] + TopW'(multiple_carry[index])),
+        multiple_low[index]
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    committed_x4[0] <= CompareW'(committed) << 2;
+    committed_x4[1] <= committed_x4[0];
+    committed_x4[2] <= committed_x4[1];
+    for (int index = 0; index < Factors; index++) begin
+      part_low[index] <= PartW'(budget_copy[index][PieceW-1:0]) * PartW'(Factor[index]);
+      part_middle[index] <= PartW'(budget_copy[index][2*PieceW-1:PieceW]) * PartW'(Factor[index]);
+      part_high[index] <= PartW'(budget_copy[index][BudgetW-1:2*PieceW]) * PartW'(Factor[index]);
       // the low and high parts do not overlap, so only the middle one is added
-      multiple[index][PieceW-1:0] <= part_low[index][PieceW-1:0];
-      multiple[index][CompareW-1:PieceW] <=
-          ((CompareW - PieceW)'(part_high[index]) << PieceW |
-           (CompareW - PieceW)'(part_low[index][PartW-1:PieceW])) +
-          (CompareW - PieceW)'(part_middle[index]);
-      low_ge[index] <= committed_x4[CompareLowW-1:0] >= multiple[index][CompareLowW-1:0];
-      high_gt[index] <= committed_x4[CompareW-1:CompareLowW] > multiple[index][CompareW-1:CompareLowW];
-      high_eq[index] <= committed_x4[CompareW-1:CompareLowW] == multiple[index][CompareW-1:CompareLowW];
+      multiple_low[index][PieceW-1:0] <= part_low[index][PieceW-1:0];
+      {multiple_carry[index], multiple_low[index][MiddleW-1:PieceW]} <=
+          (PartW + 1)'({part_high[index][FactorW-1:0], GapW'(0), part_low[index][PartW-1:PieceW]}) +
+          (PartW + 1)'(part_middle[index]);
+      multiple_top[index] <= part_high[index][PartW-1:FactorW];
+      low_ge[index] <= committed_x4[2][CompareLowW-1:0] >= multiple[index][CompareLowW-1:0];
+      high_gt[index] <= committed_x4[2][CompareW-1:CompareLowW] > multiple[index][CompareW-1:CompareLowW];
+      high_eq[index] <= committed_x4[2][CompareW-1:CompareLowW] == multiple[index][CompareW-1:CompareLowW];
     end
   end
 

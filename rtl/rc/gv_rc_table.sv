@@ -29,7 +29,7 @@ module gv_rc_table
   localparam int unsigned SumW = 40;
   localparam int unsigned YLowW = 20;
   localparam int unsigned YHighW = SumW - YLowW;
-  localparam int unsigned MulLatency = 3;
+  localparam int unsigned MulLatency = 4;
   localparam int unsigned ShiftW = 5;
   localparam int unsigned LenW = $clog2(TargetW + 1);
 
@@ -52,6 +52,18 @@ module gv_rc_table
       if (setup_target[bit_index]) begin
         target_len = LenW'(bit_index + 1);
       end
+    end
+  end
+
+  // The pipelines and flags are cleared one cycle after the setup, which
+  // arrives late at the port. No row of the new picture ends that soon.
+  logic setup_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      setup_q <= 1'b0;
+    end else begin
+      setup_q <= setup;
     end
   end
 
@@ -105,11 +117,6 @@ module gv_rc_table
   end
 
   // bits of the row and the weight of its offset from the picture QP
-  logic                      weigh_valid;
-  logic                      weigh_last;
-  logic        [   MbYW-1:0] weigh_row;
-  logic        [  BitsW-1:0] weigh_bits;
-  logic        [WeightW-1:0] weigh_weight;
   logic signed [      QpW:0] offset;
   logic        [WeightW-1:0] weight;
 
@@ -127,35 +134,20 @@ module gv_rc_table
     endcase
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || setup) begin
-      weigh_valid <= 1'b0;
-    end else begin
-      weigh_valid <= row_valid && writes;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (row_valid) begin
-      weigh_row <= row_index;
-      weigh_last <= (MbRowsW'(row_index) + 1'b1) == rows;
-      weigh_bits <= row_bits;
-      weigh_weight <= weight;
-    end
-  end
-
-  // the low four bits of the product fall below the weight's 16ths
+  // The multiplier registers the row's bits and weight at its input. The low
+  // four bits of the product fall below the weight's 16ths.
   // verilator lint_off UNUSEDSIGNAL
   logic [WeightedW-1:0] weighted;
   // verilator lint_on UNUSEDSIGNAL
 
   gv_rc_mul #(
-      .AW(BitsW),
-      .BW(WeightW)
+      .AW        (BitsW),
+      .BW        (WeightW),
+      .InputStage(1'b1)
   ) u_weight_mul (
       .clk    (clk),
-      .a      (weigh_bits),
-      .b      (weigh_weight),
+      .a      (row_bits),
+      .b      (weight),
       .product(weighted)
   );
 
@@ -164,16 +156,16 @@ module gv_rc_table
   logic [      MbYW-1:0] mul_row   [MulLatency];
 
   always_ff @(posedge clk) begin
-    if (!rst_n || setup) begin
+    if (!rst_n || setup_q) begin
       mul_valid <= '0;
     end else begin
-      mul_valid <= {mul_valid[MulLatency-2:0], weigh_valid};
+      mul_valid <= {mul_valid[MulLatency-2:0], row_valid && writes};
     end
   end
 
   always_ff @(posedge clk) begin
-    mul_last   <= {mul_last[MulLatency-2:0], weigh_last};
-    mul_row[0] <= weigh_row;
+    mul_last   <= {mul_last[MulLatency-2:0], (MbRowsW'(row_index) + 1'b1) == rows};
+    mul_row[0] <= row_index;
     for (int stage = 1; stage < MulLatency; stage++) begin
       mul_row[stage] <= mul_row[stage-1];
     end
@@ -188,7 +180,7 @@ module gv_rc_table
   assign addend = weighted[WeightedW-1:4];
 
   always_ff @(posedge clk) begin
-    if (setup) begin
+    if (setup_q) begin
       sum_low   <= '0;
       sum_carry <= 1'b0;
       sum_high  <= '0;
@@ -208,7 +200,7 @@ module gv_rc_table
   logic [SumW-1:0] scaled;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || setup) begin
+    if (!rst_n || setup_q) begin
       sum_valid   <= 1'b0;
       scale_valid <= 1'b0;
     end else begin
@@ -233,7 +225,7 @@ module gv_rc_table
   assign entry = (scaled > SumW'(EntryMax)) ? ShareW'(EntryMax) : ShareW'(scaled);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || setup) begin
+    if (!rst_n || setup_q) begin
       write_valid <= 1'b0;
     end else begin
       write_valid <= scale_valid;
@@ -248,41 +240,43 @@ module gv_rc_table
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      table_valid <= '0;
+    if (!rst_n || setup_q) begin
       last_done <= 1'b0;
       ended <= 1'b0;
-    end else if (setup) begin
-      last_done <= 1'b0;
+    end else if (scale_valid && scale_last) begin
+      last_done <= !(ended || (complete && writes));
+      last_entry <= entry;
       ended <= 1'b0;
-    end else begin
-      // the first row end of a picture that writes the table clears it
-      if (row_valid && writes && row_index == '0) begin
-        table_valid[stream] <= 1'b0;
-      end
-      // the last entry and the picture end may come in either order
-      if (scale_valid && scale_last) begin
-        if (ended || (complete && writes)) begin
-          table_valid[stream] <= 1'b1;
-          table_rows[stream] <= rows;
-          table_total[stream] <= entry;
-          ended <= 1'b0;
-        end else begin
-          last_done  <= 1'b1;
-          last_entry <= entry;
-        end
-      end else if (complete && writes) begin
-        if (last_done) begin
-          table_valid[stream] <= 1'b1;
-          table_rows[stream] <= rows;
-          table_total[stream] <= last_entry;
-          last_done <= 1'b0;
-        end else begin
-          ended <= 1'b1;
-        end
-      end
+    end else if (complete && writes) begin
+      last_done <= 1'b0;
+      ended <= !last_done;
     end
   end
 
+  // the last entry and the picture end may come in either order
+  logic              finish;
+  logic [ShareW-1:0] finish_total;
+
+  assign finish = (scale_valid && scale_last && (ended || (complete && writes))) ||
+      (!(scale_valid && scale_last) && complete && writes && last_done);
+  assign finish_total = (scale_valid && scale_last) ? entry : last_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_valid <= '0;
+    end else if (finish) begin
+      table_valid[stream] <= 1'b1;
+    end else if (row_valid && writes && row_index == '0) begin
+      // the first row end of a picture that writes the table clears it
+      table_valid[stream] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (finish) begin
+      table_rows[stream]  <= rows;
+      table_total[stream] <= finish_total;
+    end
+  end
 
 endmodule

@@ -21,7 +21,7 @@ module tb_rc;
 
   // latencies of the unit document, counted from the cycle of the event
   localparam int unsigned QpReadyCycles = 14;
-  localparam int unsigned RowReadyCycles = 13;
+  localparam int unsigned RowReadyCycles = 15;
   localparam int unsigned StateCycles = 10;
   localparam int unsigned NoneCycles = 2;
   localparam int unsigned MaxOverWait = 40;
