@@ -369,36 +369,56 @@ port.
    * - Result
      - Available
    * - QP of rows 0 and 1
-     - 22 cycles after the setup handshake
+     - 14 cycles after the setup handshake
    * - QP of row ``r + 2``
-     - 12 cycles after the accounting event that ends row ``r``
+     - 15 cycles after the accounting event that ends row ``r``
    * - Report with state
-     - ``state_valid`` 10 cycles after the ``pic_end`` event, or 31 cycles
+     - ``state_valid`` 10 cycles after the ``pic_end`` event, or 23 cycles
        after the setup handshake when that is later
    * - Report without state
      - ``state_valid`` 2 cycles after ``pic_over``
+   * - Row table entry ``c[r]``
+     - Written 10 cycles after the accounting event that ends row ``r``
+   * - Row table flag, count and total
+     - Set 10 cycles after the later of the event that ends the last row and
+       the ``pic_end`` event
 
 The picture QP is found by walking both lists of the step table, one raise
 and one lower factor per cycle, through two multipliers. Row ``r + 2`` is set
-by a pipeline that takes one row end per cycle, and the state by an
-eight-stage pipeline.
+by a pipeline that takes one row end per cycle, the row table is written by
+another, and the state is formed by an eight-stage pipeline.
 
 Every multiplier has three register stages. The first forms the products of
 8-bit digits of the wider operand and 4-bit digits of the narrower one. The
 products of one narrow digit and of every other wide digit do not overlap, so
 they are packed into at most eight rows, which the second stage reduces to
 two by carry-save adders before it adds their low halves. The third stage
-adds the high halves and the carry.
+adds the high halves and the carry, with the upper half of that sum formed
+for both carries from its lower half. The two row multipliers and the weight
+multiplier of the row table have an input stage in front, which registers the
+narrow operand once for each digit of the wide one to cut its fan-out.
 
-The row pipeline forms each multiple of the share from two half products in
-two stages, and compares it with the committed bits in two more. The sums of
-the state pipeline (bucket level, 100 times the level and both SAD
-differences) are split at their middle bit over two register stages, while
-its comparisons are single-stage. The picture's bit count and SAD sum are
-each kept as a 20-bit low part, a pending carry and a high part, and the bit
-count is registered whole before the row multipliers. The bucket level less
-the target and the product of the bucket size and the high mark depend only
-on the setup, so they are formed while the picture is coded.
+The row pipeline gives each budget factor its own copy of the budget, forms
+the multiple from three 12-bit pieces of the budget, adds the pieces over two
+stages, and compares the multiple with four times the committed bits in two
+halves. The sums of the state pipeline (bucket level, 100 times the level
+and both SAD differences) are split at their middle bit over two register
+stages, while its comparisons are single-stage. The picture's bit count, the
+bits of the current row and the SAD sum are each kept as a 20-bit low part, a
+pending carry and a high part, and are registered whole before they are
+used. The bits of the row restart with the first event after a row end, so
+the row table needs no subtraction. The weighted sum ``Y`` is kept in the
+same way, and the entry is shifted and saturated in the two stages after it.
+The bucket level less the target and the product of the bucket size and the
+high mark depend only on the setup, so they are formed while the picture is
+coded.
+
+Entry ``r`` of the row table is read in the cycle after the event that ends
+row ``r`` is registered, and the picture writes its own entry ``r`` later,
+so the read always sees the entry of the picture before. The sums and the row
+table's pipeline are cleared one cycle after the setup handshake, because
+its ``valid`` arrives late at the port. No event of the new picture reaches
+them before that.
 
 Every picture set up gets one report, which is held with its stream and
 data until ``state_ready``. The next setup handshake must not come before the
@@ -408,7 +428,10 @@ that. ``pic_over`` must come after the picture's ``pic_end`` event or in its
 cycle, and it is then ignored. The writer's ``pic_end`` event comes before
 its picture end report, and the sequencer pulses ``pre_pic_end`` at least
 four cycles after taking that report. A setup handshake abandons the picture
-QP of the picture before when it is not yet known.
+QP of the picture before when it is not yet known. The row table of a
+complete picture is set in the cycle in which its report rises at the
+earliest, so a setup in the cycle of the report sees it. The last entry may
+still be written in that cycle, which the new picture does not read.
 
 Row QP
 ------
@@ -450,22 +473,25 @@ for that setup.
 Reset
 -----
 
-Reset clears the picture, the pipelines and the row counts. ``req_ready`` and
+Reset clears the picture, the pipelines, the row counts and the valid flags
+of both row tables. ``req_ready`` and
 ``state_valid`` are gated with ``rst_n``, so they are low from the first cycle
 of reset. The setup fields, the sums and the pipeline data registers are not
-reset, because they are written before they are read.
+reset, because they are written before they are read, and neither are the
+row table entries, counts and totals, which are read only under a set flag.
 
 Synthesis
 ---------
 
 Synthesis of the unit alone for ASAP7 (RVT cells) at the slow corner and a
 1,667 ps clock, with 500 ps input and output delays on every port, gives
-12,388 cells, 3,433 of them registers, and an area of 1,925
-um\ :sup:`2`. The worst slack by ideal clocks is +105 ps, and the synthesis
-estimate of the layout meets the clock with 152 ps to spare. The latest path
-ends in the digit products of the committed bits times the rows. About a
-quarter of the registers hold the stream state, which is kept at the setup
-and again with the report data.
+16,765 cells, 4,611 of them registers, and an area of 2,590
+um\ :sup:`2`, without the 3,072 bits of the row table, which stay in the RAM
+wrapper. The worst slack by ideal clocks is +183 ps, and the synthesis
+estimate of the layout meets the clock with 232 ps to spare. The latest
+paths end in the digit products of the bucket's high mark and in the
+effective target, which leaves the row QP registers, the latest endpoints of
+the earlier rules, well inside the clock.
 
 Verification
 ------------
@@ -490,8 +516,9 @@ The bound checker ``gv_rc_chk`` holds these properties.
        ``qp_max``, and with it off every row QP is the job's QP
    * - Row steps
      - Rows 0 and 1 have the same QP, and every later row differs from the
-       row above by at most ``qp_row_step``, or not at all in a skip-only
-       picture or with rate control off. A row answered twice has one QP
+       row above by at most ``qp_row_step`` and from row 0 by at most 3, or
+       not at all in a skip-only picture or with rate control off. A row
+       answered twice has one QP
    * - State report
      - One report per picture set up, for its stream and held until taken,
        with state only after its ``pic_end`` event and without state only
@@ -500,23 +527,27 @@ The bound checker ``gv_rc_chk`` holds these properties.
        follows only a P picture, and with rate control off the bucket is
        unchanged and both flags are clear
    * - Picture end order
-     - No setup handshake while a report is owed, one ``pic_over`` per
-       picture, and no ``pic_end`` event after it
+     - No setup handshake while a report is owed or the row table of the
+       picture before is still being written, one ``pic_over`` per picture,
+       and no ``pic_end`` event after it
 
 The testbench ``tb_rc`` checks every row QP, every readiness cycle and every
 returned state against the C reference of the rules above, called through
 DPI, and it keeps the stream contexts as the sequencer does. It pulses
 ``pic_over`` up to 40 cycles after each picture end, drives ``state_ready``
 at random and now and then holds it low for up to 60 cycles, and checks that
-the report rises in the cycle given above and stays until it is taken. Each seed runs
-300 pictures of both streams. The first 60 sweep both sides of every factor
-of the two picture QP tables from a state that takes the step. The rest have
+the report rises in the cycle given above and stays until it is taken. Each
+seed runs 300 pictures of both streams. The first 16 sweep both sides of every factor
+of the picture step from a state that takes the step. The rest have
 random sizes, limits, targets, buckets, high marks and thresholds, rate
 control on and off, IDR, P and skip-only pictures, illumination steps, and
 pictures that end complete, early, at once before the picture QP is known,
 or without a ``pic_end`` event. MB sizes follow the row QP (halving every 6 QP), and a third of
 the row ends, picture ends and last SADs are set next to a boundary of the
-row table, the high mark or the scene threshold. Requests for a row come up
+row offsets (from the row shares of the reference), the high mark or the
+scene threshold. The reference keeps both row tables as the rules give them,
+and a seed must use a row table in some pictures. Requests for a row come up
 to two rows ahead of the lag where the picture completes, and are repeated
 for rows that have not ended. The other stream's events and commits, replay
-and filler commits and a reset in mid-picture are mixed in.
+and filler commits and a reset in mid-picture, which clears both tables,
+are mixed in.
