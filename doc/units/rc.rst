@@ -541,7 +541,9 @@ seed runs 300 pictures of both streams. The first 16 sweep both sides of every f
 of the picture step from a state that takes the step. The rest have
 random sizes, limits, targets, buckets, high marks and thresholds, rate
 control on and off, IDR, P and skip-only pictures, illumination steps, and
-pictures that end complete, early, at once before the picture QP is known,
+pictures that end complete (half of them with the ``pic_end`` event after
+the last row end, as the writer's trailing bits), early, at once before the
+picture QP is known,
 or without a ``pic_end`` event. MB sizes follow the row QP (halving every 6 QP), and a third of
 the row ends, picture ends and last SADs are set next to a boundary of the
 row offsets (from the row shares of the reference), the high mark or the

@@ -132,6 +132,7 @@ module tb_rc;
   int unsigned early_requests = 0;
 
   // writer accounting and commits
+  logic trailing_end = 1'b0;
   int unsigned next_x = 0;
   int unsigned next_y = 0;
   int unsigned mbs_sent = 0;
@@ -509,6 +510,7 @@ module tb_rc;
       next_x = 0;
       next_y = 0;
       mbs_sent = 0;
+      trailing_end = chance(50);
       all_sent = picture_end == END_NONE;
       header_pending = 1'b1;
       model_start();
@@ -829,6 +831,17 @@ module tb_rc;
         return;
       end
 
+      // the writer's trailing bits after the last MB, as a picture end of its own
+      if (next_y == rows) begin
+        acct_if.valid = 1'b1;
+        acct_if.stream = picture.stream;
+        acct_if.bits = 19'(pick(0, 40));
+        acct_if.pic_end = 1'b1;
+        if (chance(30)) aim_event();
+        all_sent = 1'b1;
+        return;
+      end
+
       // MBs in raster order once their row has a QP
       if (rows_answered > next_y) begin
         acct_if.valid = 1'b1;
@@ -838,7 +851,7 @@ module tb_rc;
         acct_if.mb_y = MbYW'(next_y);
         acct_if.bits = 19'(mb_bits(picture.stream, answered_qp[next_y]));
         acct_if.row_end = next_x == cols - 1;
-        acct_if.pic_end = acct_if.row_end && next_y == rows - 1;
+        acct_if.pic_end = acct_if.row_end && next_y == rows - 1 && !trailing_end;
         drive_commit(chance(97));
         if (acct_if.row_end && chance(30)) aim_event();
         mbs_sent++;
