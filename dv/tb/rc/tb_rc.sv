@@ -287,6 +287,8 @@ module tb_rc;
       cfg.rc_target = '0;
     end else if (kind == 1) begin
       cfg.rc_target = 24'($urandom);
+    end else if (kind == 2) begin
+      cfg.rc_target = 24'(pick(1, 63));
     end else begin
       cfg.rc_target = 24'(mbs * pick(20, 600) / 8 + 1);
     end
