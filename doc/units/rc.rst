@@ -94,10 +94,12 @@ first of these that applies:
 
    P = s.prev_bytes
    d = count(32 * P >= m * Te, {38, 54, 76, 108})
-       - count(32 * P < m * Te, {27, 19, 13, 10})
+       - count(32 * P < m * Te, {24, 17, 12, 8})
 
-The step is 0 while ``P`` lies within about 19% of ``Te``, because the rows
-of a picture make up such errors, and it is at most 4 either way. With
+The step is 0 while ``P`` lies between 3/4 and 19/16 of ``Te``, because the
+rows of a picture make up such errors and the reference already holds the
+rounded mean of its row QPs (Picture end and early close). It is at most 4
+either way. With
 ``Te`` equal to 0 every raise entry holds, so ``d`` is 4.
 
 Row QP
@@ -114,13 +116,15 @@ the row table of the stream (next section) when it is usable, and
 
    V = 32 * A(r) * N
    W = 8 * Te * N(r)
-   o = count(V >= m * W, {34, 38, 43}) - count(V < m * W, {30, 27, 24})
+   o = (V >= 36 * W) - (V < 30 * W)                           (signed)
    u = min(max(Q + o, q[r + 1] - Step), q[r + 1] + Step)      (signed)
    q[r + 2] = clip(u)
 
-The offset ``o`` runs from -3 to +3 and is 6 times the base-2 logarithm of
-``A(r)`` over the budget, rounded to the nearest integer. It is taken from
-the picture QP, so the rows follow the running error without winding up.
+The offset ``o`` is +1 when the committed bits exceed the budget by 1/8 or
+more, -1 when they fall short of it by more than 1/16, and 0 otherwise. It
+is taken from the picture QP, so the rows follow the running error without
+winding up, and a wider range was seen to make the rows of content whose
+size changes steeply with the QP swing from row to row.
 Because ``q[r + 1]`` lies within the limits, every row differs from the row
 above it by at most ``Step``. A ``Step`` of 0 keeps every row at ``Q``. A
 skip-only picture codes every row with ``Q``.
@@ -145,8 +149,8 @@ picture's own entry ``r`` is written.
 
 Every row end of a picture with rate control on that is not skip-only
 writes the entry of its row. The bits of the row are brought back to the
-picture QP by a weight from its offset ``k = q[r] - Q``, which lies within
--3 and +3:
+picture QP by a weight from its offset ``k = q[r] - Q``, which is -1, 0 or
++1:
 
 .. code-block:: none
 
@@ -157,24 +161,16 @@ picture QP by a weight from its offset ``k = q[r] - Q``, which lies within
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 10 10 10 10 10 10 10
+   :widths: 40 20 20 20
 
    * - ``k``
-     - -3
-     - -2
      - -1
      - 0
      - 1
-     - 2
-     - 3
    * - ``w[k]``
-     - 11
-     - 13
      - 14
      - 16
      - 18
-     - 20
-     - 23
 
 The weight is 16 times ``2^(k / 6)``, rounded. The shift ``sh`` places a
 picture of the target size at 256 to 511 units, so an entry saturates only
@@ -259,7 +255,7 @@ returned at picture end are:
      - ``hold``
      - Closed early or skip-only
    * - ``prev_qp``
-     - ``q[R - 1]``
+     - ``clip(Q + e)``
      - ``Q``
      - ``s.prev_qp``
      - ``s.prev_qp``
@@ -284,6 +280,13 @@ returned at picture end are:
      - as above
      - 0
 
+Here ``e`` is the mean row offset rounded half away from zero, with
+``K`` the sum of ``q[r] - Q`` over the ``R`` rows of the picture:
+
+.. code-block:: none
+
+   e = (2 * K >= R) - (-2 * K >= R)      (signed)
+
 The ``hold`` column applies to a complete P picture for which ``hold`` is
 set. Every other field is returned as ``s``. A picture without a ``pic_end``
 event before the next setup handshake (no room in the ring at its start)
@@ -303,10 +306,10 @@ Limits of the rules
 ~~~~~~~~~~~~~~~~~~~
 
 The last two rows of a picture are set before any of their bits are seen,
-so the rows can only trim the error of a picture whose size at ``Q`` lies
-within about 3 QP of its budget. Content whose size changes by much more
-than a factor of 2 per 6 QP (noise near the quantizer's dead zone) makes
-the row offsets overshoot. The bucket only counts bytes above target, so
+and every row lies within 1 of ``Q``, so the rows trim an error of about
+10% on content whose size halves every 6 QP and more on content whose size
+changes faster. A picture whose size at ``Q`` differs more from its budget
+is brought back by the picture step of the next picture. The bucket only counts bytes above target, so
 the long-run size follows the target through the picture steps and the row
 offsets. A picture pays back at most a sixteenth of the target, so an
 excess of more than about 3.7 targets (a large first IDR picture and an

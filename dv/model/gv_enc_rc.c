@@ -3,7 +3,7 @@
 #include "gv_enc_internal.h"
 #include "gv_enc_model.h"
 
-enum { SHARE_MAX = 4095, SHARE_TOTAL_MIN = 32, SHARE_SCALE_BITS = 9, ROW_RANGE = 3 };
+enum { SHARE_MAX = 4095, SHARE_TOTAL_MIN = 32, SHARE_SCALE_BITS = 9 };
 
 static long long min_ll(long long a, long long b) { return a < b ? a : b; }
 
@@ -17,14 +17,13 @@ static int clip_qp(const gv_enc_params_t *prm, long long qp) {
 
 /* picture step, in 32nds of the effective target */
 static const int picture_raise[] = {38, 54, 76, 108};
-static const int picture_lower[] = {27, 19, 13, 10};
+static const int picture_lower[] = {24, 17, 12, 8};
 
-/* row offsets, in 32nds of the row budget */
-static const int row_raise[ROW_RANGE] = {34, 38, 43};
-static const int row_lower[ROW_RANGE] = {30, 27, 24};
+/* row offset thresholds, in 32nds of the row budget */
+enum { ROW_RAISE = 36, ROW_LOWER = 30 };
 
-/* 16 times 2 to the power of offset / 6, for offsets -3 to 3 */
-static const int row_weight[2 * ROW_RANGE + 1] = {11, 13, 14, 16, 18, 20, 23};
+/* 16 times 2 to the power of offset / 6, for offsets -1 to 1 */
+static const int row_weight[3] = {14, 16, 18};
 
 #define COUNT_OF(table) ((int)(sizeof(table) / sizeof((table)[0])))
 
@@ -79,7 +78,7 @@ void gv_enc_rc_row_end(gv_enc_rc_t *rc, const gv_enc_params_t *prm, int row, lon
   if (rc->fixed_rows) return;
 
   /* shape entry, with the row's bits brought back to the picture QP */
-  int weight = row_weight[rc->row_qp[row] - rc->pic_qp + ROW_RANGE];
+  int weight = row_weight[rc->row_qp[row] - rc->pic_qp + 1];
   rc->normalized += (row_bits * weight) >> 4;
   rc->table->valid = 0;
   rc->table->cumulative[row] = (int)min_ll(rc->normalized >> rc->shift, SHARE_MAX);
@@ -87,11 +86,7 @@ void gv_enc_rc_row_end(gv_enc_rc_t *rc, const gv_enc_params_t *prm, int row, lon
 
   long long committed = 32 * bits * rc->share_total;
   long long budget = 8 * rc->effective_target * rc->share_rows[row];
-  int offset = 0;
-  for (int k = 0; k < ROW_RANGE; k++) {
-    offset += committed >= row_raise[k] * budget;
-    offset -= committed < row_lower[k] * budget;
-  }
+  int offset = (committed >= ROW_RAISE * budget) - (committed < ROW_LOWER * budget);
 
   long long above = rc->row_qp[row + 1];
   long long qp = min_ll(max_ll(rc->pic_qp + offset, above - prm->row_step), above + prm->row_step);
@@ -137,7 +132,10 @@ void gv_enc_rc_finish(const gv_enc_rc_t *rc, const gv_enc_params_t *prm,
     st->prev_qp = start->prev_qp;
     st->prev_bytes = start->prev_bytes;
   } else {
-    st->prev_qp = result->pic_type == GV_MODEL_PIC_P ? rc->row_qp[rc->rows - 1] : rc->pic_qp;
+    long long offsets = 0;
+    for (int r = 0; r < rc->rows; r++) offsets += rc->row_qp[r] - rc->pic_qp;
+    int mean = (2 * offsets >= rc->rows) - (-2 * offsets >= rc->rows);
+    st->prev_qp = result->pic_type == GV_MODEL_PIC_P ? clip_qp(prm, rc->pic_qp + mean) : rc->pic_qp;
     st->prev_bytes = (uint32_t)result->bytes;
   }
   st->scene_change = scene_sad;

@@ -385,10 +385,10 @@ static int check_rate_rules(void) {
   gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P);
   errors += rc.effective_target != 938 || rc.pic_qp != 31;
 
-  /* 2,400 bits in the first of 9 even rows against 938 bytes: offset +3, held to the step, and
-     the table entry 2400 >> 4 */
+  /* 2,400 bits in the first of 9 even rows against 938 bytes: offset +1, and the table entry
+     2400 >> 4 */
   gv_enc_rc_row_end(&rc, &prm, 0, 2400);
-  errors += rc.row_qp[1] != 31 || rc.row_qp[2] != 33 || table.valid || table.cumulative[0] != 150;
+  errors += rc.row_qp[1] != 31 || rc.row_qp[2] != 32 || table.valid || table.cumulative[0] != 150;
   gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P_SKIP);
   gv_enc_rc_row_end(&rc, &prm, 0, 2400);
   errors += rc.pic_qp != 30 || rc.row_qp[2] != 30;
@@ -408,8 +408,9 @@ static int check_rate_rules(void) {
   gv_enc_rc_row_end(&rc, &prm, 0, 1600);
   errors += rc.row_qp[2] != 30;
 
-  /* bucket 2400 + 1500 - 1000 held at 2800, over 80%, and a SAD change of 200,000 over 99 MBs:
-     the picture of the scene change holds the reference, the next one takes its last row QP */
+  /* bucket 2400 + 1200 - 1000, over 80%, and a SAD change of 200,000 over 99 MBs: the picture of
+     the scene change holds the reference, and the next one takes its QP, rows 1 below it in 1 of
+     9 rows */
   result.pic_type = GV_MODEL_PIC_P;
   result.complete = 1;
   result.bytes = 1200;
