@@ -249,10 +249,17 @@ Every completion entry is checked as follows.
   reference model (``gv_enc_model.h``). The completion fields, WAKE, STATE,
   NOISE_FLOOR, the stream bytes, the reconstruction at coded size and every
   motion map byte that the model writes must be equal, and so must the kind
-  and bit count of every committed MB that is not a filler. After an abort
-  the model gets CPL_MBS as the committed MB count, and it takes the abort
-  at a cap replay when a slice of the picture starts at the first MB not
-  committed. Ring exhaustion follows in the model from the ring pointers.
+  and bit count of every committed MB, fillers of read errors included.
+  After an abort the model gets CPL_MBS as the committed MB count, and it
+  takes the abort at a cap replay when a slice of the picture starts at the
+  first MB not committed. Ring exhaustion follows in the model from the ring
+  pointers.
+- Bus faults, which the model takes as inputs: the rows whose reads the case
+  made fail, with the data of a failed beat, CPL_MBS after a ring burst that
+  failed twice, and the write bursts answered with an error, which a monitor
+  of the write channels keeps with the running job. The bytes of a failed
+  reconstruction or motion map burst are not compared, and the model's
+  reference takes them from memory, because the next picture reads them.
 
 The bytes of each stream are appended to a file of their own, and ffmpeg
 decodes it at the end of the case. Every decoded frame of a picture with
@@ -262,7 +269,9 @@ size change to the first size, so a case that changes the size closes the
 file at the change and ffmpeg decodes the parts on their own for the frame
 comparison, and the whole stream once more, which must decode without an
 error. The motion map is overwritten with 0xEE after it is read, so a byte
-that the next picture does not write is seen as such. A case that lets
+that the next picture does not write is seen as such. The byte of an MB
+that the model does not write, such as a filler's, must still hold 0xEE
+when the map was poisoned before the picture. A case that lets
 completions wait in the FIFO marks their jobs, because later pictures have
 reused the reconstruction buffers when they are popped. Their bytes are
 compared, their reconstruction is not.
@@ -348,7 +357,8 @@ of every completion.
      - prints ``TB_METRIC: cycles_per_mb=N`` over the P pictures, at most 900
    * - 11
      - ``read_error``
-     - SLVERR on one source read in the second MB row of a P picture
+     - SLVERR on every read of the source luma rows of MB row 1 of a P
+       picture
      - READ_ERROR, 1 to ``mb_cols`` filler MBs, BUS_ERROR with its address
        and client, a picture after it
    * - 12, 112, 212
@@ -428,7 +438,7 @@ of every completion.
    * - 24
      - ``corners``
      - four IDR and P pairs of smooth content 8 pixels apart diagonally, with
-       RESET_STATE between the pairs
+       RESET_STATE between the pairs and still detection off
      - the model's vector of each corner MB points past its corner
    * - 25
      - ``wide``
@@ -619,10 +629,80 @@ the figure wakes the block in pictures 8 to 11, with 4 to 6 moving MBs
 inside the region, not in pictures 6 and 7 with 3 and 2, and not in
 pictures 2 to 5 and 12 to 15 with 6 to 9 moving MBs outside it only.
 
-The model has no input for a bus error, so pictures of a stream from a read
-error, a write error or a ring write that failed twice on are not compared
-with the model, and the log says how many. The runs that fail are listed in
-:doc:`known_issues` with the unit that the failure points to.
+Bus fault cases
+~~~~~~~~~~~~~~~
+
+The cases of bus faults and recovery are in ``tb_top_fault``. Each clears
+its injected errors when the faulty job completes, checks the status, the
+capture in BUS_ERR_ADDR and BUS_ERR_INFO and the type of the next two
+pictures, and compares every picture with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 12 48 34
+
+   * - Seed
+     - Case
+     - Stimulus
+     - Checks beyond the above
+   * - 60
+     - ``recon_write_error``
+     - 64x64 with the motion map, SLVERR on every write of luma rows 28 to
+       31 of the reconstruction of a P picture, later on chroma rows 12 to
+       15 of another
+     - WRITE_ERROR, a failed burst seen, an IDR and a P picture next
+   * - 61
+     - ``mmap_write_error``
+     - SLVERR on the motion map beat of MB row 1 of a P picture
+     - WRITE_ERROR, an IDR and a P picture next
+   * - 62
+     - ``ring_write_error``
+     - 176x144 at QP 20, SLVERR once and then on every write of the ring
+       beat 32 bytes into a P picture
+     - OK after the retry, then RING_ERROR before the last MB, an IDR
+       picture next
+   * - 63
+     - ``ref_read_error``
+     - 64x128, reads of reference luma rows 120 and 121 fail in a P picture,
+       later reads of reference chroma row 60 in another
+     - READ_ERROR with MB rows 5 to 7 as P_Skip fillers (S1, then S2 marks),
+       an IDR picture next
+   * - 64
+     - ``src_read_error_idr``
+     - 64x96, source luma rows 20 to 23 and chroma rows 40 and 41 fail in the
+       first IDR picture, reference luma rows 90 and 91 in a forced IDR
+       picture
+     - READ_ERROR with 8 and then 12 I16x16 fillers, P pictures next
+   * - 65
+     - ``abort_cap``
+     - the content of ``cap_sweep``, a P picture aborted at a time found by
+       bisection so that the abort lands between the commits of MBs 3 and
+       12, then under caps 0 to 4 bytes above the closing slice
+     - the closing slice 1 to 4 bytes below the cap with MB 3 in slice 0, no
+       slice over the cap (R-5)
+   * - 66
+     - ``fault_rc``
+     - 64x64, ten pictures with rate control on (target 400 bytes, QP 10 to
+       44), failed reference rows in picture 3, a failed reconstruction
+       write in picture 6 and a failed source row in picture 8
+     - IDR pictures 4 and 7, a picture QP that moves, BUCKET_LEVEL equal to
+       the model
+   * - 67
+     - ``ring_error_rc``
+     - 176x144 with rate control on (target 900 bytes), a ring beat 32
+       bytes into picture 2 fails on every write
+     - RING_ERROR before the last MB, BUCKET_LEVEL and the job's QP in
+       STATE kept as the model gives them, an IDR picture next
+   * - 68
+     - ``read_error_edges``
+     - 100x70 with SRC_STRIDE 144, SLVERR on every source beat that starts
+       right of the width and on the luma rows below the picture, then a
+       DECERR on the last source chroma row of a P picture
+     - OK with no error captured, then READ_ERROR with MB row 4 as fillers,
+       DECERR captured, P pictures next
+
+The runs that fail are listed in :doc:`known_issues` with the unit that the
+failure points to.
 
 Content and parameter limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -934,6 +1014,9 @@ simulations check it too. :doc:`units/formal` gives the depth of each proof.
        datapath left free
    * - The read DMA retires every outstanding transaction after an error
      - ``dv/formal/rdma/rdma.sby``, unbounded by k-induction
+   * - The writer's drop after a replay never outlives a change of the flush
+       epoch
+     - ``dv/formal/bsw/drop_epoch.sby``, unbounded by k-induction
 
 Mutants
 -------
@@ -976,6 +1059,42 @@ ones, proves the partitions that contain them.
    * - Waived
      - M006, M012
 
+Release checks
+--------------
+
+These checks run outside CI, because each takes minutes to hours.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - What passes
+   * - ``make synth``
+     - The whole design meets 1667 ps at the slow corner in synthesis,
+       with every report section present.
+   * - ``make pnr UNIT=name``
+     - The unit is placed and routed with every net routed, no router DRC
+       violation, and no negative setup or hold slack at the slow (WC) and
+       fast (BC) corners. The constraints give every port a minimum and a
+       maximum delay.
+   * - ``make equiv UNIT=name``
+     - The routed netlist of the unit is proved equal to its RTL, with the
+       RAM macros compared at their pins. Only a proof passes, and no
+       answer fails.
+   * - ``make gate``
+     - The top-level case ``idr_p`` passes on the synthesized netlist of the
+       whole design, which starts from unknown state.
+
+The gate-level run uses ``dv/tb/top/gate.f``, which holds the top-level
+testbench and the macro models without the RTL and its bound checkers,
+because those name registers of the RTL. ``GV_NETLIST`` also drops the
+testbench's force of the registered reset, so the netlist leaves the unknown
+state by the reset alone. The checker ``gv_venc_known_chk`` is bound to the
+netlist's top and fails if PREADY, PSLVERR, AWVALID, WVALID, BREADY, ARVALID,
+RREADY or ``irq`` is unknown at any clock edge from the second edge with
+``rst_n`` low on.
+
 Planned top-level tests
 -----------------------
 
@@ -988,7 +1107,12 @@ the case that runs them, and the others are listed in :doc:`known_issues`.
   ``extremes``.
 - Faults: AXI write errors on the reconstruction and the motion map and a
   reference read error, each leaving a decodable stream and an IDR picture
-  after reference damage.
+  after reference damage: ``recon_write_error``, ``mmap_write_error`` and
+  ``ref_read_error``, with the ring in ``ring_write_error`` and rate control
+  in ``fault_rc`` and ``ring_error_rc``.
 - Rate: recovery within five pictures after an illumination step and total
   size within 5% over 60 pictures, once rate control is built.
 - An abort next to the slice cap.
+
+- An abort next to the slice cap: ``abort_cap``. The ROI mask with the wake
+  event.

@@ -35,9 +35,10 @@ through these states, each boundary being a pointer into the ring:
    * - released
      - released by S3 (``s3_release``), slot free
 
-``src_next_ready`` is high when the next MB in order for S1 is complete. S1
-takes the MBs in raster order from the start of the run, S2 takes them in
-the same order, and S3 releases them in that order.
+``src_next_ready`` is high when the next MB in order for S1 is complete and
+no MB taken by S1 and not released has its address. S1 takes the MBs in
+raster order from the start of the run, S2 takes them in the same order, and
+S3 releases them in that order.
 
 Ports
 ~~~~~
@@ -190,11 +191,20 @@ cycle of a take still reads the previous MB.
 ``intra_rd`` and ``s3_rd`` name an MB by address. Each port keeps the slot of
 the last MB it named. The first request for another MB costs two cycles
 without ``req_ready``: the address is registered, then compared with every
-slot taken by S1 and not released. When two such slots hold the same address
-(two pictures in flight), the older one is chosen. ``req_ready`` is low while
-``fme_src`` reads and otherwise alternates between the two ports when both
-wait. The row comes back on ``rsp_row`` one cycle after the handshake, with
-``rsp_valid``.
+slot taken by S1 and not released, of which at most one matches (see below).
+``req_ready`` is low while ``fme_src`` reads and otherwise alternates between
+the two ports when both wait. The row comes back on ``rsp_row`` one cycle after
+the handshake, with ``rsp_valid``.
+
+Two pictures can be in flight at once, because a run may start as soon as S1
+has taken the last MB of the previous one. The next MB for S1 is therefore
+held back while an MB of the same address is taken and not released, and
+``src_next_ready`` stays low until S3 releases that MB. The address comparison
+is registered twice, so ``src_next_ready`` is low for the first three cycles
+after each take. Address alone then always names exactly one MB, so the
+clients need no picture tag. The wait occurs only when S1 to S3 hold as many
+MBs as the picture has. The smallest picture of the specification (64x32) has
+8 MBs, as many as S1 to S3 can hold.
 
 Rules for the clients
 ~~~~~~~~~~~~~~~~~~~~~
@@ -207,10 +217,6 @@ Rules for the clients
 * ``run_start`` comes at a picture start after every MB of the previous run
   has been taken by S1, or after a flush. A ``run_start`` in mid-run drops
   the MBs that S1 has not taken.
-* No two MBs taken by S1 and not released have the same address. This holds
-  while S1 to S3 hold fewer MBs than the smallest picture (8). Where two
-  such MBs share an address anyway, a row read names the older one, which
-  is right for S3 only.
 
 Read errors
 ~~~~~~~~~~~
@@ -235,11 +241,9 @@ because S1 to S3 hold up to 8 MBs and a group needs 4 free slots.
 Intra row buffer
 ----------------
 
-``gv_rowbuf`` keeps, for each of the 160 MB columns and each of two MB row
-parities, the unfiltered bottom luma row and the bottom interleaved CbCr row
-of a committed MB. The MB of row ``y`` is written to parity ``y & 1``, and a
-read for MB row ``y`` returns the MB of row ``y - 1`` from parity
-``(y - 1) & 1``, so row ``y - 1`` stays readable while row ``y`` commits.
+``gv_rowbuf`` keeps, for each of the 160 MB columns, the unfiltered bottom luma
+row and the bottom interleaved CbCr row of a committed MB. A read for MB
+(``x``, ``y``) returns the rows of MB (``x``, ``y - 1``).
 
 .. list-table::
    :header-rows: 1
@@ -259,10 +263,21 @@ read for MB row ``y`` returns the MB of row ``y - 1`` from parity
      - row of the MB above (``req_mb_x``, ``req_mb_y - 1``), luma for
        ``req_word`` 0 and chroma for 1, one cycle after the request
 
-Each read port has its own ``gv_ram_1r1w`` of 320 words of 256 bits (word
-``2 x + parity``), both written together. A read of the word written in the
-same cycle returns the old word. Only the low bit of an MB row is used. The
-contents are not reset.
+The rows are kept for one MB row only. The newest MB written waits in a
+register, and it is written to word ``x`` of the RAM together with the next
+write. Until then word ``x`` still holds MB (``x``, ``y - 1``), which the MB
+after (``x``, ``y``) reads as its neighbour D. A read is answered from the
+register when it names the MB below the one held there, and from the RAM
+otherwise. Each read port has its own ``gv_ram_1r1w`` of 160 words of 256 bits,
+both written together, because neither client can wait.
+
+A read of MB (``x``, ``y``) returns MB (``x``, ``y - 1``) from the write of
+that MB until the write of the MB that follows (``x``, ``y``) in raster
+order. The clients meet this rule, because the issue unit starts an MB only
+after the commit of the MB above and to the right (MB ``j - W + 1``), and the
+MBs that read (``x``, ``y - 1``) as B, C or D read it before their own commit,
+and none of them comes after the MB that follows (``x``, ``y``). A read in the cycle of a
+write sees the state before that write. The register is cleared by reset, the RAM contents are not.
 
 Reconstruction queue
 --------------------
@@ -410,11 +425,68 @@ The queue knows the picture's last committed MB from the commit reports. A
 picture, which has no committed MB until its address 0 commits. The fill
 therefore starts at MB 0 when the picture closes before its first commit.
 
+Sizes
+-----
+
+The three buffers hold 23,552 bytes of RAM, behind ``gv_ram_1r1w``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 16 32
+
+   * - Buffer
+     - Arrays
+     - Bytes
+     - Set by
+   * - source, main copy
+     - 4 x 96 words of 128 bits
+     - 6,144
+     - 16 slots of 384 bytes
+   * - source, search copy
+     - 4 x 64 words of 128 bits
+     - 4,096
+     - 16 slots of 256 luma bytes
+   * - intra row buffer
+     - 2 x 160 words of 256 bits
+     - 10,240
+     - 160 MB columns of 32 bytes, one copy per read port
+   * - reconstruction queue
+     - 4 x 48 words of 128 bits
+     - 3,072
+     - 8 slots of 384 bytes
+
+The source buffer needs 16 slots. S1 to S3 hold up to 8 MBs (the metric
+``srcbuf_taken_peak`` of the cases ``throughput`` and ``throughput_cap`` of
+``make test-top`` is 8), and a group of 4 MB columns is requested only when 4
+slots are free. S1 takes its MB without waiting only when one group is
+complete ahead of it while the next group is in flight, which takes 8 + 4 + 4
+slots. With 12 slots the next group could be requested only once nothing was
+left ahead of S1, so S1 would wait for the read latency every fourth MB. The
+``tb_srcbuf`` throughput step (``make test-srcbuf``) finds at least 4 complete
+MBs ahead at every take of S1 and no wait. The search copy repeats the luma of
+every slot, because S1 reads four rows in every cycle without a ready while
+the main copy serves S2, intra and S3.
+
+The intra row buffer holds one MB row of the widest picture (2560 pixels, 160
+MB columns), with 16 luma and 16 chroma bytes per column. Both read ports must
+answer in the next cycle without a ready, and the wrapper has one read port, so
+each port has its own copy. Keeping a second MB row, as an earlier design did,
+is avoided by the register that holds the newest MB.
+
+The reconstruction queue holds an MB from the end of S3 until the filter has
+read it after its commit. Up to 7 MBs are held at once (the metrics
+``recq_held_peak`` and ``recq_held_peak_capped`` of the cases ``throughput``
+and ``throughput_cap`` of ``make test-top``),
+because MBs wait for their commit in the CAVLC coder and the writer, and the
+filter is slowed by write backpressure. The ring pointers
+need a power of two, so the queue has 8 slots.
+
 Checks
 ------
 
-The bound checkers ``gv_srcbuf_chk`` and ``gv_recq_chk`` hold these
-assertions. ``gv_srcbuf_chk`` counts the rows written to each slot itself.
+The bound checkers ``gv_srcbuf_chk``, ``gv_rowbuf_chk`` and ``gv_recq_chk``
+hold these assertions. ``gv_srcbuf_chk`` counts the rows written to each slot
+itself, and ``gv_rowbuf_chk`` follows the MB row held in each column.
 
 .. list-table::
    :header-rows: 1
@@ -434,6 +506,8 @@ assertions. ``gv_srcbuf_chk`` counts the rows written to each slot itself.
        24 rows per MB
    * - ``a_next_complete``
      - ``src_next_ready`` only for an MB with all 24 rows written
+   * - ``a_addr_unique``
+     - no two MBs taken by S1 and not released have the same address
    * - ``a_ime_take_ready``, ``a_fme_take_held``, ``a_release_order``
      - takes only of MBs that are there, releases in order with the right
        address
@@ -444,6 +518,9 @@ assertions. ``gv_srcbuf_chk`` counts the rows written to each slot itself.
        ``a_one_main_read``
      - row requests held until ready or withdrawn by a flush, responses one
        cycle after the request, one reader of the main copy a cycle
+   * - ``a_intra_row_held``, ``a_s3_row_held``
+     - every row buffer read of MB (``x``, ``y``) finds MB (``x``, ``y - 1``)
+       still held, in the register or in its column of the RAM
    * - ``a_dbf_stable``, ``a_dbf_order``, ``a_row_order``
      - filter record held until ready, records and row writes in raster
        order with the availability flags of their position
@@ -480,6 +557,10 @@ steps are:
    flight or from a random MB.
 #. Pictures that follow each other without a drain: 2560x32, 64x32,
    64x1080 and four of random even sizes.
+#. Twelve pictures of 1 to 3 MBs, each started once S1 has taken the last
+   MB of the previous one, with S3 holding each MB up to 300 cycles. S1 must
+   wait at least once for the release of an MB of the same address, and every
+   intra and S3 read must return the MB of its own picture.
 #. A ``run_start`` in mid-picture without a flush.
 #. Three 128x64 pictures with a persistent SLVERR on one luma byte, where
    ``bad`` must be set for the MB that reads it, may be set for the other
@@ -493,8 +574,9 @@ blocks of each MB in random order with gaps), the writer (commits in order
 after random delays, some before the MB's end, replays followed by a flush)
 and a filter that reads the 24 rows with gaps and takes the record with row
 23. Records, samples and row buffer writes are compared with the MBs that
-the writer committed, and both row buffer ports read random entries of the
-written rows. The steps are: plain flow from the first cycle after reset with
+the writer committed. Both row buffer ports read in half of the cycles, each
+read of an MB from the newest row write to one MB row after it that the rule
+above allows, and every read is compared with the model. The steps are: plain flow from the first cycle after reset with
 a 160-column picture, replays with a slow filter, four early closes each
 followed by a picture, a close before any commit, early closes with most
 commits ahead of the MB end, and two resets in mid-traffic. A record of an
@@ -506,27 +588,39 @@ and once from random initial state.
 Synthesis
 ---------
 
-The three modules, with the queue writing the row buffer, were synthesized
-together before they joined the top, for the slow corner of the ASAP7
-library (RVT cells) at 1,667 ps with 500 ps input and output delays, the RAM
-wrappers as black boxes, and slack taken from ideal clocks and fan-out wire
-loads.
+Each module was synthesized alone by ``make synth SYNTH_TOP=<module>``, for
+the slow corner of the ASAP7 library (RVT cells) at 1,667 ps with the
+constraints of the whole design, and the RAM wrappers mapped to register file
+macros. The area includes the macros.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 25 15 15 20 25
 
-   * - Measure
-     - Result
-   * - cells
-     - 19,128
-   * - registers
-     - 4,488
-   * - area
-     - 2,704 um\ :sup:`2`
-   * - worst setup slack
-     - +22.6 ps
+   * - Module
+     - Cells
+     - Registers
+     - Area (um\ :sup:`2`)
+     - Worst setup slack (ps)
+   * - ``gv_srcbuf``
+     - 7,256
+     - 1,298
+     - 5,028
+     - +151
+   * - ``gv_rowbuf``
+     - 2,209
+     - 534
+     - 4,748
+     - +343
+   * - ``gv_recq``
+     - 12,152
+     - 3,251
+     - 3,592
+     - +248
 
-The search for the slot of a new MB address, the repeat-row addresses and
-the padding of the straddling beat each have a register stage of their own
-to meet the clock.
+The row buffer of two MB rows took 6,716 um\ :sup:`2` in the same run.
+
+The search for the slot of a new MB address, the slot records of a
+reservation, the comparison of the next MB's address with the held MBs, the
+repeat-row addresses and the padding of the straddling beat each have a
+register stage of their own to meet the clock.

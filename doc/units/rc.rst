@@ -134,7 +134,7 @@ Row table
 
 Rate control keeps one row table for each of the two streams. It is not
 part of the stream state and is not written back to the stream context. A
-table holds 128 entries ``c[0..127]`` of 12 bits, a valid flag, a 7-bit row
+table holds 128 entries ``c[0..127]`` of 12 bits, a valid flag, an 8-bit row
 count ``Rt`` and a 12-bit total ``Ct``. The entries are kept in a
 ``gv_ram_1r1w`` of 256 entries of 12 bits addressed by stream and row, and
 the flag, count and total in registers. Reset clears both valid flags, and
