@@ -57,6 +57,10 @@ module gv_srcbuf
   logic flushing;
   logic start_pending;
 
+  logic [MbAddrW-1:0] next_mb_addr;
+  logic [1:0] next_checked;
+  logic next_clash;
+
   logic restart;
   logic drop;
   logic s1_advance;
@@ -75,6 +79,10 @@ module gv_srcbuf
   logic push_ready;
   logic [1:0] request_count;
   logic fetch_busy;
+  logic record_valid;
+  logic [SlotW-1:0] record_slot;
+  logic [2:0] record_count;
+  logic [MbAddrW-1:0] record_mb_addr;
 
   // write side
   gv_src_tag_t beat_tag;
@@ -179,16 +187,34 @@ module gv_srcbuf
     end
   end
 
-  // per-slot address and read error flag
+  // per-slot address and read error flag, written in the cycle after the
+  // reservation to keep the slot decode off the fetch decision. No beat and no
+  // read reaches a slot that early.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_valid <= 1'b0;
+    end else begin
+      record_valid <= fetch_alloc && !drop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_alloc) begin
+      record_slot <= alloc_ptr[SlotW-1:0];
+      record_count <= fetch_count;
+      record_mb_addr <= fetch_mb_addr;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (wr_valid && wr_bad) begin
       slot_bad[wr_slot] <= 1'b1;
     end
-    if (fetch_alloc && !drop) begin
+    if (record_valid) begin
       for (int k = 0; k < FetchCols; k++) begin
-        if (3'(k) < fetch_count) begin
-          slot_mb_addr[SlotW'(alloc_ptr[SlotW-1:0]+SlotW'(k))] <= fetch_mb_addr + MbAddrW'(k);
-          slot_bad[SlotW'(alloc_ptr[SlotW-1:0]+SlotW'(k))] <= 1'b0;
+        if (3'(k) < record_count) begin
+          slot_mb_addr[SlotW'(record_slot+SlotW'(k))] <= record_mb_addr + MbAddrW'(k);
+          slot_bad[SlotW'(record_slot+SlotW'(k))] <= 1'b0;
         end
       end
     end
@@ -197,6 +223,27 @@ module gv_srcbuf
   always_comb begin
     for (int i = 0; i < Slots; i++) begin
       taken[i] = PtrW'(SlotW'(SlotW'(i) - release_ptr[SlotW-1:0])) < PtrW'(s1_ptr - release_ptr);
+    end
+  end
+
+  // an MB waits in the buffer while S1 to S3 hold another MB of its address
+  // (the same address of the previous picture), so that a row read by address
+  // always names exactly one MB
+  always_ff @(posedge clk) begin
+    if (!rst_n || drop || s1_advance) begin
+      next_checked <= '0;
+    end else if (!next_checked[1]) begin
+      next_checked <= next_checked + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    next_mb_addr <= slot_mb_addr[s1_ptr[SlotW-1:0]];
+    next_clash   <= 1'b0;
+    for (int i = 0; i < Slots; i++) begin
+      if (taken[i] && (slot_mb_addr[i] == next_mb_addr)) begin
+        next_clash <= 1'b1;
+      end
     end
   end
 
@@ -394,7 +441,6 @@ module gv_srcbuf
       .req_mb_addr  (intra_rd.req_mb_addr),
       .slot_mb_addr (slot_mb_addr),
       .taken        (taken),
-      .oldest_slot  (release_ptr[SlotW-1:0]),
       .release_valid(release_advance),
       .release_slot (release_ptr[SlotW-1:0]),
       .hit          (intra_hit),
@@ -411,7 +457,6 @@ module gv_srcbuf
       .req_mb_addr  (s3_rd.req_mb_addr),
       .slot_mb_addr (slot_mb_addr),
       .taken        (taken),
-      .oldest_slot  (release_ptr[SlotW-1:0]),
       .release_valid(release_advance),
       .release_slot (release_ptr[SlotW-1:0]),
       .hit          (s3_hit),
@@ -462,7 +507,8 @@ module gv_srcbuf
   assign fme_src.rsp_pixels = main_data;
 
   // status
-  assign src_next_ready = rst_n && !flushing && !start_pending && (s1_ptr != ready_ptr);
+  assign src_next_ready = rst_n && !flushing && !start_pending && (s1_ptr != ready_ptr) &&
+      next_checked[1] && !next_clash;
   assign bad = src_next_ready && slot_bad[s1_ptr[SlotW-1:0]];
   assign idle = !flushing && !start_pending && !fetch_busy && !beat_valid && !wr_valid &&
       (request_count == '0) &&

@@ -126,14 +126,34 @@ module tb_top;
       .irq          (irq)
   );
 
+  // most MBs held by S1 to S3 in the source buffer and by the reconstruction
+  // queue, reported by the throughput cases
+  int unsigned srcbuf_taken_peak = 0;
+  int unsigned recq_held_peak = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic int unsigned taken = int'(5'(u_dut.u_srcbuf.s1_ptr - u_dut.u_srcbuf.release_ptr));
+      automatic
+      int unsigned
+      held = int'(4'(u_dut.u_recq.wr_ptr - u_dut.u_recq.dbf_ptr)) + int'(u_dut.u_recq.assembling);
+      if (taken > srcbuf_taken_peak) srcbuf_taken_peak = taken;
+      if (held > recq_held_peak) recq_held_peak = held;
+    end
+  end
+
   // The block registers rst_n before the units take it. A two-state simulator
   // starts that register at a random value, so it is held low up to the first
   // clock edge, as the reset held at power-up would have set it.
+  // The synthesized netlist has no such register name, and its run starts from
+  // X to show that the reset alone brings the block to a known state.
+`ifndef GV_NETLIST
   initial begin
     force u_dut.u_reset.unit_rst_n = '0;
     @(posedge clk);
     #1 release u_dut.u_reset.unit_rst_n;
   end
+`endif
 
   tb_top_host u_host (
       .clk          (clk),
@@ -582,6 +602,9 @@ module tb_top;
     if (cap != 0 && replays == 0)
       u_host.fail($sformatf("no P picture reached the cap of %0d bytes, expected slices", cap));
     $display("TB_METRIC: cycles_per_mb%s=%0d", pick(cap != 0, "_capped", ""), cycles / mbs);
+    $display("TB_METRIC: srcbuf_taken_peak%s=%0d", pick(cap != 0, "_capped", ""),
+             srcbuf_taken_peak);
+    $display("TB_METRIC: recq_held_peak%s=%0d", pick(cap != 0, "_capped", ""), recq_held_peak);
     if (cycles > CycleTarget * mbs)
       u_host.fail($sformatf(
                   "%0d cycles per MB over %0d P MBs with 150-cycle reads, expected %0d at most",
@@ -604,9 +627,10 @@ module tb_top;
     job = u_host.new_job(0, scene(64, 64, 1), 26, "picture with a source read error");
     job.expect_status = StReadError;
     lo = job.src_luma + 16 * cfg.src_stride;
-    u_host.u_mem.add_error(1'b0, lo, lo + 16 * cfg.src_stride - 1, RespSlverr, 1'b0);
+    u_host.fail_rows(job, 0, 0, 16, 16);
     u_host.submit(job);
     u_host.wait_job(job);
+    u_host.u_mem.clear_errors();
     if (job.fillers < 1 || job.fillers > cfg.mb_cols())
       u_host.fail(
           $sformatf(

@@ -2,7 +2,6 @@ module tb_top_out;
   import tb_top_pkg::*;
 
   localparam logic [7:0] MmapPoison = 8'hEE;
-  localparam int ModelParams = 28;
   localparam int ModelStatus = 0;
   localparam int ModelPicType = 1;
   localparam int ModelRefBuf = 2;
@@ -16,6 +15,7 @@ module tb_top_out;
   localparam int ModelReconWritten = 13;
   localparam int ModelReconBuf = 15;
   localparam int ModelNoiseFloor = 11;
+  localparam int ModelBucketLevel = 12;
   localparam int ModelMmapPitch = 18;
   localparam int ModelMbCount = 20;
   localparam int ModelCommitCount = 21;
@@ -28,7 +28,6 @@ module tb_top_out;
   localparam int ModelCommitReplayCap = 1;
   localparam int ModelCommitReplayPcm = 2;
   localparam int ModelFlagCommitted = 1;
-  localparam int ModelFlagFiller = 16;
   localparam int ParsedSlices = 1;
   localparam int ParsedPrefix14 = 2;
   localparam int ParsedPrefix15 = 3;
@@ -66,6 +65,13 @@ module tb_top_out;
   );
   import "DPI-C" function int tb_top_model_mmap(input int index);
   import "DPI-C" function void tb_top_model_reset(input int stream);
+  import "DPI-C" function int tb_top_model_patch(
+    input int stream,
+    input int plane,
+    input int x,
+    input int y,
+    input int value
+  );
   import "DPI-C" function void tb_top_model_roi(
     input int stream,
     input int index,
@@ -109,9 +115,11 @@ module tb_top_out;
   bit whole_started[2] = '{1'b0, 1'b0};
   tb_expect frames[2][$];
   int model_missing = 0;
-  int model_skipped = 0;
   int late_pops = 0;
-  bit model_lost[2];
+  int masked_bytes = 0;
+
+  // every motion map byte of the stream holds MmapPoison
+  bit mmap_poisoned[2] = '{1'b0, 1'b0};
 
   // the picture's bytes out of the ring, its motion map and its reference crop
   task automatic collect(input tb_job job, input bit last_of_stream);
@@ -144,19 +152,13 @@ module tb_top_out;
     whole_started[s] = 1'b1;
     foreach (job.stream_bytes[i]) tb_top_put(whole_slot[s], job.stream_bytes[i]);
 
-    // the map is poisoned after it is read, so a byte the next picture leaves alone stands out
-    if (c.mode[ModeMmapEn]) begin
-      for (int row = 0; row < c.mb_rows(); row++) begin
-        for (int col = 0; col < c.mb_cols(); col++) begin
-          int unsigned addr = c.mmap_base + 32'(row) * c.mmap_stride() + 32'(col);
-          job.mmap.push_back(tb_top.u_host.u_mem.read_byte(addr));
-          if (last_of_stream) tb_top.u_host.u_mem.write_byte(addr, MmapPoison);
-        end
-      end
-    end
+    read_mmap(job, last_of_stream);
 
     expect_frame.job = job;
-    expect_frame.compare = job.status == StOk && !job.late_pop;
+    // fillers of a failed source read reconstruct as the decoder does, those of a failed
+    // reference read do not
+    expect_frame.compare = (job.status == StOk || (job.status == StReadError &&
+        job.ref_luma_failed[1] == 0 && job.ref_chroma_failed[1] == 0)) && !job.late_pop;
     expect_frame.frame = new[c.width * c.height * 3 / 2];
     for (int row = 0; row < c.height * 3 / 2; row++) begin
       int unsigned base = c.recon_base[job.ref_buf] + 32'(row) * c.recon_stride;
@@ -165,6 +167,22 @@ module tb_top_out;
       expect_frame.frame[row*c.width+col] = tb_top.u_host.u_mem.read_byte(base + 32'(col));
     end
     frames[s].push_back(expect_frame);
+  endtask
+
+  // The map is poisoned after it is read, so a byte the next picture leaves alone stands out. A
+  // picture dropped after a ring error has written its map too.
+  task automatic read_mmap(input tb_job job, input bit last_of_stream);
+    tb_stream_cfg c = job.cfg;
+    job.mmap_clean = mmap_poisoned[job.stream];
+    mmap_poisoned[job.stream] = last_of_stream;
+    if (!c.mode[ModeMmapEn]) return;
+    for (int row = 0; row < c.mb_rows(); row++) begin
+      for (int col = 0; col < c.mb_cols(); col++) begin
+        int unsigned addr = c.mmap_base + 32'(row) * c.mmap_stride() + 32'(col);
+        job.mmap.push_back(tb_top.u_host.u_mem.read_byte(addr));
+        if (last_of_stream) tb_top.u_host.u_mem.write_byte(addr, MmapPoison);
+      end
+    end
   endtask
 
   // every MB of the picture from its own bytes: kind, macroblock_layer() bits and escapes
@@ -310,6 +328,7 @@ module tb_top_out;
   // and motion map
   function automatic void model_params(input tb_job job, output int params[ModelParams]);
     tb_stream_cfg c = job.cfg;
+    logic [127:0] failed_beat = tb_top.u_host.u_mem.error_beat();
     params[0]  = c.height << 16 | c.width;
     params[1]  = int'(c.src_stride);
     params[2]  = int'(c.recon_stride);
@@ -338,6 +357,22 @@ module tb_top_out;
     params[25] = int'(tb_top.u_host.job_ctrl(job));
     params[26] = (job.status == StAborted) ? job.mbs : -1;
     params[27] = int'(job.status == StAborted && job.mbs inside {job.slice_first});
+    params[28] = job.src_luma_failed[0];
+    params[29] = job.src_luma_failed[1];
+    params[30] = job.src_chroma_failed[0];
+    params[31] = job.src_chroma_failed[1];
+    params[32] = job.ref_luma_failed[0];
+    params[33] = job.ref_luma_failed[1];
+    params[34] = job.ref_chroma_failed[0];
+    params[35] = job.ref_chroma_failed[1];
+    params[36] = int'(job.status == StRingError);
+    params[37] = job.mbs;
+    params[38] = int'(job.recon_write_failed);
+    params[39] = int'(job.mmap_write_failed);
+    params[40] = int'(failed_beat[31:0]);
+    params[41] = int'(failed_beat[63:32]);
+    params[42] = int'(failed_beat[95:64]);
+    params[43] = int'(failed_beat[127:96]);
   endfunction
 
   function automatic void model_field(input tb_job job, input string name, input int seen,
@@ -353,12 +388,6 @@ module tb_top_out;
     int s = job.stream;
     tb_stream_cfg c = job.cfg;
 
-    // the model has no input for a bus error, so it loses step with the stream after one
-    if (model_lost[s] || job.status inside {StReadError, StWriteError, StRingError}) begin
-      model_lost[s] = 1'b1;
-      model_skipped++;
-      return;
-    end
     model_params(job, params);
     if (c.mode[ModeRoiEn])
       for (int i = 0; i < 16 * ((c.mb_cols() + 127) / 128) * c.mb_rows(); i++)
@@ -410,11 +439,20 @@ module tb_top_out;
         for (int row = 0; row < rows; row++) begin
           for (int col = 0; col < c.coded_width(); col++) begin
             int index = row * c.coded_width() + col;
-            if (int'(tb_top.u_host.u_mem.read_byte(
-                    base + 32'(row) * c.recon_stride + 32'(col)
-                )) != tb_top_model_recon(
-                    plane, index
-                )) begin
+            int unsigned addr = base + 32'(row) * c.recon_stride + 32'(col);
+            int seen = int'(tb_top.u_host.u_mem.read_byte(addr));
+            // a failed burst leaves memory as it was, and the next picture reads it so
+            if (job.write_failed(addr)) begin
+              masked_bytes++;
+              if (tb_top_model_patch(
+                      s, plane ? 1 + col % 2 : 0, plane ? col / 2 : col, row, seen
+                  ) != 0)
+                tb_top.u_host.fail(
+                    $sformatf(
+                    "%s: the model has no reference sample for byte %08h", job.describe(), addr));
+              continue;
+            end
+            if (seen != tb_top_model_recon(plane, index)) begin
               if (first_bad < 0) first_bad = plane * c.coded_width() * c.coded_height() + index;
               bad++;
             end
@@ -436,6 +474,17 @@ module tb_top_out;
         for (int col = 0; col < c.mb_cols(); col++) begin
           int expected = tb_top_model_mmap(row * pitch + col);
           int seen = int'(job.mmap[row*c.mb_cols()+col]);
+          if (job.write_failed(c.mmap_base + 32'(row * c.mmap_stride() + col))) continue;
+          if (expected < 0 && job.mmap_clean && seen != MmapPoison) begin
+            tb_top.u_host.fail($sformatf(
+                               "%s: motion map of MB (%0d, %0d) written with %02h, model writes none",
+                               job.describe(),
+                               col,
+                               row,
+                               seen
+                               ));
+            return;
+          end
           if (expected >= 0 && seen != expected) begin
             tb_top.u_host.fail($sformatf(
                                "%s: motion map of MB (%0d, %0d) is %02h, model %02h",
@@ -451,6 +500,11 @@ module tb_top_out;
       end
     end
   endtask
+
+  // BUCKET_LEVEL of the last job that the model ran
+  function automatic int model_bucket_level();
+    return tb_top_model_field(ModelBucketLevel);
+  endfunction
 
   // the model's MB decisions, kept with the job, and every MB's kind and bits as parsed
   function automatic void model_decisions(input tb_job job);
@@ -470,7 +524,6 @@ module tb_top_out;
     end
     if (!job.parsed || job.mb_kind.size() != count) return;
     for (int m = 0; m < count; m++) begin
-      if ((job.model_flags[m] & ModelFlagFiller) != 0) continue;
       if ((job.model_flags[m] & ModelFlagCommitted) == 0) continue;
       if (job.mb_kind[m] != job.model_kind[m] || job.mb_bits[m] != job.model_bits[m]) begin
         tb_top.u_host.fail($sformatf(
@@ -494,16 +547,15 @@ module tb_top_out;
     part[stream] = 0;
     whole_started[stream] = 1'b0;
     tb_top_parse_reset(stream);
-    model_lost[stream] = 1'b0;
     tb_top_model_reset(stream);
   endfunction
 
   // failures that belong to the run rather than to one job
   function automatic int summary();
-    if (model_skipped != 0)
+    if (masked_bytes != 0)
       $display(
-          "tb_top: %0d pictures from an AXI read error on were not compared with the model",
-          model_skipped
+          "tb_top: %0d bytes of the reconstruction lie in failed write bursts and were not compared",
+          masked_bytes
       );
     if (late_pops != 0)
       $display(
