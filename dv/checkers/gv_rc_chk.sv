@@ -181,11 +181,11 @@ module gv_rc_chk
                      setup.cfg.qp_row_step
                      ));
 
-  // rows within 3 of the picture QP, which rows 0 and 1 carry
+  // rows within 1 of the picture QP, which rows 0 and 1 carry
   a_row_offset :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && answer && answered[0] && !held_flat |->
-      (qp <= answered_qp[0] + 3) && (qp + 3 >= answered_qp[0]))
+      (qp <= answered_qp[0] + 1) && (qp + 1 >= answered_qp[0]))
   else gv_chk_pkg::fail($sformatf("%m: row %0d QP %0d, picture QP %0d", row, qp, answered_qp[0]));
 
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -6,12 +6,12 @@
 enum { MAX_ROWS = 128, STREAMS = 2, ENTRY_MAX = 4095, TOTAL_MIN = 32 };
 
 static const int step_raise[] = {38, 54, 76, 108};
-static const int step_lower[] = {27, 19, 13, 10};
-static const int row_raise[] = {34, 38, 43};
-static const int row_lower[] = {30, 27, 24};
+static const int step_lower[] = {24, 17, 12, 8};
+static const int row_raise[] = {36};
+static const int row_lower[] = {30};
 
-/* weights of the row offsets -3 to +3 */
-static const uint64_t weight[] = {11, 13, 14, 16, 18, 20, 23};
+/* weights of the row offsets -1 to +1 */
+static const uint64_t weight[] = {14, 16, 18};
 
 struct config {
   int rc_enable;
@@ -185,7 +185,7 @@ static void decide_row(int row) {
   if (hold_rows()) {
     pic.row_qp[row + 2] = (int)pic.qp;
   } else {
-    offset = table_count(committed, budget, row_raise, 3, row_lower, 3);
+    offset = table_count(committed, budget, row_raise, 1, row_lower, 1);
     limited = min64(max64(pic.qp + offset, above - cfg.row_step), above + cfg.row_step);
     pic.row_qp[row + 2] = (int)clip(limited);
   }
@@ -201,9 +201,9 @@ static void write_entry(int row) {
 
   if (!pic.writes_table) return;
   if (row == 0) t->valid = 0;
-  if (k < -3) k = -3;
-  if (k > 3) k = 3;
-  pic.weighted = (pic.weighted + ((row_bits * weight[k + 3]) >> 4)) & 0xffffffffffull;
+  if (k < -1) k = -1;
+  if (k > 1) k = 1;
+  pic.weighted = (pic.weighted + ((row_bits * weight[k + 1]) >> 4)) & 0xffffffffffull;
   entry = pic.weighted >> pic.shift;
   t->entry[row] = entry > ENTRY_MAX ? ENTRY_MAX : entry;
 }
@@ -215,6 +215,8 @@ static void picture_end(void) {
   int p_picture = pic.pic_type == GV_RC_PIC_P;
   int scene_change;
   int hold;
+  int64_t offsets = 0;
+  int64_t mean = 0;
   uint64_t sad_diff;
   int64_t *res = pic.result;
   struct table *t = &tables[pic.stream];
@@ -250,7 +252,11 @@ static void picture_end(void) {
       res[GV_RC_RES_PREV_QP] = st.prev_qp;
       res[GV_RC_RES_PREV_BYTES] = (int64_t)st.prev_bytes;
     } else {
-      res[GV_RC_RES_PREV_QP] = p_picture ? pic.row_qp[pic.rows - 1] : pic.qp;
+      /* reference QP: the mean row offset rounded half away from zero */
+      for (int row = 0; row < pic.rows; row++) offsets += pic.row_qp[row] - pic.qp;
+      if (2 * offsets >= pic.rows) mean = 1;
+      else if (-2 * offsets >= pic.rows) mean = -1;
+      res[GV_RC_RES_PREV_QP] = p_picture ? clip(pic.qp + mean) : pic.qp;
       res[GV_RC_RES_PREV_BYTES] = (int64_t)(uint32_t)bytes;
     }
     res[GV_RC_RES_SCENE_CHANGE] = scene_change;

@@ -405,16 +405,24 @@ module gv_rc
     end
   end
 
+  // sum of the row offsets from the picture QP, for the reference QP
+  logic signed [RowSumW-1:0] offset_sum;
+
+  always_ff @(posedge clk) begin
+    if (pic_start) begin
+      offset_sum <= '0;
+    end else if (row_done) begin
+      offset_sum <= offset_sum + RowSumW'($signed({1'b0, row_done_qp}) - $signed({1'b0, pic_qp}));
+    end
+  end
+
   // the rows of a picture are answered until the next setup, so a request left
   // by an early close is never stranded
   assign row_qp.req_ready = rst_n && qp_ready && (MbRowsW'(row_qp.row) < rows_final);
   assign row_qp.qp = slot_qp[row_qp.row[SlotW-1:0]];
 
-  // QP of the row that ended, and of the last row
-  logic [SlotW-1:0] last_row;
-
+  // QP of the row that ended
   assign row_go_qp = slot_qp[row_go_row[SlotW-1:0]];
-  assign last_row  = mb_rows[SlotW-1:0] - 1'b1;
 
   // rate state at picture end
   gv_rc_end u_end (
@@ -429,7 +437,10 @@ module gv_rc
       .analysed       (analysed),
       .after_idr      (after_idr),
       .pic_qp         (pic_qp),
-      .last_qp        (slot_qp[last_row]),
+      .offset_sum     (offset_sum),
+      .mb_rows        (mb_rows),
+      .qp_min         (qp_min),
+      .qp_max         (qp_max),
       .pic_bits       (pic_bits),
       .sad_sum        (sad_sum),
       .sad_count      (sad_count),

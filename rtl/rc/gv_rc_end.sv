@@ -13,7 +13,10 @@ module gv_rc_end
     input  logic                             analysed,
     input  logic                             after_idr,
     input  logic             [      QpW-1:0] pic_qp,
-    input  logic             [      QpW-1:0] last_qp,
+    input  logic signed      [  RowSumW-1:0] offset_sum,
+    input  logic             [  MbRowsW-1:0] mb_rows,
+    input  logic             [      QpW-1:0] qp_min,
+    input  logic             [      QpW-1:0] qp_max,
     input  logic             [    BitsW-1:0] pic_bits,
     input  logic             [  SadSumW-1:0] sad_sum,
     input  logic             [SadCountW-1:0] sad_count,
@@ -50,7 +53,10 @@ module gv_rc_end
   logic                             analysed_q;
   logic                             after_idr_q;
   logic             [      QpW-1:0] pic_qp_q;
-  logic             [      QpW-1:0] last_qp_q;
+  logic signed      [  RowSumW-1:0] offset_sum_q;
+  logic             [  MbRowsW-1:0] rows_q;
+  logic             [      QpW-1:0] qp_min_q;
+  logic             [      QpW-1:0] qp_max_q;
   logic             [         31:0] bytes;
   logic             [  BucketW-1:0] bucket_size_q;
   logic             [    HighW-1:0] bucket_high_q;
@@ -109,7 +115,10 @@ module gv_rc_end
       analysed_q <= analysed;
       after_idr_q <= after_idr;
       pic_qp_q <= pic_qp;
-      last_qp_q <= last_qp;
+      offset_sum_q <= offset_sum;
+      rows_q <= mb_rows;
+      qp_min_q <= qp_min;
+      qp_max_q <= qp_max;
       bytes <= pic_bits >> 3;
       bucket_size_q <= bucket_size;
       bucket_high_q <= bucket_high;
@@ -230,6 +239,35 @@ module gv_rc_end
     end
   end
 
+  // reference QP: the mean row offset rounded half away from zero, then clipped
+  logic signed [RowSumW:0] twice_sum;
+  logic signed [ SQpW-1:0] mean_qp;
+  logic        [  QpW-1:0] reference_qp;
+
+  always_ff @(posedge clk) begin
+    if (valid[0]) begin
+      twice_sum <= {offset_sum_q, 1'b0};
+    end
+    if (valid[1]) begin
+      if (twice_sum >= $signed({3'b000, rows_q})) begin
+        mean_qp <= $signed(SQpW'(pic_qp_q)) + $signed(SQpW'(1));
+      end else if (-twice_sum >= $signed({3'b000, rows_q})) begin
+        mean_qp <= $signed(SQpW'(pic_qp_q)) - $signed(SQpW'(1));
+      end else begin
+        mean_qp <= $signed(SQpW'(pic_qp_q));
+      end
+    end
+    if (valid[2]) begin
+      if (mean_qp < $signed(SQpW'(qp_min_q))) begin
+        reference_qp <= qp_min_q;
+      end else if (mean_qp > $signed(SQpW'(qp_max_q))) begin
+        reference_qp <= qp_max_q;
+      end else begin
+        reference_qp <= QpW'(mean_qp);
+      end
+    end
+  end
+
   // a P picture of a scene change keeps the reference of the picture QP
   logic hold;
 
@@ -256,7 +294,7 @@ module gv_rc_end
       end
       default: begin
         if (!hold) begin
-          report.prev_qp = p_picture ? last_qp_q : pic_qp_q;
+          report.prev_qp = p_picture ? reference_qp : pic_qp_q;
           report.prev_bytes = bytes;
         end
         report.bucket_level = level;

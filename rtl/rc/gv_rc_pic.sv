@@ -31,7 +31,7 @@ module gv_rc_pic
 
   // raise and lower factors in 32nds of the target
   localparam logic [FactorW-1:0] RaiseFactor[TableLen] = '{7'd38, 7'd54, 7'd76, 7'd108};
-  localparam logic [FactorW-1:0] LowerFactor[TableLen] = '{7'd27, 7'd19, 7'd13, 7'd10};
+  localparam logic [FactorW-1:0] LowerFactor[TableLen] = '{7'd24, 7'd17, 7'd12, 7'd8};
 
   // effective target
   logic [TargetW-1:0] drain;

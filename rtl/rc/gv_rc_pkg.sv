@@ -20,6 +20,9 @@ package gv_rc_pkg;
   // signed QP arithmetic: a QP, a step of up to 12 and a row step of up to 7
   localparam int unsigned SQpW = QpW + 3;
 
+  // signed sum of the row offsets of a picture
+  localparam int unsigned RowSumW = MbRowsW + 2;
+
   // row table entries, the shift of a picture of the target size to 256 to 511
   // units, and the least total of a usable table
   localparam int unsigned ShareW = 12;

@@ -34,13 +34,11 @@ module gv_rc_row
   localparam int unsigned CompareLowW = CompareW / 2;
   localparam int unsigned MulLatency = 4;
   localparam int unsigned Lead = MulLatency + 4;
-  localparam int unsigned Factors = 6;
-  localparam int unsigned Raises = 3;
-  localparam int unsigned CountW = 2;
+  localparam int unsigned Factors = 2;
   localparam int unsigned OffsetW = 4;
 
-  // budget factors in quarters, the raise entries first
-  localparam logic [FactorW-1:0] Factor[Factors] = '{6'd34, 6'd38, 6'd43, 6'd30, 6'd27, 6'd24};
+  // budget factors in quarters, the raise entry first
+  localparam logic [FactorW-1:0] Factor[Factors] = '{6'd36, 6'd30};
 
   // committed bits times the table total, and the target times the row's share
   logic [CommittedW-1:0] committed;
@@ -154,21 +152,8 @@ module gv_rc_row
     end
   end
 
-  logic [CountW-1:0] raise_sum;
-  logic [CountW-1:0] lower_sum;
-
-  always_comb begin
-    raise_sum = '0;
-    for (int index = 0; index < Raises; index++) begin
-      raise_sum = raise_sum + CountW'(at_least[index]);
-    end
-    lower_sum = '0;
-    for (int index = Raises; index < Factors; index++) begin
-      lower_sum = lower_sum + CountW'(!at_least[index]);
-    end
-  end
-
-  assign offset = $signed(OffsetW'(raise_sum)) - $signed(OffsetW'(lower_sum));
+  // +1 at 9/8 of the budget or more, -1 below 15/16 of it
+  assign offset = $signed(OffsetW'(at_least[0])) - $signed(OffsetW'(!at_least[1]));
 
   // The wanted QP is compared with both step limits and clipped before the
   // loop through the row above, which then holds only 7-bit compares and the

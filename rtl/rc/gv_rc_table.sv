@@ -124,12 +124,8 @@ module gv_rc_table
 
   always_comb begin
     case (offset)
-      -(QpW + 1)'(3): weight = WeightW'(11);
-      -(QpW + 1)'(2): weight = WeightW'(13);
       -(QpW + 1)'(1): weight = WeightW'(14);
       (QpW + 1)'(1): weight = WeightW'(18);
-      (QpW + 1)'(2): weight = WeightW'(20);
-      (QpW + 1)'(3): weight = WeightW'(23);
       default: weight = WeightW'(16);
     endcase
   end

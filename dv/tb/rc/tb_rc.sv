@@ -175,12 +175,12 @@ module tb_rc;
 
   // factors of the picture step, raise entries first
   function automatic int unsigned step_factor(input int unsigned index);
-    int unsigned factors[StepFactors] = '{38, 54, 76, 108, 27, 19, 13, 10};
+    int unsigned factors[StepFactors] = '{38, 54, 76, 108, 24, 17, 12, 8};
     return factors[index];
   endfunction
 
   function automatic int unsigned row_factor();
-    int unsigned factors[$] = '{24, 27, 30, 34, 38, 43};
+    int unsigned factors[$] = '{30, 36};
     return factors[$urandom%factors.size()];
   endfunction
 
