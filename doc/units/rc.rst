@@ -488,13 +488,14 @@ Synthesis
 
 Synthesis of the unit alone for ASAP7 (RVT cells) at the slow corner and a
 1,667 ps clock, with 500 ps input and output delays on every port, gives
-16,765 cells, 4,611 of them registers, and an area of 2,590
-um\ :sup:`2`, without the 3,072 bits of the row table, which stay in the RAM
-wrapper. The worst slack by ideal clocks is +183 ps, and the synthesis
-estimate of the layout meets the clock with 232 ps to spare. The latest
-paths end in the digit products of the bucket's high mark and in the
-effective target, which leaves the row QP registers, the latest endpoints of
-the earlier rules, well inside the clock.
+26,360 cells, 7,218 of them registers, and an area of 3,972
+um\ :sup:`2` (``make synth SYNTH_TOP=gv_rc``). The 3,072 bits of the row
+table are flip-flops, because the RAM wrapper keeps arrays of up to 4,096
+bits in flip-flops. The worst slack by ideal clocks is +183 ps, and the
+synthesis estimate of the layout meets the clock with 216 ps to spare. The
+latest paths end in the effective target and in the digit products of the
+bucket's high mark, so the row QP registers, the latest endpoints of the
+earlier rules, are well inside the clock.
 
 Verification
 ------------
@@ -519,7 +520,7 @@ The bound checker ``gv_rc_chk`` holds these properties.
        ``qp_max``, and with it off every row QP is the job's QP
    * - Row steps
      - Rows 0 and 1 have the same QP, and every later row differs from the
-       row above by at most ``qp_row_step`` and from row 0 by at most 3, or
+       row above by at most ``qp_row_step`` and from row 0 by at most 1, or
        not at all in a skip-only picture or with rate control off. A row
        answered twice has one QP
    * - State report

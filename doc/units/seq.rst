@@ -309,10 +309,11 @@ Synthesis
 
 Synthesis of the unit alone for ASAP7 (RVT cells) at the slow corner and a
 1,667 ps clock, with 500 ps input and output delays on every port, gives
-7,350 cells, 1,343 of them registers, an area of 892 um\ :sup:`2` and a worst
-setup slack of 262 ps. The picture record and the state written back are not
-registered again. They are formed from the job, the captured state and the
-setup registers, which hold still for the whole job. The job registers load
+7,372 cells, 1,343 of them registers, an area of 892 um\ :sup:`2` and a worst
+setup slack of 235 ps (``make synth SYNTH_TOP=gv_seq``). The picture record
+and the state written back are not registered again. They are formed from
+the job, the captured state and the setup registers, which hold still for the
+whole job. The job registers load
 without the reset term, which arrives late at the port. The completion's
 filler sum is registered every cycle on its own, because synthesis otherwise
 shares its adder with the filler count, whose enable arrives late through the
