@@ -58,7 +58,7 @@ PNR_UNITS ?= gv_regs gv_rdma gv_wdma
 
 SV_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
-.PHONY: help ci lint elab test coverage formal mutants mutants-equiv synth synth-netlist pnr pnr-unit equiv gate format format-check check-tools versions clean porch porch-model
+.PHONY: help ci lint elab test coverage formal mutants mutants-equiv synth synth-netlist pnr pnr-unit equiv gate format format-check check-tools versions clean porch porch-model rate rate-model
 
 help:
 	@echo "make ci            lint, test, coverage, elab, mutants and formal, stopping at the first failure"
@@ -76,6 +76,8 @@ help:
 	@echo "make gate          one top-level case on the synthesized netlist, from unknown state"
 	@echo "make porch         the porch, ROI and I_PCM cases of pre-analysis in the top-level testbench"
 	@echo "make porch-model   the porch figures on the encoder model at 640x480 and every QP"
+	@echo "make rate          the rate cases of the requirements in the top-level testbench"
+	@echo "make rate-model    the rate figures on the encoder model at 176x144 and 640x480"
 	@echo "make format        format the SystemVerilog in place"
 	@echo "make format-check  list SystemVerilog files that need formatting"
 	@echo "make check-tools   check that every tool is on PATH"
@@ -252,6 +254,30 @@ porch-model:
 	@mkdir -p $(BUILD)/model
 	gcc -O2 -Idv/model -o $(BUILD)/model/gv_enc_model_main $(MODEL_SOURCES)
 	sh scripts/porch_model.sh $(BUILD)/model/gv_enc_model_main $(BUILD)/porch-model $(PORCH_JOBS)
+
+# the rate use case of the requirements: top-level cases in the simulator, and the model at
+# 176x144 and 640x480
+
+RATE_SEEDS := $(shell seq 36 39)
+RATE_JOBS ?= 4
+
+rate:
+	@mkdir -p $(BUILD)/rate
+	@printf '%s\n' $(RATE_SEEDS) | xargs -P $(RATE_JOBS) -I SEED sh -c \
+	  'mkdir -p $(BUILD)/rate/SEED; $(subst {seed},SEED,$(PORCH_RUN)) +out_dir=$(BUILD)/rate/SEED \
+	   > $(BUILD)/rate/SEED/sim.log 2>&1 || true'
+	@failed=0; for seed in $(RATE_SEEDS); do \
+	  log=$(BUILD)/rate/$$seed/sim.log; \
+	  sed -n 's/^tb_top: case \([a-z0-9_]*\),.*/seed '$$seed' \1/p' $$log; \
+	  sed -n 's/^tb_top: \(rate .*: worst picture .*\)/  \1/p' $$log; \
+	  if [ "$$(grep -c '^TB_RESULT: PASS$$' $$log)" = 1 ]; then echo "  PASS"; \
+	  else grep -m 5 '^ERROR' $$log | sed 's/^/  /'; echo "  FAIL (log $$log)"; failed=$$((failed + 1)); fi; \
+	done; echo "rate: $(words $(RATE_SEEDS)) cases, $$failed failed"; [ $$failed -eq 0 ]
+
+rate-model:
+	@mkdir -p $(BUILD)/model
+	gcc -O2 -Idv/model -o $(BUILD)/model/gv_enc_model_main $(MODEL_SOURCES)
+	sh scripts/rate_model.sh $(BUILD)/model/gv_enc_model_main $(BUILD)/rate-model $(RATE_JOBS)
 
 # formatting
 

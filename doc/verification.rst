@@ -629,6 +629,54 @@ the figure wakes the block in pictures 8 to 11, with 4 to 6 moving MBs
 inside the region, not in pictures 6 and 7 with 3 and 2, and not in
 pictures 2 to 5 and 12 to 15 with 6 to 9 moving MBs outside it only.
 
+Rate cases
+~~~~~~~~~~
+
+The cases of ``tb_top_rate`` (seeds 36 to 39) measure the rate use case of
+the requirements in the RTL, and ``make rate`` runs them in parallel in the
+simulator, each in its own folder below ``build/rate``, prints their two
+figures and fails when one misses its target. Each case encodes 60 pictures
+at 176x144 on the main stream with rate control on and no IDR period, so
+only picture 0 is IDR, and the illumination step comes at picture 30. Every
+picture is compared with the model as in every other case. The settings are
+those of the rate figures in the encoder model's document: a first QP of 30,
+a bucket of eight targets, BUCKET_HIGH 80, SCENE_THRESHOLD 2000, QP 10 to 45
+with a row step of 1, and PRE_GAIN.STILL_GAIN and PRE_STILL_OFFSET at 0, so
+that no MB is forced to P_Skip as still. A still MB costs the same at every
+QP, and rate control could not steer the noisy porch otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 44 28
+
+   * - Seed
+     - Case
+     - Content (``dv/tests/cases``)
+     - Target
+   * - 36
+     - ``rate_pan_noise4``
+     - ``gen_cases.py``, ``pan_step`` with noise 4
+     - 700 bytes
+   * - 37
+     - ``rate_pan_noise8``
+     - ``gen_cases.py``, ``pan_step`` with noise 8
+     - 1,500 bytes
+   * - 38
+     - ``rate_lavfi_pan``
+     - ``lavfi_cases.sh``, ``lavfi_pan_step``
+     - 800 bytes
+   * - 39
+     - ``rate_porch_light``
+     - ``gen_cases.py``, ``illumination_step`` (the still porch with noise 4,
+       1.5 times brighter from the step on)
+     - 700 bytes
+
+A case prints the worst error of a picture from picture 35 on and the error
+of the total over the 60 pictures, and fails when the first exceeds 15% or
+the second 5% of the target. Skip-only pictures count like any other. A
+case takes about 3.6 million cycles and several minutes in the simulator,
+so the cases run only under ``make rate`` and are not in the seeds file.
+
 Bus fault cases
 ~~~~~~~~~~~~~~~
 
