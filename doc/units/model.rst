@@ -866,145 +866,112 @@ pictures, and the target of 100,000 bytes drives the QP to its minimum.
      - 30
      - ring space 705 and 1,300 bytes, a forced IDR picture
 
-The rate targets of the requirements were measured on the model, not on the
-RTL, with 60 pictures and an illumination step at picture 30, a bucket of
-four times the target, BUCKET_HIGH 80, QP limits 10 to 45 with a row step of
-2 and a first QP of 30. The NumPy pans were made with noise of 4 (the
-default) and 8 luma levels. The last column gives, for pictures 5 to 29 at
-a fixed QP of 30, how many differ by more than 15% from their own mean,
-which is the spread of the content itself.
+The rate targets of the requirements were measured on the model with
+``make rate-model``, which runs ``scripts/rate_model.sh`` on the four
+sequences of the top-level rate cases at 176x144 and 640x480: 60 pictures
+with the illumination step at picture 30, a first QP of 30, a bucket of
+eight targets, BUCKET_HIGH 80, QP limits 10 to 45 with a row step of 1, and
+still detection off (``--pre 0,48,0,1024``), with scene detection at 2000
+and off. The NumPy pans were made with noise of 4 and 8 luma levels, and
+the porch is the NumPy ``illumination_step`` scene with noise 4. One run
+reads as below.
 
 .. code-block:: sh
 
-   python3 dv/tests/cases/gen_cases.py cases --size 176x144 --frames 60 \
+   python3 dv/tests/cases/gen_cases.py cases --size 640x480 --frames 60 \
        --case pan_step --sigma 8
-   build/model/gv_enc_model_main --input cases/pan_step_176x144.nv12 \
-       --size 176x144 --qp 30 --rc 1500,6000,80,0 --qp-limits 10,45,2 \
-       --rate-check 30
+   build/model/gv_enc_model_main --input cases/pan_step_640x480.nv12 \
+       --size 640x480 --qp 30 --rc 16000,128000,80,2000 --qp-limits 10,45,1 \
+       --pre 0,48,0,1024 --rate-check 30
+
+The table gives the error of the total over the 60 pictures and the worst
+error of a picture from picture 35 on, both against the target, with scene
+detection on and off.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 9 9 10 10 10 16 14
+   :widths: 26 12 10 13 13 13 13
 
    * - Content
+     - Size
      - Target
-     - Scene
-     - Total
-     - First in 15%
-     - In 15% from
-     - Outside 15% before, after
-     - Fixed QP spread
-   * - ``pan_step`` 176x144, noise 4
-     - 600
-     - 0
-     - -0.44%
-     - 33
-     - 54
-     - 8, 1
-     - 15 of 25
-   * - ``pan_step`` 176x144, noise 4
-     - 600
-     - 2000
-     - -0.75%
-     - 32
-     - 32
-     - 8, 0
-     - 15 of 25
-   * - ``pan_step`` 176x144, noise 8
-     - 1500
-     - 0
-     - -0.91%
-     - 30
-     - 34
-     - 0, 0
-     - 0 of 25
-   * - ``pan_step`` 176x144, noise 8
-     - 1500
-     - 2000
-     - -0.34%
-     - 30
-     - 32
-     - 0, 0
-     - 0 of 25
-   * - ``lavfi_pan_step`` 176x144
+     - Total, scene on
+     - Worst, scene on
+     - Total, scene off
+     - Worst, scene off
+   * - ``pan_step``, noise 4
+     - 640x480
+     - 6,000
+     - +2.45%
+     - -6.1%
+     - +1.43%
+     - -6.2%
+   * - ``pan_step``, noise 8
+     - 640x480
+     - 16,000
+     - -0.96%
+     - -12.9%
+     - -1.20%
+     - -12.4%
+   * - ``lavfi_pan_step``
+     - 640x480
+     - 8,000
+     - -0.54%
+     - -13.4%
+     - -0.82%
+     - -12.7%
+   * - ``illumination_step``
+     - 640x480
+     - 6,000
+     - +2.48%
+     - -13.8%
+     - +2.75%
+     - -14.7%
+   * - ``pan_step``, noise 4
+     - 176x144
+     - 700
+     - +2.28%
+     - +20.4%
+     - +0.07%
+     - -13.6%
+   * - ``pan_step``, noise 8
+     - 176x144
+     - 1,500
+     - +1.13%
+     - -11.5%
+     - +0.58%
+     - -11.9%
+   * - ``lavfi_pan_step``
+     - 176x144
      - 800
-     - 0
-     - -0.03%
-     - 31
-     - never
-     - 9, 4
-     - 3 of 25
-   * - ``lavfi_pan_step`` 176x144
-     - 800
-     - 2000
-     - +0.08%
-     - 34
-     - 43
-     - 9, 1
-     - 3 of 25
-   * - ``pan_step`` 64x64, noise 4
-     - 110
-     - 0
-     - +1.53%
-     - 33
-     - never
-     - 14, 18
-     - 19 of 25
-   * - ``pan_step`` 64x64, noise 4
-     - 110
-     - 2000
-     - +1.39%
-     - 32
-     - 58
-     - 14, 15
-     - 19 of 25
-   * - ``pan_step`` 64x64, noise 8
-     - 340
-     - 0
-     - -1.10%
-     - 32
-     - never
-     - 3, 6
-     - 1 of 25
-   * - ``pan_step`` 64x64, noise 8
-     - 340
-     - 2000
-     - -1.60%
-     - 33
-     - never
-     - 3, 6
-     - 1 of 25
-   * - ``lavfi_pan_step`` 64x64
-     - 160
-     - 0
-     - +1.42%
-     - 36
-     - never
-     - 15, 19
-     - 24 of 25
-   * - ``lavfi_pan_step`` 64x64
-     - 160
-     - 2000
-     - -2.32%
-     - 33
-     - never
-     - 15, 18
-     - 24 of 25
+     - -0.15%
+     - -19.6%
+     - -0.56%
+     - -17.2%
+   * - ``illumination_step``
+     - 176x144
+     - 700
+     - +3.49%
+     - -13.9%
+     - +2.12%
+     - -13.7%
 
-The total stays within 5% of the target in every run, from -2.32% to
-+1.53%. The picture size returns to within 15% of the target within five
-pictures and stays there in 3 of the 12 runs: the NumPy pan with noise 8 at
-176x144, with and without scene detection, and the NumPy pan with noise 4 at
-176x144 with scene detection. In the other runs single pictures leave the
-band before the step as well as after it, because the normal table lets the
-QP alternate between two neighbours about 12% apart in size, the row steps
-add their own spread, and some contents vary by more than 15% at a fixed
-QP. With scene detection on, the picture after the step is coded at a QP
-recomputed from the step picture, whose size comes mostly from its intra
-MBs, so it falls far below the target (222 bytes against 600 in the noise 4
-run at 176x144), and the second recomputation brings it back into the band
-(648 bytes). The lavfi pan at 176x144 with scene detection stayed in the
-band from picture 35 when the header term was smaller, and now leaves it
-once, at picture 42 (650 bytes against 800). The self-test with 500
+At 640x480 every run meets both targets. At 176x144 the total is met in
+every run and the picture band is missed in three: the noise 4 pan with
+scene detection (4 pictures, while the picture QP stays put at sizes up to
+19% above the effective target, inside the dead band of the picture step)
+and the lavfi pan with and without scene detection (4 and 5 pictures, at
+most 20% below the target). Such a picture has only nine MB rows, the last
+two of which are set before any bits of the picture are seen, so the rows
+trim less of the picture's error than at 640x480, where the rows of every
+picture stay within its budget. The picture of the step is held as the
+scene rules say, and the next picture, coded at the QP of the picture before
+the step, lies within the band in seven of the eight runs with scene
+detection (the noise 8 pan at 176x144 is 21% below the target there and
+within the band from picture 32 on). These
+figures were measured with the decision rules of pre-analysis that code an
+MB not flagged as moving never as intra.
+
+The self-test with 500
 random pictures (10,000 residual MBs) finds no difference between the
 encoder model and the other references.
