@@ -677,8 +677,9 @@ QP, and rate control could not steer the noisy porch otherwise.
 A case prints the worst error of a picture from picture 35 on and the error
 of the total over the 60 pictures, and fails when the first exceeds 15% or
 the second 5% of the target. Skip-only pictures count like any other. A
-case takes about 3.6 million cycles and several minutes in the simulator,
-so the cases run only under ``make rate`` and are not in the seeds file.
+case takes about 3.6 million cycles, which the simulator runs in under two
+minutes, so CI runs seeds 37 and 39 in the simulator alone, and ``make
+rate`` runs all four.
 
 Bus fault cases
 ~~~~~~~~~~~~~~~
