@@ -456,6 +456,13 @@ RESET_STATE is refused with PSLVERR, and has no effect, while a job of the
 stream is queued or running. A job counts as running from its hand-over to
 the encoder until its completion entry is pushed.
 
+Rate control also keeps a row table for each stream, which shapes the row
+budgets of a picture after the bits per row of the stream's last complete
+picture (section Rate rules of the Rate control document). It is not part
+of STATE, and only a reset of the block clears it. RESET_STATE leaves it,
+and the first picture after it does not read it, because REF_VALID is
+clear.
+
 The pre-analysis fields reset to the default settings below, with which the
 static scene and moving figure figures of the requirements are measured.
 RESET_STATE leaves them unchanged.
