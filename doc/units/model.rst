@@ -551,7 +551,10 @@ MB. These are 8 times the bytes already written (the parameter sets,
 finished slice NAL units, and the start code, header byte and full RBSP
 bytes of the open slice after emulation prevention) plus the bits of the
 open slice that do not fill a byte yet. The bits of a pending skip run are
-not written yet and do not count. At the end of the picture the rate fields
+not written yet and do not count. For the last MB of a picture they are
+taken before the writer closes the slice, because the writer accounts the
+skip run and the trailing bits of the close in its own event with
+``pic_end``. At the end of the picture the rate fields
 of the state are written as the rules give them, with the SAD sum and MB
 count that pre-analysis counted. A picture is complete when every MB
 committed, whatever its status. After a ring error before the last MB the

@@ -266,6 +266,7 @@ int gv_enc_writer_mb(gv_enc_writer_t *w, int mb_addr, int skip, const int *bits,
     w->in_slice = 1;
     w->slices++;
   }
+  w->mb_end_bits = gv_enc_writer_bits(w);
   if (mb_addr == w->mb_count - 1) close_slice(w);
   return GV_MODEL_COMMIT_OK;
 }

@@ -87,6 +87,9 @@ typedef struct {
   int ep_done;
   int ep_bytes;
   int ep_zeros;
+
+  /* bits accounted by the event of the last committed MB, before a close that follows it */
+  long long mb_end_bits;
 } gv_enc_writer_t;
 
 enum { GV_ENC_PCM_LIMIT = 3200 };

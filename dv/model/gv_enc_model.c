@@ -575,7 +575,7 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
       gv_enc_commit_mb(s, &pic, mb);
       read_fillers += mb->filler;
       if (mb->mb_x == prm->mb_cols - 1)
-        gv_enc_rc_row_end(rc, prm, mb->mb_y, gv_enc_writer_bits(w));
+        gv_enc_rc_row_end(rc, prm, mb->mb_y, w->mb_end_bits);
       m++;
       force_pcm = 0;
       first_in_slice = 0;
