@@ -914,15 +914,15 @@ detection on and off.
      - 16,000
      - -0.96%
      - -12.9%
-     - -1.20%
+     - -1.26%
      - -12.4%
    * - ``lavfi_pan_step``
      - 640x480
      - 8,000
-     - -0.54%
-     - -13.4%
-     - -0.82%
-     - -12.7%
+     - -0.63%
+     - -13.2%
+     - -0.86%
+     - -13.3%
    * - ``illumination_step``
      - 640x480
      - 6,000
@@ -933,10 +933,10 @@ detection on and off.
    * - ``pan_step``, noise 4
      - 176x144
      - 700
-     - +2.28%
-     - +20.4%
-     - +0.07%
-     - -13.6%
+     - +0.55%
+     - -16.6%
+     - +0.11%
+     - -14.6%
    * - ``pan_step``, noise 8
      - 176x144
      - 1,500
@@ -947,31 +947,30 @@ detection on and off.
    * - ``lavfi_pan_step``
      - 176x144
      - 800
-     - -0.15%
-     - -19.6%
-     - -0.56%
-     - -17.2%
+     - +0.18%
+     - -17.1%
+     - +0.31%
+     - -20.4%
    * - ``illumination_step``
      - 176x144
      - 700
-     - +3.49%
-     - -13.9%
-     - +2.12%
+     - +3.65%
+     - -14.9%
+     - +2.24%
      - -13.7%
 
 At 640x480 every run meets both targets. At 176x144 the total is met in
 every run and the picture band is missed in three: the noise 4 pan with
-scene detection (4 pictures, while the picture QP stays put at sizes up to
-19% above the effective target, inside the dead band of the picture step)
-and the lavfi pan with and without scene detection (4 and 5 pictures, at
-most 20% below the target). Such a picture has only nine MB rows, the last
-two of which are set before any bits of the picture are seen, so the rows
-trim less of the picture's error than at 640x480, where the rows of every
-picture stay within its budget. The picture of the step is held as the
-scene rules say, and the next picture, coded at the QP of the picture before
-the step, lies within the band in seven of the eight runs with scene
-detection (the noise 8 pan at 176x144 is 21% below the target there and
-within the band from picture 32 on). These
+scene detection (2 pictures, at most 17% below the target) and the lavfi pan
+with scene detection (1 picture, 17% below) and without it (4 pictures, at
+most 20% below). Such a picture has only nine MB rows, the last two of
+which are set before any bits of the picture are seen, so the rows trim
+less of the picture's error than at 640x480, and a picture QP that lies
+within the dead band of the picture step stays put. The picture of the
+step is held as the scene rules say, and the next picture, coded at the QP
+of the picture before the step, lies within the band in seven of the eight
+runs with scene detection (the noise 8 pan at 176x144 is 21% below the
+target there and within the band from picture 32 on). These
 figures were measured with the decision rules of pre-analysis that code an
 MB not flagged as moving never as intra.
 
