@@ -551,12 +551,19 @@ MB. These are 8 times the bytes already written (the parameter sets,
 finished slice NAL units, and the start code, header byte and full RBSP
 bytes of the open slice after emulation prevention) plus the bits of the
 open slice that do not fill a byte yet. The bits of a pending skip run are
-not written yet and do not count. At the end of the picture the rate fields
+not written yet and do not count. For the last MB of a picture they are
+taken before the writer closes the slice, because the writer accounts the
+skip run and the trailing bits of the close in its own event with
+``pic_end``. At the end of the picture the rate fields
 of the state are written as the rules give them, with the SAD sum and MB
 count that pre-analysis counted. A picture is complete when every MB
 committed, whatever its status. After a ring error before the last MB the
 rate fields are not written, apart from ``prev_qp``, which takes the job's
-QP, and ``prev_bytes``, which becomes 0.
+QP, and ``prev_bytes``, which becomes 0. The row table of the rules is kept
+in the stream object beside the state. ``gv_model_stream_reset`` and
+``gv_model_stream_set_state`` leave it as it is, because a reset of the
+stream state does not clear the table of rate control either, and only a
+new stream object starts without one, as the block does after reset.
 
 Rules fixed by the model
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -628,9 +635,11 @@ random pictures: the integer search and sub-pel refinement with
 ``gv_ime_model_mb`` and ``gv_fme_model_mb``, the intra mode decision with
 ``gv_intra_ref_mb``, and, on 20 N random MBs, the S3 residual path with
 ``gv_s3_ref_mb``. It also checks the rate rules on values worked out by hand:
-the effective target, a normal and a recomputed picture step, a row step
-held to QP_LIMITS.ROW_STEP, a skip-only picture, the bucket at its size with
-a skip-only request, a scene change, an early close and rate control off.
+the effective target, a picture step, a row step held to
+QP_LIMITS.ROW_STEP with its row table entry, two row steps against a row
+table, a skip-only picture, the bucket with a skip-only request, the picture
+of a scene change and the one after it, an early close and rate control
+off.
 
 .. code-block:: sh
 
@@ -860,145 +869,111 @@ pictures, and the target of 100,000 bytes drives the QP to its minimum.
      - 30
      - ring space 705 and 1,300 bytes, a forced IDR picture
 
-The rate targets of the requirements were measured on the model, not on the
-RTL, with 60 pictures and an illumination step at picture 30, a bucket of
-four times the target, BUCKET_HIGH 80, QP limits 10 to 45 with a row step of
-2 and a first QP of 30. The NumPy pans were made with noise of 4 (the
-default) and 8 luma levels. The last column gives, for pictures 5 to 29 at
-a fixed QP of 30, how many differ by more than 15% from their own mean,
-which is the spread of the content itself.
+The rate targets of the requirements were measured on the model with
+``make rate-model``, which runs ``scripts/rate_model.sh`` on the four
+sequences of the top-level rate cases at 176x144 and 640x480: 60 pictures
+with the illumination step at picture 30, a first QP of 30, a bucket of
+eight targets, BUCKET_HIGH 80, QP limits 10 to 45 with a row step of 1, and
+still detection off (``--pre 0,48,0,1024``), with scene detection at 2000
+and off. The NumPy pans were made with noise of 4 and 8 luma levels, and
+the porch is the NumPy ``illumination_step`` scene with noise 4. One run
+reads as below.
 
 .. code-block:: sh
 
-   python3 dv/tests/cases/gen_cases.py cases --size 176x144 --frames 60 \
+   python3 dv/tests/cases/gen_cases.py cases --size 640x480 --frames 60 \
        --case pan_step --sigma 8
-   build/model/gv_enc_model_main --input cases/pan_step_176x144.nv12 \
-       --size 176x144 --qp 30 --rc 1500,6000,80,0 --qp-limits 10,45,2 \
-       --rate-check 30
+   build/model/gv_enc_model_main --input cases/pan_step_640x480.nv12 \
+       --size 640x480 --qp 30 --rc 16000,128000,80,2000 --qp-limits 10,45,1 \
+       --pre 0,48,0,1024 --rate-check 30
+
+The table gives the error of the total over the 60 pictures and the worst
+error of a picture from picture 35 on, both against the target, with scene
+detection on and off.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 9 9 10 10 10 16 14
+   :widths: 26 12 10 13 13 13 13
 
    * - Content
+     - Size
      - Target
-     - Scene
-     - Total
-     - First in 15%
-     - In 15% from
-     - Outside 15% before, after
-     - Fixed QP spread
-   * - ``pan_step`` 176x144, noise 4
-     - 600
-     - 0
-     - -0.44%
-     - 33
-     - 54
-     - 8, 1
-     - 15 of 25
-   * - ``pan_step`` 176x144, noise 4
-     - 600
-     - 2000
-     - -0.75%
-     - 32
-     - 32
-     - 8, 0
-     - 15 of 25
-   * - ``pan_step`` 176x144, noise 8
-     - 1500
-     - 0
-     - -0.91%
-     - 30
-     - 34
-     - 0, 0
-     - 0 of 25
-   * - ``pan_step`` 176x144, noise 8
-     - 1500
-     - 2000
-     - -0.34%
-     - 30
-     - 32
-     - 0, 0
-     - 0 of 25
-   * - ``lavfi_pan_step`` 176x144
+     - Total, scene on
+     - Worst, scene on
+     - Total, scene off
+     - Worst, scene off
+   * - ``pan_step``, noise 4
+     - 640x480
+     - 6,000
+     - +2.45%
+     - -6.1%
+     - +1.43%
+     - -6.2%
+   * - ``pan_step``, noise 8
+     - 640x480
+     - 16,000
+     - -0.96%
+     - -12.9%
+     - -1.26%
+     - -12.4%
+   * - ``lavfi_pan_step``
+     - 640x480
+     - 8,000
+     - -0.63%
+     - -13.2%
+     - -0.86%
+     - -13.3%
+   * - ``illumination_step``
+     - 640x480
+     - 6,000
+     - +2.48%
+     - -13.8%
+     - +2.75%
+     - -14.7%
+   * - ``pan_step``, noise 4
+     - 176x144
+     - 700
+     - +0.55%
+     - -16.6%
+     - +0.11%
+     - -14.6%
+   * - ``pan_step``, noise 8
+     - 176x144
+     - 1,500
+     - +1.13%
+     - -11.5%
+     - +0.58%
+     - -11.9%
+   * - ``lavfi_pan_step``
+     - 176x144
      - 800
-     - 0
-     - -0.03%
-     - 31
-     - never
-     - 9, 4
-     - 3 of 25
-   * - ``lavfi_pan_step`` 176x144
-     - 800
-     - 2000
-     - +0.08%
-     - 34
-     - 43
-     - 9, 1
-     - 3 of 25
-   * - ``pan_step`` 64x64, noise 4
-     - 110
-     - 0
-     - +1.53%
-     - 33
-     - never
-     - 14, 18
-     - 19 of 25
-   * - ``pan_step`` 64x64, noise 4
-     - 110
-     - 2000
-     - +1.39%
-     - 32
-     - 58
-     - 14, 15
-     - 19 of 25
-   * - ``pan_step`` 64x64, noise 8
-     - 340
-     - 0
-     - -1.10%
-     - 32
-     - never
-     - 3, 6
-     - 1 of 25
-   * - ``pan_step`` 64x64, noise 8
-     - 340
-     - 2000
-     - -1.60%
-     - 33
-     - never
-     - 3, 6
-     - 1 of 25
-   * - ``lavfi_pan_step`` 64x64
-     - 160
-     - 0
-     - +1.42%
-     - 36
-     - never
-     - 15, 19
-     - 24 of 25
-   * - ``lavfi_pan_step`` 64x64
-     - 160
-     - 2000
-     - -2.32%
-     - 33
-     - never
-     - 15, 18
-     - 24 of 25
+     - +0.18%
+     - -17.1%
+     - +0.31%
+     - -20.4%
+   * - ``illumination_step``
+     - 176x144
+     - 700
+     - +3.65%
+     - -14.9%
+     - +2.24%
+     - -13.7%
 
-The total stays within 5% of the target in every run, from -2.32% to
-+1.53%. The picture size returns to within 15% of the target within five
-pictures and stays there in 3 of the 12 runs: the NumPy pan with noise 8 at
-176x144, with and without scene detection, and the NumPy pan with noise 4 at
-176x144 with scene detection. In the other runs single pictures leave the
-band before the step as well as after it, because the normal table lets the
-QP alternate between two neighbours about 12% apart in size, the row steps
-add their own spread, and some contents vary by more than 15% at a fixed
-QP. With scene detection on, the picture after the step is coded at a QP
-recomputed from the step picture, whose size comes mostly from its intra
-MBs, so it falls far below the target (222 bytes against 600 in the noise 4
-run at 176x144), and the second recomputation brings it back into the band
-(648 bytes). The lavfi pan at 176x144 with scene detection stayed in the
-band from picture 35 when the header term was smaller, and now leaves it
-once, at picture 42 (650 bytes against 800). The self-test with 500
+At 640x480 every run meets both targets. At 176x144 the total is met in
+every run and the picture band is missed in three: the noise 4 pan with
+scene detection (2 pictures, at most 17% below the target) and the lavfi pan
+with scene detection (1 picture, 17% below) and without it (4 pictures, at
+most 20% below). Such a picture has only nine MB rows, the last two of
+which are set before any bits of the picture are seen, so the rows trim
+less of the picture's error than at 640x480, and a picture QP that lies
+within the dead band of the picture step stays put. The picture of the
+step is held as the scene rules say, and the next picture, coded at the QP
+of the picture before the step, lies within the band in seven of the eight
+runs with scene detection (the noise 8 pan at 176x144 is 21% below the
+target there and within the band from picture 32 on). These
+figures were measured with the decision rules of pre-analysis that code an
+MB not flagged as moving never as intra.
+
+The self-test with 500
 random pictures (10,000 residual MBs) finds no difference between the
 encoder model and the other references.

@@ -3,19 +3,22 @@ Rate control
 
 Rate control (``gv_rc``) chooses the QP of every MB row and keeps the rate
 state of each stream from one picture to the next. At picture start it
-derives the picture QP from the previous picture of the same stream, its size
-against the stream's target and the level of a leaky bucket. While the
-picture is coded it counts the bits of every accounting event of the writer,
-and at the end of row ``r`` it sets the QP of row ``r + 2`` from the bits
-committed so far. At picture end it updates the bucket, detects a scene
-change from the zero-vector SADs of the committed MBs and returns the new
-rate state, which the sequencer writes back to the stream context. The state
-asks for a skip-only picture next when the bucket passes its high mark.
+derives the picture QP from the stream state, which holds the size of a
+reference picture and the QP it ended with, and from the level of a leaky
+bucket. While the picture is coded it counts the bits of every accounting
+event of the writer, and at the end of row ``r`` it sets the QP of row
+``r + 2`` by comparing the bits committed so far with the picture's budget
+for rows 0 to ``r``. The budget is shared among the rows in proportion to the
+bits that the stream's last complete picture spent on them, so every picture
+is steered to its own size. At picture end it updates the bucket, detects a
+scene change from the zero-vector SADs of the committed MBs and returns the
+new rate state, which the sequencer writes back to the stream context. The
+state asks for a skip-only picture next when the bucket passes its high mark.
 
 Every result is a function of the picture setup, the stream state, the
-stream configuration, the accounted bits and the committed MBs, never of the
-cycles at which they arrive. The comparisons use products of small integers
-and no divider.
+stream configuration, the accounted bits, the committed MBs and the row
+table of the stream, never of the cycles at which they arrive. The
+comparisons use products of small integers and no divider.
 
 Rate rules
 ----------
@@ -33,7 +36,7 @@ rounding).
    * - ``s``
      - The stream state ``state_in`` sampled at the picture setup handshake
    * - ``T``
-     - ``cfg.rc_target``, target bytes per picture (RC_TARGET)
+     - ``cfg.rc_target``, target bytes per picture (RC_TARGET, 24 bits)
    * - ``B``
      - ``cfg.rc_bucket_size``, bucket size in bytes (RC_BUCKET)
    * - ``H``
@@ -44,6 +47,9 @@ rounding).
      - ``cfg.qp_min``, ``cfg.qp_max``, ``cfg.qp_row_step`` (QP_LIMITS)
    * - ``R``
      - ``pic.mb_rows``
+   * - ``A(r)``
+     - The bits of the picture accounted up to and including the event
+       that ends row ``r``, with ``A(-1) = 0``
    * - ``clip(x)``
      - ``Qmin`` when ``x < Qmin``, otherwise ``Qmax`` when ``x > Qmax``,
        otherwise ``x``
@@ -70,7 +76,9 @@ pictures while every picture stays close to the target:
 Picture QP
 ~~~~~~~~~~
 
-The picture QP ``Q`` is the first of these that applies:
+The state holds a reference picture for the QP: ``s.prev_qp`` is the QP at
+which it ended and ``s.prev_bytes`` its size. The picture QP ``Q`` is the
+first of these that applies:
 
 #. A skip-only picture (``pic.pic_type`` is ``PIC_P_SKIP``):
    ``Q = clip(s.prev_qp)``.
@@ -79,69 +87,107 @@ The picture QP ``Q`` is the first of these that applies:
 #. The picture after an IDR picture (``s.pics_since_idr`` is 0):
    ``Q = clip(s.prev_qp)``, because the size of an IDR picture says little
    about the pictures that follow it.
-#. Any other picture, IDR or P: ``Q = clip(s.prev_qp + d)``, with ``d`` a
-   signed step from the table below.
-
-The step compares ``P = s.prev_bytes`` with multiples of ``Te`` in 32nds:
+#. Any other picture, IDR or P: ``Q = clip(s.prev_qp + d)`` with the signed
+   step
 
 .. code-block:: none
 
-   d = count(32 * P >= m * Te, U) - count(32 * P < m * Te, N)
+   P = s.prev_bytes
+   d = count(32 * P >= m * Te, {38, 54, 76, 108})
+       - count(32 * P < m * Te, {24, 17, 12, 8})
 
-.. list-table::
-   :header-rows: 1
-   :widths: 24 38 38
-
-   * - Table
-     - ``U`` (raise)
-     - ``N`` (lower)
-   * - Normal, ``s.scene_change`` clear
-     - 33, 44, 64
-     - 31, 24, 16
-   * - Recompute, ``s.scene_change`` set
-     - 34, 38, 43, 48, 54, 60, 68, 76, 85, 96, 108, 121
-     - 30, 27, 24, 21, 19, 17, 15, 13, 12, 11, 10, 8
-
-The normal table moves the QP by at most 3, about half of what the size
-ratio asks for, and leaves it unchanged while ``P`` lies within 1/32 of
-``Te``. The recompute table steps by ``6 * log2(P / Te)`` rounded to the
-nearest integer and limited to plus or minus 12, which is the QP change that
-brings a picture of size ``P`` to ``Te`` when the size halves every 6 QP. With
-``Te`` equal to 0 every raise entry holds, so ``d`` is 3 or 12.
+The step is 0 while ``P`` lies between 3/4 and 19/16 of ``Te``, because the
+rows of a picture make up such errors and the reference already holds the
+rounded mean of its row QPs (Picture end and early close). It is at most 4
+either way. With
+``Te`` equal to 0 every raise entry holds, so ``d`` is 4.
 
 Row QP
 ~~~~~~
 
 Rows 0 and 1 are coded with ``Q``. The QP ``q[r + 2]`` of each further row is
 set at the accounting event that ends row ``r``, for ``r`` from 0 to
-``R - 3``. With ``A`` the bits of the picture accounted up to and including
-that event, the committed bits are compared with the target's share of rows
-0 to ``r``:
+``R - 3``. The committed bits ``A(r)`` are compared with the budget of rows
+0 to ``r``, which is ``8 * Te * N(r) / N``, with ``N(r)`` and ``N`` taken from
+the row table of the stream (next section) when it is usable, and
+``N(r) = r + 1`` and ``N = R`` otherwise:
 
 .. code-block:: none
 
-   V = A * R
-   W = 8 * Te * (r + 1)
-   o = count(16 * V >= m * W, {17, 18, 20, 24, 32, 48, 64})
-       - count(16 * V < m * W, {15, 12, 10})
+   V = 32 * A(r) * N
+   W = 8 * Te * N(r)
+   o = (V >= 36 * W) - (V < 30 * W)                           (signed)
    u = min(max(Q + o, q[r + 1] - Step), q[r + 1] + Step)      (signed)
    q[r + 2] = clip(u)
 
-The offset ``o`` runs from -3 (below 5/8 of the share) to +7 (four times the
-share or more) and is taken from the picture QP, so the row QP follows the
-running error without winding up. The first entries lie 1/16 from the
-share, so the rows also trim the error left by the whole-QP steps of the
-picture QP. Because ``q[r + 1]`` lies within the limits, every
-row differs from the row above it by at most ``Step``. A ``Step`` of 0 keeps
-every row at ``Q``. A skip-only picture codes every row with ``Q``.
+The offset ``o`` is +1 when the committed bits exceed the budget by 1/8 or
+more, -1 when they fall short of it by more than 1/16, and 0 otherwise. It
+is taken from the picture QP, so the rows follow the running error without
+winding up, and a wider range was seen to make the rows of content whose
+size changes steeply with the QP swing from row to row.
+Because ``q[r + 1]`` lies within the limits, every row differs from the row
+above it by at most ``Step``. A ``Step`` of 0 keeps every row at ``Q``. A
+skip-only picture codes every row with ``Q``.
+
+Row table
+~~~~~~~~~
+
+Rate control keeps one row table for each of the two streams. It is not
+part of the stream state and is not written back to the stream context. A
+table holds 128 entries ``c[0..127]`` of 12 bits, a valid flag, an 8-bit row
+count ``Rt`` and a 12-bit total ``Ct``. The entries are kept in a
+``gv_ram_1r1w`` of 256 entries of 12 bits addressed by stream and row, and
+the flag, count and total in registers. Reset clears both valid flags, and
+nothing else clears them.
+
+A picture uses the table of its stream when all of these hold at its setup:
+rate control is on, the picture is not skip-only, ``s.ref_valid`` is set, the
+table is valid, ``Rt`` equals ``R`` and ``Ct`` is at least 32. It then takes
+``N(r) = c[r]`` as the table held it at the setup and ``N = Ct``. Note that
+the picture also writes the table, so entry ``r`` must be read before the
+picture's own entry ``r`` is written.
+
+Every row end of a picture with rate control on that is not skip-only
+writes the entry of its row. The bits of the row are brought back to the
+picture QP by a weight from its offset ``k = q[r] - Q``, which is -1, 0 or
++1:
+
+.. code-block:: none
+
+   sh      = max(len(T) - 6, 0)      len(x): bit length of x, len(0) = 0
+   b       = A(r) - A(r - 1)
+   Y(r)    = Y(r - 1) + ((b * w[k]) >> 4)      Y(-1) = 0
+   c[r]    = min(Y(r) >> sh, 4095)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - ``k``
+     - -1
+     - 0
+     - 1
+   * - ``w[k]``
+     - 14
+     - 16
+     - 18
+
+The weight is 16 times ``2^(k / 6)``, rounded. The shift ``sh`` places a
+picture of the target size at 256 to 511 units, so an entry saturates only
+above eight times the target. ``Y`` is kept in 40 bits. The first row end of
+a picture clears the valid flag. A complete IDR or P picture sets it at its
+``pic_end`` event, with ``Rt = R`` and ``Ct = c[R - 1]``. A picture closed
+early therefore leaves the table invalid once one of its rows has ended,
+and a picture without a row end, a skip-only picture and a picture with
+rate control off leave it as it was.
 
 Bucket and skip-only pictures
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 At the accounting event with ``pic_end``, ``Pb`` is the picture's size in
 bytes (the sum of ``bits`` over its events, shifted right by 3). The bit sum
-of a picture, here and in ``A`` above, is kept in 32 bits, which no picture
-fills. The bucket level becomes:
+of a picture, here and in ``A(r)`` above, is kept in 32 bits, which no
+picture fills. The bucket level becomes:
 
 .. code-block:: none
 
@@ -160,9 +206,9 @@ skip-only picture never asks for another, so at most every other picture is
 skip-only. The sequencer makes the next picture skip-only when ``skip_next``
 is set and the picture is not IDR for any other reason.
 
-A skip-only picture leaves the picture QP, the size and the scene flag of
-the state unchanged, so the next picture steps from the picture before it.
-Its bytes still enter the bucket.
+A skip-only picture leaves the reference of the picture QP and the scene
+flag unchanged, so the next picture steps from the picture before it. Its
+bytes still enter the bucket.
 
 Scene change
 ~~~~~~~~~~~~
@@ -178,38 +224,43 @@ the sum of the last analysed picture, written by pre-analysis.
 
 .. code-block:: none
 
-   scene_sad   = analysed and (S != 0) and (|Z - s.prev_sad_sum| > S * Nz)
-   after_idr   = (pic.pic_type == PIC_P) and (s.pics_since_idr == 0)
-   scene_change = scene_sad or after_idr
+   scene_change = analysed and (S != 0) and (|Z - s.prev_sad_sum| > S * Nz)
+   hold         = (pic.pic_type == PIC_P) and scene_change
+                  and not s.scene_change and (s.pics_since_idr != 0)
 
-A threshold of 0 turns the SAD test off. ``after_idr`` makes the first P
-picture after an IDR picture a reference for the recompute table, because
-the step after an IDR picture is skipped. After an illumination step the SAD
-sum jumps in the picture of the step and falls back in the next one, so both
-are flagged and the QP is recomputed twice, once up and once down.
+A threshold of 0 turns the SAD test off. The picture of a scene change, such
+as a light switched on, is mostly coded as intra MBs, so its size says
+nothing about the pictures after it. Such a picture (``hold``) leaves the
+reference of the picture QP as it was, and the next picture, which is
+flagged as well when the SAD sum falls back, becomes the new reference
+because ``s.scene_change`` is then set. The first P picture after an IDR
+picture always becomes the reference.
 
 Picture end and early close
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A picture is complete when the ``pic_end`` event ends its last row, that is
 when ``R`` row ends were accounted. A picture closed early (abort or full
-ring) ends with fewer. It keeps its QP in the state, so that the IDR picture
-that follows steps from it, but not its size, which says nothing about the
-QP. The fields of the state returned at picture end are:
+ring) ends with fewer, and like a skip-only picture it leaves the reference
+of the picture QP and the scene flag as they were. The fields of the state
+returned at picture end are:
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 28 26 26
+   :widths: 18 20 20 14 28
 
    * - Field
-     - Complete IDR or P picture
-     - Picture closed early
-     - Skip-only picture
+     - Complete P picture
+     - Complete IDR picture
+     - ``hold``
+     - Closed early or skip-only
    * - ``prev_qp``
-     - ``Q``
+     - ``clip(Q + e)``
      - ``Q``
      - ``s.prev_qp``
+     - ``s.prev_qp``
    * - ``prev_bytes``
+     - ``Pb``
      - ``Pb``
      - ``s.prev_bytes``
      - ``s.prev_bytes``
@@ -217,18 +268,29 @@ QP. The fields of the state returned at picture end are:
      - ``L``
      - ``L``
      - ``L``
+     - ``L``
    * - ``scene_change``
      - ``scene_change``
-     - ``s.scene_change``
+     - ``scene_change``
+     - 1
      - ``s.scene_change``
    * - ``skip_next``
-     - as above (P only)
+     - as above
      - 0
+     - as above
      - 0
 
-Every other field is returned as ``s``. A skip-only picture closed early
-takes the skip-only column. A picture without a ``pic_end`` event before the
-next setup handshake (no room in the ring at its start) returns no state.
+Here ``e`` is the mean row offset rounded half away from zero, with
+``K`` the sum of ``q[r] - Q`` over the ``R`` rows of the picture:
+
+.. code-block:: none
+
+   e = (2 * K >= R) - (-2 * K >= R)      (signed)
+
+The ``hold`` column applies to a complete P picture for which ``hold`` is
+set. Every other field is returned as ``s``. A picture without a ``pic_end``
+event before the next setup handshake (no room in the ring at its start)
+returns no state.
 
 Rate control off
 ~~~~~~~~~~~~~~~~
@@ -243,12 +305,17 @@ off.
 Limits of the rules
 ~~~~~~~~~~~~~~~~~~~
 
-The bucket only counts bytes above target, so the long-run size follows the
-target through the picture steps and the row offsets. A picture pays back at
-most a sixteenth of the target, so an excess of more than about 3.7 targets
-(a large first IDR picture and an illumination step together) is not fully
-paid back within 60 pictures. A bucket that is smaller than the excess of a
-picture loses the part of it above ``B``, which is never paid back.
+The last two rows of a picture are set before any of their bits are seen,
+and every row lies within 1 of ``Q``, so the rows trim an error of about
+10% on content whose size halves every 6 QP and more on content whose size
+changes faster. A picture whose size at ``Q`` differs more from its budget
+is brought back by the picture step of the next picture. The bucket only counts bytes above target, so
+the long-run size follows the target through the picture steps and the row
+offsets. A picture pays back at most a sixteenth of the target, so an
+excess of more than about 3.7 targets (a large first IDR picture and an
+illumination step together) is not fully paid back within 60 pictures. A
+bucket that is smaller than the excess of a picture loses the part of it
+above ``B``, which is never paid back.
 
 Ports
 -----
@@ -305,36 +372,56 @@ port.
    * - Result
      - Available
    * - QP of rows 0 and 1
-     - 22 cycles after the setup handshake
+     - 14 cycles after the setup handshake
    * - QP of row ``r + 2``
-     - 12 cycles after the accounting event that ends row ``r``
+     - 15 cycles after the accounting event that ends row ``r``
    * - Report with state
-     - ``state_valid`` 10 cycles after the ``pic_end`` event, or 31 cycles
+     - ``state_valid`` 10 cycles after the ``pic_end`` event, or 23 cycles
        after the setup handshake when that is later
    * - Report without state
      - ``state_valid`` 2 cycles after ``pic_over``
+   * - Row table entry ``c[r]``
+     - Written 10 cycles after the accounting event that ends row ``r``
+   * - Row table flag, count and total
+     - Set 10 cycles after the later of the event that ends the last row and
+       the ``pic_end`` event
 
 The picture QP is found by walking both lists of the step table, one raise
 and one lower factor per cycle, through two multipliers. Row ``r + 2`` is set
-by a pipeline that takes one row end per cycle, and the state by an
-eight-stage pipeline.
+by a pipeline that takes one row end per cycle, the row table is written by
+another, and the state is formed by an eight-stage pipeline.
 
 Every multiplier has three register stages. The first forms the products of
 8-bit digits of the wider operand and 4-bit digits of the narrower one. The
 products of one narrow digit and of every other wide digit do not overlap, so
 they are packed into at most eight rows, which the second stage reduces to
 two by carry-save adders before it adds their low halves. The third stage
-adds the high halves and the carry.
+adds the high halves and the carry, with the upper half of that sum formed
+for both carries from its lower half. The two row multipliers and the weight
+multiplier of the row table have an input stage in front, which registers the
+narrow operand once for each digit of the wide one to cut its fan-out.
 
-The row pipeline forms each multiple of the share from two half products in
-two stages, and compares it with the committed bits in two more. The sums of
-the state pipeline (bucket level, 100 times the level and both SAD
-differences) are split at their middle bit over two register stages, while
-its comparisons are single-stage. The picture's bit count and SAD sum are
-each kept as a 20-bit low part, a pending carry and a high part, and the bit
-count is registered whole before the row multipliers. The bucket level less
-the target and the product of the bucket size and the high mark depend only
-on the setup, so they are formed while the picture is coded.
+The row pipeline gives each budget factor its own copy of the budget, forms
+the multiple from three 12-bit pieces of the budget, adds the pieces over two
+stages, and compares the multiple with four times the committed bits in two
+halves. The sums of the state pipeline (bucket level, 100 times the level
+and both SAD differences) are split at their middle bit over two register
+stages, while its comparisons are single-stage. The picture's bit count, the
+bits of the current row and the SAD sum are each kept as a 20-bit low part, a
+pending carry and a high part, and are registered whole before they are
+used. The bits of the row restart with the first event after a row end, so
+the row table needs no subtraction. The weighted sum ``Y`` is kept in the
+same way, and the entry is shifted and saturated in the two stages after it.
+The bucket level less the target and the product of the bucket size and the
+high mark depend only on the setup, so they are formed while the picture is
+coded.
+
+Entry ``r`` of the row table is read in the cycle after the event that ends
+row ``r`` is registered, and the picture writes its own entry ``r`` later,
+so the read always sees the entry of the picture before. The sums and the row
+table's pipeline are cleared one cycle after the setup handshake, because
+its ``valid`` arrives late at the port. No event of the new picture reaches
+them before that.
 
 Every picture set up gets one report, which is held with its stream and
 data until ``state_ready``. The next setup handshake must not come before the
@@ -344,7 +431,10 @@ that. ``pic_over`` must come after the picture's ``pic_end`` event or in its
 cycle, and it is then ignored. The writer's ``pic_end`` event comes before
 its picture end report, and the sequencer pulses ``pre_pic_end`` at least
 four cycles after taking that report. A setup handshake abandons the picture
-QP of the picture before when it is not yet known.
+QP of the picture before when it is not yet known. The row table of a
+complete picture is set in the cycle in which its report rises at the
+earliest, so a setup in the cycle of the report sees it. The last entry may
+still be written in that cycle, which the new picture does not read.
 
 Row QP
 ------
@@ -386,22 +476,26 @@ for that setup.
 Reset
 -----
 
-Reset clears the picture, the pipelines and the row counts. ``req_ready`` and
+Reset clears the picture, the pipelines, the row counts and the valid flags
+of both row tables. ``req_ready`` and
 ``state_valid`` are gated with ``rst_n``, so they are low from the first cycle
 of reset. The setup fields, the sums and the pipeline data registers are not
-reset, because they are written before they are read.
+reset, because they are written before they are read, and neither are the
+row table entries, counts and totals, which are read only under a set flag.
 
 Synthesis
 ---------
 
 Synthesis of the unit alone for ASAP7 (RVT cells) at the slow corner and a
 1,667 ps clock, with 500 ps input and output delays on every port, gives
-12,388 cells, 3,433 of them registers, and an area of 1,925
-um\ :sup:`2`. The worst slack by ideal clocks is +105 ps, and the synthesis
-estimate of the layout meets the clock with 152 ps to spare. The latest path
-ends in the digit products of the committed bits times the rows. About a
-quarter of the registers hold the stream state, which is kept at the setup
-and again with the report data.
+26,360 cells, 7,218 of them registers, and an area of 3,972
+um\ :sup:`2` (``make synth SYNTH_TOP=gv_rc``). The 3,072 bits of the row
+table are flip-flops, because the RAM wrapper keeps arrays of up to 4,096
+bits in flip-flops. The worst slack by ideal clocks is +183 ps, and the
+synthesis estimate of the layout meets the clock with 216 ps to spare. The
+latest paths end in the effective target and in the digit products of the
+bucket's high mark, so the row QP registers, the latest endpoints of the
+earlier rules, are well inside the clock.
 
 Verification
 ------------
@@ -426,8 +520,9 @@ The bound checker ``gv_rc_chk`` holds these properties.
        ``qp_max``, and with it off every row QP is the job's QP
    * - Row steps
      - Rows 0 and 1 have the same QP, and every later row differs from the
-       row above by at most ``qp_row_step``, or not at all in a skip-only
-       picture or with rate control off. A row answered twice has one QP
+       row above by at most ``qp_row_step`` and from row 0 by at most 1, or
+       not at all in a skip-only picture or with rate control off. A row
+       answered twice has one QP
    * - State report
      - One report per picture set up, for its stream and held until taken,
        with state only after its ``pic_end`` event and without state only
@@ -436,23 +531,29 @@ The bound checker ``gv_rc_chk`` holds these properties.
        follows only a P picture, and with rate control off the bucket is
        unchanged and both flags are clear
    * - Picture end order
-     - No setup handshake while a report is owed, one ``pic_over`` per
-       picture, and no ``pic_end`` event after it
+     - No setup handshake while a report is owed or the row table of the
+       picture before is still being written, one ``pic_over`` per picture,
+       and no ``pic_end`` event after it
 
 The testbench ``tb_rc`` checks every row QP, every readiness cycle and every
 returned state against the C reference of the rules above, called through
 DPI, and it keeps the stream contexts as the sequencer does. It pulses
 ``pic_over`` up to 40 cycles after each picture end, drives ``state_ready``
 at random and now and then holds it low for up to 60 cycles, and checks that
-the report rises in the cycle given above and stays until it is taken. Each seed runs
-300 pictures of both streams. The first 60 sweep both sides of every factor
-of the two picture QP tables from a state that takes the step. The rest have
+the report rises in the cycle given above and stays until it is taken. Each
+seed runs 300 pictures of both streams. The first 16 sweep both sides of every factor
+of the picture step from a state that takes the step. The rest have
 random sizes, limits, targets, buckets, high marks and thresholds, rate
 control on and off, IDR, P and skip-only pictures, illumination steps, and
-pictures that end complete, early, at once before the picture QP is known,
+pictures that end complete (half of them with the ``pic_end`` event after
+the last row end, as the writer's trailing bits), early, at once before the
+picture QP is known,
 or without a ``pic_end`` event. MB sizes follow the row QP (halving every 6 QP), and a third of
 the row ends, picture ends and last SADs are set next to a boundary of the
-row table, the high mark or the scene threshold. Requests for a row come up
+row offsets (from the row shares of the reference), the high mark or the
+scene threshold. The reference keeps both row tables as the rules give them,
+and a seed must use a row table in some pictures. Requests for a row come up
 to two rows ahead of the lag where the picture completes, and are repeated
 for rows that have not ended. The other stream's events and commits, replay
-and filler commits and a reset in mid-picture are mixed in.
+and filler commits and a reset in mid-picture, which clears both tables,
+are mixed in.

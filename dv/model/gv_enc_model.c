@@ -500,7 +500,7 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
   if (pic.pic_type != GV_MODEL_PIC_IDR &&
       (s->ref.width != s->src.width || s->ref.height != s->src.height))
     return -1;
-  gv_enc_rc_start(rc, prm, &start, pic.pic_type);
+  gv_enc_rc_start(rc, &s->rc_table, prm, &start, pic.pic_type);
 
   /* failed reads: the window is used by P pictures and by IDR pictures that search the zero
      vector */
@@ -575,7 +575,7 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
       gv_enc_commit_mb(s, &pic, mb);
       read_fillers += mb->filler;
       if (mb->mb_x == prm->mb_cols - 1)
-        gv_enc_rc_row_end(rc, prm, mb->mb_y, gv_enc_writer_bits(w));
+        gv_enc_rc_row_end(rc, prm, mb->mb_y, w->mb_end_bits);
       m++;
       force_pcm = 0;
       first_in_slice = 0;

@@ -1,7 +1,8 @@
 module gv_rc_mul #(
-    parameter  int unsigned AW = 24,
-    parameter  int unsigned BW = 8,
-    localparam int unsigned PW = AW + BW
+    parameter  int unsigned AW         = 24,
+    parameter  int unsigned BW         = 8,
+    parameter  bit          InputStage = 1'b0,
+    localparam int unsigned PW         = AW + BW
 ) (
     input  logic          clk,
     input  logic [AW-1:0] a,
@@ -20,10 +21,29 @@ module gv_rc_mul #(
   typedef logic [PW-1:0] word_t;
 
   logic [ADigits*ADigitW-1:0] a_digits;
-  logic [BDigits*BDigitW-1:0] b_digits;
+  logic [BDigits*BDigitW-1:0] b_digits [ADigits];
 
-  assign a_digits = (ADigits * ADigitW)'(a);
-  assign b_digits = (BDigits * BDigitW)'(b);
+  // The input stage registers a, and b once for each digit of a, because b
+  // otherwise drives every digit product. The copies are equal, and keep
+  // stops synthesis from joining them into one.
+  if (InputStage) begin : g_input_stage
+    always_ff @(posedge clk) begin
+      a_digits <= (ADigits * ADigitW)'(a);
+    end
+    for (genvar i = 0; i < ADigits; i++) begin : g_copy
+      (* keep *)
+      always_ff @(posedge clk) begin
+        b_digits[i] <= (BDigits * BDigitW)'(b);
+      end
+    end
+  end else begin : g_direct
+    always_comb begin
+      a_digits = (ADigits * ADigitW)'(a);
+      for (int i = 0; i < ADigits; i++) begin
+        b_digits[i] = (BDigits * BDigitW)'(b);
+      end
+    end
+  end
 
   // stage 1: 8 by 4 digit products
   logic [ADigitW+BDigitW-1:0] digit_product[ADigits][BDigits];
@@ -31,7 +51,7 @@ module gv_rc_mul #(
   always_ff @(posedge clk) begin
     for (int i = 0; i < ADigits; i++) begin
       for (int j = 0; j < BDigits; j++) begin
-        digit_product[i][j] <= a_digits[i*ADigitW+:ADigitW] * b_digits[j*BDigitW+:BDigitW];
+        digit_product[i][j] <= a_digits[i*ADigitW+:ADigitW] * b_digits[i][j*BDigitW+:BDigitW];
       end
     end
   end
@@ -113,10 +133,25 @@ module gv_rc_mul #(
     high_carry_q <= merge_carry[PW-1:LowW];
   end
 
-  // stage 3: high half
+  // stage 3: high half, its upper part formed for both carries from its lower part
+  localparam int unsigned HighLowW = HighW / 2;
+  localparam int unsigned HighTopW = HighW - HighLowW;
+
+  logic [  HighLowW:0] high_low;
+  logic [HighTopW-1:0] high_top;
+  logic [HighTopW-1:0] high_top_carry;
+
+  always_comb begin
+    high_low = (HighLowW + 1)'(high_sum_q[HighLowW-1:0]) +
+        (HighLowW + 1)'(high_carry_q[HighLowW-1:0]) + (HighLowW + 1)'(low_carry_q);
+    high_top = high_sum_q[HighW-1:HighLowW] + high_carry_q[HighW-1:HighLowW];
+    high_top_carry = high_sum_q[HighW-1:HighLowW] + high_carry_q[HighW-1:HighLowW] + 1'b1;
+  end
+
   always_ff @(posedge clk) begin
-    product[LowW-1:0]  <= low_q;
-    product[PW-1:LowW] <= high_sum_q + high_carry_q + HighW'(low_carry_q);
+    product[LowW-1:0] <= low_q;
+    product[LowW+HighLowW-1:LowW] <= high_low[HighLowW-1:0];
+    product[PW-1:LowW+HighLowW] <= high_low[HighLowW] ? high_top_carry : high_top;
   end
 
 endmodule

@@ -16,12 +16,12 @@ module tb_rc;
   localparam int unsigned InitResetCycles = 5;
   localparam int unsigned MaxResetCycles = 4;
   localparam int unsigned MaxSetupGap = 4;
-  localparam int unsigned NormalFactors = 6;
-  localparam int unsigned SweepPictures = 60;
+  localparam int unsigned StepFactors = 8;
+  localparam int unsigned SweepPictures = 2 * StepFactors;
 
   // latencies of the unit document, counted from the cycle of the event
-  localparam int unsigned QpReadyCycles = 22;
-  localparam int unsigned RowReadyCycles = 12;
+  localparam int unsigned QpReadyCycles = 14;
+  localparam int unsigned RowReadyCycles = 15;
   localparam int unsigned StateCycles = 10;
   localparam int unsigned NoneCycles = 2;
   localparam int unsigned MaxOverWait = 40;
@@ -132,6 +132,7 @@ module tb_rc;
   int unsigned early_requests = 0;
 
   // writer accounting and commits
+  logic trailing_end = 1'b0;
   int unsigned next_x = 0;
   int unsigned next_y = 0;
   int unsigned mbs_sent = 0;
@@ -141,6 +142,7 @@ module tb_rc;
 
   // coverage of the rules
   int unsigned rc_pictures = 0;
+  int unsigned shaped_pictures = 0;
   int unsigned skip_pictures = 0;
   int unsigned idr_pictures = 0;
   int unsigned early_pictures = 0;
@@ -171,80 +173,14 @@ module tb_rc;
     return longint'(cfg.rc_target) - drain;
   endfunction
 
-  function automatic int unsigned table_factor(input logic recompute);
-    int unsigned factors[$];
-    if (recompute) begin
-      factors = '{
-          34,
-          38,
-          43,
-          48,
-          54,
-          60,
-          68,
-          76,
-          85,
-          96,
-          108,
-          121,
-          30,
-          27,
-          24,
-          21,
-          19,
-          17,
-          15,
-          13,
-          12,
-          11,
-          10,
-          8
-      };
-    end else begin
-      factors = '{33, 44, 64, 31, 24, 16};
-    end
-    return factors[$urandom%factors.size()];
-  endfunction
-
-  // every factor of both picture QP tables, normal first
-  function automatic int unsigned sweep_factor(input int unsigned index);
-    int unsigned factors[$] = '{
-        33,
-        44,
-        64,
-        31,
-        24,
-        16,
-        34,
-        38,
-        43,
-        48,
-        54,
-        60,
-        68,
-        76,
-        85,
-        96,
-        108,
-        121,
-        30,
-        27,
-        24,
-        21,
-        19,
-        17,
-        15,
-        13,
-        12,
-        11,
-        10,
-        8
-    };
+  // factors of the picture step, raise entries first
+  function automatic int unsigned step_factor(input int unsigned index);
+    int unsigned factors[StepFactors] = '{38, 54, 76, 108, 24, 17, 12, 8};
     return factors[index];
   endfunction
 
   function automatic int unsigned row_factor();
-    int unsigned factors[$] = '{10, 12, 15, 17, 18, 20, 24, 32, 48, 64};
+    int unsigned factors[$] = '{30, 36};
     return factors[$urandom%factors.size()];
   endfunction
 
@@ -296,8 +232,9 @@ module tb_rc;
         requests, request_waits, repeats, early_requests, foreign_events);
     $display("tb_rc: %0d values aimed at a boundary, %0d reports without state, %0d cycles held",
              aimed, none_reports, held_reports);
+    $display("tb_rc: %0d pictures with row shares from the table", shaped_pictures);
     if (rc_pictures == 0 || skip_pictures == 0 || early_pictures == 0 || scene_reports == 0 ||
-        row_changes == 0 || none_reports == 0 || held_reports == 0) begin
+        row_changes == 0 || none_reports == 0 || held_reports == 0 || shaped_pictures == 0) begin
       report("a rule was never exercised");
     end
     if (errors == 0) begin
@@ -350,6 +287,8 @@ module tb_rc;
       cfg.rc_target = '0;
     end else if (kind == 1) begin
       cfg.rc_target = 24'($urandom);
+    end else if (kind == 2) begin
+      cfg.rc_target = 24'(pick(1, 63));
     end else begin
       cfg.rc_target = 24'(mbs * pick(20, 600) / 8 + 1);
     end
@@ -399,9 +338,8 @@ module tb_rc;
       context_state[stream].pics_since_idr = 16'(pick(1, 1000));
       context_state[stream].prev_qp = QpW'(pick(12, 39));
       context_state[stream].bucket_level = chance(50) ? '0 : $urandom;
-      context_state[stream].scene_change = pictures_started >= 2 * NormalFactors;
       context_state[stream].prev_bytes = 32'
-          ((longint'(sweep_factor(pictures_started / 2)) *
+          ((longint'(step_factor(pictures_started / 2)) *
             target_of(stream_cfg[stream], context_state[stream]) + 31) / 32 - pictures_started % 2);
     end
 
@@ -417,8 +355,8 @@ module tb_rc;
     // previous size next to a step of the picture QP table
     if (pictures_started >= SweepPictures && chance(30)) begin
       context_state[stream].prev_bytes = 32'(boundary(
-          table_factor(
-              context_state[stream].scene_change
+          step_factor(
+              $urandom % StepFactors
           ),
           target_of(
               stream_cfg[stream], context_state[stream]
@@ -497,6 +435,7 @@ module tb_rc;
                picture.mb_cols, picture.mb_rows, picture_end.name(), model_qp);
     end
     if (cfg.rc_enable) rc_pictures++;
+    if (gv_rc_ref_shaped() != 0) shaped_pictures++;
     if (picture.pic_type == PIC_P_SKIP) skip_pictures++;
     if (picture.pic_type == PIC_IDR) idr_pictures++;
     if (picture_end == END_EARLY || picture_end == END_AT_ONCE) early_pictures++;
@@ -555,6 +494,7 @@ module tb_rc;
       stale_picture = 1'b0;
       picture_seen  = 1'b0;
       foreach (context_state[s]) context_state[s] = random_state();
+      gv_rc_ref_reset();
       return;
     end
 
@@ -572,6 +512,7 @@ module tb_rc;
       next_x = 0;
       next_y = 0;
       mbs_sent = 0;
+      trailing_end = chance(50);
       all_sent = picture_end == END_NONE;
       header_pending = 1'b1;
       model_start();
@@ -809,7 +750,8 @@ module tb_rc;
     state = context_state[picture.stream];
     cfg   = picture.cfg;
     if (!acct_if.pic_end) begin
-      wanted = boundary(row_factor(), target_of(cfg, state) * (next_y + 1), 2 * picture.mb_rows);
+      wanted = boundary(row_factor(), target_of(cfg, state) * gv_rc_ref_share(next_y),
+                        4 * gv_rc_ref_share_total());
       if (wanted >= bits_sent && wanted - bits_sent <= MaxEventBits) begin
         acct_if.bits = 19'(wanted - bits_sent);
         aimed++;
@@ -891,6 +833,17 @@ module tb_rc;
         return;
       end
 
+      // the writer's trailing bits after the last MB, as a picture end of its own
+      if (next_y == rows) begin
+        acct_if.valid = 1'b1;
+        acct_if.stream = picture.stream;
+        acct_if.bits = 19'(pick(0, 40));
+        acct_if.pic_end = 1'b1;
+        if (chance(30)) aim_event();
+        all_sent = 1'b1;
+        return;
+      end
+
       // MBs in raster order once their row has a QP
       if (rows_answered > next_y) begin
         acct_if.valid = 1'b1;
@@ -900,7 +853,7 @@ module tb_rc;
         acct_if.mb_y = MbYW'(next_y);
         acct_if.bits = 19'(mb_bits(picture.stream, answered_qp[next_y]));
         acct_if.row_end = next_x == cols - 1;
-        acct_if.pic_end = acct_if.row_end && next_y == rows - 1;
+        acct_if.pic_end = acct_if.row_end && next_y == rows - 1 && !trailing_end;
         drive_commit(chance(97));
         if (acct_if.row_end && chance(30)) aim_event();
         mbs_sent++;
