@@ -79,6 +79,8 @@ Every target runs from the repository root and writes only below `build/`.
 | `make gate` | The top-level testbench on the netlist of `make synth` (case `idr_p`, `GATE_SEED=2`), with the kit's cell models and the macro models, started from unknown state. It passes when the case passes and every control output is known from the second reset edge on. Results are in `build/gate/`. |
 | `make porch` | The pre-analysis cases of the top-level testbench (seeds 48 to 58) in the simulator, with their P_Skip, false motion and moving figure shares. Logs are in `build/porch/`. |
 | `make porch-model` | The same figures on the encoder model at 640x480, three noise strengths and every QP, failing on a missed target. Results are in `build/porch-model/`. |
+| `make rate` | The rate cases of the top-level testbench (seeds 36 to 39) in the simulator in parallel, with the worst picture error after the illumination step and the error of the total over 60 pictures, failing on a missed target. Logs are in `build/rate/`. |
+| `make rate-model` | The same figures on the encoder model at 176x144 and 640x480, with scene detection on and off. Results are in `build/rate-model/`. |
 | `make format`, `make format-check` | Verible formatting of the SystemVerilog in `rtl/` and `dv/`. |
 
 A run passes only when it exits with status 0 and prints exactly one line `TB_RESULT: PASS`. Runs that are known to fail are listed with their reasons in `dv/known_issues.txt`, and they are reported without failing `make test`. The summary ends with a line of the form `N passed, M failed`, where M counts only failures that are not listed.
