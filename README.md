@@ -52,7 +52,7 @@ The block encodes IDR and P pictures end to end. The top-level testbench submits
 - CAVLC MB coder with the level escapes and I_PCM (`gv_cavlc`)
 - Bitstream writer: SPS, PPS and slice headers with cropping, emulation prevention, slice byte cap with replay, I_PCM fallback, early close with skip runs or I16x16 fillers, and the output ring (`gv_bsw`)
 - Deblocking filter with its own edge row and full-width line buffers (`gv_dbf`)
-- Rate control: picture QP from the previous size against target and the leaky bucket, row QP steps from the committed bits, scene change and skip-only requests (`gv_rc`), compared with the model at the top level in one case
+- Rate control: picture QP stepped from a reference picture against the target and the leaky bucket, row QPs within 1 of it against row budgets shaped by the stream's last picture, the reference held over a scene change, and skip-only requests (`gv_rc`), compared with the model at the top level in the rate cases
 - Registered internal reset, one flop per unit, with the ports gated while any unit is in reset
 - A bit-exact C model of the whole encoder (`dv/model`), used by the top-level testbench
 
