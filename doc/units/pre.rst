@@ -280,9 +280,9 @@ Synthesis
 ---------
 
 The figures below are for the slow corner of the ASAP7 library (RVT cells) at
-a clock period of 1,667 ps, with 500 ps input and output delays on every port.
-The slack is taken from ideal clocks and fan-out wire loads, before any buffer
-is inserted.
+a clock period of 1,667 ps, with 500 ps input and output delays on every port,
+as ``make synth SYNTH_TOP=gv_pre`` reports them. The slack is taken from ideal
+clocks and fan-out wire loads, before any buffer is inserted.
 
 .. list-table::
    :header-rows: 1
@@ -291,13 +291,13 @@ is inserted.
    * - Measure
      - Result
    * - cells
-     - 17,288
+     - 18,388
    * - registers
-     - 4,436
+     - 4,530
    * - area
-     - 2,532 um\ :sup:`2`
+     - 2,626 um\ :sup:`2`
    * - worst setup slack
-     - +33 ps
+     - +207 ps
 
 Each threshold product is formed from four 8 by 4 bit partial products of the
 floor and gain halves in one cycle, summed per floor half in the next and
@@ -306,8 +306,9 @@ has a high fan-out. The floor target is split into two halves over the
 percentile, so neither multiply needs retiming. The ROI reader and the
 histogram start from the registered picture setup, one cycle after the
 ``pic`` handshake, to keep that input off their wide enables and resets. The
-mask address of row 1 is added at the handshake itself, so the reader's start
-only loads registers. Each histogram bin has its own incrementer, and the SAD
+mask address of row 1 is added from the registered setup in the cycle of the
+start, because an add from the ``pic`` input at the handshake missed the
+clock behind the input delay. Each histogram bin has its own incrementer, and the SAD
 sum adds in its low 20 bits and takes its upper bits plus one from a register,
 which lags a change by one cycle. After a carry or a clear the low bits hold
 less than one SAD, so the sum cannot carry again in that cycle.

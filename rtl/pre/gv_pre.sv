@@ -95,7 +95,7 @@ module gv_pre
   logic                                             woke_q;
   logic                                             wake_q;
 
-  logic             [             1:0][  AddrW-1:0] roi_row1_q;
+  logic             [       AddrW-1:0]              roi_row1;
   logic                                             roi_wide;
   logic                                             mmap_valid;
   logic                                             commit_rec_moving_q;
@@ -273,16 +273,9 @@ module gv_pre
   assign pa_roi = ans_roi_q;
   assign ans_fire = pa_ans_valid && pa_ans_ready;
 
-  // The mask address of row 1 is formed for both row sizes at the picture
-  // handshake, because the reader loads it with the start in the next cycle.
-  always_ff @(posedge clk) begin
-    if (pic_fire) begin
-      roi_row1_q[0] <= pic.pic.cfg.roi_base + AddrW'(AxiDataW / 8);
-      roi_row1_q[1] <= pic.pic.cfg.roi_base + AddrW'(RoiRowBits / 8);
-    end
-  end
-
+  // mask address of row 1, loaded by the reader at its start
   assign roi_wide = (pic_q.mb_cols > MbXW'(RoiColsPerBeat));
+  assign roi_row1 = pic_q.cfg.roi_base + (roi_wide ? AddrW'(RoiRowBits / 8) : AddrW'(AxiDataW / 8));
 
   // roi rows and histogram, started from the registered picture setup
   always_ff @(posedge clk) begin
@@ -304,7 +297,7 @@ module gv_pre
       .start(start_q),
       .enable(pic_q.cfg.roi_enable && analysed_q),
       .base(pic_q.cfg.roi_base),
-      .base_next(roi_row1_q[roi_wide]),
+      .base_next(roi_row1),
       .mb_cols(pic_q.mb_cols),
       .mb_rows(pic_q.mb_rows),
       .seen_valid(pa_sad_valid),
