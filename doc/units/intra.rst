@@ -372,13 +372,12 @@ testbench fails a scenario whose content no longer gives the intended result:
 Synthesis
 ---------
 
-Synthesis of the unit alone for ASAP7 at the slow corner and 1667 ps, with
-the constraints of the whole design, gives about 29,700 cells, 7,500 of them
-registers, and meets the clock with a worst setup slack of 96 ps, from the
-sub-pel result into the output buffer. The sum of the 16 magnitudes of a
-block is split over two cycles, because in the whole design it held only a
-few picoseconds, and the neighbour availability at the take compares with
-the registered picture width.
-The Intra4x4 minimum, the sum of the minima and ``cost4`` each have a
-register stage of their own. The 24 source rows (3,072 bits) are kept in
-registers.
+Synthesis of the unit alone for ASAP7 at the slow corner and 1667 ps, with the
+constraints of the whole design (``make synth SYNTH_TOP=gv_intra``), gives
+about 29,700 cells, 7,500 of them registers, and meets the clock with a worst
+setup slack of 185 ps, in the plane rows of the predictor. The sum of the 16
+magnitudes of a block is split over two cycles, because in the whole design it
+held only a few picoseconds, and the neighbour availability at the take
+compares with the registered picture width. The Intra4x4 minimum, the sum of
+the minima and ``cost4`` each have a register stage of their own. The 24
+source rows (3,072 bits) are kept in registers.

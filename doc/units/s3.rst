@@ -460,13 +460,13 @@ the pace of Intra16x16 MBs. The testbench passes in the simulator with seeds
 Synthesis
 ---------
 
-Synthesis for ASAP7 at the slow corner and 1667 ps, with the level buffer and
-the block store of ``gv_tq`` as black boxes, gives about 103,900 cells, 24,200
-of them registers (``gv_tq`` included), and meets the clock with a worst setup
-slack of 34 ps in the accumulators of the Intra16x16 predictor. In the whole
-design the path from the block number through the edge selects and the
-three-tap averages into the candidate registers missed by up to 243 ps, so the
-edge samples are registered before the averages, which costs one cycle per
-block. The source and prediction registers (3,072 bits each) stay below the
-size at which an array must use a RAM wrapper, and so do the loop's edge
-arrays (1,024 bits).
+Synthesis for ASAP7 at the slow corner and 1667 ps (``make synth
+SYNTH_TOP=gv_s3``), with the level buffer and the block store of ``gv_tq``
+mapped to their macros, gives about 103,700 cells, 24,200 of them registers
+(``gv_tq`` included), and meets the clock with a worst setup slack of 91 ps in
+the MB sequencer of the controller. In the whole design the path from the
+block number through the edge selects and the three-tap averages into the
+candidate registers missed by up to 243 ps, so the edge samples are registered
+before the averages, which costs one cycle per block. The source and
+prediction registers (3,072 bits each) stay below the size at which an array
+must use a RAM wrapper, and so do the loop's edge arrays (1,024 bits).

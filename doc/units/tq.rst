@@ -346,13 +346,12 @@ second.
 Synthesis
 ---------
 
-Synthesis for ASAP7 at the slow corner and 1667 ps, with the block store as a
-black box, gives about 45,400 cells, 10,700 of them registers, and 6,960 um²
-of cell area, and meets the clock with a worst setup slack of 49 ps. The worst
-paths are the column adds of the inverse Hadamard in the DC path. Synthesis
-builds adders as ripple chains of about 55 ps per bit at this corner, so the
-quantizer gives three times the magnitude and the carry-save reduction a
-cycle each, and it splits the final add in two halves. It registers the
-magnitude, its triple and the sum and carry vectors rather than the seven
-partial products of each lane, because these are narrower. Its worst path
-has about 490 ps of slack.
+Synthesis of the unit for ASAP7 at the slow corner and 1667 ps (``make synth
+SYNTH_TOP=gv_tq``), with the block store mapped to its macro, gives about
+45,100 cells, 10,700 of them registers, and 7,600 um² of area, and meets the
+clock with a worst setup slack of 131 ps in the partial sums of the DC
+dequantizer. Synthesis builds adders as ripple chains of about 55 ps per bit
+at this corner, so the quantizer gives three times the magnitude and the
+carry-save reduction a cycle each, and it splits the final add in two halves.
+It registers the magnitude, its triple and the sum and carry vectors rather
+than the seven partial products of each lane, because these are narrower.
