@@ -108,6 +108,23 @@ int gv_enc_sad(const gv_enc_pic_t *ref, const gv_enc_pic_t *src, int mb_x, int m
   return sad;
 }
 
+/* largest of the four 8x8 quadrant SADs of the zero vector */
+int gv_enc_quadrant_sad(const gv_enc_pic_t *ref, const gv_enc_pic_t *src, int mb_x, int mb_y) {
+  int largest = 0;
+  for (int quadrant = 0; quadrant < 4; quadrant++) {
+    int left = 16 * mb_x + 8 * (quadrant & 1);
+    int top = 16 * mb_y + 8 * (quadrant >> 1);
+    int sad = 0;
+    for (int row = 0; row < 8; row++) {
+      const uint8_t *s = &src->plane[0][(size_t)(top + row) * src->width + left];
+      for (int column = 0; column < 8; column++)
+        sad += abs_int(s[column] - gv_enc_luma_at(ref, left + column, top + row));
+    }
+    if (sad > largest) largest = sad;
+  }
+  return largest;
+}
+
 static void load_neighbour(neighbour_t *n, const int *field) {
   n->avail = field[0] != 0;
   n->inter = field[1] != 0;
@@ -240,6 +257,7 @@ void gv_enc_ime(const gv_enc_pic_t *ref, const gv_enc_pic_t *src, const int *arg
 #undef IME_COST
 
   res[GV_IME_RES_ZERO_SAD] = zero_sad;
+  res[GV_IME_RES_QUAD_SAD] = gv_enc_quadrant_sad(ref, src, mb_x, mb_y);
   res[GV_IME_RES_MV_X] = 4 * best_x;
   res[GV_IME_RES_MV_Y] = 4 * best_y;
   res[GV_IME_RES_COST] = best_cost;

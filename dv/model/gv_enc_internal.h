@@ -33,6 +33,7 @@ int gv_enc_hadamard_sum(const int *diff16);
 
 /* integer search, with the argument and result layouts of gv_ime_model.h */
 int gv_enc_sad(const gv_enc_pic_t *ref, const gv_enc_pic_t *src, int mb_x, int mb_y, int x, int y);
+int gv_enc_quadrant_sad(const gv_enc_pic_t *ref, const gv_enc_pic_t *src, int mb_x, int mb_y);
 void gv_enc_ime(const gv_enc_pic_t *ref, const gv_enc_pic_t *src, const int *args, int *res);
 
 /* sub-pel refinement, with the layouts of gv_fme_model.h; pred holds the 48 words of the
@@ -218,6 +219,7 @@ typedef struct {
   int filler_s1;
 
   int zero_sad;
+  int quadrant_sad;
   int still;
   int moving;
   int roi;
@@ -256,6 +258,11 @@ typedef struct {
   int motion_threshold;
   const uint8_t *roi_mask;
   int roi_row_bytes;
+
+  /* last decision answered, which lowers the quadrant margin of the MB to its right */
+  int decided_x;
+  int decided_y;
+  int decided_moving;
 
   int slice_first_mb;
   int slice_index;

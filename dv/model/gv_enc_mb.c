@@ -400,6 +400,7 @@ void gv_enc_run_mb(gv_model_stream_t *s, gv_enc_picture_t *pic, gv_enc_mb_t *mb)
   int skip_y = 0;
 
   mb->zero_sad = 0;
+  mb->quadrant_sad = 0;
   mb->still = 0;
   mb->moving = 0;
   mb->roi = 0;
@@ -423,8 +424,16 @@ void gv_enc_run_mb(gv_model_stream_t *s, gv_enc_picture_t *pic, gv_enc_mb_t *mb)
   if (ime_mode != GV_IME_BYPASS) {
     int args[GV_IME_ARGS];
     mb->zero_sad = gv_enc_sad(&s->ref, src, mb->mb_x, mb->mb_y, 0, 0);
-    mb->still = mb->zero_sad < pic->still_threshold;
-    mb->moving = mb->zero_sad > pic->motion_threshold;
+    mb->quadrant_sad = gv_enc_quadrant_sad(&s->ref, src, mb->mb_x, mb->mb_y);
+    int left_moving = pic->decided_moving && pic->decided_x == mb->mb_x - 1 &&
+                      pic->decided_y == mb->mb_y;
+    int quadrant_scale = left_moving ? 16 : 13;
+    mb->moving = mb->zero_sad > pic->motion_threshold ||
+                 (quadrant_scale * mb->quadrant_sad) >> 2 > pic->motion_threshold;
+    mb->still = !mb->moving && mb->zero_sad < pic->still_threshold;
+    pic->decided_x = mb->mb_x;
+    pic->decided_y = mb->mb_y;
+    pic->decided_moving = mb->moving;
     mb->roi = 1;
     if (prm->roi_enable) {
       const uint8_t *row = &pic->roi_mask[(size_t)mb->mb_y * pic->roi_row_bytes];

@@ -483,6 +483,9 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
       (int)(((long long)st->noise_floor * prm->still_gain) >> 4) + prm->still_offset;
   pic.motion_threshold =
       (int)(((long long)st->noise_floor * prm->motion_gain) >> 4) + prm->motion_offset;
+  pic.decided_x = -1;
+  pic.decided_y = -1;
+  pic.decided_moving = 0;
   pic.roi_mask = job->roi_mask;
   if (prm->roi_enable && !job->roi_mask) return -1;
   pic.roi_row_bytes = 16 * ((prm->mb_cols + 127) / 128);

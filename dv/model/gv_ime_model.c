@@ -97,6 +97,25 @@ int gv_ime_model_sad(int mb_x, int mb_y, int x, int y) {
   return sad;
 }
 
+/* largest of the four 8x8 quadrant SADs of the zero vector */
+int gv_ime_model_quad_sad(int mb_x, int mb_y) {
+  int largest = 0;
+  int quadrant;
+  int row;
+  int column;
+  for (quadrant = 0; quadrant < 4; quadrant++) {
+    int left = 16 * mb_x + 8 * (quadrant & 1);
+    int top = 16 * mb_y + 8 * (quadrant >> 1);
+    int sad = 0;
+    for (row = 0; row < 8; row++)
+      for (column = 0; column < 8; column++)
+        sad += abs_int(src_plane[top + row][left + column] -
+                       gv_ime_model_ref_pixel(left + column, top + row));
+    if (sad > largest) largest = sad;
+  }
+  return largest;
+}
+
 static int inside_range(int x, int y) {
   return x >= -GV_IME_RANGE_X && x <= GV_IME_RANGE_X && y >= -GV_IME_RANGE_Y &&
          y <= GV_IME_RANGE_Y;
@@ -232,6 +251,7 @@ void gv_ime_model_mb(const int *args, int *results, int *trace) {
   best_cost = evaluate(&search, 0, 0, &zero_sad);
   best_sad = zero_sad;
   results[GV_IME_RES_ZERO_COST] = best_cost;
+  results[GV_IME_RES_QUAD_SAD] = gv_ime_model_quad_sad(search.mb_x, search.mb_y);
 
   /* the start candidate is read before the answer in search mode */
   if (mode == GV_IME_SEARCH && (start_x != 0 || start_y != 0)) note_read(&search, start_x, start_y);

@@ -53,6 +53,7 @@ enum {
   GV_IME_RES_HIT_BOUND,
   GV_IME_RES_SKIPPED_RANGE,
   GV_IME_RES_ZERO_COST,
+  GV_IME_RES_QUAD_SAD,
   GV_IME_RESULTS
 };
 
@@ -62,6 +63,7 @@ int gv_ime_model_lambda(int qp);
 int gv_ime_model_se_bits(int value);
 int gv_ime_model_ref_pixel(int x, int y);
 int gv_ime_model_sad(int mb_x, int mb_y, int x, int y);
+int gv_ime_model_quad_sad(int mb_x, int mb_y);
 void gv_ime_model_mb(const int *args, int *results, int *trace);
 
 #ifdef __cplusplus

@@ -157,7 +157,8 @@ static int check_ime(int trials) {
       int trace[2 * GV_IME_TRACE_MAX];
       static const int compared[] = {GV_IME_RES_ZERO_SAD, GV_IME_RES_MV_X,      GV_IME_RES_MV_Y,
                                      GV_IME_RES_COST,     GV_IME_RES_SAD,       GV_IME_RES_MVP_X,
-                                     GV_IME_RES_MVP_Y,    GV_IME_RES_CANDIDATES};
+                                     GV_IME_RES_MVP_Y,    GV_IME_RES_CANDIDATES,
+                                     GV_IME_RES_QUAD_SAD};
       args[GV_IME_ARG_MB_X] = rand_range(0, width / 16 - 1);
       args[GV_IME_ARG_MB_Y] = rand_range(0, height / 16 - 1);
       args[GV_IME_ARG_MB_ADDR] = args[GV_IME_ARG_MB_Y] * (width / 16) + args[GV_IME_ARG_MB_X];

@@ -6,7 +6,7 @@ module tb_ime;
   localparam int MaxHeight = 128;
   localparam int MaxPicMbs = (MaxWidth / 16) * (MaxHeight / 16);
   localparam int ModelArgs = 21;
-  localparam int ModelResults = 16;
+  localparam int ModelResults = 17;
   localparam int TraceLen = 160;
   localparam longint WatchdogCycles = 4000000;
   localparam int StallCycles = 20000;
