@@ -472,7 +472,8 @@ measured.
      - still below twice the floor plus the offset
    * - PRE_GAIN.MOTION_GAIN
      - 0x30
-     - moving above three times the floor plus the offset
+     - moving above three times the floor plus the offset, by the MB's SAD or
+       its scaled largest 8x8 quadrant SAD
    * - PRE_STILL_OFFSET
      - 256
      -
@@ -847,6 +848,9 @@ These rules fix results that a test compares with the reference model.
   zero-vector SAD histogram, clamped to FLOOR_MAX. An IDR picture of a stream
   without a valid reference (after reset or RESET_STATE) sets it to FLOOR_MAX,
   so the first P picture of the stream takes its thresholds from FLOOR_MAX.
+* Pre-analysis flags an MB as moving from its zero-vector SAD and from its
+  largest 8x8 quadrant SAD, with a lower margin next to a moving MB on its
+  left, and a moving MB is never still (Pre-analysis, section Decision).
 * In a P picture, an MB that pre-analysis does not flag as moving is never
   coded as an intra MB.
 * At job start the free ring space is compared with the closing cost of the

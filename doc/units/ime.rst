@@ -12,7 +12,10 @@ starts from this vector.
 
 One candidate takes four cycles of a 16x4 SAD array, one cycle per group of
 four rows. The window is read one 16x4 block per cycle, and the source buffer
-returns the matching four source rows. A finished result goes into a
+returns the matching four source rows. For the zero vector the array also
+keeps the sums of its left and right eight columns, and two cycles of them
+add up to the four 8x8 quadrant SADs, whose largest goes to pre-analysis
+with the 16x16 SAD. A finished result goes into a
 two-entry output buffer, so the unit starts the next MB while the previous
 result waits for S2.
 
@@ -58,6 +61,10 @@ Ports
    * - ``pa_sad``
      - output ``[SadW-1:0]``
      - zero vector SAD
+   * - ``pa_quad_sad``
+     - output ``[QuadSadW-1:0]`` (14 bits)
+     - largest 8x8 quadrant SAD of the zero vector, valid with
+       ``pa_sad_valid``
    * - ``pa_rec``
      - output ``gv_mb_rec_t``
      - record of the current MB, valid with ``pa_sad_valid``
@@ -235,7 +242,7 @@ neighbours are taken in the order up, left, right, down.
 .. code-block:: none
 
    best = (0, 0); best_cost = evaluate(0, 0); count = 1
-   send sad(0, 0) to pre-analysis and wait for the answer
+   send sad(0, 0) and its largest 8x8 quadrant SAD to pre-analysis and wait for the answer
    if still: result = (0, 0), count = 1, stop
    if P != (0, 0) and evaluate(P) < best_cost: best = P
    previous = none

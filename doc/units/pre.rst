@@ -60,6 +60,9 @@ Ports
    * - ``pa_sad``
      - input ``[SadW-1:0]``
      - zero-vector luma SAD
+   * - ``pa_quad_sad``
+     - input ``[QuadSadW-1:0]`` (14 bits)
+     - largest 8x8 quadrant SAD of the zero vector, valid with ``pa_sad_valid``
    * - ``pa_rec``
      - input ``gv_mb_rec_t``
      - record of the MB, only ``mb_x`` and ``mb_y`` are used
@@ -132,15 +135,34 @@ At picture setup the thresholds are computed from the captured floor
    still_threshold  = ((F * still_gain)  >> 4) + still_offset
    motion_threshold = ((F * motion_gain) >> 4) + motion_offset
 
-   still  = SAD <  still_threshold
-   moving = SAD >  motion_threshold
+Both thresholds are 21-bit values, so they never wrap. Each MB is decided
+from its zero-vector SAD S (``pa_sad``) and from Q (``pa_quad_sad``), the
+largest of the SADs of its four 8x8 luma quadrants at the zero vector:
 
-Both thresholds are 21-bit values, so they never wrap. An MB can be still and
-moving at once when the offsets and gains are set so, and the flags are then
-reported as computed.
+.. code-block:: none
 
-The search pulses ``pa_sad_valid`` with ``pa_sad`` and ``pa_rec`` for one
-cycle. ``pa_ans_valid`` rises 3 cycles after the pulse at the earliest and
+   scale  = L ? 16 : 13
+   moving = S > motion_threshold  or  ((Q * scale) >> 2) > motion_threshold
+   still  = S < still_threshold   and not moving
+
+The product is an 18-bit value and the shifted term a 16-bit value, compared
+with the threshold unsigned. L is set when the last answer taken in the
+picture was for MB (``mb_x - 1``, ``mb_y``) and had ``pa_moving`` set. The
+unit keeps the ``mb_x``, ``mb_y`` and moving flag of every answer handshake
+for this, clears the flag at picture setup and keeps all three at a flush. A
+replayed MB always finds L clear, because the last answer taken was for the
+MB itself or a later one.
+
+An object edge that covers only a few columns of an MB changes one quadrant
+much more than the whole MB, and the noise of a quadrant is a quarter of the
+MB's. The scale of 13 keeps the steady coding error of a poor reference at
+high QP below the threshold, and the full scale of 16 is used next to a
+moving MB, where the rest of an object is likely. A moving MB is never
+still, so an MB whose reference keeps a residue of an object that has left
+is coded again instead of being skipped in every later picture.
+
+The search pulses ``pa_sad_valid`` with ``pa_sad``, ``pa_quad_sad`` and
+``pa_rec`` for one cycle. ``pa_ans_valid`` rises 3 cycles after the pulse at the earliest and
 stays high, with stable flags, until the cycle in which ``pa_ans_ready`` is
 high. It is later when the thresholds or the MB's ROI row are not yet
 available. The unit holds one request. A new pulse may only come after the
