@@ -63,7 +63,7 @@ help:
 	@echo "make synth         the whole design for ASAP7 at 1667 ps, reports in $(BUILD)/synth"
 	@echo "make pnr           synthesis, then the layout flow at both corners, in $(BUILD)/pnr"
 	@echo "make porch         the porch, ROI and I_PCM cases of pre-analysis in the top-level testbench"
-	@echo "make porch-model   the porch figures on the encoder model at 640x480 and every QP"
+	@echo "make porch-model   the porch figures on the encoder model at every QP (PORCH_SIZE=640x480)"
 	@echo "make format        format the SystemVerilog in place"
 	@echo "make format-check  list SystemVerilog files that need formatting"
 	@echo "make check-tools   check that every tool is on PATH"
@@ -165,10 +165,11 @@ pnr: synth
 	@$(PYTHON) scripts/flow_summary.py $(BUILD)/pnr/logs/asap7/gv_venc/base
 
 # the static porch of the requirements: top-level cases in the simulator, and the model at
-# 640x480 over every QP
+# PORCH_SIZE over every QP
 
 PORCH_SEEDS := $(shell seq 48 58)
 PORCH_JOBS ?= 2
+PORCH_SIZE ?= 640x480
 PORCH_RUN = $(subst {filelist},dv/tb/top/tb.f,$(subst {top},tb_top,$(SIM_RUN)))
 MODEL_SOURCES := dv/model/test/gv_enc_model_main.c $(wildcard dv/model/gv_enc_*.c) \
   $(addprefix dv/model/, gv_cavlc_model.c gv_tq_model.c gv_ep_model.c gv_dbf_model.c \
@@ -190,7 +191,8 @@ porch:
 porch-model:
 	@mkdir -p $(BUILD)/model
 	gcc -O2 -Idv/model -o $(BUILD)/model/gv_enc_model_main $(MODEL_SOURCES)
-	sh scripts/porch_model.sh $(BUILD)/model/gv_enc_model_main $(BUILD)/porch-model $(PORCH_JOBS)
+	sh scripts/porch_model.sh $(BUILD)/model/gv_enc_model_main $(BUILD)/porch-model-$(PORCH_SIZE) \
+	  $(PORCH_JOBS) $(PORCH_SIZE)
 
 # formatting
 

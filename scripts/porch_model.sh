@@ -1,17 +1,22 @@
 #!/bin/sh
-# usage: porch_model.sh DRIVER OUT_DIR [JOBS]
+# usage: porch_model.sh DRIVER OUT_DIR [JOBS [SIZE]]
 set -eu
 
 if [ $# -lt 2 ]; then
-  echo "usage: $0 DRIVER OUT_DIR [JOBS]" >&2
+  echo "usage: $0 DRIVER OUT_DIR [JOBS [SIZE]]" >&2
   exit 2
 fi
 driver=$1
 out=$2
 jobs=${3:-2}
-size=640x480
+size=${4:-640x480}
 frames=12
-figure="2 40 160 160 256 6"
+
+# the figure of the porch cases at their size, a larger one elsewhere
+case $size in
+  176x144) figure="2 10 24 64 96 6" ;;
+  *) figure="2 40 160 160 256 6" ;;
+esac
 mkdir -p "$out"
 
 for strength in 6 12 18; do

@@ -76,7 +76,7 @@ Every target runs from the repository root and writes only below `build/`.
 | `make synth` | The whole design synthesized for ASAP7 at the slow corner and timed at 1667 ps. Reports are in `build/synth/`. |
 | `make pnr` | `make synth`, then the stock OpenROAD flow with the router on the whole design, from `syn/config.mk` and `syn/gv_venc.sdc`, timed at the slow (WC) and fast (BC) corners. Results are in `build/pnr/`. It has not been run on the whole design, because the layout configuration lists no RAM macro yet. |
 | `make porch` | The pre-analysis cases of the top-level testbench (seeds 48 to 58) in the simulator, with their P_Skip, false motion and moving figure shares. Logs are in `build/porch/`. |
-| `make porch-model` | The same figures on the encoder model at 640x480, three noise strengths and every QP, failing on a missed target. Results are in `build/porch-model/`. |
+| `make porch-model` | The same figures on the encoder model at 640x480 (`PORCH_SIZE=176x144` for the size of the porch cases), three noise strengths and every QP, failing on a missed target. Results are in `build/porch-model-SIZE/`. |
 | `make format`, `make format-check` | Verible formatting of the SystemVerilog in `rtl/` and `dv/`. |
 
 A run passes only when it exits with status 0 and prints exactly one line `TB_RESULT: PASS`. Runs that are known to fail are listed with their reasons in `dv/known_issues.txt`, and they are reported without failing `make test`. The summary ends with a line of the form `N passed, M failed`, where M counts only failures that are not listed.
