@@ -761,42 +761,72 @@ when it is missed on either content.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 21 21 21 21
+   :widths: 16 28 28 28
 
    * - Noise strength
      - Lowest P_Skip share
      - Highest false motion share
      - Lowest flagged share of the figure
-     - QPs below 95% flagged
    * - 6
-     - 99.7%
-     - 0.23%
-     - 97.1% (QP 51)
-     - none
+     - 99.7% (QP 51)
+     - 0.86% (QP 50)
+     - 99.2% (QP 48 to 51)
    * - 12
-     - 99.8%
-     - 0.00%
-     - 95.9% (QP 0)
-     - none
+     - 99.9%
+     - 0.21% (QP 51)
+     - 98.7% (QP 49)
    * - 18
      - 99.9%
-     - 0.00%
-     - 94.8% (QP 47 to 49)
-     - 47, 48, 49
+     - 0.05% (QP 51)
+     - 98.4% (QP 51)
 
-The 97% P_Skip and 1% false motion hold at every QP and strength, in the
-first P picture too. The figure misses 95% at strength 18 and QP 47 to 49
-(1,653 of 1,744 MBs). The MBs it misses are mostly at its leading edge,
-where it covers 2 to 6 columns of an MB and changes its SAD by less than the
-noise margin, and at high QP MBs whose reference holds a poor copy of the
-figure. At 176x144, where the figure spans fewer MBs, more of them are
-missed (Verification document, section Porch cases).
+All three targets hold at every QP and strength, in the first P picture too.
+At 176x144, where the figure covers only 336 MBs over the 10 P pictures that
+show it and the scene has more bar edges per MB, ``make porch-model
+PORCH_SIZE=176x144`` runs the figure of the porch cases (64x96 at (10, 24),
+6 pixels a picture). At the QPs of the porch cases it gives the figures
+below, over the 1,814 still MBs of both contents and the 336 figure MBs.
 
-Three rules give these figures. Before them the first P picture after the
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 24 24 24
+
+   * - Noise strength
+     - QP
+     - P_Skip
+     - False motion
+     - Figure flagged
+   * - 6
+     - 0, 28, 51
+     - 99.9%, 100.0%, 99.7%
+     - 0.0%, 0.0%, 0.2%
+     - 99.7%, 100.0%, 92.3%
+   * - 12
+     - 0, 28, 51
+     - 100.0%, 100.0%, 98.9%
+     - 0.0%, 0.0%, 0.1%
+     - 97.6%, 98.8%, 94.0%
+   * - 18
+     - 0, 28, 51
+     - 100.0%, 100.0%, 98.2%
+     - 0.0%, 0.0%, 0.7%
+     - 97.0%, 97.9%, 95.5%
+
+Over every QP at 176x144 the figure misses 95% at strength 6 and QP 50 and
+51 (94.3%, 92.3%) and at strength 12 and QP 49 to 51 (94.0% to 94.9%), and
+the still scene at strength 6 and QP 49 has 1.84% false motion (20 of 1,089
+MBs, two bar edges whose QP 49 reference differs from the source in one
+quadrant in every picture). The MBs the figure still misses are at its edges
+at high QP, where a quadrant it covers changes by no more than the coding
+error of a poor reference elsewhere in the scene.
+
+Four rules give these figures. Before them the first P picture after the
 first IDR picture flagged every MB as moving, because the noise floor was 0,
-and at QP 51 only 89.5% to 95.6% of the MBs of the lavfi static scene were
+at QP 51 only 89.5% to 95.6% of the MBs of the lavfi static scene were
 P_Skip from the second P picture on, mostly I16x16 MBs that were neither
-still nor moving:
+still nor moving, and the figure was flagged in 94.8% of its MBs at strength
+18 and QP 47 to 49 at 640x480, and in 69.9% to 97.0% at 176x144 and the
+QPs of the porch cases:
 
 * The first P picture takes its floor from FLOOR_MAX (Pre-analysis, section
   Noise floor).
@@ -805,6 +835,15 @@ still nor moving:
 * A forced I_PCM MB is searched with the zero vector, which keeps its flags
   (Picture and macroblock rules, section Search mode). Without it the figure
   was flagged in 76.5% of its MBs at strength 18 and QP 0.
+* An MB is also moving when its largest 8x8 quadrant SAD, scaled by 13/4 or
+  by 4 next to a moving MB on its left, exceeds the motion threshold, and a
+  moving MB is never still (Pre-analysis, section Decision). The full scale
+  of 4 everywhere met the figure target at 176x144 too, but gave up to 3.3%
+  false motion there from QP 38 up and 2.8% at 640x480, strength 6 and QP
+  50. Without the left neighbour the figure fell to 84.8% to 89.6% at QP 51
+  at 176x144. While a moving MB could still be still, the residue of the
+  figure in MBs it had left stayed in the reference and gave up to 2.1%
+  false motion at 176x144 and QP 38 to 46.
 
 Before Intra4x4 was added to the decision, and not repeated since, the same
 check passed with rate control on in 539 runs: the 17 NumPy and
