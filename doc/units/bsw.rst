@@ -332,8 +332,12 @@ of those bytes after two zero bytes. The first MB of a slice always commits,
 because the cap minimum makes the largest MB fit in an empty slice. A skipped MB
 is checked in the same way, because it lengthens the run.
 
-After a replay the writer drops every chunk whose record carries the epoch of
-the replayed MB, until a record with another epoch arrives. The sequencer
+After a replay the writer drops every chunk until the sequencer's epoch
+changes, because the chunks that follow the replayed MB in the coder carry the
+same epoch. The drop is armed only when the replayed MB carries the current
+epoch, and it ends in the cycle after the epoch changes, so it never outlives a
+flush. The 4-bit epoch can therefore wrap any number of times while no MB
+arrives without a record of the current epoch being dropped. The sequencer
 replays the MB with a new epoch and, after a cap replay, with
 ``first_in_slice`` set. A new slice starts with the first MB that arrives while
 no slice is open. Chunks whose record epoch differs from the sequencer's
@@ -442,6 +446,9 @@ several capped slices.
      - Commit reports and bytes equal to the model
    * - MBs over 3,200 bits, one of them first in the picture
      - PCM replay reported, I_PCM MB written
+   * - A PCM replay in an IDR and a P picture followed by 16 flushes without a
+       chunk, so that the replayed MB returns with the dropped MB's epoch
+     - The replayed MB is taken and written as I_PCM
    * - Eight pictures on a 1 KB ring
      - Wrap bit and pointer, bytes across the wrap
    * - One failed burst
@@ -476,8 +483,9 @@ The bound checker ``gv_bsw_chk`` holds the same properties as concurrent
 assertions in simulation: no forbidden three-byte pattern, accounted bits equal
 to emitted bits at every commit point, slice NAL units within the cap, chunk,
 burst and response handshakes, publication only with no write outstanding,
-marks below 32,768 bytes, and a start pointer and ring base that hold still
-over the two cycles before the ring starts.
+marks below 32,768 bytes, a start pointer and ring base that hold still
+over the two cycles before the ring starts, and a drop after a replay that
+holds only while the epoch of the replayed MB is current (``a_drop_epoch``).
 
 Two properties are proved with SymbiYosys on ``gv_bsw_pack`` with free inputs,
 commit points only when the packer is quiet, and restores at any commit point.
@@ -498,6 +506,21 @@ Both are bounded proofs from reset.
        plus the bits left in the accumulator, and the packer's byte count equals
        the bytes seen since the commit point
      - Bounded, 32 cycles
+
+A third proof places the whole writer with every input free, the flush epoch
+included, which may take any value in any cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Depth
+   * - ``drop_epoch``
+     - While the drop after a replay is armed, its epoch equals the flush
+       epoch of the previous cycle, so the drop ends in the cycle after the
+       epoch changes and a later wrap of the epoch cannot drop a record
+     - Unbounded, k-induction with k = 4
 
 Synthesis
 ---------

@@ -279,21 +279,27 @@ Implementation notes
 
 * Every multiplier is split across registers. The quantizer registers the
   seven radix-4 digits of MF as one-hot selects together with the magnitude.
-  The next cycle forms three times the magnitude and registers the seven
-  selected partial products, the cycle after sums them and the rounding
-  offset in two halves, and the next adds the halves. The shift amount
-  leaves that cycle as a one-hot select of its ten values (15 to 24), and the
-  clamp and the negation of the last cycle work side by side. The
-  dequantizers form two shifted partial sums of the value and
-  normAdjust in one cycle and add them in the next.
+  The next cycle forms three times the magnitude. The cycle after selects
+  the seven partial products and reduces them and the rounding offset to a
+  sum and a carry vector, and the next adds the two with a carry select at
+  bit 16. The shift amount leaves that cycle as a one-hot select of its ten
+  values (15 to 24), and the clamp and the negation of the last cycle work
+  side by side. The dequantizers form two shifted partial sums of the value
+  and normAdjust in one cycle and add them in the next. The luma DC
+  dequantizer adds its rounding constant (2 for qp/6 of 0, 1 for qp/6 of 1)
+  in that add, so that its last cycle only shifts.
 * qp/6 and qp%6 come from a registered table lookup, and QP\ :sub:`C` from a
   constant table. The unit has no divider.
 * The block store is a ``gv_ram_1r1w`` of 24 words of 344 bits (levels,
-  prediction, qp/6 and qp%6). Groups whose DC values are ready wait in a
-  four-entry FIFO and are replayed in closing order.
+  prediction, qp/6 and qp%6), eight ``fakeregfile_32x46`` macros in layout.
+  Groups whose DC values are ready wait in a four-entry FIFO and are
+  replayed in closing order.
 * The chroma DC block is read out of its collection registers in the cycle
   of the closing block, with that block's DC coefficient put in its place, so
-  that the 2x2 Hadamard starts from registers. A replay read is not
+  that the 2x2 Hadamard starts from registers. The block takes the place of
+  row 0 of the luma matrix, whose four row sums are its Hadamard outputs in
+  another order, so that the block type selects results and never the
+  inputs of the adders. A replay read is not
   issued in a cycle where a ``TQ_LUMA4`` block will enter the inverse path.
 * Every valid bit, group counter, busy flag and the replay state are reset.
   The data registers are not, because no valid bit points at them after reset.
@@ -341,8 +347,8 @@ Synthesis
 ---------
 
 Synthesis for ASAP7 at the slow corner and 1667 ps, with the block store as a
-black box, gives about 45,900 cells, 10,700 of them registers, and 7,020 um²
-of cell area, and meets the clock with a worst setup slack of 43 ps. The worst
+black box, gives about 45,400 cells, 10,700 of them registers, and 6,960 um²
+of cell area, and meets the clock with a worst setup slack of 49 ps. The worst
 paths are the column adds of the inverse Hadamard in the DC path. Synthesis
 builds adders as ripple chains of about 55 ps per bit at this corner, so the
 quantizer gives three times the magnitude and the carry-save reduction a

@@ -31,7 +31,7 @@ module gv_tq_dc
   logic        [        3:0] position;
 
   logic signed [   HadW-1:0] matrix        [Lanes];
-  logic signed [   HadW-1:0] quad          [    4];
+  logic signed [   HadW-1:0] row_sum       [Lanes];
   logic signed [   HadW-1:0] first_next    [Lanes];
   logic                      closed_valid;
   gv_tq_meta_t               closed_meta;
@@ -58,6 +58,7 @@ module gv_tq_dc
   logic                      prod_valid;
   gv_tq_meta_t               prod_meta;
   logic signed [  ProdW-1:0] prod_value    [Lanes];
+  logic        [        1:0] part_round;
   logic signed [    DqW-1:0] scaled        [Lanes];
 
   assign busy = closed_valid || first_valid || had_valid || inv_row_valid || inv_col_valid ||
@@ -79,30 +80,31 @@ module gv_tq_dc
   end
 
   // forward transform, rows of the luma matrix or the whole chroma block,
-  // one cycle after the group closed so that it reads registers only. the
-  // chroma block is picked and completed with the closing dc a cycle early.
+  // one cycle after the group closed so that it reads registers only. The
+  // chroma block takes row 0 of the matrix, and its four sums are those of
+  // the luma row in another order, so the block type picks results only and
+  // never sits in front of the adders.
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       matrix[lane] = HadW'(collect_luma[lane]);
     end
     for (int lane = 0; lane < 4; lane++) begin
-      quad[lane] = HadW'(closed_quad[lane]);
+      matrix[lane] = HadW'(closed_quad[lane]);
     end
-    for (int lane = 0; lane < Lanes; lane++) begin
-      first_next[lane] = '0;
+    for (int row = 0; row < 4; row++) begin
+      row_sum[row*4+0] = matrix[row*4+0] + matrix[row*4+1] + matrix[row*4+2] + matrix[row*4+3];
+      row_sum[row*4+1] = matrix[row*4+0] + matrix[row*4+1] - matrix[row*4+2] - matrix[row*4+3];
+      row_sum[row*4+2] = matrix[row*4+0] - matrix[row*4+1] - matrix[row*4+2] + matrix[row*4+3];
+      row_sum[row*4+3] = matrix[row*4+0] - matrix[row*4+1] + matrix[row*4+2] - matrix[row*4+3];
     end
-    if (closed_luma) begin
-      for (int row = 0; row < 4; row++) begin
-        first_next[row*4+0] = matrix[row*4+0] + matrix[row*4+1] + matrix[row*4+2] + matrix[row*4+3];
-        first_next[row*4+1] = matrix[row*4+0] + matrix[row*4+1] - matrix[row*4+2] - matrix[row*4+3];
-        first_next[row*4+2] = matrix[row*4+0] - matrix[row*4+1] - matrix[row*4+2] + matrix[row*4+3];
-        first_next[row*4+3] = matrix[row*4+0] - matrix[row*4+1] + matrix[row*4+2] - matrix[row*4+3];
+    first_next = row_sum;
+    if (!closed_luma) begin
+      first_next[1] = row_sum[3];
+      first_next[2] = row_sum[1];
+      first_next[3] = row_sum[2];
+      for (int lane = 4; lane < Lanes; lane++) begin
+        first_next[lane] = '0;
       end
-    end else begin
-      first_next[0] = quad[0] + quad[1] + quad[2] + quad[3];
-      first_next[1] = quad[0] - quad[1] + quad[2] - quad[3];
-      first_next[2] = quad[0] + quad[1] - quad[2] - quad[3];
-      first_next[3] = quad[0] - quad[1] - quad[2] + quad[3];
     end
   end
 
@@ -123,8 +125,13 @@ module gv_tq_dc
     closed_meta.dc <= 1'b1;
     closed_luma <= is_luma;
     for (int lane = 0; lane < 4; lane++) begin
-      closed_quad[lane] <= (coef_valid && position[1:0] == 2'(lane)) ? coef_dc :
-          collect_chroma[chroma_sel][lane];
+      if (coef_valid && position == 4'(lane)) begin
+        closed_quad[lane] <= coef_dc;
+      end else if (is_luma) begin
+        closed_quad[lane] <= collect_luma[lane];
+      end else begin
+        closed_quad[lane] <= collect_chroma[chroma_sel][lane];
+      end
     end
     first_meta  <= closed_meta;
     first_value <= first_next;
@@ -216,14 +223,25 @@ module gv_tq_dc
 
   // dc scaling, with the product by normAdjust as shifted partial sums over two
   // cycles. LevelScale4x4 is 16 times normAdjust, which folds the clause
-  // 8.5.10 and 8.5.11 shifts into one rounding shift of two or one.
+  // 8.5.10 and 8.5.11 shifts into one rounding shift of two or one. The
+  // rounding constant of the luma shifts joins the low partial sum, because a
+  // carry chain after the shift select missed the clock.
+  always_comb begin
+    part_round = 2'd0;
+    if (inv_col_meta.kind == TQ_LUMA16 && inv_col_meta.qp_div == QdivW'(0)) begin
+      part_round = 2'd2;
+    end else if (inv_col_meta.kind == TQ_LUMA16 && inv_col_meta.qp_div == QdivW'(1)) begin
+      part_round = 2'd1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     part_meta <= inv_col_meta;
     for (int lane = 0; lane < Lanes; lane++) begin
       logic signed [ProdW-1:0] value;
       value = ProdW'(inv_col_value[lane]);
       part_low[lane] <= (inv_col_norm[0] ? value : '0) + (inv_col_norm[1] ? value <<< 1 : '0) +
-          (inv_col_norm[2] ? value <<< 2 : '0);
+          (inv_col_norm[2] ? value <<< 2 : '0) + ProdW'(part_round);
       part_high[lane] <= (inv_col_norm[3] ? value <<< 3 : '0) +
           (inv_col_norm[4] ? value <<< 4 : '0);
     end
@@ -236,9 +254,7 @@ module gv_tq_dc
     end
   end
 
-  // The rounding add matters only where qp_div is below the final shift, so
-  // it is done on the product beside the left shift instead of after it, to
-  // keep the shift select and the carry chain out of one path.
+  // shifts by qp_div less two for luma and less one for chroma
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       logic signed [DqW-1:0] up_two;
@@ -251,9 +267,9 @@ module gv_tq_dc
         if (prod_meta.qp_div >= QdivW'(2)) begin
           scaled[lane] = up_two;
         end else if (prod_meta.qp_div == QdivW'(1)) begin
-          scaled[lane] = DqW'((near + (ProdW + 1)'(1)) >>> 1);
+          scaled[lane] = DqW'(near >>> 1);
         end else begin
-          scaled[lane] = DqW'((near + (ProdW + 1)'(2)) >>> 2);
+          scaled[lane] = DqW'(near >>> 2);
         end
       end else begin
         if (prod_meta.qp_div >= QdivW'(1)) begin
