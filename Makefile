@@ -75,7 +75,7 @@ help:
 	@echo "make equiv         the routed netlist of UNIT against its RTL"
 	@echo "make gate          one top-level case on the synthesized netlist, from unknown state"
 	@echo "make porch         the porch, ROI and I_PCM cases of pre-analysis in the top-level testbench"
-	@echo "make porch-model   the porch figures on the encoder model at 640x480 and every QP"
+	@echo "make porch-model   the porch figures on the encoder model at every QP (PORCH_SIZE=640x480)"
 	@echo "make format        format the SystemVerilog in place"
 	@echo "make format-check  list SystemVerilog files that need formatting"
 	@echo "make check-tools   check that every tool is on PATH"
@@ -226,10 +226,11 @@ gate:
 	echo "gate: PASS, seed $(GATE_SEED)"
 
 # the static porch of the requirements: top-level cases in the simulator, and the model at
-# 640x480 over every QP
+# PORCH_SIZE over every QP
 
 PORCH_SEEDS := $(shell seq 48 58)
 PORCH_JOBS ?= 2
+PORCH_SIZE ?= 640x480
 PORCH_RUN = $(subst {filelist},dv/tb/top/tb.f,$(subst {top},tb_top,$(SIM_RUN)))
 MODEL_SOURCES := dv/model/test/gv_enc_model_main.c $(wildcard dv/model/gv_enc_*.c) \
   $(addprefix dv/model/, gv_cavlc_model.c gv_tq_model.c gv_ep_model.c gv_dbf_model.c \
@@ -251,7 +252,8 @@ porch:
 porch-model:
 	@mkdir -p $(BUILD)/model
 	gcc -O2 -Idv/model -o $(BUILD)/model/gv_enc_model_main $(MODEL_SOURCES)
-	sh scripts/porch_model.sh $(BUILD)/model/gv_enc_model_main $(BUILD)/porch-model $(PORCH_JOBS)
+	sh scripts/porch_model.sh $(BUILD)/model/gv_enc_model_main $(BUILD)/porch-model-$(PORCH_SIZE) \
+	  $(PORCH_JOBS) $(PORCH_SIZE)
 
 # formatting
 
