@@ -17,6 +17,7 @@ package gv_pkg;
   localparam int unsigned QpW = 6;
   localparam int unsigned QpMax = 51;
   localparam int unsigned SadW = 16;
+  localparam int unsigned QuadSadW = 14;
   localparam int unsigned EpochW = 4;
   localparam int unsigned StrideW = 16;
   localparam int unsigned FrameNumW = 16;

@@ -2,22 +2,23 @@ module gv_ime
   import gv_pkg::*;
   import gv_ime_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-           gv_mb_if.dst                   mb_in,
-    input  gv_ime_ctx_t                   ctx_in,
-           gv_mb_if.src                   mb_out,
-    output gv_ime_res_t                   res_out,
-           gv_win_rd_if.client            win,
-           gv_src_rd_if.client            src,
-    output logic                          pa_sad_valid,
-    output logic               [SadW-1:0] pa_sad,
-    output gv_mb_rec_t                    pa_rec,
-    input  logic                          pa_ans_valid,
-    output logic                          pa_ans_ready,
-    input  gv_ime_pa_t                    pa_ans,
-           gv_flush_if.dst                flush,
-    output logic                          idle
+    input  logic                              clk,
+    input  logic                              rst_n,
+           gv_mb_if.dst                       mb_in,
+    input  gv_ime_ctx_t                       ctx_in,
+           gv_mb_if.src                       mb_out,
+    output gv_ime_res_t                       res_out,
+           gv_win_rd_if.client                win,
+           gv_src_rd_if.client                src,
+    output logic                              pa_sad_valid,
+    output logic               [    SadW-1:0] pa_sad,
+    output logic               [QuadSadW-1:0] pa_quad_sad,
+    output gv_mb_rec_t                        pa_rec,
+    input  logic                              pa_ans_valid,
+    output logic                              pa_ans_ready,
+    input  gv_ime_pa_t                        pa_ans,
+           gv_flush_if.dst                    flush,
+    output logic                              idle
 );
 
   localparam int RangeX = SearchRangeX;
@@ -281,6 +282,7 @@ module gv_ime
       .out_valid    (sad_valid),
       .out_tag      (sad_tag),
       .out_sad      (sad_value),
+      .out_quad_sad (pa_quad_sad),
       .out_mv_cost  (sad_mv_cost)
   );
 

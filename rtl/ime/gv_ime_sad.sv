@@ -2,22 +2,23 @@ module gv_ime_sad
   import gv_pkg::*;
   import gv_ime_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 kill,
-    input  logic                                 issue_valid,
-    input  gv_ime_tag_t                          issue_tag,
-    input  logic        [        3:0][15:0][7:0] win_pixels,
-    output logic                                 src_req_valid,
-    output logic        [        1:0]            src_req_group,
-    input  logic        [        3:0][15:0][7:0] src_pixels,
-    input  logic signed [    MvW-1:0]            mvp_x,
-    input  logic signed [    MvW-1:0]            mvp_y,
-    input  logic        [LambdaW-1:0]            lambda,
-    output logic                                 out_valid,
-    output gv_ime_tag_t                          out_tag,
-    output logic        [   SadW-1:0]            out_sad,
-    output logic        [MvCostW-1:0]            out_mv_cost
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  kill,
+    input  logic                                  issue_valid,
+    input  gv_ime_tag_t                           issue_tag,
+    input  logic        [         3:0][15:0][7:0] win_pixels,
+    output logic                                  src_req_valid,
+    output logic        [         1:0]            src_req_group,
+    input  logic        [         3:0][15:0][7:0] src_pixels,
+    input  logic signed [     MvW-1:0]            mvp_x,
+    input  logic signed [     MvW-1:0]            mvp_y,
+    input  logic        [ LambdaW-1:0]            lambda,
+    output logic                                  out_valid,
+    output gv_ime_tag_t                           out_tag,
+    output logic        [    SadW-1:0]            out_sad,
+    output logic        [QuadSadW-1:0]            out_quad_sad,
+    output logic        [ MvCostW-1:0]            out_mv_cost
 );
 
   localparam int unsigned Rows = 4;
@@ -26,26 +27,36 @@ module gv_ime_sad
   localparam int unsigned QuadW = 10;
   localparam int unsigned RowW = 12;
   localparam int unsigned GroupW = 14;
+  localparam int unsigned HalfW = RowW - 1;
+  localparam int unsigned HalfGroupW = GroupW - 1;
   localparam int unsigned Latency = WinReadLatency;
 
   // tags travel beside the data, valid bits are reset and killed
-  logic        [Latency-1:0]                       line_valid;
-  gv_ime_tag_t                                     line_tag    [Latency];
-  logic                                            diff_valid;
-  gv_ime_tag_t                                     diff_tag;
-  logic                                            quad_valid;
-  gv_ime_tag_t                                     quad_tag;
-  logic                                            row_valid;
-  gv_ime_tag_t                                     row_tag;
-  logic                                            group_valid;
-  gv_ime_tag_t                                     group_tag;
+  logic        [ Latency-1:0]                            line_valid;
+  gv_ime_tag_t                                           line_tag     [Latency];
+  logic                                                  diff_valid;
+  gv_ime_tag_t                                           diff_tag;
+  logic                                                  quad_valid;
+  gv_ime_tag_t                                           quad_tag;
+  logic                                                  row_valid;
+  gv_ime_tag_t                                           row_tag;
+  logic                                                  group_valid;
+  gv_ime_tag_t                                           group_tag;
 
-  logic        [   Rows-1:0][ Cols-1:0][      7:0] diff_q;
-  logic        [   Rows-1:0][Quads-1:0][QuadW-1:0] quad_q;
-  logic        [   Rows-1:0][ RowW-1:0]            row_q;
-  logic        [ GroupW-1:0]                       group_q;
-  logic        [   SadW-1:0]                       acc_q;
-  logic        [   SadW-1:0]                       acc_next;
+  logic        [    Rows-1:0][      Cols-1:0][      7:0] diff_q;
+  logic        [    Rows-1:0][     Quads-1:0][QuadW-1:0] quad_q;
+  logic        [    Rows-1:0][      RowW-1:0]            row_q;
+  logic        [  GroupW-1:0]                            group_q;
+  logic        [    SadW-1:0]                            acc_q;
+  logic        [    SadW-1:0]                            acc_next;
+
+  // left and right eight columns, for the 8x8 quadrants
+  logic        [    Rows-1:0][           1:0][HalfW-1:0] half_q;
+  logic        [         1:0][HalfGroupW-1:0]            half_group_q;
+  logic        [         1:0][HalfGroupW-1:0]            half_first_q;
+  logic        [         1:0][  QuadSadW-1:0]            quadrant_q;
+  logic                                                  top_done_q;
+  logic        [QuadSadW-1:0]                            top_max_q;
 
   if (Latency < 2) begin : g_latency_check
     $error("the source request needs a window read latency of at least two cycles");
@@ -101,6 +112,9 @@ module gv_ime_sad
     for (int row = 0; row < Rows; row++) begin
       row_q[row] <= RowW'(quad_q[row][0]) + RowW'(quad_q[row][1]) + RowW'(quad_q[row][2])
           + RowW'(quad_q[row][3]);
+      for (int half = 0; half < 2; half++) begin
+        half_q[row][half] <= HalfW'(quad_q[row][2*half]) + HalfW'(quad_q[row][2*half+1]);
+      end
     end
     row_tag <= quad_tag;
   end
@@ -109,6 +123,39 @@ module gv_ime_sad
   always_ff @(posedge clk) begin
     group_q   <= GroupW'(row_q[0]) + GroupW'(row_q[1]) + GroupW'(row_q[2]) + GroupW'(row_q[3]);
     group_tag <= row_tag;
+    for (int half = 0; half < 2; half++) begin
+      half_group_q[half] <= HalfGroupW'(half_q[0][half]) + HalfGroupW'(half_q[1][half]) +
+          HalfGroupW'(half_q[2][half]) + HalfGroupW'(half_q[3][half]);
+    end
+  end
+
+  // quadrants: groups 0 and 1 give the upper two, groups 2 and 3 the lower
+  // two, and the largest leaves a cycle after the candidate's SAD
+  always_ff @(posedge clk) begin
+    if (group_valid && !group_tag.group[0]) begin
+      half_first_q <= half_group_q;
+    end
+    if (group_valid && group_tag.group[0]) begin
+      for (int half = 0; half < 2; half++) begin
+        quadrant_q[half] <= QuadSadW'(half_first_q[half]) + QuadSadW'(half_group_q[half]);
+      end
+    end
+    if (top_done_q) begin
+      top_max_q <= (quadrant_q[0] > quadrant_q[1]) ? quadrant_q[0] : quadrant_q[1];
+    end
+    if (out_valid) begin
+      logic [QuadSadW-1:0] bottom_max;
+      bottom_max = (quadrant_q[0] > quadrant_q[1]) ? quadrant_q[0] : quadrant_q[1];
+      out_quad_sad <= (top_max_q > bottom_max) ? top_max_q : bottom_max;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) begin
+      top_done_q <= 1'b0;
+    end else begin
+      top_done_q <= group_valid && (group_tag.group == 2'd1);
+    end
   end
 
   always_ff @(posedge clk) begin

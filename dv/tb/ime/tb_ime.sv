@@ -26,6 +26,7 @@ module tb_ime;
   localparam int ArgD = 17;
 
   localparam int ResZeroSad = 0;
+  localparam int ResQuadSad = 16;
   localparam int ResMvX = 1;
   localparam int ResMvY = 2;
   localparam int ResCost = 3;
@@ -115,17 +116,18 @@ module tb_ime;
     longint      accept_cycle;
   endclass
 
-  logic                   clk;
-  logic                   rst_n;
-  gv_ime_ctx_t            ctx_in;
-  gv_ime_res_t            res_out;
-  logic                   pa_sad_valid;
-  logic        [SadW-1:0] pa_sad;
-  gv_mb_rec_t             pa_rec;
-  logic                   pa_ans_valid;
-  logic                   pa_ans_ready;
-  gv_ime_pa_t             pa_ans;
-  logic                   idle;
+  logic                       clk;
+  logic                       rst_n;
+  gv_ime_ctx_t                ctx_in;
+  gv_ime_res_t                res_out;
+  logic                       pa_sad_valid;
+  logic        [    SadW-1:0] pa_sad;
+  logic        [QuadSadW-1:0] pa_quad_sad;
+  gv_mb_rec_t                 pa_rec;
+  logic                       pa_ans_valid;
+  logic                       pa_ans_ready;
+  gv_ime_pa_t                 pa_ans;
+  logic                       idle;
 
   gv_mb_if mb_in_if ();
   gv_mb_if mb_out_if ();
@@ -224,6 +226,7 @@ module tb_ime;
       .src         (src_if),
       .pa_sad_valid(pa_sad_valid),
       .pa_sad      (pa_sad),
+      .pa_quad_sad (pa_quad_sad),
       .pa_rec      (pa_rec),
       .pa_ans_valid(pa_ans_valid),
       .pa_ans_ready(pa_ans_ready),
@@ -672,6 +675,14 @@ module tb_ime;
                    item.rec_in.mb_addr,
                    pa_sad,
                    item.results[ResZeroSad]
+                   ));
+          end
+          if (int'(pa_quad_sad) != item.results[ResQuadSad]) begin
+            report($sformatf(
+                   "MB %0d: largest quadrant SAD %0d, expected %0d",
+                   item.rec_in.mb_addr,
+                   pa_quad_sad,
+                   item.results[ResQuadSad]
                    ));
           end
           if (pa_rec.mb_addr != item.rec_in.mb_addr || pa_rec.epoch != item.rec_in.epoch ||
