@@ -124,7 +124,8 @@ file. A testbench that writes a file fails when it is given no folder.
        threshold, early, immediate and missing picture ends, rate control on
        and off, a reset in mid-picture
    * - ``pre``
-     - still and moving decisions at the threshold boundaries, the histogram
+     - still and moving decisions at the threshold boundaries, by the MB and
+       by the quadrant SAD at both scales, the histogram
        and noise floor with its clamp over two illumination steps, floors
        after pictures of still MBs only and of IDR pictures without a
        reference, ROI rows with bad reads, motion maps compared byte for byte
@@ -151,7 +152,8 @@ file. A testbench that writes a file fails when it is given no folder.
      - about 2,900 MBs a seed of noise, gradients, flat pictures and shifted
        copies at the range limits and past the picture corners, the iteration
        bound, ties, flushes and resets in mid-search, against the C model of
-       the search, window read by window read
+       the search, window read by window read, with the zero vector SAD and
+       its largest quadrant SAD
    * - ``seq``
      - jobs of both streams through stub units, queued and running aborts,
        cap and I_PCM replays, ring-full closes, write errors, reference read

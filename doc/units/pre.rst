@@ -374,6 +374,8 @@ Verification
        ``[mmap_base, mmap_base + mb_rows * Pitch)``
    * - queue
      - no beat is pushed into a full queue
+   * - moving not still
+     - no answer has both ``pa_still`` and ``pa_moving`` set
    * - first floor
      - an IDR picture without ``ref_valid`` returns ``floor_max`` as its
        floor
@@ -384,6 +386,7 @@ Verification
 The unit testbench (``tb_pre``) drives the search, commit and sequencer sides
 and answers both DMA clients from a memory model. Its scoreboard follows this
 document. It covers decisions on random SADs and on SADs equal to a threshold,
+quadrant SADs next to the threshold at both scales,
 gains of 0 and 255, floors over random pictures with several percentiles and
 the clamp in two consecutive illumination steps, floors after pictures whose
 counted MBs were all still, the floor of IDR pictures without a reference,

@@ -113,6 +113,11 @@ module gv_pre_chk
   )))
   else gv_chk_pkg::fail($sformatf("%m"));
 
+  // a moving MB is never still
+  a_moving_not_still :
+  assert property (@(posedge clk) disable iff (!rst_n) pa_ans_valid |-> !(pa_flags[2] && pa_flags[1]))
+  else gv_chk_pkg::fail($sformatf("%m"));
+
   // the first P picture of a stream starts from floor_max
   a_first_floor :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -2,34 +2,35 @@ module gv_pre
   import gv_pkg::*;
   import gv_pre_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-           gv_pic_if.dst                   pic,
-    input  gv_stream_state_t               state_in,
-    input  logic                           pic_end,
-    output logic                           state_out_valid,
-    input  logic                           state_out_ready,
-    output gv_stream_state_t               state_out,
-    output logic             [MbAddrW-1:0] moving_count,
-    output logic                           pic_wake,
-    input  logic                           pa_sad_valid,
-    input  logic             [   SadW-1:0] pa_sad,
+    input  logic                            clk,
+    input  logic                            rst_n,
+           gv_pic_if.dst                    pic,
+    input  gv_stream_state_t                state_in,
+    input  logic                            pic_end,
+    output logic                            state_out_valid,
+    input  logic                            state_out_ready,
+    output gv_stream_state_t                state_out,
+    output logic             [ MbAddrW-1:0] moving_count,
+    output logic                            pic_wake,
+    input  logic                            pa_sad_valid,
+    input  logic             [    SadW-1:0] pa_sad,
+    input  logic             [QuadSadW-1:0] pa_quad_sad,
     // only the MB position of the record is used
     // verilator lint_off UNUSEDSIGNAL
-    input  gv_mb_rec_t                     pa_rec,
+    input  gv_mb_rec_t                      pa_rec,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                           pa_ans_valid,
-    input  logic                           pa_ans_ready,
-    output logic                           pa_still,
-    output logic                           pa_moving,
-    output logic                           pa_roi,
-           gv_commit_if.dst                commit,
-           gv_flush_if.dst                 flush,
-           gv_rd_if.client                 roi_rd,
-           gv_wr_if.client                 mmap_wr,
-    output logic                           wake,
-    output stream_e                        wake_stream,
-    output logic                           idle
+    output logic                            pa_ans_valid,
+    input  logic                            pa_ans_ready,
+    output logic                            pa_still,
+    output logic                            pa_moving,
+    output logic                            pa_roi,
+           gv_commit_if.dst                 commit,
+           gv_flush_if.dst                  flush,
+           gv_rd_if.client                  roi_rd,
+           gv_wr_if.client                  mmap_wr,
+    output logic                            wake,
+    output stream_e                         wake_stream,
+    output logic                            idle
 );
 
   localparam int unsigned DrainCycles = 4;
@@ -67,6 +68,13 @@ module gv_pre
   logic                                             wait_q;
   logic                                             looked_q;
   logic             [        SadW-1:0]              sad_q;
+  logic             [    QuadSadW-1:0]              quad_q;
+  logic             [   QuadTermW-1:0]              quad_term_q;
+  logic                                             left_moving_q;
+  logic             [        MbXW-1:0]              last_x_q;
+  logic             [        MbYW-1:0]              last_y_q;
+  logic                                             last_moving_q;
+  logic                                             moving_now;
   logic             [        MbXW-1:0]              x_q;
   logic             [        MbYW-1:0]              y_q;
   logic                                             ans_valid_q;
@@ -245,10 +253,42 @@ module gv_pre
   always_ff @(posedge clk) begin
     if (pa_sad_valid) begin
       sad_q <= pa_sad;
-      x_q   <= pa_rec.mb_x;
-      y_q   <= pa_rec.mb_y;
+      quad_q <= pa_quad_sad;
+      x_q <= pa_rec.mb_x;
+      y_q <= pa_rec.mb_y;
+      left_moving_q <= last_moving_q && (pa_rec.mb_x != '0) &&
+          (last_x_q == pa_rec.mb_x - 1'b1) && (last_y_q == pa_rec.mb_y);
     end
   end
+
+  // Quadrant term, (Q * 16) >> 2 beside a moving MB to the left and
+  // (Q * 13) >> 2 otherwise. It is ready a cycle after the request, one
+  // cycle before the earliest answer.
+  always_ff @(posedge clk) begin
+    logic [QuadProductW-1:0] product;
+    product = left_moving_q ? (QuadProductW'(quad_q) << 4) :
+        (QuadProductW'(quad_q) << 3) + (QuadProductW'(quad_q) << 2) + QuadProductW'(quad_q);
+    quad_term_q <= QuadTermW'(product >> 2);
+  end
+
+  // last answer taken, for the MB to its right
+  always_ff @(posedge clk) begin
+    if (!rst_n || pic_fire) begin
+      last_moving_q <= 1'b0;
+    end else if (ans_fire) begin
+      last_moving_q <= ans_moving_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ans_fire) begin
+      last_x_q <= x_q;
+      last_y_q <= y_q;
+    end
+  end
+
+  assign moving_now = (ThresholdW'(sad_q) > motion_threshold_q) ||
+      (ThresholdW'(quad_term_q) > motion_threshold_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush.flush || ans_fire) begin
@@ -261,8 +301,8 @@ module gv_pre
 
   always_ff @(posedge clk) begin
     if (!ans_valid_q) begin
-      ans_still_q  <= ThresholdW'(sad_q) < still_threshold_q;
-      ans_moving_q <= ThresholdW'(sad_q) > motion_threshold_q;
+      ans_still_q  <= (ThresholdW'(sad_q) < still_threshold_q) && !moving_now;
+      ans_moving_q <= moving_now;
       ans_roi_q    <= look_bit;
     end
   end

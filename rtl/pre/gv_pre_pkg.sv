@@ -15,6 +15,10 @@ package gv_pre_pkg;
   localparam int unsigned ThresholdW = ProductW - GainFracW + 1;
   localparam int unsigned TargetW = MbAddrW + BinShift;
 
+  // quadrant term of the motion decision: 14-bit SAD times 13 or 16, over 4
+  localparam int unsigned QuadProductW = QuadSadW + 4;
+  localparam int unsigned QuadTermW = QuadProductW - 2;
+
   // roi rows
   localparam int unsigned RoiSlots = 3;
   localparam int unsigned RoiSlotW = 2;

@@ -224,20 +224,21 @@ module gv_venc_top
   gv_ime_res_t ime_res;
   gv_win_rd_if s1_win ();
   gv_src_rd_if ime_src ();
-  logic                  pa_sad_valid;
-  logic       [SadW-1:0] pa_sad;
-  gv_mb_rec_t            pa_rec;
-  logic                  pa_ans_valid;
-  logic                  pa_ans_ready;
-  logic                  pa_still;
-  logic                  pa_moving;
-  logic                  pa_roi;
-  gv_ime_pa_t            pa_ans;
-  logic                  s1_adv_valid;
-  logic                  s1_adv_ready;
-  logic                  s1_bad;
-  logic                  src_next_ready;
-  logic                  ime_idle;
+  logic                      pa_sad_valid;
+  logic       [    SadW-1:0] pa_sad;
+  logic       [QuadSadW-1:0] pa_quad_sad;
+  gv_mb_rec_t                pa_rec;
+  logic                      pa_ans_valid;
+  logic                      pa_ans_ready;
+  logic                      pa_still;
+  logic                      pa_moving;
+  logic                      pa_roi;
+  gv_ime_pa_t                pa_ans;
+  logic                      s1_adv_valid;
+  logic                      s1_adv_ready;
+  logic                      s1_bad;
+  logic                      src_next_ready;
+  logic                      ime_idle;
 
   // S2
   gv_mb_if s2_mb ();
@@ -508,6 +509,7 @@ module gv_venc_top
       .pic_wake       (pre_pic_wake),
       .pa_sad_valid   (pa_sad_valid),
       .pa_sad         (pa_sad),
+      .pa_quad_sad    (pa_quad_sad),
       .pa_rec         (pa_rec),
       .pa_ans_valid   (pa_ans_valid),
       .pa_ans_ready   (pa_ans_ready),
@@ -537,6 +539,7 @@ module gv_venc_top
       .src         (ime_src),
       .pa_sad_valid(pa_sad_valid),
       .pa_sad      (pa_sad),
+      .pa_quad_sad (pa_quad_sad),
       .pa_rec      (pa_rec),
       .pa_ans_valid(pa_ans_valid),
       .pa_ans_ready(pa_ans_ready),

@@ -36,6 +36,7 @@ module tb_pre;
   logic pic_wake;
   logic pa_sad_valid;
   logic [SadW-1:0] pa_sad;
+  logic [QuadSadW-1:0] pa_quad_sad;
   gv_mb_rec_t pa_rec;
   logic pa_ans_valid;
   logic pa_ans_ready;
@@ -59,6 +60,7 @@ module tb_pre;
       .pic_wake       (pic_wake),
       .pa_sad_valid   (pa_sad_valid),
       .pa_sad         (pa_sad),
+      .pa_quad_sad    (pa_quad_sad),
       .pa_rec         (pa_rec),
       .pa_ans_valid   (pa_ans_valid),
       .pa_ans_ready   (pa_ans_ready),
@@ -234,6 +236,13 @@ module tb_pre;
 
   // picture model
   logic [SadW-1:0] sad[MaxMbs];
+  logic [QuadSadW-1:0] quad[MaxMbs];
+  // last answer taken in the picture, for the quadrant scale of the MB to its right
+  int last_x;
+  int last_y;
+  bit last_moving;
+  int unsigned quad_moving = 0;
+  int unsigned quad_full_scale = 0;
   logic filler[MbAddrW'(MaxMbs)];
   logic dec_still[MaxMbs];
   logic dec_moving[MaxMbs];
@@ -285,6 +294,7 @@ module tb_pre;
     state_out_ready = 1'b0;
     pa_sad_valid = 1'b0;
     pa_sad = '0;
+    pa_quad_sad = '0;
     pa_rec = '0;
     pa_ans_ready = 1'b0;
     commit.valid = 1'b0;
@@ -392,6 +402,7 @@ module tb_pre;
     end
     for (int m = 0; m < total; m++) begin
       sad[m] = (index % 8 == 7) ? SadW'($urandom % still_thr) : pick_sad(level);
+      quad[m] = pick_quad(sad[m]);
       filler[m] = ($urandom % 20) == 0;
       dec_still[m] = 1'b0;
       dec_moving[m] = 1'b0;
@@ -399,6 +410,9 @@ module tb_pre;
     end
 
     highest_row = 0;
+    last_x = -1;
+    last_y = -1;
+    last_moving = 1'b0;
     foreach (hist[b]) hist[b] = 0;
     sad_sum = 0;
     counted = 0;
@@ -426,6 +440,20 @@ module tb_pre;
     pic.valid = 1'b0;
   endtask
 
+  // largest quadrant SAD: a quarter of the MB SAD (even content), the whole of
+  // it, values next to the threshold at either scale, or any 14-bit value
+  function automatic logic [QuadSadW-1:0] pick_quad(input logic [SadW-1:0] value);
+    longint unsigned pick;
+    case ($urandom % 5)
+      0: pick = value / 4;
+      1: pick = value / 4 + $urandom % (value - value / 4 + 1);
+      2: pick = (motion_thr * 4) / 13 + $urandom % 3;
+      3: pick = (motion_thr * 4) / 16 + $urandom % 3;
+      default: pick = $urandom;
+    endcase
+    return QuadSadW'((pick > 16383) ? 16383 : pick);
+  endfunction
+
   task automatic decide(input int unsigned m);
     int unsigned waited;
     longint unsigned pulse_cycle;
@@ -439,6 +467,7 @@ module tb_pre;
       @(negedge clk);
       pa_sad_valid = 1'b1;
       pa_sad = sad[m];
+      pa_quad_sad = quad[m];
       pa_rec = gv_mb_rec_t'({$urandom, $urandom, $urandom});
       pa_rec.mb_x = MbXW'(m % cols);
       pa_rec.mb_y = MbYW'(m / cols);
@@ -455,6 +484,7 @@ module tb_pre;
     @(negedge clk);
     pa_sad_valid = 1'b1;
     pa_sad = sad[m];
+    pa_quad_sad = quad[m];
     pa_rec = gv_mb_rec_t'({$urandom, $urandom, $urandom});
     pa_rec.mb_x = MbXW'(m % cols);
     pa_rec.mb_y = MbYW'(m / cols);
@@ -473,8 +503,20 @@ module tb_pre;
         return;
       end
     end
-    exp_still = longint'(sad[m]) < still_thr;
-    exp_moving = longint'(sad[m]) > motion_thr;
+    begin
+      bit left_moving;
+      longint unsigned quad_term;
+      left_moving = last_moving && (m % cols != 0) && (last_x == int'(m % cols) - 1) &&
+          (last_y == int'(m / cols));
+      quad_term = (longint'(quad[m]) * (left_moving ? 16 : 13)) >> 2;
+      exp_moving = longint'(sad[m]) > motion_thr || quad_term > motion_thr;
+      exp_still = longint'(sad[m]) < still_thr && !exp_moving;
+      if (quad_term > motion_thr && longint'(sad[m]) <= motion_thr) quad_moving++;
+      if (left_moving) quad_full_scale++;
+      last_x = int'(m % cols);
+      last_y = int'(m / cols);
+      last_moving = exp_moving;
+    end
     exp_roi = expected_roi(m % cols, m / cols);
     if (longint'(sad[m]) == still_thr || longint'(sad[m]) == motion_thr) boundary_hits++;
     if ({pa_still, pa_moving, pa_roi} != {exp_still, exp_moving, exp_roi}) begin
@@ -731,6 +773,9 @@ module tb_pre;
     $display("tb_pre: %0d floors after pictures of still MBs only, %0d from floor_max",
              all_still_floors, first_floors);
     if (first_floors == 0) report("no IDR picture without a reference");
+    $display("tb_pre: %0d MBs moving by their quadrant only, %0d decided at the full scale",
+             quad_moving, quad_full_scale);
+    if (quad_moving == 0 || quad_full_scale == 0) report("quadrant rule not exercised");
     errors += gv_chk_pkg::failures;
     if (errors == 0) begin
       $display("TB_RESULT: PASS");
