@@ -313,13 +313,13 @@ clocks and fan-out wire loads, before any buffer is inserted.
    * - Measure
      - Result
    * - cells
-     - 18,388
+     - 18,153
    * - registers
-     - 4,530
+     - 4,577
    * - area
-     - 2,626 um\ :sup:`2`
+     - 2,647 um\ :sup:`2`
    * - worst setup slack
-     - +207 ps
+     - +90 ps
 
 Each threshold product is formed from four 8 by 4 bit partial products of the
 floor and gain halves in one cycle, summed per floor half in the next and
