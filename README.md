@@ -78,7 +78,7 @@ Every target runs from the repository root and writes only below `build/`.
 | `make equiv UNIT=gv_regs` | The routed netlist of `make pnr` proved equal to the unit's RTL by the equivalence checker, with the RAM macros compared at their pins. Results are in `build/equiv/UNIT/`. |
 | `make gate` | The top-level testbench on the netlist of `make synth` (case `idr_p`, `GATE_SEED=2`), with the kit's cell models and the macro models, started from unknown state. It passes when the case passes and every control output is known from the second reset edge on. Results are in `build/gate/`. |
 | `make porch` | The pre-analysis cases of the top-level testbench (seeds 48 to 58) in the simulator, with their P_Skip, false motion and moving figure shares. Logs are in `build/porch/`. |
-| `make porch-model` | The same figures on the encoder model at 640x480, three noise strengths and every QP, failing on a missed target. Results are in `build/porch-model/`. |
+| `make porch-model` | The same figures on the encoder model at 640x480 (`PORCH_SIZE=176x144` for the size of the porch cases), three noise strengths and every QP, failing on a missed target. Results are in `build/porch-model-SIZE/`. |
 | `make rate` | The rate cases of the top-level testbench (seeds 36 to 39) in the simulator in parallel, with the worst picture error after the illumination step and the error of the total over 60 pictures, failing on a missed target. Logs are in `build/rate/`. |
 | `make rate-model` | The same figures on the encoder model at 176x144 and 640x480, with scene detection on and off. Results are in `build/rate-model/`. |
 | `make format`, `make format-check` | Verible formatting of the SystemVerilog in `rtl/` and `dv/`. |
