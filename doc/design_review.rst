@@ -203,8 +203,8 @@ Second review of the plan
      - High
      - I_PCM is deblocked with QP 0 (chroma QP derived from it), and QP
        prediction for the next MB keeps the previous value.
-     - Top case ``pcm_skip``: rate control lowers the bottom MB row of a P
-       picture to QP 21 while the still rows above keep QP 31 as skipped
+     - Top case ``pcm_skip``: rate control codes the bottom MB row of a P
+       picture at QP 21 while the still rows above keep QP 23 as skipped
        MBs, and binary noise there is replayed as I_PCM. Bytes and
        reconstruction equal the model, and ffmpeg's output equals the
        reconstruction.

@@ -505,11 +505,13 @@ of every completion.
    * - 35
      - ``pcm_skip``
      - 128x176 with rate control on (target 6,000 bytes, row step 7, QP
-       limits 0 and 51), a bright still IDR picture at QP 24, then a P
+       limits 0 and 51), a bright still IDR picture at QP 22, then a P
        picture with binary noise in MB rows 0 and 10 and one changed MB at
        the end of MB row 2
-     - an I_PCM MB from a PCM replay below a P_Skip MB whose QP is 31 or
-       more, so the edge filter acts on their edge (R-4)
+     - an I_PCM MB from a PCM replay below a P_Skip MB whose QP is 16 or
+       more and differs from the I_PCM MB's row QP, so that deblocking the
+       I_PCM MB with the predicted QP instead of 0 would filter their edge
+       (R-4)
 
 Porch cases
 ~~~~~~~~~~~
@@ -865,10 +867,12 @@ every picture and compared with the model's level.
        brighter from picture 4) with rate control on (target 250 bytes,
        bucket 5,000, QP limits 10 and 51, row step 1), with SCENE_THRESHOLD
        2,000, then after RESET_STATE with SCENE_THRESHOLD 0
-     - the picture after the step coded more than 3 QP above the step
-       picture with the threshold (the recompute table), and within 3 QP
-       of it without, prints ``TB_METRIC: rc_scene_qp_step=N`` and
-       ``rc_scene_qp_step_without_threshold=N``
+     - with the threshold, PREV_QP after the step picture equal to PREV_QP
+       before it (the reference is held); without it, PREV_QP raised by the
+       picture after the step; and PREV_QP after that picture lower with
+       the threshold than without, prints ``TB_METRIC:
+       rc_scene_qp_after_step=N`` and
+       ``rc_scene_qp_after_step_without_threshold=N``
 
 All of these cases run in ``make test-top``. The longest, ``vga``, takes
 2,025,093 cycles and 61 to 90 seconds in the simulator, and ``strip`` takes

@@ -16,7 +16,6 @@ module tb_top_limits;
   localparam int ContentHeight = 64;
   localparam int StepFrames = 8;
   localparam int StepAt = 4;
-  localparam int NormalStepMax = 3;
   localparam int FloorMax = 512;
 
   import "DPI-C" function int tb_top_model_check(input int params[ModelParams]);
@@ -821,25 +820,30 @@ module tb_top_limits;
       tb_top.u_host.close_streams();
     end
 
-    // the step is flagged, so the next picture steps its QP by the recompute table
-    $display("TB_METRIC: rc_scene_qp_step=%0d", qps[0][StepAt+1] - qps[0][StepAt]);
-    $display("TB_METRIC: rc_scene_qp_step_without_threshold=%0d",
-             qps[1][StepAt+1] - qps[1][StepAt]);
-    if (qps[0][StepAt+1] - qps[0][StepAt] <= NormalStepMax)
+    // with the threshold the step picture is flagged and holds the reference QP, so the picture
+    // after it does not step from the step picture's size; without it the step picture becomes the
+    // reference and the next picture steps up from its size
+    $display("TB_METRIC: rc_scene_qp_after_step=%0d", qps[0][StepAt+1]);
+    $display("TB_METRIC: rc_scene_qp_after_step_without_threshold=%0d", qps[1][StepAt+1]);
+    if (qps[0][StepAt] != qps[0][StepAt-1])
       fail($sformatf(
-           "QP %0d after the step picture of QP %0d and %0d bytes, expected a scene change to raise it by more than %0d",
-           qps[0][StepAt+1],
+           "reference QP %0d after the step picture of %0d bytes, expected the scene change to hold %0d",
            qps[0][StepAt],
            sizes[0][StepAt],
-           NormalStepMax
+           qps[0][StepAt-1]
            ));
-    if (qps[1][StepAt+1] - qps[1][StepAt] > NormalStepMax ||
-        qps[1][StepAt] - qps[1][StepAt+1] > NormalStepMax)
+    if (qps[1][StepAt+1] <= qps[1][StepAt])
       fail($sformatf(
-           "QP %0d after the step picture of QP %0d without a scene threshold, expected a step of %0d at most",
+           "reference QP %0d after the picture that follows the step picture of QP %0d and %0d bytes without a scene threshold, expected a raise",
            qps[1][StepAt+1],
            qps[1][StepAt],
-           NormalStepMax
+           sizes[1][StepAt]
+           ));
+    if (qps[0][StepAt+1] >= qps[1][StepAt+1])
+      fail($sformatf(
+           "reference QP %0d after the step with the scene threshold and %0d without, expected the held step to leave it lower",
+           qps[0][StepAt+1],
+           qps[1][StepAt+1]
            ));
   endtask
 

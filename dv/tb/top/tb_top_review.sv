@@ -17,7 +17,7 @@ module tb_top_review;
   localparam int KindI16 = 2;
   localparam int KindI4 = 3;
   localparam int KindPcm = 4;
-  localparam int FilterQp = 31;
+  localparam int PredictedQpMin = 16;
 
   int seed = 1;
   tb_rng rng;
@@ -669,9 +669,10 @@ module tb_top_review;
     tb_top.u_host.close_streams();
   endtask
 
-  // R-4: rate control raises the row QP after a costly top row, the still rows below keep that QP
-  // as skipped MBs, and the bottom row, back at a low QP, has MBs over 3,200 bits that become
-  // I_PCM under them; with the skipped MB at QP 31 or more the edge filter acts on the I_PCM edge
+  // R-4: rate control raises the row QP after a costly top row, the still rows below keep the QP
+  // of the last coded MB as skipped MBs, and the bottom row, a step lower, has MBs over 3,200 bits
+  // that become I_PCM under them. With the skipped MB at QP 16 or more, an I_PCM MB deblocked with
+  // the predicted QP instead of 0 would filter an edge that the decoder leaves.
   task automatic run_pcm_skip();
     tb_stream_cfg cfg = tb_top.stream_cfg(0, 128, 176, LargeRing);
     tb_job jobs[2];
@@ -684,22 +685,24 @@ module tb_top_review;
     cfg.row_step = 7;
     tb_top.open_stream(0, cfg);
     tb_top.u_host.enable(1'b1);
-    encode(0, tb_top.u_host.generated("pcm_skip", 128, 176, 0, seed), 24, 1'b0,
-           "bright still IDR at QP 24", jobs[0]);
+    encode(0, tb_top.u_host.generated("pcm_skip", 128, 176, 0, seed), 22, 1'b0,
+           "bright still IDR at QP 22", jobs[0]);
     encode(0, tb_top.u_host.generated("pcm_skip", 128, 176, 1, seed), 24, 1'b0,
            "P with noise in the top and bottom rows under rate control", jobs[1]);
     tb_top.u_host.close_streams();
     if (!jobs[1].parsed) return;
     for (int m = cols; m < jobs[1].mb_kind.size(); m++) begin
       if (jobs[1].mb_kind[m] != KindPcm || jobs[1].mb_kind[m-cols] != KindPSkip) continue;
-      $display("tb_top: I_PCM MB %0d below a P_Skip MB at QP %0d", m, jobs[1].mb_qp[m-cols]);
-      seen += int'(jobs[1].mb_qp[m-cols] >= FilterQp);
+      $display("tb_top: I_PCM MB %0d at row QP %0d below a P_Skip MB at QP %0d", m,
+               jobs[1].model_qp[m], jobs[1].mb_qp[m-cols]);
+      seen += int'(jobs[1].mb_qp[m-cols] >= PredictedQpMin &&
+                   jobs[1].mb_qp[m-cols] != jobs[1].model_qp[m]);
     end
     if (seen == 0)
       fail($sformatf(
-           "%s: no I_PCM MB below a P_Skip MB at QP %0d or more (%0d PCM replays in the model)",
+           "%s: no I_PCM MB below a P_Skip MB at QP %0d or more and other than its row QP (%0d PCM replays in the model)",
            jobs[1].describe(),
-           FilterQp,
+           PredictedQpMin,
            jobs[1].model_pcm_replays
            ));
   endtask
