@@ -683,6 +683,31 @@ case takes about 3.6 million cycles, which the simulator runs in under two
 minutes, so CI runs seeds 37 and 39 in the simulator alone, and ``make
 rate`` runs all four.
 
+Every picture of the four cases matched the model, and ``make rate`` gave
+the figures below, equal to the model's. Seeds 36 and 38 miss the picture
+band as the model does (see the rate figures in the encoder model's
+document).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Case
+     - Worst picture from picture 35 on
+     - Total over 60 pictures
+   * - ``rate_pan_noise4``
+     - -16.57% (picture 36)
+     - +0.54%
+   * - ``rate_pan_noise8``
+     - -11.53% (picture 55)
+     - +1.13%
+   * - ``rate_lavfi_pan``
+     - -17.12% (picture 44)
+     - +0.18%
+   * - ``rate_porch_light``
+     - -14.85% (picture 56)
+     - +3.64%
+
 Bus fault cases
 ~~~~~~~~~~~~~~~
 
