@@ -564,10 +564,10 @@ default pre-analysis settings of :doc:`interface` are used. Each case takes
        whose map bytes and floor the model checks
 
 Each porch case prints the three figures for the RTL and for the model. With
-the RTL of the porch rules, every picture of seeds 48 to 58 matched the
-model, so the two agree, and ``make porch`` gave the figures below (the
-P_Skip and false motion shares over 1,814 still MBs, the flagged share over
-336 figure MBs).
+the RTL of the quadrant motion rule (Pre-analysis, section Decision), every
+picture of seeds 48 to 58 matched the model, so the two agree, and ``make
+porch`` gave the figures below (the P_Skip and false motion shares over
+1,814 still MBs, the flagged share over 336 figure MBs).
 
 .. list-table::
    :header-rows: 1
@@ -580,61 +580,61 @@ P_Skip and false motion shares over 1,814 still MBs, the flagged share over
      - Figure flagged
    * - 6
      - 0
-     - 99.8%
+     - 99.9%
      - 0.0%
-     - 95.2%
+     - 99.7%
    * - 6
      - 28
+     - 100.0%
+     - 0.0%
+     - 100.0%
+   * - 6
+     - 51
+     - 99.7%
+     - 0.2%
+     - 92.2%
+   * - 12
+     - 0
+     - 100.0%
+     - 0.0%
+     - 97.6%
+   * - 12
+     - 28
+     - 100.0%
+     - 0.0%
+     - 98.8%
+   * - 12
+     - 51
+     - 98.8%
+     - 0.0%
+     - 94.0%
+   * - 18
+     - 0
      - 100.0%
      - 0.0%
      - 97.0%
-   * - 6
-     - 51
-     - 99.4%
-     - 0.0%
-     - 69.9%
-   * - 12
-     - 0
-     - 100.0%
-     - 0.0%
-     - 85.4%
-   * - 12
-     - 28
-     - 100.0%
-     - 0.0%
-     - 88.9%
-   * - 12
-     - 51
-     - 99.2%
-     - 0.0%
-     - 72.0%
-   * - 18
-     - 0
-     - 100.0%
-     - 0.0%
-     - 88.9%
    * - 18
      - 28
      - 100.0%
      - 0.0%
-     - 87.5%
+     - 97.9%
    * - 18
      - 51
-     - 98.3%
-     - 0.1%
-     - 73.5%
+     - 98.2%
+     - 0.7%
+     - 95.5%
 
 The P_Skip and false motion targets are met in every case, the first P
-picture of each stream included. The figure target is met only at strength
-6 and QP 0 and 28, so seeds 50 to 56 fail and are listed in
-``dv/known_issues.txt``. At 176x144 the figure covers at most 5 by 7 MBs, and
-the MBs at its edges that it covers only in part change less than the noise
-margin, which weighs more than at 640x480, where the model meets the target
-except at strength 18 and QP 47 to 49 (Reference model, section Results).
-At QP 51 the reference also holds a poor copy of the figure. In the ROI case
-the figure wakes the block in pictures 8 to 11, with 4 to 6 moving MBs
-inside the region, not in pictures 6 and 7 with 3 and 2, and not in
-pictures 2 to 5 and 12 to 15 with 6 to 9 moving MBs outside it only.
+picture of each stream included. The figure target is met at QP 0 and 28
+and at strength 18 and QP 51, so seeds 50 and 53 fail and are listed in
+``dv/known_issues.txt``. At QP 51 a quadrant that an edge of the figure
+covers in part changes no more than the coding error of the poor reference
+at the bar edges of the scene, and at 176x144 the figure covers at most 5 by
+7 MBs, so these MBs weigh more than at 640x480, where the model meets every
+target at every QP (Reference model, section Results). In the ROI case the
+figure wakes the block in pictures 6 to 12, with 4 to 12 moving MBs inside
+the region, not in picture 5 with 1, and not in pictures 2 to 4 and 13 to 15
+with 8 to 13 moving MBs outside it only.
 
 Rate cases
 ~~~~~~~~~~
