@@ -19,13 +19,11 @@ Features not built
    * - Overlap of consecutive jobs
      - The sequencer takes the next job only after the previous one has
        completed, so a job's setup and first fetches do not overlap the
-       previous job's drain. The throughput figure in the README includes
-       that gap.
-   * - RAM macros
-     - The RAM wrappers are behavioural. The layout configuration lists no
-       macro yet, so ``make pnr`` cannot take the whole design, and the
-       layout figures of earlier releases covered only the register file and
-       the DMAs.
+       previous job's drain. The next job's setup needs the stream state
+       that its predecessor writes back, and its reference is still being
+       written by the deblocking filter, so the overlap changes several
+       units and needs a design review of its own. The throughput figures
+       in the README include the gap.
 
 Tests and checks not yet in place
 ---------------------------------
@@ -36,44 +34,65 @@ Tests and checks not yet in place
 
    * - Item
      - Reason
-   * - Rate control on the RTL
-     - The full controller is built, its unit testbench compares it with a
-       C reference of the rate rules, and the whole-encoder model holds the
-       same rules, written separately from the document. One top-level case
-       (``streams_rc``) runs the main stream with RC_EN set and matches the
-       model bit for bit. The rate targets of the requirements are measured
-       on the model only (see Targets).
-   * - Open cases of the design review
-     - R-5 is covered by the writer's unit test and by the top case
-       ``cap_sweep``, but not end to end, because the top-level testbench
-       cannot aim an abort at a chosen distance from the cap.
    * - Intra4x4 decision before a replay
      - The model reports the kind of each committed MB but not the kind
        that S2 decided for an MB replayed as I_PCM, so the top case
        ``i4_pcm`` proves that Intra4x4 MBs and I_PCM replays occur in the
        same pictures, not that a replayed MB was an Intra4x4 decision. The
        S3 testbench replays Intra4x4 MBs directly.
-   * - Reference model after a bus error
-     - The C model has no input for a failed read or write, so the top-level
-       testbench stops comparing a stream with the model from the first
-       picture with a bus error on. ffmpeg still decodes those streams.
+   * - Read faults in the model
+     - The encoder model takes read faults as whole failed rows of a plane.
+       A failed burst of part of a row can mark MBs up to four columns away
+       as fillers, and the specification does not fix which, so no case
+       fails part of a row. Failed write bursts are kept with the oldest
+       pending job, which is the running job only while jobs run one at a
+       time, as the fault cases run them. The model's command-line driver
+       has no fault options.
    * - Bounded proofs
      - The writer's two proofs (emulation prevention and bit accounting) are
        bounded at depth 32 on the packer, not unbounded, because induction
        fails on unreachable start states without strengthening invariants.
-   * - Release checks
-     - Layout of the whole design, equivalence of the routed netlist, and
-       the gate-level test from unknown state have not been run on this
+       The proof that the writer's drop after a replay ends with the flush
+       epoch has no cover task, because a cover run had not reached an armed
+       drop after 47 steps.
+   * - Layout
+     - ``make pnr`` lays the design out unit by unit from one configuration
+       and constraint file, never whole. Eight units pass at both corners
+       with every net routed and no router DRC violation (``gv_regs``,
+       ``gv_rdma``, ``gv_wdma``, ``gv_issue``, ``gv_rc``, ``gv_ime``,
+       ``gv_tq``, ``gv_dbf``). ``gv_rc``, ``gv_wdma`` and ``gv_tq`` changed
+       after their runs and have not been laid out again. ``gv_cavlc``,
+       ``gv_nbr`` and ``gv_refwin`` end with router DRC violations (best
+       21, 406 and 2,722 over two or more runs each), on metal 4 at macro
+       pins and at pins caught between macros and the die edge. ``gv_fme``,
+       ``gv_s3``, ``gv_intra``, ``gv_srcbuf``, ``gv_recq``, ``gv_rowbuf``,
+       ``gv_bsw``, ``gv_seq`` and ``gv_pre`` have not been laid out. The
+       unit runs apply the top level's port delays to the ports of each
+       unit, so the wires between units are timed only by the synthesis
+       estimate.
+   * - Equivalence and gate level
+     - ``make equiv`` proved the routed netlists of the eight units above
+       equal to their RTL, with registers matched by the checker rather than
+       by name and the RAM macros compared at their pins. ``make gate`` runs
+       one top-level case (``idr_p``) on the synthesized netlist of the whole
        design.
+   * - Long cases in Verilator
+     - The top-level cases marked ``sim-only`` in the seeds file (the rate
+       sequences, the porch cases, ``ring_write_error``, ``vga`` and
+       ``strip``) run in the simulator alone, because a Verilator build
+       without optimization does not finish them in the time a run is
+       given. Their lines and branches are not counted by ``make coverage``.
    * - Cover points
      - ``make coverage`` counts the covergroup bins of the top-level
-       testbench (all 30 reached) and the cover properties of the checkers.
-       The neighbour store's cover of a commit in the cycle of a read of the
-       same column is not reached, and is listed in ``dv/known_issues.txt``
-       as ``coverage.cover``.
+       testbench and the cover properties of the checkers. The neighbour
+       store cannot read a column for the MB issue in the cycle in which it
+       commits that column, because of the commit interlock, so the checker
+       asserts that it never does (``a_issue_apart``) and covers the same
+       race on the S3 port (``c_s3_same_cycle``), which the issue testbench
+       reaches.
    * - Coverage of return arms
      - Verilator does not count an ``if`` or ``case`` arm that ends in a
-       ``return``, even when it runs, so 32 such arms count as missed in the
+       ``return``, even when it runs, so such arms count as missed in the
        line and branch figures.
    * - Mutants
      - Rows M006 and M012 survive and are waived: each changes the reset
@@ -95,35 +114,46 @@ Targets
    * - Target
      - State
    * - 1667 ps on the whole design (``make synth``)
-     - Met in synthesis with ideal clocks, by the figure in the README,
-       after ``rst_n`` was registered at the top and rate control's
-       multiplies were split over three stages. The margin is small and
-       moved by about 50 ps from run to run. S3's Intra4x4 neighbour
-       selection missed by up to 243 ps until its edge samples were
-       registered, and the worst endpoints are now in rate control's row QP
-       registers. Layout has not been run.
+     - Met in synthesis with ideal clocks, which aims at 90% of the period
+       and leaves a synthesis estimate of the layout of +169 ps, by the
+       figures in the README. The whole design has not been laid out (see
+       Layout above).
    * - Picture size within 15% of target within five pictures after an
        illumination step
-     - Missed on the model in 9 of 12 measured runs (met only by the NumPy
-       pan with noise 8 at 176x144 with and without scene detection, and the
-       NumPy pan with noise 4 at 176x144 with scene detection; settings and
-       content in the encoder model's document). Not measured on the RTL.
+     - Met on the model at 640x480 in all 8 runs (four sequences, scene
+       detection on and off, ``make rate-model``). Missed at 176x144 in 3
+       of 8 model runs and in 2 of the 4 RTL runs (``make rate``), after two
+       controllers: the NumPy pan at noise 4 reaches -16.6% and the lavfi
+       pan -17.1%, because the rows of a picture of nine MB rows trim too
+       little and the picture QP stays put inside the dead band of the
+       picture step. The RTL matches the model bit for bit on all four
+       sequences. The measurement runs with still detection off, because
+       with the default pre-analysis settings a static porch codes about 11
+       bytes a P picture at any QP, which no QP brings to a target.
    * - Total size within 5% of target over 60 pictures
-     - Met on the model in all 12 measured runs (from -2.32% to +1.53%).
-       Not measured on the RTL.
+     - Met in all 16 model runs (``make rate-model``) and all 4 RTL runs
+       (``make rate``).
    * - At most 900 cycles per MB on P pictures
-     - Met: 482 cycles per MB at 176x144 with 150-cycle reads and 10% write
-       backpressure, 526 with a slice cap (``make test-top``, cases
+     - Met, by the figures in the README (``make test-top``, cases
        ``throughput`` and ``throughput_cap``).
    * - Static noisy porch: at least 97% P_Skip, at most 1% false motion,
        at least 95% of a moving figure flagged
-     - Met on 64x64 pictures: 100%, 0% and 100% (``make test-top``, case
-       ``static``). One MB is 6% of such a picture, so the margins are
-       coarse. The model misses 97% P_Skip at QP 51 on the ffmpeg noise
-       scene (89.5% to 95.6% of the MBs of P pictures from the second P
-       picture on, mostly Intra16x16 MBs, at 64x64 to 1920x1080), and meets
-       it at QP 28. The first P picture after an IDR picture flags every MB
-       as moving, because the noise floor is 0 after the IDR picture.
+     - Met on the model at 640x480 at every QP from 0 to 51 and noise
+       strengths 6, 12 and 18, the first P picture included (``make
+       porch-model``). In the RTL at 176x144 and QP 0, 28 and 51 (``make
+       porch``, where the RTL and the model agree on every picture), P_Skip
+       is at least 98.8% and false motion at most 0.2%, and the figure is
+       flagged in 97.0% to 100% of its MBs, except at QP 51 with strength 6
+       (92.2%) and 12 (94.0%), cases ``porch_noise6_qp51`` and
+       ``porch_noise12_qp51``, which are listed as failing. On the model over
+       every QP at 176x144 (``make porch-model PORCH_SIZE=176x144``), the
+       figure also misses at strength 6 and QP 50 (94.3%) and at strength 12
+       and QP 49 and 50 (94.0% to 94.9%), and false motion reaches 1.84% at
+       strength 6 and QP 49, from two bar edges whose reference differs from
+       the source in one quadrant in every picture. The misses are left
+       after two rules (whole-MB SAD, then the largest quadrant SAD), because
+       at high QP a quadrant that the figure's edge covers in part changes no
+       more than the coding error of a poor reference elsewhere in the scene.
 
 Weaknesses
 ----------
@@ -134,22 +164,16 @@ Weaknesses
 
    * - Unit
      - Weakness
-   * - ``gv_intra``
-     - The unit learns the picture width in MBs from the records of MB row 1,
-       because the record does not carry it. This holds because MBs reach S2
-       in raster order and every picture has at least two MB rows.
    * - ``gv_s3``
-     - The QP of an I_PCM replay comes from a 16-entry table indexed by the
-       low address bits, which is right while fewer than 16 MBs pass S3
-       between the last commit and the replay. The availability of
-       neighbours is worked out from the last MB that started a slice, so
-       every slice's first MB must pass S3 before the rest of that slice.
-       ``above_tc`` and ``left_tc`` are 0 for I_PCM and P_Skip neighbours,
-       which the CAVLC coder never reads for MBs without residual blocks.
-       The Intra4x4 loop starts only when all 24 source rows are loaded, and
-       the budget assertion does not count refused source reads. The row of
-       C is also fetched when C is available and B is not (the MB at
-       ``slice_first_mb`` plus the width minus 1), where no mode uses it.
+     - The availability of neighbours is worked out from the last MB that
+       started a slice, so every slice's first MB must pass S3 before the
+       rest of that slice. ``above_tc`` and ``left_tc`` are 0 for I_PCM and
+       P_Skip neighbours, which the CAVLC coder never reads for MBs without
+       residual blocks. The Intra4x4 loop starts only when all 24 source
+       rows are loaded, and the budget assertion does not count refused
+       source reads. The row of C is also fetched when C is available and B
+       is not (the MB at ``slice_first_mb`` plus the width minus 1), where no
+       mode uses it.
    * - Intra4x4 decision
      - S2 estimates the Intra4x4 cost with three modes on source samples, so
        the choice between Intra4x4 and Intra16x16 is coarse. In the model,
@@ -162,48 +186,52 @@ Weaknesses
        are gated with ``rst_n`` as well, and the top-level testbench holds
        the register low up to the first clock edge, as a reset held at
        power-up would. Synthesis must keep the 20 reset flops apart (they
-       carry a keep attribute). Rate control's state report reaches the
-       sequencer about 4 cycles before it is used in the fastest case. The
-       sequencer does not wait for it, and only the top-level checker
-       ``gv_venc_chk`` checks the order.
+       carry a keep attribute).
    * - ``gv_srcbuf``
-     - When two held MBs share an address (two pictures in flight), the S2
-       and S3 read ports pick the older one, which would be wrong for S2. It
-       cannot happen while S1 to S3 hold fewer than eight MBs. The first MB
-       row of a run is found by repeated subtraction, up to 128 cycles per
-       run start. The three buffer units hold about 33 KB of RAM, against
-       about 6 KB of stage buffers in the architecture.
+     - The first MB row of a run is found by repeated subtraction, up to 128
+       cycles per run start. S1 waits while an MB of the address it is to
+       take next is still held, which costs time only in pictures of a few
+       MBs.
    * - ``gv_issue``
      - A run start must find the unit idle or follow a flush, because the
        window and source buffer restart on the same pulse. An MB found bad
        only at S2 has already been searched in full at S1.
+   * - ``gv_ime``
+     - The window read takes three cycles since its bank addresses were
+       registered for timing, so the search bound of the proof and the
+       checker is 620 cycles, 20 over the S1 budget of the architecture.
    * - Read errors
      - A failed window read also makes filler MBs in IDR pictures, where the
        window only feeds pre-analysis. Any failed reference read in a P or
        skip-only picture forces the next picture to IDR, even when no filler
-       used the failed data. The motion-map byte of a filler MB is not
-       checked.
+       used the failed data.
    * - ``gv_pre``
-     - An IDR picture after a change of geometry is analysed although the
-       integer search runs in bypass, so its MBs enter the histogram with a
-       SAD of 0 and the next noise floor starts low.
+     - The noise floor follows a steady pan whose zero-vector SAD lies
+       within the noise margin, because no MB of such a pan is flagged as
+       moving. The NumPy pan at 640x480 and QP 28 codes about 85% of its MBs
+       as P_Skip with the floor at the FLOOR_MAX clamp, and the 640x480 and
+       2560-wide cases clamp FLOOR_MAX to 512 to stay moving. A fix needs
+       the SAD at the searched vector in the histogram. The first P picture
+       of a stream takes its thresholds from FLOOR_MAX, so an MB of that
+       picture is still below twice FLOOR_MAX plus the still offset (4,352
+       with the defaults). An IDR picture after a change of geometry is
+       analysed although the integer search runs in bypass, so its MBs enter
+       the histogram with a SAD of 0 and the next noise floor starts low.
    * - ``gv_bsw``
-     - Records of another epoch are dropped by their 4-bit epoch, which
-       could repeat after 16 flushes without a record in between. An IDR
-       picture closed early near its start takes about 14 cycles per filler
-       MB, about 270,000 cycles at 2560x1920.
-   * - ``gv_wdma``
-     - The beat buffers that let a burst's address wait for its data hold
-       6,912 bits in flip-flops, about 30,000 cells.
+     - An IDR picture closed early near its start takes about 14 cycles per
+       filler MB, about 270,000 cycles at 2560x1920. The 1024 x 8 staging
+       buffer takes eight 128x64 register file macros at an eighth of their
+       width, because the wrapper tiles by depth.
+   * - ``gv_rc``
+     - The row table (3,072 bits a stream) stays in flip-flops inside its
+       RAM wrapper, about 3,000 registers.
    * - ``gv_cavlc``
      - The coder falls below one coefficient per cycle on blocks with more
        than about ten levels (595 cycles for the slowest MB measured).
-   * - ``gv_pre``, ``gv_intra``
-     - Synthesis warns that a read of ``slot_state_q`` in the ROI unit and of
-       ``src_rows`` in the intra predictor can pass the end of its array,
-       where simulation gives X and the netlist any value. No test has
-       reached such an index, and the bound checkers would report an X. The
-       indexes are not yet proved in range.
+   * - ``gv_tq``
+     - The prediction travels with each block through the 15 pipeline
+       stages (about 1,900 flip-flops), because removing it would change
+       the interface between the transform unit and S3.
    * - ``gv_regs``
      - A reset drops queued and running jobs without a completion entry, as
        the interface document states.
