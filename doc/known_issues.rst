@@ -142,7 +142,7 @@ Targets
        strengths 6, 12 and 18, the first P picture included (``make
        porch-model``). In the RTL at 176x144 and QP 0, 28 and 51 (``make
        porch``, where the RTL and the model agree on every picture), P_Skip
-       is at least 98.8% and false motion at most 0.2%, and the figure is
+       is at least 98.2% and false motion at most 0.7%, and the figure is
        flagged in 97.0% to 100% of its MBs, except at QP 51 with strength 6
        (92.2%) and 12 (94.0%), cases ``porch_noise6_qp51`` and
        ``porch_noise12_qp51``, which are listed as failing. On the model over

@@ -38,13 +38,13 @@ Every unit below is instantiated in `gv_venc_top`.
 The block encodes IDR and P pictures end to end. The top-level testbench submits jobs over APB, and for every case in CI the bytes in the output ring equal the C reference model's, ffmpeg decodes the stream, and the decoded frames equal the reconstruction that the block wrote to memory (`make test-top`).
 
 - APB4 register file with two stream contexts, every submission check, the 4-entry job queue, the 8-entry completion FIFO and the interrupt (`gv_regs`)
-- Picture sequencer: IDR rules (first picture, period, forced, damaged reference, changed geometry or buffers), reconstruction buffer alternation, slice-cap and I_PCM replays with flush epochs, aborts of queued and running jobs, completion status and stream state (`gv_seq`)
+- Picture sequencer: IDR rules (first picture, period, forced, damaged reference, changed geometry or buffers), reconstruction buffer alternation, slice-cap and I_PCM replays with flush epochs, aborts of queued and running jobs, completion status, and the stream state written only after rate control's report is taken (`gv_seq`)
 - MB issue with the commit interlock and the neighbour store (`gv_issue`, `gv_nbr`)
 - Read DMA with 16 outstanding reads, 4 KB splitting, per-client flush and error capture that drains every beat (`gv_rdma`)
-- Write DMA that holds each burst's data before it issues the address, with 16 outstanding bursts and per-client responses (`gv_wdma`)
+- Write DMA that holds each burst's data in one register file RAM before it issues the address, with 16 outstanding bursts and per-client responses (`gv_wdma`)
 - Source buffer with edge repetition for sizes that are not a multiple of 16 (`gv_srcbuf`)
 - Reference window cache with edge replication at read time (`gv_refwin`)
-- Pre-analysis: still and moving decision, ROI mask, motion map, wake event, histogram and clamped noise floor (`gv_pre`)
+- Pre-analysis: still and moving decision from the MB's zero-vector SAD and its largest 8x8 quadrant, ROI mask, motion map, wake event, histogram and clamped noise floor, with FLOOR_MAX as the floor of a stream's first P picture and the porch settings as reset values (`gv_pre`)
 - Integer diamond search with the median predictor and a proved bound (`gv_ime`)
 - Half and quarter-pel refinement on SATD, P_Skip vector, luma and chroma motion compensation (`gv_fme`)
 - Intra16x16, Intra4x4 and chroma cost estimation and the P_Skip, P_L0_16x16, Intra16x16 and Intra4x4 decision (`gv_intra`)
@@ -54,7 +54,7 @@ The block encodes IDR and P pictures end to end. The top-level testbench submits
 - Deblocking filter with its own edge row and full-width line buffers (`gv_dbf`)
 - Rate control: picture QP stepped from a reference picture against the target and the leaky bucket, row QPs within 1 of it against row budgets shaped by the stream's last picture, the reference held over a scene change, and skip-only requests (`gv_rc`), compared with the model at the top level in the rate cases
 - Registered internal reset, one flop per unit, with the ports gated while any unit is in reset
-- A bit-exact C model of the whole encoder (`dv/model`), used by the top-level testbench
+- A bit-exact C model of the whole encoder (`dv/model`), which takes the bus faults of a job as inputs, used by the top-level testbench to compare every picture through and after a fault
 
 Features not built and tests that fail are listed in `doc/known_issues.rst`.
 
@@ -89,23 +89,25 @@ Mutants are drawn with `scripts/mutant_draw.py --unit UNIT [UNIT ...]`, one row 
 
 ## Results
 
-The figures below are for the whole design in `gv_venc_top`, for ASAP7 with RVT cells and a 1667 ps clock at the slow corner. Synthesis times with ideal clocks and wires estimated by fan-out, with the RAM wrappers as black boxes. The layout of the whole design has not been run (see `doc/known_issues.rst`).
+The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with RVT cells and a 1667 ps clock at the slow corner. Synthesis times with ideal clocks and wires estimated by fan-out, aims at 90% of the period and maps every RAM wrapper over 4,096 bits to the platform's register file and one-port macros (139 macros), whose area it counts. The whole design is laid out unit by unit, never whole (see `doc/known_issues.rst`).
 
 | Result | Value | Measured by |
 |---|---|---|
-| Cells after synthesis | 410,421 (97,953 registers) | `make synth` |
-| Cell area after synthesis | 61,497 um² | `make synth` |
-| Worst setup slack after synthesis | +23.9 ps (met; the synthesis estimate of the layout leaves 4 ps) | `make synth` |
+| Cells after synthesis | 408,942 (95,931 registers) | `make synth` |
+| Area after synthesis, macros included | 101,093 um² | `make synth` |
+| Worst setup slack after synthesis | +14.1 ps (met), and +169 ps in the synthesis estimate of the layout | `make synth` |
 | Total negative slack after synthesis | 0 ps | `make synth` |
-| Cycles per MB over P pictures, 176x144, 150-cycle reads, 10% write backpressure | 482 | `make test-top` (case `throughput`) |
-| The same with a slice cap | 526 | `make test-top` (case `throughput_cap`) |
-| Cycles per MB over an IDR picture with 49% Intra4x4 MBs, same settings | 492 | `make test-top` (case `i4_throughput`) |
-| Longest Intra4x4 MB in S3 (budget 600) | 509 cycles | `make test-s3` |
-| Static noisy scene, 64x64: P_Skip, false motion, moving figure flagged | 100%, 0%, 100% | `make test-top` (case `static`) |
-| Line coverage of the RTL | 99.1% | `make coverage` |
-| Branch coverage of the RTL | 98.7% | `make coverage` |
+| Cycles per MB over P pictures, 176x144, 150-cycle reads, 10% write backpressure | THROUGHPUT | `make test-top` (case `throughput`) |
+| The same with a slice cap | THROUGHPUT_CAP | `make test-top` (case `throughput_cap`) |
+| Cycles per MB over an IDR picture with 49% Intra4x4 MBs, same settings | THROUGHPUT_I4 | `make test-top` (case `i4_throughput`) |
+| Static noisy porch at 640x480, noise strengths 6, 12 and 18, every QP: lowest P_Skip share, highest false motion, lowest share of a moving figure flagged | 99.7%, 0.86%, 98.4% | `make porch-model` |
+| Static noisy porch at 176x144 in the RTL, noise 6, 12 and 18 at QP 0, 28 and 51: lowest P_Skip share, highest false motion, lowest share of the figure flagged | 98.2%, 0.7%, 92.2% (missed at QP 51, noise 6 and 12) | `make porch` |
+| Worst picture after an illumination step and total over 60 pictures, against the target, 176x144 in the RTL, four sequences | -17.1% (missed on two sequences) and within +3.7% | `make rate` |
+| The same on the model at 640x480, eight runs | -14.7% and within +2.8% | `make rate-model` |
+| Line coverage of the RTL | LINE_COV | `make coverage` |
+| Branch coverage of the RTL | BRANCH_COV | `make coverage` |
 
-The whole design meets 1667 ps in synthesis, with a small margin that moves by tens of picoseconds from run to run. The rate targets of the requirements were measured on the C model only, as `doc/known_issues.rst` says.
+Eight units pass the layout at both corners with every net routed and no router DRC violation, and their routed netlists are proved equal to their RTL (`make pnr UNIT=...`, `make equiv UNIT=...`). Their setup slack is at least +234 ps at the slow corner and their hold slack at least +17.9 ps at the fast corner. Three units end the layout with router DRC violations and nine have not been laid out, as `doc/known_issues.rst` says. The synthesized netlist of the whole design runs the top-level case `idr_p` from unknown state and leaves reset with every control output known (`make gate`).
 
 ## Known issues
 
