@@ -31,7 +31,7 @@ VERILATOR_RUN := {dir}/sim +seed={seed} +verilator+seed+{seed} +verilator+rand+r
 COVERAGE_TARGET ?= 90
 TEST_TIMEOUT ?= 300
 FORMAL_TIMEOUT ?= 900
-BUILD_TIMEOUT ?= 1200
+BUILD_TIMEOUT ?= 1800
 GATE_TIMEOUT ?= 7200
 TEST_ARGS = --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) \
   --sim-run '$(SIM_RUN)' --sim-random-state '$(SIM_RANDOM_STATE)' \

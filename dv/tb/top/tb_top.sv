@@ -654,6 +654,16 @@ module tb_top;
     u_host.close_streams();
   endtask
 
+  // a case module runs its case in a process of its own, which keeps each process small
+  // enough for the Verilator build
+  string case_module = "";
+  bit case_done = 1'b0;
+
+  task automatic run_in_module(input string name);
+    case_module = name;
+    wait (case_done);
+  endtask
+
   function automatic string case_of_seed(input int value);
     string names[35] = '{
         "regs",
@@ -731,14 +741,14 @@ module tb_top;
       "read_error": case_read_error();
       "backpressure", "pcm", "cap_sweep", "cap_latency", "geometry", "intra_above", "streams",
           "ring_error", "cpl_full", "ring_full", "abort_idr", "cap_i4", "streams_rc", "pcm_skip":
-      u_review.run(case_name, seed);
-      "tall", "corners", "wide", "light_steps": u_corner.run(case_name, seed);
-      "i4_idr", "i4_p", "i4_slices", "i4_pcm", "i4_throughput": u_i4.run(case_name, seed);
+      run_in_module("review");
+      "tall", "corners", "wide", "light_steps": run_in_module("corner");
+      "i4_idr", "i4_p", "i4_slices", "i4_pcm", "i4_throughput": run_in_module("i4");
       default:
-      if (u_rate.owns(case_name)) u_rate.run(case_name, seed);
-      else if (u_porch.owns(case_name)) u_porch.run(case_name, seed);
-      else if (u_fault.owns(case_name)) u_fault.run(case_name, seed);
-      else if (u_limits.owns(case_name)) u_limits.run(case_name, seed);
+      if (u_rate.owns(case_name)) run_in_module("rate");
+      else if (u_porch.owns(case_name)) run_in_module("porch");
+      else if (u_fault.owns(case_name)) run_in_module("fault");
+      else if (u_limits.owns(case_name)) run_in_module("limits");
       else u_host.fail($sformatf("no case named %s (seed %0d)", case_name, seed));
     endcase
     u_host.final_checks();

@@ -134,4 +134,10 @@ module tb_top_corner;
     endcase
   endtask
 
+  initial begin
+    wait (tb_top.case_module == "corner");
+    run(tb_top.case_name, tb_top.seed);
+    tb_top.case_done = 1'b1;
+  end
+
 endmodule

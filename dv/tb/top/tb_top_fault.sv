@@ -608,4 +608,10 @@ module tb_top_fault;
     endcase
   endtask
 
+  initial begin
+    wait (tb_top.case_module == "fault");
+    run(tb_top.case_name, tb_top.seed);
+    tb_top.case_done = 1'b1;
+  end
+
 endmodule

@@ -262,4 +262,10 @@ module tb_top_i4;
     endcase
   endtask
 
+  initial begin
+    wait (tb_top.case_module == "i4");
+    run(tb_top.case_name, tb_top.seed);
+    tb_top.case_done = 1'b1;
+  end
+
 endmodule

@@ -863,4 +863,10 @@ module tb_top_limits;
     endcase
   endtask
 
+  initial begin
+    wait (tb_top.case_module == "limits");
+    run(tb_top.case_name, tb_top.seed);
+    tb_top.case_done = 1'b1;
+  end
+
 endmodule

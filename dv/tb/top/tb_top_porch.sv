@@ -397,4 +397,10 @@ module tb_top_porch;
       fail("no picture had motion outside the region only, so the case shows no missing wake");
   endtask
 
+  initial begin
+    wait (tb_top.case_module == "porch");
+    run(tb_top.case_name, tb_top.seed);
+    tb_top.case_done = 1'b1;
+  end
+
 endmodule

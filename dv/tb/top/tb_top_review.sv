@@ -729,4 +729,10 @@ module tb_top_review;
     endcase
   endtask
 
+  initial begin
+    wait (tb_top.case_module == "review");
+    run(tb_top.case_name, tb_top.seed);
+    tb_top.case_done = 1'b1;
+  end
+
 endmodule
