@@ -656,11 +656,19 @@ module tb_top;
 
   // a case module runs its case in a process of its own, which keeps each process small
   // enough for the Verilator build
-  string case_module = "";
+  localparam int ModuleReview = 1;
+  localparam int ModuleCorner = 2;
+  localparam int ModuleI4 = 3;
+  localparam int ModuleRate = 4;
+  localparam int ModulePorch = 5;
+  localparam int ModuleFault = 6;
+  localparam int ModuleLimits = 7;
+
+  int case_module = 0;
   bit case_done = 1'b0;
 
-  task automatic run_in_module(input string name);
-    case_module = name;
+  task automatic run_in_module(input int module_id);
+    case_module = module_id;
     wait (case_done);
   endtask
 
@@ -741,14 +749,14 @@ module tb_top;
       "read_error": case_read_error();
       "backpressure", "pcm", "cap_sweep", "cap_latency", "geometry", "intra_above", "streams",
           "ring_error", "cpl_full", "ring_full", "abort_idr", "cap_i4", "streams_rc", "pcm_skip":
-      run_in_module("review");
-      "tall", "corners", "wide", "light_steps": run_in_module("corner");
-      "i4_idr", "i4_p", "i4_slices", "i4_pcm", "i4_throughput": run_in_module("i4");
+      run_in_module(ModuleReview);
+      "tall", "corners", "wide", "light_steps": run_in_module(ModuleCorner);
+      "i4_idr", "i4_p", "i4_slices", "i4_pcm", "i4_throughput": run_in_module(ModuleI4);
       default:
-      if (u_rate.owns(case_name)) run_in_module("rate");
-      else if (u_porch.owns(case_name)) run_in_module("porch");
-      else if (u_fault.owns(case_name)) run_in_module("fault");
-      else if (u_limits.owns(case_name)) run_in_module("limits");
+      if (u_rate.owns(case_name)) run_in_module(ModuleRate);
+      else if (u_porch.owns(case_name)) run_in_module(ModulePorch);
+      else if (u_fault.owns(case_name)) run_in_module(ModuleFault);
+      else if (u_limits.owns(case_name)) run_in_module(ModuleLimits);
       else u_host.fail($sformatf("no case named %s (seed %0d)", case_name, seed));
     endcase
     u_host.final_checks();

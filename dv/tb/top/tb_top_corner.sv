@@ -135,7 +135,7 @@ module tb_top_corner;
   endtask
 
   initial begin
-    wait (tb_top.case_module == "corner");
+    wait (tb_top.case_module == tb_top.ModuleCorner);
     run(tb_top.case_name, tb_top.seed);
     tb_top.case_done = 1'b1;
   end

@@ -609,7 +609,7 @@ module tb_top_fault;
   endtask
 
   initial begin
-    wait (tb_top.case_module == "fault");
+    wait (tb_top.case_module == tb_top.ModuleFault);
     run(tb_top.case_name, tb_top.seed);
     tb_top.case_done = 1'b1;
   end

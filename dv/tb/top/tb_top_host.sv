@@ -381,8 +381,12 @@ module tb_top_host
         aw_bytes.push_back(16 * (int'(m_axi_awlen) + 1));
       end
       if (m_axi_bvalid && m_axi_bready && aw_addr.size() != 0) begin
-        int unsigned addr = aw_addr.pop_front();
-        int unsigned bytes = aw_bytes.pop_front();
+        // assigned, not initialized, because the block is static and an initializer would run
+        // only once
+        int unsigned addr;
+        int unsigned bytes;
+        addr  = aw_addr.pop_front();
+        bytes = aw_bytes.pop_front();
         if (m_axi_bresp != 0 && pending.size() != 0) note_failed_write(pending[0], addr, bytes);
       end
     end

@@ -263,7 +263,7 @@ module tb_top_i4;
   endtask
 
   initial begin
-    wait (tb_top.case_module == "i4");
+    wait (tb_top.case_module == tb_top.ModuleI4);
     run(tb_top.case_name, tb_top.seed);
     tb_top.case_done = 1'b1;
   end

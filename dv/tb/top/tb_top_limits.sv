@@ -864,7 +864,7 @@ module tb_top_limits;
   endtask
 
   initial begin
-    wait (tb_top.case_module == "limits");
+    wait (tb_top.case_module == tb_top.ModuleLimits);
     run(tb_top.case_name, tb_top.seed);
     tb_top.case_done = 1'b1;
   end

@@ -398,7 +398,7 @@ module tb_top_porch;
   endtask
 
   initial begin
-    wait (tb_top.case_module == "porch");
+    wait (tb_top.case_module == tb_top.ModulePorch);
     run(tb_top.case_name, tb_top.seed);
     tb_top.case_done = 1'b1;
   end

@@ -186,7 +186,7 @@ module tb_top_rate;
   endtask
 
   initial begin
-    wait (tb_top.case_module == "rate");
+    wait (tb_top.case_module == tb_top.ModuleRate);
     run(tb_top.case_name, tb_top.seed);
     tb_top.case_done = 1'b1;
   end

@@ -730,7 +730,7 @@ module tb_top_review;
   endtask
 
   initial begin
-    wait (tb_top.case_module == "review");
+    wait (tb_top.case_module == tb_top.ModuleReview);
     run(tb_top.case_name, tb_top.seed);
     tb_top.case_done = 1'b1;
   end
