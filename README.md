@@ -97,17 +97,17 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | Area after synthesis, macros included | 101,093 um² | `make synth` |
 | Worst setup slack after synthesis | +14.1 ps (met), and +169 ps in the synthesis estimate of the layout | `make synth` |
 | Total negative slack after synthesis | 0 ps | `make synth` |
-| Cycles per MB over P pictures, 176x144, 150-cycle reads, 10% write backpressure | THROUGHPUT | `make test-top` (case `throughput`) |
-| The same with a slice cap | THROUGHPUT_CAP | `make test-top` (case `throughput_cap`) |
-| Cycles per MB over an IDR picture with 49% Intra4x4 MBs, same settings | THROUGHPUT_I4 | `make test-top` (case `i4_throughput`) |
+| Cycles per MB over P pictures, 176x144, 150-cycle reads, 10% write backpressure | 444 | `make test-top` (case `throughput`) |
+| The same with a slice cap | 549 | `make test-top` (case `throughput_cap`) |
+| Cycles per MB over an IDR picture with 49% Intra4x4 MBs, same settings | 492 | `make test-top` (case `i4_throughput`) |
 | Static noisy porch at 640x480, noise strengths 6, 12 and 18, every QP: lowest P_Skip share, highest false motion, lowest share of a moving figure flagged | 99.7%, 0.86%, 98.4% | `make porch-model` |
 | Static noisy porch at 176x144 in the RTL, noise 6, 12 and 18 at QP 0, 28 and 51: lowest P_Skip share, highest false motion, lowest share of the figure flagged | 98.2%, 0.7%, 92.2% (missed at QP 51, noise 6 and 12) | `make porch` |
 | Worst picture after an illumination step and total over 60 pictures, against the target, 176x144 in the RTL, four sequences | -17.1% (missed on two sequences) and within +3.7% | `make rate` |
 | The same on the model at 640x480, eight runs | -14.7% and within +2.8% | `make rate-model` |
-| Line coverage of the RTL | LINE_COV | `make coverage` |
-| Branch coverage of the RTL | BRANCH_COV | `make coverage` |
+| Line coverage of the RTL | 99.1% | `make coverage` |
+| Branch coverage of the RTL | 98.7% | `make coverage` |
 
-Eight units pass the layout at both corners with every net routed and no router DRC violation, and their routed netlists are proved equal to their RTL (`make pnr UNIT=...`, `make equiv UNIT=...`). Their setup slack is at least +234 ps at the slow corner and their hold slack at least +17.9 ps at the fast corner. Three units end the layout with router DRC violations and nine have not been laid out, as `doc/known_issues.rst` says. The synthesized netlist of the whole design runs the top-level case `idr_p` from unknown state and leaves reset with every control output known (`make gate`).
+Eight units pass the layout at both corners with every net routed and no router DRC violation, and their routed netlists are proved equal to their RTL (`make pnr UNIT=...`, `make equiv UNIT=...`). Their setup slack was at least +234 ps at the slow corner and their hold slack at least +17.9 ps at the fast corner. Three of them (`gv_rc`, `gv_wdma`, `gv_tq`) have changed since their runs and have not been laid out again. Three units end the layout with router DRC violations and nine have not been laid out, as `doc/known_issues.rst` says. The synthesized netlist of the whole design runs the top-level case `idr_p` from unknown state and leaves reset with every control output known (`make gate`).
 
 ## Known issues
 
