@@ -57,25 +57,29 @@ Tests and checks not yet in place
        drop after 47 steps.
    * - Layout
      - ``make pnr`` lays the design out unit by unit from one configuration
-       and constraint file, never whole. Eight units pass at both corners
-       with every net routed and no router DRC violation (``gv_regs``,
+       and constraint file, never whole. Ten units pass at both corners with
+       every net routed and no router DRC violation (``gv_regs``,
        ``gv_rdma``, ``gv_wdma``, ``gv_issue``, ``gv_rc``, ``gv_ime``,
-       ``gv_tq``, ``gv_dbf``). ``gv_rc``, ``gv_wdma`` and ``gv_tq`` changed
-       after their runs and have not been laid out again. ``gv_cavlc``,
-       ``gv_nbr`` and ``gv_refwin`` end with router DRC violations (best
-       21, 406 and 2,722 over two or more runs each), on metal 4 at macro
-       pins and at pins caught between macros and the die edge. ``gv_fme``,
-       ``gv_s3``, ``gv_intra``, ``gv_srcbuf``, ``gv_recq``, ``gv_rowbuf``,
-       ``gv_bsw``, ``gv_seq`` and ``gv_pre`` have not been laid out. The
+       ``gv_tq``, ``gv_dbf``, ``gv_pre``, ``gv_recq``). ``gv_cavlc``,
+       ``gv_nbr`` and ``gv_refwin`` end with router DRC violations (best 21,
+       406 and 2,722 over two or more runs each), on metal 4 at macro pins
+       and at pins caught between macros and the die edge. ``gv_bsw`` and
+       ``gv_srcbuf`` route, but extraction finds 162 and 31 faults in the
+       layout and keeps no parasitics (one run each). ``gv_seq`` stops at
+       pin placement, because its 5,892 ports need a die perimeter of about
+       566 um and the shared configuration gives it 247 um. ``gv_fme``,
+       ``gv_s3``, ``gv_intra`` and ``gv_rowbuf`` have not been laid out. The
        unit runs apply the top level's port delays to the ports of each
        unit, so the wires between units are timed only by the synthesis
        estimate.
    * - Equivalence and gate level
-     - ``make equiv`` proved the routed netlists of the eight units above
-       equal to their RTL, with registers matched by the checker rather than
-       by name and the RAM macros compared at their pins. ``make gate`` runs
-       one top-level case (``idr_p``) on the synthesized netlist of the whole
-       design.
+     - ``make equiv`` proved the routed netlists of nine of the ten units
+       above equal to their RTL, with registers matched by the checker
+       rather than by name and the RAM macros compared at their pins. For
+       ``gv_wdma`` it ends without an answer (exit status 2), because it
+       finds no relation between the registers without the reset named, so
+       that unit is not proved. ``make gate`` runs one top-level case
+       (``idr_p``) on the synthesized netlist of the whole design.
    * - Long cases in Verilator
      - The top-level cases marked ``sim-only`` in the seeds file (the rate
        sequences, the porch cases, ``ring_write_error``, ``vga`` and

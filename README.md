@@ -107,7 +107,7 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | Line coverage of the RTL | 99.1% | `make coverage` |
 | Branch coverage of the RTL | 98.7% | `make coverage` |
 
-Eight units pass the layout at both corners with every net routed and no router DRC violation, and their routed netlists are proved equal to their RTL (`make pnr UNIT=...`, `make equiv UNIT=...`). Their setup slack was at least +234 ps at the slow corner and their hold slack at least +17.9 ps at the fast corner. Three of them (`gv_rc`, `gv_wdma`, `gv_tq`) have changed since their runs and have not been laid out again. Three units end the layout with router DRC violations and nine have not been laid out, as `doc/known_issues.rst` says. The synthesized netlist of the whole design runs the top-level case `idr_p` from unknown state and leaves reset with every control output known (`make gate`).
+Ten units pass the layout at both corners with every net routed and no router DRC violation (`make pnr UNIT=...`), with setup slack of at least +263 ps at the slow corner and hold slack of at least +18.5 ps at the fast corner, and nine of their routed netlists are proved equal to their RTL (`make equiv UNIT=...`). Six units do not yet pass the layout and four have not been laid out, as `doc/known_issues.rst` says. The synthesized netlist of the whole design runs the top-level case `idr_p` from unknown state and leaves reset with every control output known (`make gate`).
 
 ## Known issues
 
