@@ -316,7 +316,8 @@ BUS_ERR_ADDR and BUS_ERR_INFO hold the first error reported while VALID is
 clear. Clearing IRQ_STATUS.BUS_ERROR clears both registers, and an error
 reported in the cycle of that clear is captured. When a read error and a
 write error are reported in the same cycle, the read error is captured.
-CLIENT names the read client (0 source, 1 reference, 2 ROI mask) or, when
+CLIENT names the read client (0 source, 1 reference, 2 ROI mask, 3 motion
+map) or, when
 IS_WRITE is set, the write client (0 reconstruction, 1 ring, 2 motion map).
 
 Stream contexts
@@ -420,6 +421,15 @@ stream 1). Both have this layout.
      - WAKE_THRESHOLD
      - RW
      - [14:0] moving MBs inside the ROI that fire the wake event
+   * - +0x54
+     - PRE_HIST
+     - RW
+     - [7:0] LEVEL_GAIN (unsigned 4.4), [11:8] LEVEL_STEP (levels per
+       picture), [15:12] EXPLAIN (sixteenths), [31:16] LEVEL_OFFSET
+   * - +0x58
+     - PRE_COLD
+     - RW
+     - [7:0] COLD_GAIN (unsigned 4.4), [31:16] COLD_OFFSET
    * - +0x60
      - RING_RDPTR
      - RW
@@ -432,7 +442,9 @@ stream 1). Both have this layout.
      - STATE
      - RO
      - [0] REF_VALID, [1] REF_BUF, [2] REF_DAMAGED, [3] SKIP_NEXT,
-       [13:8] PREV_QP, [31:16] FRAME_NUM
+       [4] MMAP_HIST (the last picture left a motion map that the next one
+       can take as history), [5] PREV_STILL (the reference picture of rate
+       control was mostly still), [13:8] PREV_QP, [31:16] FRAME_NUM
    * - +0x6C
      - NOISE_FLOOR
      - RO
@@ -446,9 +458,14 @@ stream 1). Both have this layout.
      - WO
      - [0] RESET_STATE: clears the stream state (so the next picture is IDR)
        and both ring pointers
+   * - +0x78
+     - MMAP_PREV
+     - RO
+     - Base of the motion map that the last picture wrote
 
-Offsets +0x54 to +0x5C and from +0x78 up are unmapped. STATE, NOISE_FLOOR and
-BUCKET_LEVEL show the stream state that the encoder keeps between pictures.
+Offset +0x5C and offsets from +0x7C up are unmapped. STATE, NOISE_FLOOR,
+BUCKET_LEVEL and MMAP_PREV show the stream state that the encoder keeps
+between pictures.
 It resets to 0 and is written by the encoder at the end of every job of the
 stream that was not aborted in the queue.
 
@@ -493,6 +510,26 @@ RESET_STATE leaves them unchanged.
    * - PRE_FLOOR.FLOOR_MAX
      - 2048
      - also the floor of the first P picture of a stream
+   * - PRE_HIST.LEVEL_GAIN
+     - 0x18
+     - moving only above 1.5 times the MB's background level plus the offset
+   * - PRE_HIST.LEVEL_STEP
+     - 2
+     - the level rises by at most 2 (512 SAD) a picture
+   * - PRE_HIST.EXPLAIN
+     - 12
+     - a change is explained by motion when the best integer SAD is below
+       12/16 of the zero-vector SAD
+   * - PRE_HIST.LEVEL_OFFSET
+     - 512
+     -
+   * - PRE_COLD.COLD_GAIN
+     - 0x30
+     - an MB without history is moving above three times the floor plus the
+       cold offset
+   * - PRE_COLD.COLD_OFFSET
+     - 2048
+     -
 
 Job submission window
 ~~~~~~~~~~~~~~~~~~~~~
@@ -622,7 +659,9 @@ Motion map
    One byte per MB, written row by row when MMAP_EN is set. MB row r starts
    at MMAP_BASE + r x (mb_cols rounded up to 16). Bit 0 is set for a moving
    MB, bit 1 for an MB inside the ROI and bit 2 for an MB coded as P_Skip.
-   Bits 7:3 hold the saturated SAD level min(31, zero-vector SAD / 256).
+   Bits 7:3 hold the MB's background level, in units of 256 of zero-vector
+   SAD (section Motion-map history). The padding bytes of a row are never
+   written.
 
 Output ring
    The stream's Annex B byte stream is written at RING_BASE + write offset
@@ -789,6 +828,11 @@ and the stream stays decodable.
    * - Illegal job parameters
      - Rejected at submission
      - Unchanged
+   * - AXI read error on the motion map
+     - The error is captured and drained like any read error. The MB rows
+       whose map read carried an error are decided without history, and no
+       MB becomes a filler. Status READ_ERROR
+     - Unchanged, and the map it wrote is history for the next picture
 
 Bus errors
 ~~~~~~~~~~
@@ -825,9 +869,10 @@ Filler MBs are coded as follows, and they commit like other MBs.
 The samples of a failed reference beat are used as the bus returned them, so
 a P_Skip filler whose prediction reads them reconstructs from that data and
 differs from the decoder's picture. CPL_FILLERS counts the committed fillers
-together with the MBs of an early close. Fillers write no motion map byte and
-are left out of the noise floor histogram and of rate control's SAD sum. An
-MB forced to I_PCM is never a filler.
+together with the MBs of an early close. Fillers are left out of the noise
+floor histogram and of rate control's SAD sum, and they write the motion map
+byte that section Motion-map history gives them. An MB forced to I_PCM is
+never a filler.
 
 After a write error on the reconstruction or the motion map, the picture's
 bytes, completion and stream state are those of the picture without the
@@ -847,6 +892,80 @@ the failure follows the last MB, rate control counts the picture as complete
 with the bytes it coded. NOISE_FLOOR is updated from the committed MBs in
 both cases.
 
+Motion-map history
+~~~~~~~~~~~~~~~~~~
+
+The motion map is also the per-MB history of the stream. Bits 7:3 of each
+MB's byte hold a background level, a slow estimate of that MB's zero-vector
+SAD while nothing moves in it, and the next picture of the stream decides
+each MB against its own level as well as against the picture's noise floor.
+The encoder reads the map that the stream's last picture wrote, at the base
+that picture used (MMAP_PREV), so a stream can update one map in place or
+alternate between buffers.
+
+A picture has history when all of these hold at its start:
+
+* it is analysed by pre-analysis (a P picture, or an IDR picture whose
+  stream has a valid reference) and MMAP_EN is set,
+* STATE.MMAP_HIST is set,
+* the job's WIDTH and HEIGHT equal those of the stream's reference, and
+* MMAP_BASE equals MMAP_PREV, or the two maps (each ``mb_rows`` rows of the
+  row pitch) do not overlap.
+
+At the end of a job, STATE.MMAP_HIST is set when the picture was analysed,
+MMAP_EN was set and no write of the motion map failed, and cleared
+otherwise, and MMAP_PREV takes the job's MMAP_BASE. A job completed with
+RING_NO_ROOM or aborted in the queue leaves both unchanged, and RESET_STATE
+clears MMAP_HIST. Note that an IDR picture without a reference, a skip-only
+picture and a picture with MMAP_EN clear therefore leave no history.
+
+In a picture with history, the map row of MB row r is read once, before the
+MB row is searched. An MB has history when its picture has history and the
+read of its map row returned no error. Its old level ``Lo`` is bits 7:3 of
+the byte read. With the zero-vector SAD ``S``, the scaled quadrant SAD
+``Qs`` and the motion threshold of section Decision of the Pre-analysis
+document, and the unsigned 4.4 gains:
+
+.. code-block:: none
+
+   level_threshold = (((256 * Lo + 128) * LEVEL_GAIN) >> 4) + LEVEL_OFFSET
+   cold_threshold  = ((F * COLD_GAIN) >> 4) + COLD_OFFSET
+
+   with history:     moving = (S  > motion_threshold and S  > level_threshold)
+                           or (Qs > motion_threshold and Qs > level_threshold)
+   without history:  moving = S > cold_threshold or Qs > cold_threshold
+
+The still decision is unchanged, and a moving MB is never still. Each
+counted MB (section Motion map of the Pre-analysis document) writes its new
+level ``Ln``, with ``cur = min(31, S >> 8)`` and ``B`` the SAD of the best
+integer vector of its search (``S`` when the search stopped at the zero
+vector):
+
+.. code-block:: none
+
+   without history:                  Ln = cur
+   cur <= Lo:                        Ln = cur
+   16 * B < EXPLAIN * S (explained): Ln = Lo
+   otherwise:                        Ln = min(cur, Lo + LEVEL_STEP)
+
+The level therefore falls at once, and it rises only by LEVEL_STEP a picture
+and only when no vector explains the change. An edge whose reference differs
+from the source in every picture rises out of the moving decision within a
+few pictures, while an object that moves inside an MB keeps the MB's level
+and the MB stays moving.
+
+A filler MB, and every MB that an early close (abort, full ring or failed
+ring write) codes after the last committed MB, writes its byte too: the old
+level ``Lo`` when the MB has history and 0 otherwise, bit 0 clear, bit 1 the
+MB's ROI bit of this picture, and bit 2 set for an MB coded as P_Skip (every
+MB of an early close in a P picture). The map of a picture that was analysed
+and had MMAP_EN set is therefore complete, however the picture ended.
+
+When the map is updated in place, every MB's byte is read before the
+encoder writes its new value. A read error on the map costs the MB rows it
+hits their history, and the job ends with READ_ERROR, but no MB becomes a
+filler and the next picture is not forced to IDR.
+
 Encoding rules
 ~~~~~~~~~~~~~~
 
@@ -859,6 +978,9 @@ These rules fix results that a test compares with the reference model.
 * Pre-analysis flags an MB as moving from its zero-vector SAD and from its
   largest 8x8 quadrant SAD, with a lower margin next to a moving MB on its
   left, and a moving MB is never still (Pre-analysis, section Decision).
+* Pre-analysis decides an MB against its own background level from the
+  stream's previous motion map when the picture has history, and with the
+  cold gain and offset otherwise (section Motion-map history).
 * In a P picture, an MB that pre-analysis does not flag as moving is never
   coded as an intra MB.
 * At job start the free ring space is compared with the closing cost of the

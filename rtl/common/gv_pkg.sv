@@ -23,6 +23,7 @@ package gv_pkg;
   localparam int unsigned FrameNumW = 16;
   localparam int unsigned JobIdW = 8;
   localparam int unsigned MvW = 12;
+  localparam int unsigned MmapLevelW = 5;
 
   // reference window
   localparam int unsigned WinOffXW = 8;
@@ -121,6 +122,12 @@ package gv_pkg;
     logic [5:0]         floor_percentile;
     logic [SadW-1:0]    floor_max;
     logic [MbAddrW-1:0] wake_threshold;
+    logic [7:0]         level_gain;
+    logic [3:0]         level_step;
+    logic [3:0]         explain;
+    logic [SadW-1:0]    level_offset;
+    logic [7:0]         cold_gain;
+    logic [SadW-1:0]    cold_offset;
   } gv_stream_cfg_t;
 
   // per-stream state that outlives a picture
@@ -143,6 +150,9 @@ package gv_pkg;
     logic                 scene_change;
     logic                 skip_next;
     logic [SadW-1:0]      noise_floor;
+    logic                 prev_still;
+    logic                 mmap_hist_valid;
+    logic [AddrW-1:0]     mmap_prev_base;
   } gv_stream_state_t;
 
   typedef struct packed {
@@ -174,7 +184,8 @@ package gv_pkg;
   typedef enum logic [1:0] {
     RD_CLIENT_SRC = 2'd0,
     RD_CLIENT_REF = 2'd1,
-    RD_CLIENT_ROI = 2'd2
+    RD_CLIENT_ROI = 2'd2,
+    RD_CLIENT_MMAP = 2'd3
   } rd_client_e;
   localparam int unsigned NumRdClients = 3;
   localparam int unsigned RdTagW = 8;
@@ -229,6 +240,8 @@ package gv_pkg;
     logic [AddrW-1:0]     ref_base;
     logic [AddrW-1:0]     recon_base;
     logic [StrideW-1:0]   recon_stride;
+    logic                 mmap_hist;
+    logic [AddrW-1:0]     mmap_prev_base;
     gv_stream_cfg_t       cfg;
   } gv_pic_t;
 
@@ -248,6 +261,7 @@ package gv_pkg;
     logic                  moving;
     logic                  roi;
     logic [SadW-1:0]       zero_sad;
+    logic [SadW-1:0]       best_sad;
     logic [EpochW-1:0]     epoch;
     // final vector, set by S3 (the P_Skip vector for a P_Skip MB, 0 for intra)
     logic signed [MvW-1:0] mv_x;
