@@ -182,12 +182,12 @@ package gv_pkg;
 
   // read DMA
   typedef enum logic [1:0] {
-    RD_CLIENT_SRC = 2'd0,
-    RD_CLIENT_REF = 2'd1,
-    RD_CLIENT_ROI = 2'd2,
+    RD_CLIENT_SRC  = 2'd0,
+    RD_CLIENT_REF  = 2'd1,
+    RD_CLIENT_ROI  = 2'd2,
     RD_CLIENT_MMAP = 2'd3
   } rd_client_e;
-  localparam int unsigned NumRdClients = 3;
+  localparam int unsigned NumRdClients = 4;
   localparam int unsigned RdTagW = 8;
 
   // a 2D request: rows of whole beats, one row burst split at 4 beats and 4 KB

@@ -27,6 +27,7 @@ module gv_pre
            gv_commit_if.dst                 commit,
            gv_flush_if.dst                  flush,
            gv_rd_if.client                  roi_rd,
+           gv_rd_if.client                  hist_rd,
            gv_wr_if.client                  mmap_wr,
     output logic                            wake,
     output stream_e                         wake_stream,
@@ -350,6 +351,11 @@ module gv_pre
       .look_bit(roi_look_bit),
       .roi_rd(roi_rd)
   );
+
+  // motion map history reads, not yet issued
+  assign hist_rd.req_valid = 1'b0;
+  assign hist_rd.req = '0;
+  assign hist_rd.flush = 1'b0;
 
   // commit statistics
   assign commit_ok = commit.valid && (commit.commit.kind == COMMIT_OK) && (phase_q == PH_RUN) &&

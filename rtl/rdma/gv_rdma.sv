@@ -9,6 +9,7 @@ module gv_rdma
            gv_rd_if.dma     src_rd,
            gv_rd_if.dma     ref_rd,
            gv_rd_if.dma     roi_rd,
+           gv_rd_if.dma     hist_rd,
            gv_axi_rd_if.mgr axi,
            gv_err_if.src    err,
     output logic            idle
@@ -95,15 +96,19 @@ module gv_rdma
   assign req_valid[RD_CLIENT_SRC] = src_rd.req_valid;
   assign req_valid[RD_CLIENT_REF] = ref_rd.req_valid;
   assign req_valid[RD_CLIENT_ROI] = roi_rd.req_valid;
+  assign req_valid[RD_CLIENT_MMAP] = hist_rd.req_valid;
   assign req[RD_CLIENT_SRC] = src_rd.req;
   assign req[RD_CLIENT_REF] = ref_rd.req;
   assign req[RD_CLIENT_ROI] = roi_rd.req;
+  assign req[RD_CLIENT_MMAP] = hist_rd.req;
   assign flush[RD_CLIENT_SRC] = src_rd.flush;
   assign flush[RD_CLIENT_REF] = ref_rd.flush;
   assign flush[RD_CLIENT_ROI] = roi_rd.flush;
+  assign flush[RD_CLIENT_MMAP] = hist_rd.flush;
   assign src_rd.req_ready = req_ready[RD_CLIENT_SRC];
   assign ref_rd.req_ready = req_ready[RD_CLIENT_REF];
   assign roi_rd.req_ready = req_ready[RD_CLIENT_ROI];
+  assign hist_rd.req_ready = req_ready[RD_CLIENT_MMAP];
 
   // request splitting per client
   for (genvar c = 0; c < NumRdClients; c++) begin : g_client
@@ -169,7 +174,7 @@ module gv_rdma
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_grant_q <= ClientW'(RD_CLIENT_ROI);
+      last_grant_q <= ClientW'(RD_CLIENT_MMAP);
     end else if (issue) begin
       last_grant_q <= grant_client;
     end
@@ -301,21 +306,27 @@ module gv_rdma
   assign src_rd.data_valid = data_valid_q[RD_CLIENT_SRC] && !flush[RD_CLIENT_SRC] && rst_n;
   assign ref_rd.data_valid = data_valid_q[RD_CLIENT_REF] && !flush[RD_CLIENT_REF] && rst_n;
   assign roi_rd.data_valid = data_valid_q[RD_CLIENT_ROI] && !flush[RD_CLIENT_ROI] && rst_n;
+  assign hist_rd.data_valid = data_valid_q[RD_CLIENT_MMAP] && !flush[RD_CLIENT_MMAP] && rst_n;
   assign src_rd.data = data_q;
   assign ref_rd.data = data_q;
   assign roi_rd.data = data_q;
+  assign hist_rd.data = data_q;
   assign src_rd.data_bad = data_bad_q;
   assign ref_rd.data_bad = data_bad_q;
   assign roi_rd.data_bad = data_bad_q;
+  assign hist_rd.data_bad = data_bad_q;
   assign src_rd.data_last = data_last_q;
   assign ref_rd.data_last = data_last_q;
   assign roi_rd.data_last = data_last_q;
+  assign hist_rd.data_last = data_last_q;
   assign src_rd.data_tag = data_tag_q;
   assign ref_rd.data_tag = data_tag_q;
   assign roi_rd.data_tag = data_tag_q;
+  assign hist_rd.data_tag = data_tag_q;
   assign src_rd.flush_done = flush_done_q[RD_CLIENT_SRC] && flush[RD_CLIENT_SRC] && rst_n;
   assign ref_rd.flush_done = flush_done_q[RD_CLIENT_REF] && flush[RD_CLIENT_REF] && rst_n;
   assign roi_rd.flush_done = flush_done_q[RD_CLIENT_ROI] && flush[RD_CLIENT_ROI] && rst_n;
+  assign hist_rd.flush_done = flush_done_q[RD_CLIENT_MMAP] && flush[RD_CLIENT_MMAP] && rst_n;
 
   // error capture, one report per failing burst
   always_ff @(posedge clk) begin

@@ -171,6 +171,7 @@ module gv_venc_top
   gv_rd_if src_rd ();
   gv_rd_if ref_rd ();
   gv_rd_if roi_rd ();
+  gv_rd_if hist_rd ();
   gv_wr_if recon_wr ();
   gv_wr_if ring_wr ();
   gv_wr_if mmap_wr ();
@@ -323,6 +324,7 @@ module gv_venc_top
       .src_rd(src_rd),
       .ref_rd(ref_rd),
       .roi_rd(roi_rd),
+      .hist_rd(hist_rd),
       .axi   (axi_rd),
       .err   (rd_err),
       .idle  (rdma_idle)
@@ -519,6 +521,7 @@ module gv_venc_top
       .commit         (commit),
       .flush          (flush),
       .roi_rd         (roi_rd),
+      .hist_rd        (hist_rd),
       .mmap_wr        (mmap_wr),
       .wake           (pre_wake),
       .wake_stream    (pre_wake_stream),

@@ -58,6 +58,7 @@ module gv_rdma_formal
       .src_rd(rd[0]),
       .ref_rd(rd[1]),
       .roi_rd(rd[2]),
+      .hist_rd(rd[3]),
       .axi   (axi),
       .err   (err),
       .idle  (idle)

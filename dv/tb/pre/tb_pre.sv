@@ -25,6 +25,7 @@ module tb_pre;
   gv_commit_if commit ();
   gv_flush_if flush ();
   gv_rd_if roi_rd ();
+  gv_rd_if hist_rd ();
   gv_wr_if mmap_wr ();
 
   gv_stream_state_t state_in;
@@ -70,6 +71,7 @@ module tb_pre;
       .commit         (commit),
       .flush          (flush),
       .roi_rd         (roi_rd),
+      .hist_rd        (hist_rd),
       .mmap_wr        (mmap_wr),
       .wake           (wake),
       .wake_stream    (wake_stream),
@@ -123,13 +125,20 @@ module tb_pre;
   endfunction
 
   initial begin
-    roi_rd.req_ready  = 1'b0;
-    roi_rd.data_valid = 1'b0;
-    roi_rd.data       = '0;
-    roi_rd.data_bad   = 1'b0;
-    roi_rd.data_last  = 1'b0;
-    roi_rd.data_tag   = '0;
-    roi_rd.flush_done = 1'b0;
+    hist_rd.req_ready  = 1'b0;
+    hist_rd.data_valid = 1'b0;
+    hist_rd.data       = '0;
+    hist_rd.data_bad   = 1'b0;
+    hist_rd.data_last  = 1'b0;
+    hist_rd.data_tag   = '0;
+    hist_rd.flush_done = 1'b0;
+    roi_rd.req_ready   = 1'b0;
+    roi_rd.data_valid  = 1'b0;
+    roi_rd.data        = '0;
+    roi_rd.data_bad    = 1'b0;
+    roi_rd.data_last   = 1'b0;
+    roi_rd.data_tag    = '0;
+    roi_rd.flush_done  = 1'b0;
     forever begin
       @(negedge clk);
       roi_rd.data_valid = 1'b0;

@@ -87,6 +87,7 @@ module tb_refwin;
       .src_rd(rd[RD_CLIENT_SRC]),
       .ref_rd(rd[RD_CLIENT_REF]),
       .roi_rd(rd[RD_CLIENT_ROI]),
+      .hist_rd(rd[RD_CLIENT_MMAP]),
       .axi   (axi),
       .err   (err),
       .idle  (rdma_idle)
