@@ -114,7 +114,9 @@ the DMA request formats, the picture setup (``gv_pic_t``) and the MB record
 (``gv_mb_rec_t``). The MB record travels with every MB from issue to commit.
 It holds the MB address and position, the first MB of its slice, the QP, the
 picture type and stream, the flags (first in slice, filler, forced I_PCM,
-still, moving, inside the ROI), the zero-vector SAD and a flush epoch.
+still, moving, inside the ROI), the zero-vector SAD, the SAD of the best
+integer vector (which pre-analysis uses to update the MB's background level
+at commit) and a flush epoch.
 
 The interfaces between units are listed below. Each has modports for its two
 ends and a monitor modport for checkers.
@@ -257,7 +259,9 @@ bits (H.264 Annex A.3.1) is replayed as I_PCM.
 Memory traffic
 --------------
 
-The read DMA splits 2D requests into single-row bursts of at most four beats
+The read DMA serves four clients: the source, the reference window, the ROI
+mask and the previous motion map. It splits 2D requests into single-row
+bursts of at most four beats
 that never cross a 4 KB boundary, keeps up to 16 bursts outstanding on one
 ARID and routes the in-order data through a tag FIFO. A client reserves room
 for its data before it requests, so RREADY stays high. The write DMA
@@ -266,6 +270,25 @@ up to 16 bursts outstanding on one AWID and returns each response to its
 client. The writer publishes a picture in the ring only after all of its ring
 writes are acknowledged, and a picture reads its reference only after the
 previous picture of the stream has every write acknowledged.
+
+The motion map is both an output and the per-MB history of the stream.
+Pre-analysis reads the map that the stream's last picture wrote, one request
+per MB row and at least one row ahead of S1, and decides each MB against its
+own background level as well as the picture's noise floor. It writes the new
+map after commit, so every byte is read before it is written when a stream
+updates its map in place. The map costs one byte per MB each way.
+
+Jobs
+----
+
+Jobs run one at a time, in submission order, whichever stream they belong
+to. The sequencer takes the next job only after the previous one has
+completed and its stream state has been written back, because the next
+job's setup reads that state and its reference is the picture that the
+deblocking filter has just finished. The gap between two pictures (drain,
+setup and the first fetches) is about 3,000 cycles. It is part of every
+throughput figure measured at the top level, and it is 0.03% of the cycles
+at the two streams' picture rates.
 
 Memories
 --------

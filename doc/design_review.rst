@@ -147,8 +147,11 @@ Architecture review
      - With about 3,000 cycles between pictures and 2,000 to 7,000 cycles
        per replay, a 64x32 picture averages about 1,040 cycles per MB.
      - Medium
-     - Throughput is measured on 176x144 pictures, the next job's setup
-       overlaps the previous job's drain, and replays are in the budget.
+     - Throughput is measured on 176x144 pictures, with the gap between
+       pictures included, and replays are in the budget. Consecutive jobs
+       do not overlap: the next job starts after the previous one has
+       completed (the architecture's section Jobs), which the later review
+       of sequential jobs found costs about 40 cycles per MB at 176x144.
      - Top cases ``throughput`` and ``throughput_cap``: 176x144 with
        150-cycle reads and 10% write backpressure, without a cap and with a
        cap of 800 that the P pictures reach.

@@ -16,14 +16,12 @@ Features not built
 
    * - Item
      - Reason and state
-   * - Overlap of consecutive jobs
-     - The sequencer takes the next job only after the previous one has
-       completed, so a job's setup and first fetches do not overlap the
-       previous job's drain. The next job's setup needs the stream state
-       that its predecessor writes back, and its reference is still being
-       written by the deblocking filter, so the overlap changes several
-       units and needs a design review of its own. The throughput figures
-       in the README include the gap.
+   * - Motion-map history
+     - The interface document specifies it (section Motion-map history),
+       and the read DMA has its motion-map client, but pre-analysis does not
+       yet read the previous map, and the registers PRE_HIST, PRE_COLD and
+       MMAP_PREV and the STATE bits MMAP_HIST and PREV_STILL are not yet
+       built.
 
 Tests and checks not yet in place
 ---------------------------------
