@@ -34,87 +34,118 @@ module gv_pre
     output logic                            idle
 );
 
+  localparam int unsigned SettleCycles = 2;
   localparam int unsigned DrainCycles = 4;
   localparam int unsigned DrainW = $clog2(DrainCycles + 1);
-  localparam int unsigned ThresholdDelay = 4;
   localparam int unsigned EdgeW = BinW + BinShift + 1;
-  localparam int unsigned GainHalfW = GainW / 2;
-  localparam int unsigned FloorHalfW = SadW / 2;
-  localparam int unsigned QuarterW = FloorHalfW + GainHalfW;
-  localparam int unsigned HalfProductW = FloorHalfW + GainW;
   localparam int unsigned SumLowW = 20;
 
-  pre_phase_e                                       phase_q;
+  pre_phase_e                                          phase_q;
   // the picture setup is kept whole, only some of its fields are used here
   // verilator lint_off UNUSEDSIGNAL
-  gv_pic_t                                          pic_q;
+  gv_pic_t                                             pic_q;
   // verilator lint_on UNUSEDSIGNAL
-  gv_stream_state_t                                 state_q;
-  logic                                             analysed_q;
-  logic             [      DrainW-1:0]              drain_count_q;
-  logic                                             pic_fire;
-  logic                                             start_q;
-  logic                                             out_fire;
+  gv_stream_state_t                                    state_q;
+  logic                                                analysed_in;
+  logic                                                analysed_q;
+  logic                                                history_q;
+  logic                                                pic_p_q;
+  logic             [         DrainW-1:0]              drain_count_q;
+  logic                                                pic_fire;
+  logic                                                start_q;
+  logic                                                out_fire;
 
-  logic             [    QuarterW-1:0]              still_quarter_q     [2] [2];
-  logic             [    QuarterW-1:0]              motion_quarter_q    [2] [2];
-  logic             [HalfProductW-1:0]              still_half_q        [2];
-  logic             [HalfProductW-1:0]              motion_half_q       [2];
-  logic             [    ProductW-1:0]              still_product_q;
-  logic             [    ProductW-1:0]              motion_product_q;
-  logic             [  ThresholdW-1:0]              still_threshold_q;
-  logic             [  ThresholdW-1:0]              motion_threshold_q;
-  logic             [ThresholdDelay:0]              threshold_pipe_q;
+  logic                                                thresholds_ready;
+  logic                                                table_ready;
+  logic             [     ThresholdW-1:0]              still_threshold;
+  logic             [     ThresholdW-1:0]              motion_threshold;
+  logic             [     ThresholdW-1:0]              cold_threshold;
+  logic             [LevelThresholdW-1:0]              level_threshold;
 
-  logic                                             wait_q;
-  logic                                             looked_q;
-  logic             [        SadW-1:0]              sad_q;
-  logic             [    QuadSadW-1:0]              quad_q;
-  logic             [   QuadTermW-1:0]              quad_term_q;
-  logic                                             left_moving_q;
-  logic             [        MbXW-1:0]              last_x_q;
-  logic             [        MbYW-1:0]              last_y_q;
-  logic                                             last_moving_q;
-  logic                                             moving_now;
-  logic             [        MbXW-1:0]              x_q;
-  logic             [        MbYW-1:0]              y_q;
-  logic                                             ans_valid_q;
-  logic                                             ans_still_q;
-  logic                                             ans_moving_q;
-  logic                                             ans_roi_q;
-  logic                                             ans_fire;
-  logic                                             look_hit;
-  logic                                             look_bit;
-  logic                                             roi_stop;
-  logic                                             roi_look_hit;
-  logic                                             roi_look_bit;
-  logic                                             roi_stopped;
+  logic                                                wait_q;
+  logic                                                looked_q;
+  logic             [           SadW-1:0]              sad_q;
+  logic             [       QuadSadW-1:0]              quad_q;
+  logic             [      QuadTermW-1:0]              quad_term_q;
+  logic                                                left_moving_q;
+  logic             [           MbXW-1:0]              last_x_q;
+  logic             [           MbYW-1:0]              last_y_q;
+  logic                                                last_moving_q;
+  logic                                                moving_now;
+  logic                                                mb_hist;
+  logic                                                hist_moving;
+  logic                                                cold_moving;
+  logic             [           MbXW-1:0]              x_q;
+  logic             [           MbYW-1:0]              y_q;
+  logic                                                ans_valid_q;
+  logic                                                ans_still_q;
+  logic                                                ans_moving_q;
+  logic                                                ans_roi_q;
+  logic                                                ans_fire;
+  logic                                                look_hit;
+  logic                                                look_bit;
+  logic                                                rows_stop;
+  logic                                                roi_look_hit;
+  logic                                                roi_look_bit;
+  logic                                                roi_stopped;
+  logic                                                roi_map_ready;
+  // the bound checker asserts that a committed MB finds its rows
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                                roi_map_hit;
+  logic                                                hist_map_hit;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                                roi_map_bit;
+  logic             [           MbXW-1:0]              map_x;
+  logic             [           MbYW-1:0]              map_y;
+  logic                                                seen_valid;
+  logic             [           MbYW-1:0]              seen_row;
+  logic             [          AddrW-1:0]              hist_row1;
+  logic                                                hist_stopped;
+  logic                                                hist_look_hit;
+  logic                                                hist_look_bad;
+  logic             [     MmapLevelW-1:0]              hist_look_level;
+  logic                                                hist_map_ready;
+  logic                                                hist_map_bad;
+  logic             [     MmapLevelW-1:0]              hist_map_level;
 
-  logic                                             commit_ok;
-  logic                                             c_valid_q;
-  logic                                             c_counted_q;
-  logic             [        SadW-1:0]              c_sad_q;
-  logic                                             c_moving_roi_q;
-  logic             [        BinW-1:0]              c_bin_q;
-  logic             [    HistBins-1:0][MbAddrW-1:0] hist_q;
-  logic             [            31:0]              sad_sum_q;
-  logic             [     MbAddrW-1:0]              committed_q;
-  logic             [     MbAddrW-1:0]              moving_count_q;
-  logic                                             wake_armed_q;
-  logic                                             woke_q;
-  logic                                             wake_q;
+  logic                                                commit_ok;
+  logic                                                c_valid_q;
+  logic                                                c_counted_q;
+  logic             [           SadW-1:0]              c_sad_q;
+  logic             [           SadW-1:0]              c_best_q;
+  logic                                                c_moving_roi_q;
+  logic             [           BinW-1:0]              c_bin_q;
+  logic             [       HistBins-1:0][MbAddrW-1:0] hist_q;
+  logic             [               31:0]              sad_sum_q;
+  logic             [        MbAddrW-1:0]              committed_q;
+  logic             [        MbAddrW-1:0]              moving_count_q;
+  logic                                                wake_armed_q;
+  logic                                                woke_q;
+  logic                                                wake_q;
 
-  logic             [       AddrW-1:0]              roi_row1;
-  logic                                             roi_wide;
-  logic                                             mmap_valid;
-  logic                                             commit_rec_moving_q;
-  logic                                             commit_rec_roi_q;
-  logic                                             commit_skip_q;
-  logic             [        MbXW-1:0]              commit_x_q;
-  logic             [        MbYW-1:0]              commit_y_q;
-  gv_pre_map_t                                      mmap_byte;
-  logic                                             mmap_idle;
-  logic                                             mmap_drain;
+  logic             [          AddrW-1:0]              roi_row1;
+  logic                                                roi_wide;
+  logic                                                commit_rec_moving_q;
+  logic                                                commit_rec_roi_q;
+  logic                                                commit_skip_q;
+  logic             [           MbXW-1:0]              commit_x_q;
+  logic             [           MbYW-1:0]              commit_y_q;
+  logic                                                map_on;
+  logic             [         DrainW-1:0]              settle_count_q;
+  logic             [           MbXW-1:0]              walk_x_q;
+  logic             [        MbRowsW-1:0]              walk_y_q;
+  logic                                                walk_done;
+  logic                                                walk_rows_ready;
+  logic                                                walk_go;
+  logic                                                level_valid;
+  logic                                                level_mask_bit;
+  logic                                                byte_valid;
+  logic             [           MbXW-1:0]              byte_x;
+  logic             [           MbYW-1:0]              byte_y;
+  gv_pre_map_t                                         mmap_byte;
+  logic                                                mmap_room;
+  logic                                                mmap_idle;
+  logic                                                mmap_drain;
 
   localparam int unsigned PercentW = $bits(pic_q.cfg.floor_percentile);
   localparam int unsigned PercentHalfW = PercentW / 2;
@@ -137,8 +168,10 @@ module gv_pre
   logic [       SadW-1:0] new_floor;
 
   assign pic.ready = rst_n && (phase_q == PH_IDLE);
-  assign pic_fire  = pic.valid && pic.ready;
-  assign out_fire  = state_out_valid && state_out_ready;
+  assign analysed_in = (pic.pic.pic_type == PIC_P) ||
+      ((pic.pic.pic_type == PIC_IDR) && state_in.ref_valid);
+  assign pic_fire = pic.valid && pic.ready;
+  assign out_fire = state_out_valid && state_out_ready;
 
   // picture phases
   always_ff @(posedge clk) begin
@@ -154,6 +187,16 @@ module gv_pre
         end
         PH_RUN: begin
           if (pic_end) begin
+            phase_q <= PH_SETTLE;
+          end
+        end
+        PH_SETTLE: begin
+          if (settle_count_q == DrainW'(SettleCycles)) begin
+            phase_q <= PH_WALK;
+          end
+        end
+        PH_WALK: begin
+          if (walk_done || !map_on) begin
             phase_q       <= PH_DRAIN;
             drain_count_q <= '0;
           end
@@ -165,7 +208,7 @@ module gv_pre
           end
         end
         PH_FLUSH: begin
-          if (roi_stopped) begin
+          if (roi_stopped && hist_stopped) begin
             phase_q <= analysed_q ? PH_SCAN : PH_OUT;
           end
         end
@@ -185,15 +228,26 @@ module gv_pre
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n || (phase_q != PH_SETTLE)) begin
+      settle_count_q <= '0;
+    end else begin
+      settle_count_q <= settle_count_q + DrainW'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       pic_q      <= '0;
       state_q    <= '0;
       analysed_q <= 1'b0;
+      history_q  <= 1'b0;
+      pic_p_q    <= 1'b0;
     end else if (pic_fire) begin
       pic_q <= pic.pic;
       state_q <= state_in;
-      analysed_q <= (pic.pic.pic_type == PIC_P) ||
-          ((pic.pic.pic_type == PIC_IDR) && state_in.ref_valid);
+      analysed_q <= analysed_in;
+      history_q <= analysed_in && pic.pic.mmap_hist && pic.pic.cfg.mmap_enable;
+      pic_p_q <= (pic.pic.pic_type == PIC_P);
       // the first P picture of a stream has no measured floor and starts from
       // floor_max, because a floor of 0 would flag every MB as moving
       if ((pic.pic.pic_type == PIC_IDR) && !state_in.ref_valid) begin
@@ -205,35 +259,29 @@ module gv_pre
     end
   end
 
-  // thresholds, floor and gain halves multiplied, then summed in two steps
-  always_ff @(posedge clk) begin
-    for (int f = 0; f < 2; f++) begin
-      for (int g = 0; g < 2; g++) begin
-        still_quarter_q[f][g] <= QuarterW'(state_q.noise_floor[f*FloorHalfW+:FloorHalfW]) *
-            QuarterW'(pic_q.cfg.still_gain[g*GainHalfW+:GainHalfW]);
-        motion_quarter_q[f][g] <= QuarterW'(state_q.noise_floor[f*FloorHalfW+:FloorHalfW]) *
-            QuarterW'(pic_q.cfg.motion_gain[g*GainHalfW+:GainHalfW]);
-      end
-      still_half_q[f] <= HalfProductW'(still_quarter_q[f][0]) +
-          (HalfProductW'(still_quarter_q[f][1]) << GainHalfW);
-      motion_half_q[f] <= HalfProductW'(motion_quarter_q[f][0]) +
-          (HalfProductW'(motion_quarter_q[f][1]) << GainHalfW);
-    end
-    still_product_q <= ProductW'(still_half_q[0]) + (ProductW'(still_half_q[1]) << FloorHalfW);
-    motion_product_q <= ProductW'(motion_half_q[0]) + (ProductW'(motion_half_q[1]) << FloorHalfW);
-    still_threshold_q  <= ThresholdW'(still_product_q >> GainFracW) +
-        ThresholdW'(pic_q.cfg.still_offset);
-    motion_threshold_q <= ThresholdW'(motion_product_q >> GainFracW) +
-        ThresholdW'(pic_q.cfg.motion_offset);
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || pic_fire) begin
-      threshold_pipe_q <= '0;
-    end else begin
-      threshold_pipe_q <= {threshold_pipe_q[ThresholdDelay-1:0], 1'b1};
-    end
-  end
+  // thresholds and level table
+  gv_pre_thr u_thr (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pic_fire        (pic_fire),
+      .start           (start_q),
+      .floor_value     (state_q.noise_floor),
+      .still_gain      (pic_q.cfg.still_gain),
+      .motion_gain     (pic_q.cfg.motion_gain),
+      .cold_gain       (pic_q.cfg.cold_gain),
+      .level_gain      (pic_q.cfg.level_gain),
+      .still_offset    (pic_q.cfg.still_offset),
+      .motion_offset   (pic_q.cfg.motion_offset),
+      .cold_offset     (pic_q.cfg.cold_offset),
+      .level_offset    (pic_q.cfg.level_offset),
+      .ready           (thresholds_ready),
+      .table_ready     (table_ready),
+      .still_threshold (still_threshold),
+      .motion_threshold(motion_threshold),
+      .cold_threshold  (cold_threshold),
+      .level           (hist_look_level),
+      .level_threshold (level_threshold)
+  );
 
   // decision request
   always_ff @(posedge clk) begin
@@ -288,21 +336,29 @@ module gv_pre
     end
   end
 
-  assign moving_now = (ThresholdW'(sad_q) > motion_threshold_q) ||
-      (ThresholdW'(quad_term_q) > motion_threshold_q);
+  // with history both the motion and the level threshold must be passed,
+  // without it the cold threshold alone
+  assign mb_hist = history_q && !hist_look_bad;
+  assign hist_moving = ((ThresholdW'(sad_q) > motion_threshold) &&
+                        (ThresholdW'(sad_q) > ThresholdW'(level_threshold))) ||
+      ((ThresholdW'(quad_term_q) > motion_threshold) &&
+       (ThresholdW'(quad_term_q) > ThresholdW'(level_threshold)));
+  assign cold_moving = (ThresholdW'(sad_q) > cold_threshold) ||
+      (ThresholdW'(quad_term_q) > cold_threshold);
+  assign moving_now = mb_hist ? hist_moving : cold_moving;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush.flush || ans_fire) begin
       ans_valid_q <= 1'b0;
     end else if (wait_q && looked_q && !ans_valid_q && (phase_q == PH_RUN) && analysed_q &&
-                 threshold_pipe_q[ThresholdDelay] && look_hit) begin
+                 thresholds_ready && (table_ready || !history_q) && look_hit) begin
       ans_valid_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!ans_valid_q) begin
-      ans_still_q  <= (ThresholdW'(sad_q) < still_threshold_q) && !moving_now;
+      ans_still_q  <= (ThresholdW'(sad_q) < still_threshold) && !moving_now;
       ans_moving_q <= moving_now;
       ans_roi_q    <= look_bit;
     end
@@ -314,11 +370,14 @@ module gv_pre
   assign pa_roi = ans_roi_q;
   assign ans_fire = pa_ans_valid && pa_ans_ready;
 
-  // mask address of row 1, loaded by the reader at its start
+  // row 1 addresses, loaded by the readers at their start
   assign roi_wide = (pic_q.mb_cols > MbXW'(RoiColsPerBeat));
   assign roi_row1 = pic_q.cfg.roi_base + (roi_wide ? AddrW'(RoiRowBits / 8) : AddrW'(AxiDataW / 8));
+  assign hist_row1 = pic_q.mmap_prev_base +
+      ((AddrW'(pic_q.mb_cols) + AddrW'(AxiStrbW - 1)) & ~AddrW'(AxiStrbW - 1));
 
-  // roi rows and histogram, started from the registered picture setup
+  // row readers, level table and histogram, started from the registered
+  // picture setup
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       start_q <= 1'b0;
@@ -327,10 +386,13 @@ module gv_pre
     end
   end
 
-
-  assign roi_stop = (phase_q == PH_FLUSH);
-  assign look_hit = !pic_q.cfg.roi_enable || roi_look_hit;
-  assign look_bit = !pic_q.cfg.roi_enable || roi_look_bit;
+  // Rows are read one ahead of the highest row searched, and after an early
+  // close one ahead of the row being walked.
+  assign rows_stop  = (phase_q == PH_FLUSH);
+  assign seen_valid = (phase_q == PH_WALK) || pa_sad_valid;
+  assign seen_row   = (phase_q == PH_WALK) ? walk_y_q[MbYW-1:0] : pa_rec.mb_y;
+  assign look_hit   = (!pic_q.cfg.roi_enable || roi_look_hit) && (!history_q || hist_look_hit);
+  assign look_bit   = !pic_q.cfg.roi_enable || roi_look_bit;
 
   gv_pre_roi u_roi (
       .clk(clk),
@@ -341,21 +403,48 @@ module gv_pre
       .base_next(roi_row1),
       .mb_cols(pic_q.mb_cols),
       .mb_rows(pic_q.mb_rows),
-      .seen_valid(pa_sad_valid),
-      .seen_row(pa_rec.mb_y),
-      .stop(roi_stop),
+      .seen_valid(seen_valid),
+      .seen_row(seen_row),
+      .stop(rows_stop),
       .stopped(roi_stopped),
       .look_x(x_q),
       .look_y(y_q),
       .look_hit(roi_look_hit),
       .look_bit(roi_look_bit),
+      .map_x(map_x),
+      .map_y(map_y),
+      .map_ready(roi_map_ready),
+      .map_hit(roi_map_hit),
+      .map_bit(roi_map_bit),
       .roi_rd(roi_rd)
   );
 
-  // motion map history reads, not yet issued
-  assign hist_rd.req_valid = 1'b0;
-  assign hist_rd.req = '0;
-  assign hist_rd.flush = 1'b0;
+  gv_pre_hist u_hist (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (start_q),
+      .enable    (history_q),
+      .base      (pic_q.mmap_prev_base),
+      .base_next (hist_row1),
+      .mb_cols   (pic_q.mb_cols),
+      .mb_rows   (pic_q.mb_rows),
+      .seen_valid(seen_valid),
+      .seen_row  (seen_row),
+      .stop      (rows_stop),
+      .stopped   (hist_stopped),
+      .look_x    (x_q),
+      .look_y    (y_q),
+      .look_hit  (hist_look_hit),
+      .look_bad  (hist_look_bad),
+      .look_level(hist_look_level),
+      .map_x     (map_x),
+      .map_y     (map_y),
+      .map_ready (hist_map_ready),
+      .map_hit   (hist_map_hit),
+      .map_bad   (hist_map_bad),
+      .map_level (hist_map_level),
+      .hist_rd   (hist_rd)
+  );
 
   // commit statistics
   assign commit_ok = commit.valid && (commit.commit.kind == COMMIT_OK) && (phase_q == PH_RUN) &&
@@ -373,6 +462,7 @@ module gv_pre
 
   always_ff @(posedge clk) begin
     c_sad_q <= commit.commit.rec.zero_sad;
+    c_best_q <= commit.commit.rec.best_sad;
     c_moving_roi_q <= commit.commit.rec.moving && commit.commit.rec.roi;
     c_bin_q        <= (commit.commit.rec.zero_sad[SadW-1:BinShift] >= (SadW - BinShift)'(HistBins - 1)) ?
         BinW'(HistBins - 1) : BinW'(commit.commit.rec.zero_sad >> BinShift);
@@ -440,8 +530,7 @@ module gv_pre
   assign wake_stream = pic_q.stream;
 
   // motion map
-  assign mmap_valid = c_valid_q && pic_q.cfg.mmap_enable;
-  assign mmap_byte.moving = commit_rec_moving_q;
+  assign map_on = analysed_q && pic_q.cfg.mmap_enable;
   assign mmap_drain = (phase_q == PH_DRAIN) && (drain_count_q == DrainW'(DrainCycles));
 
   always_ff @(posedge clk) begin
@@ -452,25 +541,71 @@ module gv_pre
     commit_y_q          <= commit.commit.rec.mb_y;
   end
 
-  assign mmap_byte.roi = commit_rec_roi_q;
-  assign mmap_byte.skip = commit_skip_q;
-  assign mmap_byte.level = (c_sad_q[SadW-1:LevelShift] >= (SadW - LevelShift)'(LevelMax)) ?
-      5'(LevelMax) : 5'(c_sad_q >> LevelShift);
+  // The walk starts after the last committed MB. In a complete picture it
+  // starts below the last row and writes nothing.
+  assign walk_done = (walk_y_q == pic_q.mb_rows);
+  assign walk_rows_ready = (!pic_q.cfg.roi_enable || roi_map_ready) && (!history_q || hist_map_ready);
+  assign walk_go = (phase_q == PH_WALK) && map_on && !walk_done && walk_rows_ready && mmap_room;
 
-  gv_pre_mmap u_mmap (
+  always_ff @(posedge clk) begin
+    if (!rst_n || start_q) begin
+      walk_x_q <= '0;
+      walk_y_q <= '0;
+    end else if (c_valid_q || walk_go) begin
+      if (map_x == pic_q.mb_cols - MbXW'(1)) begin
+        walk_x_q <= '0;
+        walk_y_q <= MbRowsW'(map_y) + MbRowsW'(1);
+      end else begin
+        walk_x_q <= map_x + MbXW'(1);
+        walk_y_q <= MbRowsW'(map_y);
+      end
+    end
+  end
+
+  // the map rows are looked up for the committed MB, or for the MB walked
+  assign map_x = (phase_q == PH_WALK) ? walk_x_q : commit_x_q;
+  assign map_y = (phase_q == PH_WALK) ? walk_y_q[MbYW-1:0] : commit_y_q;
+  assign level_valid = (c_valid_q || walk_go) && pic_q.cfg.mmap_enable;
+  assign level_mask_bit = !pic_q.cfg.roi_enable || roi_map_bit;
+
+  gv_pre_level u_level (
       .clk       (clk),
       .rst_n     (rst_n),
-      .start     (pic_fire),
-      .base      (pic.pic.cfg.mmap_base),
-      .mb_cols   (pic.pic.mb_cols),
-      .in_valid  (mmap_valid),
-      .in_counted(c_counted_q),
-      .in_x      (commit_x_q),
-      .in_y      (commit_y_q),
-      .in_byte   (mmap_byte),
-      .drain     (mmap_drain),
-      .idle      (mmap_idle),
-      .mmap_wr   (mmap_wr)
+      .hist      (history_q),
+      .level_step(pic_q.cfg.level_step),
+      .explain   (pic_q.cfg.explain),
+      .in_valid  (level_valid),
+      .in_fill   (walk_go || !c_counted_q),
+      .in_skip   (walk_go ? pic_p_q : commit_skip_q),
+      .in_x      (map_x),
+      .in_y      (map_y),
+      .in_sad    (c_sad_q),
+      .in_best   (c_best_q),
+      .in_moving (commit_rec_moving_q),
+      .in_roi    (commit_rec_roi_q),
+      .old_level (hist_map_level),
+      .old_bad   (hist_map_bad),
+      .mask_bit  (level_mask_bit),
+      .out_valid (byte_valid),
+      .out_x     (byte_x),
+      .out_y     (byte_y),
+      .out_byte  (mmap_byte)
+  );
+
+  gv_pre_mmap u_mmap (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (pic_fire),
+      .base    (pic.pic.cfg.mmap_base),
+      .mb_cols (pic.pic.mb_cols),
+      .in_valid(byte_valid),
+      .in_x    (byte_x),
+      .in_y    (byte_y),
+      .in_byte (mmap_byte),
+      .drain   (mmap_drain),
+      .room    (mmap_room),
+      .idle    (mmap_idle),
+      .mmap_wr (mmap_wr)
   );
 
   // floor target, count times percentile in two halves

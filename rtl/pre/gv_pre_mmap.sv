@@ -8,11 +8,11 @@ module gv_pre_mmap
     input  logic           [AddrW-1:0] base,
     input  logic           [ MbXW-1:0] mb_cols,
     input  logic                       in_valid,
-    input  logic                       in_counted,
     input  logic           [ MbXW-1:0] in_x,
     input  logic           [ MbYW-1:0] in_y,
     input  gv_pre_map_t                in_byte,
     input  logic                       drain,
+    output logic                       room,
     output logic                       idle,
            gv_wr_if.client             mmap_wr
 );
@@ -29,7 +29,6 @@ module gv_pre_mmap
 
   // stage 1: row times groups per row
   logic                         s1_valid_q;
-  logic                         s1_counted_q;
   logic        [GroupAddrW-1:0] s1_row_group_q;
   logic        [   GroupsW-1:0] s1_group_q;
   logic        [     LaneW-1:0] s1_lane_q;
@@ -38,7 +37,6 @@ module gv_pre_mmap
 
   // stage 2: beat address
   logic                         s2_valid_q;
-  logic                         s2_counted_q;
   logic        [     AddrW-1:0] s2_addr_q;
   logic        [GroupAddrW-1:0] s1_index;
   logic        [GroupAddrW-1:0] s2_index_q;
@@ -107,14 +105,12 @@ module gv_pre_mmap
   assign s1_index = s1_row_group_q + GroupAddrW'(s1_group_q);
 
   always_ff @(posedge clk) begin
-    s1_counted_q   <= in_counted;
     s1_row_group_q <= GroupAddrW'(in_y) * GroupAddrW'(groups_q);
     s1_group_q     <= GroupsW'(in_x >> MmapGroupW);
     s1_lane_q      <= in_x[LaneW-1:0];
     s1_last_q      <= (in_x[LaneW-1:0] == '1) || (in_x == last_col_q);
     s1_byte_q      <= in_byte;
 
-    s2_counted_q   <= s1_counted_q;
     s2_addr_q      <= base_q + (AddrW'(s1_index) << MmapGroupW);
     s2_index_q     <= s1_index;
     s2_same_q      <= (s1_index == (s2_valid_q ? s2_index_q : open_index_q));
@@ -128,7 +124,7 @@ module gv_pre_mmap
     lane_data = '0;
     lane_strb = '0;
     lane_data[s2_lane_q*8+:8] = s2_byte_q;
-    lane_strb[s2_lane_q] = s2_counted_q;
+    lane_strb[s2_lane_q] = 1'b1;
     new_group = open_q && !s2_same_q;
     if (new_group || !open_q) begin
       merged_data = lane_data;
@@ -235,6 +231,11 @@ module gv_pre_mmap
       endcase
     end
   end
+
+  // Room for a byte that enters now. It and the bytes ahead of it in the two
+  // stages push at most two beats, because a push needs the last column of a
+  // group or a new group.
+  assign room = (data_count < CountW'(MmapQueueDepth - 2));
 
   assign idle = !s1_valid_q && !s2_valid_q && (data_count == '0) && (addr_count == '0);
 

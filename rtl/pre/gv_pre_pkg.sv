@@ -19,20 +19,36 @@ package gv_pre_pkg;
   localparam int unsigned QuadProductW = QuadSadW + 4;
   localparam int unsigned QuadTermW = QuadProductW - 2;
 
+  // cold and level thresholds: the level threshold is 16 * gain * level plus
+  // 8 * gain plus a 16-bit offset, one table entry per level
+  localparam int unsigned LevelThresholdW = 18;
+  localparam int unsigned LevelTableSize = 2 ** MmapLevelW;
+  localparam int unsigned LevelCountW = MmapLevelW + 1;
+  localparam int unsigned ExplainProductW = SadW + 4;
+
+  // row buffers of the roi mask and the motion map history
+  localparam int unsigned RowSlots = 3;
+  localparam int unsigned RowSlotW = 2;
+
   // roi rows
-  localparam int unsigned RoiSlots = 3;
-  localparam int unsigned RoiSlotW = 2;
   localparam int unsigned RoiBeatsMax = 2;
   localparam int unsigned RoiRowBits = RoiBeatsMax * AxiDataW;
   localparam int unsigned RoiColsPerBeat = AxiDataW;
 
-  // motion map
+  // motion map rows, one level of 5 bits kept per MB
+  localparam int unsigned MapBeatsMax = MaxMbCols / AxiStrbW;
+  localparam int unsigned MapRowMbs = MapBeatsMax * AxiStrbW;
+  localparam int unsigned LevelLsb = 3;
+
+  // motion map writes
   localparam int unsigned MmapGroupW = 4;
   localparam int unsigned MmapQueueDepth = 8;
 
   typedef enum logic [2:0] {
     PH_IDLE,
     PH_RUN,
+    PH_SETTLE,
+    PH_WALK,
     PH_DRAIN,
     PH_FLUSH,
     PH_SCAN,
@@ -43,7 +59,7 @@ package gv_pre_pkg;
     SLOT_EMPTY,
     SLOT_FILLING,
     SLOT_READY
-  } roi_slot_e;
+  } row_slot_e;
 
   // map byte fields
   typedef struct packed {
