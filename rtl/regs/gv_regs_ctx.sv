@@ -27,6 +27,8 @@ module gv_regs_ctx
   logic [31:0] rc_ctrl_word;
   logic [31:0] pre_gain_word;
   logic [31:0] pre_floor_word;
+  logic [31:0] pre_hist_word;
+  logic [31:0] pre_cold_word;
   logic [31:0] state_word;
   logic [31:0] old_word;
   logic [31:0] new_word;
@@ -59,11 +61,23 @@ module gv_regs_ctx
     pre_floor_word[FloorPercentileLsb+:6] = cfg.floor_percentile;
     pre_floor_word[FloorMaxLsb+:SadW] = cfg.floor_max;
 
+    pre_hist_word = '0;
+    pre_hist_word[LevelGainLsb+:8] = cfg.level_gain;
+    pre_hist_word[LevelStepLsb+:4] = cfg.level_step;
+    pre_hist_word[ExplainLsb+:4] = cfg.explain;
+    pre_hist_word[LevelOffsetLsb+:SadW] = cfg.level_offset;
+
+    pre_cold_word = '0;
+    pre_cold_word[ColdGainLsb+:8] = cfg.cold_gain;
+    pre_cold_word[ColdOffsetLsb+:SadW] = cfg.cold_offset;
+
     state_word = '0;
     state_word[StateRefValidBit] = state.ref_valid;
     state_word[StateRefBufBit] = state.ref_buf;
     state_word[StateRefDamagedBit] = state.ref_damaged;
     state_word[StateSkipNextBit] = state.skip_next;
+    state_word[StateMmapHistBit] = state.mmap_hist_valid;
+    state_word[StatePrevStillBit] = state.prev_still;
     state_word[StatePrevQpLsb+:QpW] = state.prev_qp;
     state_word[StateFrameNumLsb+:FrameNumW] = state.frame_num;
   end
@@ -94,12 +108,15 @@ module gv_regs_ctx
       CtxPreMotionOffset: rdata = 32'(cfg.motion_offset);
       CtxPreFloor:        rdata = pre_floor_word;
       CtxWakeThreshold:   rdata = 32'(cfg.wake_threshold);
+      CtxPreHist:         rdata = pre_hist_word;
+      CtxPreCold:         rdata = pre_cold_word;
       CtxRingRdPtr:       rdata = rd_ptr;
       CtxRingWrPtr:       rdata = wr_ptr;
       CtxState:           rdata = state_word;
       CtxNoiseFloor:      rdata = 32'(state.noise_floor);
       CtxBucketLevel:     rdata = state.bucket_level;
       CtxStreamCmd:       rdata = '0;
+      CtxMmapPrev:        rdata = state.mmap_prev_base;
       default:            mapped = 1'b0;
     endcase
   end
@@ -117,6 +134,12 @@ module gv_regs_ctx
       cfg.motion_offset    <= MotionOffsetReset;
       cfg.floor_percentile <= FloorPercentileReset;
       cfg.floor_max        <= FloorMaxReset;
+      cfg.level_gain       <= LevelGainReset;
+      cfg.level_step       <= LevelStepReset;
+      cfg.explain          <= ExplainReset;
+      cfg.level_offset     <= LevelOffsetReset;
+      cfg.cold_gain        <= ColdGainReset;
+      cfg.cold_offset      <= ColdOffsetReset;
     end else if (write) begin
       case (offset)
         CtxSize: begin
@@ -160,6 +183,16 @@ module gv_regs_ctx
           cfg.floor_max        <= new_word[FloorMaxLsb+:SadW];
         end
         CtxWakeThreshold:   cfg.wake_threshold <= new_word[MbAddrW-1:0];
+        CtxPreHist: begin
+          cfg.level_gain   <= new_word[LevelGainLsb+:8];
+          cfg.level_step   <= new_word[LevelStepLsb+:4];
+          cfg.explain      <= new_word[ExplainLsb+:4];
+          cfg.level_offset <= new_word[LevelOffsetLsb+:SadW];
+        end
+        CtxPreCold: begin
+          cfg.cold_gain   <= new_word[ColdGainLsb+:8];
+          cfg.cold_offset <= new_word[ColdOffsetLsb+:SadW];
+        end
         default:            ;
       endcase
     end

@@ -35,12 +35,15 @@ package gv_regs_pkg;
   localparam logic [7:0] CtxPreMotionOffset = 8'h48;
   localparam logic [7:0] CtxPreFloor = 8'h4C;
   localparam logic [7:0] CtxWakeThreshold = 8'h50;
+  localparam logic [7:0] CtxPreHist = 8'h54;
+  localparam logic [7:0] CtxPreCold = 8'h58;
   localparam logic [7:0] CtxRingRdPtr = 8'h60;
   localparam logic [7:0] CtxRingWrPtr = 8'h64;
   localparam logic [7:0] CtxState = 8'h68;
   localparam logic [7:0] CtxNoiseFloor = 8'h6C;
   localparam logic [7:0] CtxBucketLevel = 8'h70;
   localparam logic [7:0] CtxStreamCmd = 8'h74;
+  localparam logic [7:0] CtxMmapPrev = 8'h78;
 
   // job submission window
   localparam logic [11:0] RegJobSrcLuma = 12'h300;
@@ -96,6 +99,12 @@ package gv_regs_pkg;
   localparam int unsigned MotionGainLsb = 8;
   localparam int unsigned FloorPercentileLsb = 0;
   localparam int unsigned FloorMaxLsb = 16;
+  localparam int unsigned LevelGainLsb = 0;
+  localparam int unsigned LevelStepLsb = 8;
+  localparam int unsigned ExplainLsb = 12;
+  localparam int unsigned LevelOffsetLsb = 16;
+  localparam int unsigned ColdGainLsb = 0;
+  localparam int unsigned ColdOffsetLsb = 16;
 
   // pre-analysis settings after reset, with which the porch targets are met
   localparam logic [7:0] StillGainReset = 8'h20;
@@ -104,11 +113,19 @@ package gv_regs_pkg;
   localparam logic [15:0] MotionOffsetReset = 16'd1024;
   localparam logic [5:0] FloorPercentileReset = 6'd32;
   localparam logic [15:0] FloorMaxReset = 16'd2048;
+  localparam logic [7:0] LevelGainReset = 8'h18;
+  localparam logic [3:0] LevelStepReset = 4'd2;
+  localparam logic [3:0] ExplainReset = 4'd12;
+  localparam logic [15:0] LevelOffsetReset = 16'd512;
+  localparam logic [7:0] ColdGainReset = 8'h30;
+  localparam logic [15:0] ColdOffsetReset = 16'd2048;
 
   localparam int unsigned StateRefValidBit = 0;
   localparam int unsigned StateRefBufBit = 1;
   localparam int unsigned StateRefDamagedBit = 2;
   localparam int unsigned StateSkipNextBit = 3;
+  localparam int unsigned StateMmapHistBit = 4;
+  localparam int unsigned StatePrevStillBit = 5;
   localparam int unsigned StatePrevQpLsb = 8;
   localparam int unsigned StateFrameNumLsb = 16;
   localparam int unsigned StreamCmdResetStateBit = 0;

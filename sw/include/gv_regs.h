@@ -41,6 +41,7 @@
 #define GV_RD_CLIENT_SRC   0u
 #define GV_RD_CLIENT_REF   1u
 #define GV_RD_CLIENT_ROI   2u
+#define GV_RD_CLIENT_MMAP  3u
 #define GV_WR_CLIENT_RECON 0u
 #define GV_WR_CLIENT_RING  1u
 #define GV_WR_CLIENT_MMAP  2u
@@ -71,12 +72,15 @@
 #define GV_CTX_PRE_MOTION_OFFSET 0x48u
 #define GV_CTX_PRE_FLOOR         0x4Cu
 #define GV_CTX_WAKE_THRESHOLD    0x50u
+#define GV_CTX_PRE_HIST          0x54u
+#define GV_CTX_PRE_COLD          0x58u
 #define GV_CTX_RING_RDPTR        0x60u
 #define GV_CTX_RING_WRPTR        0x64u
 #define GV_CTX_STATE             0x68u
 #define GV_CTX_NOISE_FLOOR       0x6Cu
 #define GV_CTX_BUCKET_LEVEL      0x70u
 #define GV_CTX_STREAM_CMD        0x74u
+#define GV_CTX_MMAP_PREV         0x78u
 
 #define GV_SIZE_WIDTH_SHIFT  0
 #define GV_SIZE_WIDTH_MASK   (0xFFFu << GV_SIZE_WIDTH_SHIFT)
@@ -117,11 +121,29 @@
 #define GV_PRE_FLOOR_MAX_SHIFT  16
 #define GV_PRE_FLOOR_MAX_MASK   (0xFFFFu << GV_PRE_FLOOR_MAX_SHIFT)
 
+#define GV_PRE_LEVEL_GAIN_SHIFT   0
+#define GV_PRE_LEVEL_GAIN_MASK    (0xFFu << GV_PRE_LEVEL_GAIN_SHIFT)
+#define GV_PRE_LEVEL_STEP_SHIFT   8
+#define GV_PRE_LEVEL_STEP_MASK    (0xFu << GV_PRE_LEVEL_STEP_SHIFT)
+#define GV_PRE_EXPLAIN_SHIFT      12
+#define GV_PRE_EXPLAIN_MASK       (0xFu << GV_PRE_EXPLAIN_SHIFT)
+#define GV_PRE_LEVEL_OFFSET_SHIFT 16
+#define GV_PRE_LEVEL_OFFSET_MASK  (0xFFFFu << GV_PRE_LEVEL_OFFSET_SHIFT)
+
+#define GV_PRE_COLD_GAIN_SHIFT   0
+#define GV_PRE_COLD_GAIN_MASK    (0xFFu << GV_PRE_COLD_GAIN_SHIFT)
+#define GV_PRE_COLD_OFFSET_SHIFT 16
+#define GV_PRE_COLD_OFFSET_MASK  (0xFFFFu << GV_PRE_COLD_OFFSET_SHIFT)
+
 /* reset values of the pre-analysis settings */
 #define GV_PRE_GAIN_RESET          0x00003020u
 #define GV_PRE_STILL_OFFSET_RESET  256u
 #define GV_PRE_MOTION_OFFSET_RESET 1024u
 #define GV_PRE_FLOOR_RESET         ((2048u << GV_PRE_FLOOR_MAX_SHIFT) | 32u)
+#define GV_PRE_HIST_RESET                                                    \
+  ((512u << GV_PRE_LEVEL_OFFSET_SHIFT) | (12u << GV_PRE_EXPLAIN_SHIFT) |     \
+   (2u << GV_PRE_LEVEL_STEP_SHIFT) | (0x18u << GV_PRE_LEVEL_GAIN_SHIFT))
+#define GV_PRE_COLD_RESET ((2048u << GV_PRE_COLD_OFFSET_SHIFT) | (0x30u << GV_PRE_COLD_GAIN_SHIFT))
 
 #define GV_WAKE_THRESHOLD_MASK 0x7FFFu
 
@@ -132,6 +154,8 @@
 #define GV_STATE_REF_BUF        (1u << 1)
 #define GV_STATE_REF_DAMAGED    (1u << 2)
 #define GV_STATE_SKIP_NEXT      (1u << 3)
+#define GV_STATE_MMAP_HIST      (1u << 4)
+#define GV_STATE_PREV_STILL     (1u << 5)
 #define GV_STATE_PREV_QP_SHIFT  8
 #define GV_STATE_PREV_QP_MASK   (0x3Fu << GV_STATE_PREV_QP_SHIFT)
 #define GV_STATE_FRAME_NUM_SHIFT 16

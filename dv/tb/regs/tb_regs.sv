@@ -34,12 +34,15 @@ module tb_regs;
   localparam logic [11:0] PRE_MOTION_OFFSET = 12'h48;
   localparam logic [11:0] PRE_FLOOR = 12'h4C;
   localparam logic [11:0] WAKE_THRESHOLD = 12'h50;
+  localparam logic [11:0] PRE_HIST = 12'h54;
+  localparam logic [11:0] PRE_COLD = 12'h58;
   localparam logic [11:0] RING_RDPTR = 12'h60;
   localparam logic [11:0] RING_WRPTR = 12'h64;
   localparam logic [11:0] STATE = 12'h68;
   localparam logic [11:0] NOISE_FLOOR = 12'h6C;
   localparam logic [11:0] BUCKET_LEVEL = 12'h70;
   localparam logic [11:0] STREAM_CMD = 12'h74;
+  localparam logic [11:0] MMAP_PREV = 12'h78;
   localparam logic [11:0] JOB_SRC_LUMA = 12'h300;
   localparam logic [11:0] JOB_SRC_CHROMA = 12'h304;
   localparam logic [11:0] JOB_CTRL = 12'h308;
@@ -134,6 +137,8 @@ module tb_regs;
       PRE_GAIN, PRE_STILL_OFFSET, PRE_MOTION_OFFSET: return 32'h0000_FFFF;
       PRE_FLOOR: return 32'hFFFF_003F;
       WAKE_THRESHOLD: return 32'h0000_7FFF;
+      PRE_HIST: return 32'hFFFF_FFFF;
+      PRE_COLD: return 32'hFFFF_00FF;
       RING_RDPTR: return 32'hFFFF_FFFF;
       default: return 32'h0;
     endcase
@@ -150,7 +155,7 @@ module tb_regs;
   endfunction
 
   function automatic bit ctx_mapped(input logic [11:0] offset);
-    return (offset <= 12'h50) || (offset >= 12'h60 && offset <= 12'h74);
+    return (offset <= 12'h58) || (offset >= 12'h60 && offset <= 12'h78);
   endfunction
 
   function automatic bit is_mapped(input logic [11:0] addr);
@@ -216,6 +221,8 @@ module tb_regs;
       ctx_word[s][PRE_STILL_OFFSET] = 32'd256;
       ctx_word[s][PRE_MOTION_OFFSET] = 32'd1024;
       ctx_word[s][PRE_FLOOR] = (32'd2048 << 16) | 32'd32;
+      ctx_word[s][PRE_HIST] = (32'd512 << 16) | (32'd12 << 12) | (32'd2 << 8) | 32'h18;
+      ctx_word[s][PRE_COLD] = (32'd2048 << 16) | 32'h30;
     end
     foreach (glob_word[a]) glob_word[a] = '0;
     glob_word[CTRL] = '0;
@@ -257,6 +264,12 @@ module tb_regs;
     cfg.floor_percentile = ctx_word[s][PRE_FLOOR][5:0];
     cfg.floor_max = ctx_word[s][PRE_FLOOR][31:16];
     cfg.wake_threshold = ctx_word[s][WAKE_THRESHOLD][14:0];
+    cfg.level_gain = ctx_word[s][PRE_HIST][7:0];
+    cfg.level_step = ctx_word[s][PRE_HIST][11:8];
+    cfg.explain = ctx_word[s][PRE_HIST][15:12];
+    cfg.level_offset = ctx_word[s][PRE_HIST][31:16];
+    cfg.cold_gain = ctx_word[s][PRE_COLD][7:0];
+    cfg.cold_offset = ctx_word[s][PRE_COLD][31:16];
     return cfg;
   endfunction
 
@@ -1195,32 +1208,40 @@ module tb_regs;
     // a job of the main stream sits in the queue
     write_cfg_valid(0, 64, 32);
     submit(0, ok);
-    value = random_state();
-    state_if.wr_valid <= 1'b1;
-    state_if.wr_stream <= STREAM_MAIN;
-    state_if.wr_state <= value;
-    ring_if.publish <= 1'b1;
-    ring_if.publish_stream <= STREAM_MAIN;
-    ring_if.publish_ptr <= 32'h8000_0120;
-    @(posedge clk);
-    state_if.wr_valid <= 1'b0;
-    ring_if.publish   <= 1'b0;
-    wr(CTX_BASE[0] + RING_RDPTR, 32'h8000_0040);
-    if (ring_if.rd_ptr[0] !== 32'h8000_0040) fail("ring rd_ptr port");
-    if (ring_if.wr_ptr[0] !== 32'h8000_0120) fail("ring wr_ptr port");
-    rd_check(CTX_BASE[0] + RING_WRPTR, 32'h8000_0120, "published pointer");
-    rd_check(CTX_BASE[0] + STATE, {
-             value.frame_num,
-             2'b0,
-             value.prev_qp,
-             4'b0,
-             value.skip_next,
-             value.ref_damaged,
-             value.ref_buf,
-             value.ref_valid
-             }, "state");
-    rd_check(CTX_BASE[0] + NOISE_FLOOR, 32'(value.noise_floor), "noise floor");
-    rd_check(CTX_BASE[0] + BUCKET_LEVEL, value.bucket_level, "bucket level");
+    // two states whose history bits differ, so that each bit is seen set and clear
+    for (int round = 0; round < 2; round++) begin
+      value = random_state();
+      value.mmap_hist_valid = (round == 0);
+      value.prev_still = (round != 0);
+      state_if.wr_valid <= 1'b1;
+      state_if.wr_stream <= STREAM_MAIN;
+      state_if.wr_state <= value;
+      ring_if.publish <= 1'b1;
+      ring_if.publish_stream <= STREAM_MAIN;
+      ring_if.publish_ptr <= 32'h8000_0120;
+      @(posedge clk);
+      state_if.wr_valid <= 1'b0;
+      ring_if.publish   <= 1'b0;
+      wr(CTX_BASE[0] + RING_RDPTR, 32'h8000_0040);
+      if (ring_if.rd_ptr[0] !== 32'h8000_0040) fail("ring rd_ptr port");
+      if (ring_if.wr_ptr[0] !== 32'h8000_0120) fail("ring wr_ptr port");
+      rd_check(CTX_BASE[0] + RING_WRPTR, 32'h8000_0120, "published pointer");
+      rd_check(CTX_BASE[0] + STATE, {
+               value.frame_num,
+               2'b0,
+               value.prev_qp,
+               2'b0,
+               value.prev_still,
+               value.mmap_hist_valid,
+               value.skip_next,
+               value.ref_damaged,
+               value.ref_buf,
+               value.ref_valid
+               }, "state");
+      rd_check(CTX_BASE[0] + NOISE_FLOOR, 32'(value.noise_floor), "noise floor");
+      rd_check(CTX_BASE[0] + BUCKET_LEVEL, value.bucket_level, "bucket level");
+      rd_check(CTX_BASE[0] + MMAP_PREV, value.mmap_prev_base, "previous map base");
+    end
 
     bfm.write(CTX_BASE[0] + STREAM_CMD, 32'h1, 4'hF, err);
     if (!err) fail("RESET_STATE accepted with a queued job");
@@ -1250,6 +1271,7 @@ module tb_regs;
     rd_check(CTX_BASE[0] + RING_WRPTR, 0, "write pointer cleared");
     rd_check(CTX_BASE[0] + RING_RDPTR, 0, "read pointer cleared");
     rd_check(CTX_BASE[0] + BUCKET_LEVEL, 0, "bucket cleared");
+    rd_check(CTX_BASE[0] + MMAP_PREV, 0, "previous map base cleared");
   endtask
 
   // mixed traffic with every outcome checked at retirement
