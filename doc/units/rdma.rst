@@ -1,10 +1,11 @@
 Read DMA
 ========
 
-The read DMA (``gv_rdma``) carries every AXI read of the encoder. Three
+The read DMA (``gv_rdma``) carries every AXI read of the encoder. Four
 clients hand it two-dimensional requests: the source fetch reads source
 pixels, the reference window fill reads the reference picture, and
-pre-analysis reads the region-of-interest mask. Each client has a two-entry
+pre-analysis reads the region-of-interest mask and the previous motion map.
+Each client has a two-entry
 request queue and a splitter that cuts the request into row bursts of at most
 four beats that never cross a 4 KB boundary. A round-robin arbiter issues one
 burst per cycle onto the AXI read address channel. Every read uses ARID 0, so
@@ -41,6 +42,9 @@ Ports
    * - ``roi_rd``
      - ``gv_rd_if.dma``
      - client 2, ROI mask
+   * - ``hist_rd``
+     - ``gv_rd_if.dma``
+     - client 3, motion map history
    * - ``axi``
      - ``gv_axi_rd_if.mgr``
      - AXI4 read channels (AR, R)
@@ -89,7 +93,7 @@ Data returns on ``data_valid``, ``data``, ``data_tag`` and ``data_bad``. The
 beats of one request come in address order, row by row, and the requests of
 one client complete in the order in which they were accepted. ``data_last``
 marks the last beat of a request. The data, tag, last and bad signals are
-shared by the three clients, and only ``data_valid`` is per client. A beat
+shared by the four clients, and only ``data_valid`` is per client. A beat
 reaches the client one cycle after its R handshake.
 
 ``req_ready`` is low while ``rst_n`` is low and in the first cycle after reset,
@@ -110,9 +114,11 @@ burst address is formed.
 
 The arbiter grants one burst per cycle among the clients that have a burst
 ready, starting with the client after the one granted last (source, reference,
-ROI, then source again). The turn passes after every burst, so the bursts of
-different clients interleave on the bus, and a client with a burst ready waits
-for at most two bursts of the other clients. A client that is flushing takes
+ROI, motion map, then source again). The turn passes after every burst, so the
+bursts of different clients interleave on the bus, and a client with a burst
+ready waits for at most three bursts of the other clients. Reset makes the
+motion map client the last one granted, so the source client is served
+first. A client that is flushing takes
 no grant.
 
 A granted burst enters a two-entry address queue, which drives the AR channel
@@ -200,14 +206,15 @@ Storage
 
 All state is in flip-flops. The tag queue holds 16 entries of 45 bits
 (client, tag, beat count, last-of-request flag and burst address), the
-request queues hold 2 entries of 69 bits per client, and the address queue
+request queues hold 2 entries of 69 bits for each of the four clients, and the address queue
 holds 2 entries of 34 bits. The data register is 128 bits wide.
 
 Synthesis
 ---------
 
 The figures below are for the slow corner of the ASAP7 library (RVT cells) at
-a clock period of 1,667 ps, with 500 ps input and output delays on every port.
+a clock period of 1,667 ps, with 500 ps input and output delays on every port,
+from ``make synth SYNTH_TOP=gv_rdma`` with the four clients.
 The slack is taken from ideal clocks and fan-out wire loads, before any buffer
 is inserted.
 
@@ -218,13 +225,13 @@ is inserted.
    * - Measure
      - Result
    * - cells
-     - 6,906
+     - 8,165
    * - registers
-     - 1,741
+     - 2,001
    * - area
-     - 971 um\ :sup:`2`
+     - 1,158 um\ :sup:`2`
    * - worst setup slack
-     - +32 ps
+     - +85 ps
 
 The arbiter forms its grants one-hot, so a flush input passes only a few
 gates before the splitters, and each splitter field chooses between two
@@ -282,7 +289,7 @@ the tag queue.
    * - ``data_last_exact``, ``data_tag_echo``
      - ``data_last`` exactly on the last beat of a request, tag echoed
    * - ``fair_grant``
-     - a waiting client is passed over by at most two grants
+     - a waiting client is passed over by at most three grants
    * - ``flush_held``, ``flush_no_issue``
      - flush held until ``flush_done``, no grant to a flushing client
    * - ``flush_done_clean``
@@ -300,7 +307,7 @@ the tag queue.
 Testbench
 ~~~~~~~~~
 
-``tb_rdma`` drives the three clients with random requests and reads through
+``tb_rdma`` drives the four clients with random requests and reads through
 the behavioral AXI memory (``gv_axi_mem``), which holds random data. The
 expected beats of a request are computed by the testbench when the request is
 accepted, from the request fields and the memory contents, with its own burst
@@ -316,14 +323,18 @@ shares nothing with the design. The run goes through these steps:
    4 KB boundary are included.
 #. The throughput measurement at a fixed latency of 150 cycles.
 #. Error injection: persistent and one-time SLVERR and DECERR ranges that
-   start inside a burst. Every beat must arrive with the right bad flag and
-   the number of error reports must equal the number of failing bursts.
+   start inside a burst. Every beat must arrive with the right bad flag, the
+   number of error reports must equal the number of failing bursts, and each
+   report must name a client that read a failing burst at the reported
+   address.
 #. Two flushes of each client in mid-traffic at a latency of 40 to 150 cycles.
 #. Three resets in mid-traffic, each followed by traffic. Then one reset in
    mid-traffic for each client, with a request of that client presented
    during the reset and checked as in the first step.
 
-In every cycle with ``rst_n`` low, the first one included, the testbench
+Every client must carry traffic and receive at least one error report in
+each seed. In every cycle with ``rst_n`` low, the first one included, the
+testbench
 checks that ``req_ready``, ``data_valid`` and ``flush_done`` of every client,
 ``err.valid``, ARVALID and RREADY are low. After every step the testbench
 waits until the DMA is idle, every expected beat has arrived and the memory has
@@ -343,7 +354,7 @@ initial state uses the same testbench.
    * - outstanding bursts, mean over 3,000 cycles
      - 15.8
    * - R beats per cycle
-     - 0.37 to 0.40
+     - 0.37 to 0.39
 
 Proof
 ~~~~~
@@ -399,17 +410,19 @@ proof size and so have no counterpart in simulation:
 All properties and helpers are proved together as one assertion by
 k-induction with a depth of 6 cycles (the task ``prove``), so the proof is
 unbounded. Because no request arrives after ``calm``, the work left in the
-DMA is finite (at most 16 beats at the proof size), and ``progress`` bounds
-the time to drain it. Every outstanding burst is therefore retired, with its
-beats delivered or discarded by a flush, within 85 cycles after the
+DMA is finite (at most 20 beats at the proof size, four for each client and
+four in the tag queue), and ``progress`` bounds the time to drain it. Every
+outstanding burst of every client is therefore retired, with its beats
+delivered or discarded by a flush, within 105 cycles after the
 subordinate stops stalling, whatever responses it returned. The task
-``cover`` shows in at most 7 cycles that an error report, a full tag queue, a
-discarded beat, a finished flush on every client and a calm stall of 3 cycles
-are reachable, so the assumptions leave these cases open.
+``cover`` shows in at most 7 cycles that an error report of each of the four
+clients, a full tag queue, a discarded beat, a finished flush on every client
+and a calm stall of 3 cycles are reachable, so the assumptions leave these
+cases open.
 
 The proof runs from the repository root with
 ``sby --prefix build/rdma/formal -f dv/formal/rdma/rdma.sby`` and takes about
-10 seconds. Every property except the helpers is also a
+30 seconds. Every property except the helpers is also a
 concurrent assertion in ``gv_rdma_chk`` and runs in every simulation, where
 ``drain_bounded`` and ``drain_delivered`` add the end-to-end drain rule at the
 full size.

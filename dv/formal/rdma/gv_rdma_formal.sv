@@ -304,4 +304,13 @@ module gv_rdma_formal
     end
   end
 
+  // an error burst of every client, each retired like any other burst
+  for (genvar c = 0; c < NumRdClients; c++) begin : g_client_error
+    always_comb begin
+      if (started && rst_n) begin
+        client_error_reported : cover (err.valid && err.err.client == 2'(c));
+      end
+    end
+  end
+
 endmodule

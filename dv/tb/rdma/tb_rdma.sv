@@ -80,6 +80,8 @@ module tb_rdma;
   int unsigned beats_seen[NumRdClients];
   int unsigned bad_beats = 0;
   int unsigned err_reports = 0;
+  int unsigned client_err_reports[NumRdClients];
+  bit bad_start[NumRdClients][logic [AddrW-1:0]];
   error_range_t ranges[$];
   error_range_t all_ranges[$];
   longint unsigned last_progress = 0;
@@ -211,6 +213,7 @@ module tb_rdma;
         if (count > MaxReadBurstBeats) count = MaxReadBurstBeats;
         if (count > to_page) count = to_page;
         kind = classify(addr, count);
+        if (kind != BEAT_GOOD) bad_start[c][addr] = 1'b1;
         burst_seq[c]++;
         for (int k = 0; k < count; k++) begin
           beat_t entry;
@@ -341,6 +344,16 @@ module tb_rdma;
       err_reports++;
       if (err.err.is_write) fail("read error reported as a write");
       if (err.err.client >= NumRdClients) fail("error report names no client");
+      else begin
+        client_err_reports[err.err.client]++;
+        if (!bad_start[err.err.client].exists(err.err.addr)) begin
+          fail($sformatf(
+               "error report at %08h names client %0d, which read no failing burst there",
+               err.err.addr,
+               err.err.client
+               ));
+        end
+      end
       foreach (all_ranges[i]) begin
         if (err.err.addr <= all_ranges[i].hi && err.err.addr + 63 >= all_ranges[i].lo &&
             err.err.resp == all_ranges[i].resp) begin
@@ -381,6 +394,19 @@ module tb_rdma;
     end
   end
 
+  function automatic bit requests_waiting();
+    foreach (req_valid_s[c]) begin
+      if (req_valid_s[c]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int unsigned total_beats();
+    int unsigned total = 0;
+    foreach (beats_seen[c]) total += beats_seen[c];
+    return total;
+  endfunction
+
   function automatic int unsigned pending_beats();
     int unsigned total = 0;
     foreach (expected[c]) total += expected[c].size();
@@ -401,8 +427,7 @@ module tb_rdma;
     set_traffic(1'b0);
     run_cycles(2);
     while (waited < DrainLimit &&
-           (pending_beats() != 0 || !idle || u_mem.rd_outstanding != 0 ||
-            req_valid_s[0] || req_valid_s[1] || req_valid_s[2])) begin
+           (pending_beats() != 0 || !idle || u_mem.rd_outstanding != 0 || requests_waiting())) begin
       @(posedge clk);
       waited++;
     end
@@ -499,13 +524,13 @@ module tb_rdma;
     u_mem.max_rd_outstanding = 0;
     set_traffic(1'b1);
     run_cycles(400);
-    beats_before = beats_seen[0] + beats_seen[1] + beats_seen[2];
+    beats_before = total_beats();
     repeat (measured) begin
       @(negedge clk);
       sum += u_mem.rd_outstanding;
       if (u_mem.rd_outstanding < low) low = u_mem.rd_outstanding;
     end
-    beats_after = beats_seen[0] + beats_seen[1] + beats_seen[2];
+    beats_after = total_beats();
     $display(
         "throughput: read latency %0d, outstanding reads mean %0.2f min %0d max %0d, %0.3f beats per cycle",
         ThroughputLatency, real'(sum) / measured, low, u_mem.max_rd_outstanding,
@@ -594,6 +619,7 @@ module tb_rdma;
     set_traffic(1'b0);
     foreach (flush_cmd[c]) flush_cmd[c] = 1'b0;
     foreach (directed_pending[c]) directed_pending[c] = 1'b0;
+    foreach (client_err_reports[c]) client_err_reports[c] = 0;
     fill_memory();
 
     first_access(RD_CLIENT_SRC, 4);
@@ -619,9 +645,13 @@ module tb_rdma;
     flushes();
     resets();
 
-    $display("requests %0d %0d %0d, beats %0d %0d %0d, error reports %0d, cycles %0d", requests[0],
-             requests[1], requests[2], beats_seen[0], beats_seen[1], beats_seen[2], err_reports,
-             cycle);
+    for (int c = 0; c < NumRdClients; c++) begin
+      $display("client %0d: %0d requests, %0d beats, %0d error reports", c, requests[c],
+               beats_seen[c], client_err_reports[c]);
+      if (requests[c] == 0 || beats_seen[c] == 0) fail($sformatf("client %0d: no traffic", c));
+      if (client_err_reports[c] == 0) fail($sformatf("client %0d: no error report", c));
+    end
+    $display("error reports %0d, cycles %0d", err_reports, cycle);
     if (failures == 0) begin
       $display("TB_RESULT: PASS");
       $finish;
