@@ -152,8 +152,8 @@ file. A testbench that writes a file fails when it is given no folder.
      - about 2,900 MBs a seed of noise, gradients, flat pictures and shifted
        copies at the range limits and past the picture corners, the iteration
        bound, ties, flushes and resets in mid-search, against the C model of
-       the search, window read by window read, with the zero vector SAD and
-       its largest quadrant SAD
+       the search, window read by window read, with the zero vector SAD, its
+       largest quadrant SAD and the best SAD carried in the record
    * - ``seq``
      - jobs of both streams through stub units, queued and running aborts,
        cap and I_PCM replays, ring-full closes, write errors, reference read

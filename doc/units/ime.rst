@@ -43,8 +43,8 @@ Ports
      - search mode and above neighbours, valid with ``mb_in.valid``
    * - ``mb_out``
      - ``gv_mb_if.src``
-     - MB record to S2, with ``zero_sad``, ``still``, ``moving`` and ``roi``
-       filled in
+     - MB record to S2, with ``zero_sad``, ``best_sad``, ``still``,
+       ``moving`` and ``roi`` filled in
    * - ``res_out``
      - output ``gv_ime_res_t``
      - search result, valid with ``mb_out.valid``
@@ -152,8 +152,8 @@ pre-analysis still sees every MB. It
 evaluates the zero vector, sends its SAD, takes the answer and ends with the
 zero vector. ``IME_BYPASS`` is used for filler MBs and for pictures without a
 reference. It reads nothing, sends no SAD, waits for no answer and passes the
-record through unchanged. An unused mode value (3) behaves as
-``IME_BYPASS``.
+record through with only ``best_sad`` replaced by the record's ``zero_sad``.
+An unused mode value (3) behaves as ``IME_BYPASS``.
 
 Search
 ------
@@ -296,6 +296,10 @@ the input record with these changes:
    * - ``rec.zero_sad``
      - sad(0, 0)
      - unchanged
+   * - ``rec.best_sad``
+     - SAD of the best vector, which is sad(0, 0) in ``IME_ZERO_ONLY``, for
+       a still MB and whenever the search ends at the zero vector
+     - ``rec.zero_sad``
    * - ``rec.still``, ``moving``, ``roi``
      - from ``pa_ans``
      - unchanged

@@ -92,6 +92,9 @@ to ``mb_cols * mb_rows - 1``. Each record (``gv_mb_rec_t``) holds:
      - set by the issue unit after a failed read (section Filler MBs)
    * - ``still``, ``moving``, ``roi``, ``zero_sad``
      - set in S1 from pre-analysis
+   * - ``best_sad``
+     - set in S1: the SAD of the integer search's final vector, or
+       ``zero_sad`` when the search ends at the zero vector or does not run
    * - ``mv_x``, ``mv_y``
      - set in S3: the final vector, the P_Skip vector for a P_Skip MB, and 0
        for an intra MB

@@ -468,9 +468,11 @@ module gv_ime
 
   always_comb begin
     done_rec = rec_q;
+    done_rec.best_sad = rec_q.zero_sad;
     done_res = '0;
     if (mode_q != IME_BYPASS) begin
       done_rec.zero_sad = zero_sad_q;
+      done_rec.best_sad = result_zero ? zero_sad_q : best_sad_q;
       done_rec.still    = ans_q.still;
       done_rec.moving   = ans_q.moving;
       done_rec.roi      = ans_q.roi;

@@ -488,14 +488,16 @@ module tb_ime;
     mbs_checked++;
     if (rec != item.rec_exp) begin
       report($sformatf(
-             "MB %0d: record differs, zero_sad %0d still %0b moving %0b roi %0b addr %0d, expected zero_sad %0d still %0b moving %0b roi %0b addr %0d",
+             "MB %0d: record differs, zero_sad %0d best_sad %0d still %0b moving %0b roi %0b addr %0d, expected zero_sad %0d best_sad %0d still %0b moving %0b roi %0b addr %0d",
              item.rec_in.mb_addr,
              rec.zero_sad,
+             rec.best_sad,
              rec.still,
              rec.moving,
              rec.roi,
              rec.mb_addr,
              item.rec_exp.zero_sad,
+             item.rec_exp.best_sad,
              item.rec_exp.still,
              item.rec_exp.moving,
              item.rec_exp.roi,
@@ -858,6 +860,7 @@ module tb_ime;
     item.rec_in.moving = 1'(rand_range(0, 1));
     item.rec_in.roi = 1'(rand_range(0, 1));
     item.rec_in.zero_sad = SadW'(rand_range(0, 65535));
+    item.rec_in.best_sad = SadW'(rand_range(0, 65535));
     item.rec_in.epoch = epoch;
 
     item.mode = 0;
@@ -903,12 +906,14 @@ module tb_ime;
     args[ArgD+3] = int'(nbr_d.mv_y);
     gv_ime_model_mb(args, results, trace);
     item.results = results;
-    item.trace   = trace;
+    item.trace = trace;
 
     item.rec_exp = item.rec_in;
+    item.rec_exp.best_sad = item.rec_in.zero_sad;
     item.res_exp = '0;
     if (item.searched) begin
       item.rec_exp.zero_sad = SadW'(results[ResZeroSad]);
+      item.rec_exp.best_sad = SadW'(results[ResSad]);
       item.rec_exp.still = item.answer.still;
       item.rec_exp.moving = item.answer.moving;
       item.rec_exp.roi = item.answer.roi;
