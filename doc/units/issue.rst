@@ -226,7 +226,9 @@ at S2 when ``s2_bad`` is set in a run with a window while it is offered, or
 when it already arrives from S1 as a filler. Each stage keeps the position of
 the first such MB of a row, and every later MB of that row is a filler at that
 stage. ``filler`` is set on the record offered at S1 and passed on at S2,
-unless ``force_pcm`` is set. The bad inputs reach ``s1_mb.rec`` and
+unless ``force_pcm`` is set. Only the source and window reads mark fillers.
+A failed read of the ROI mask or of the motion map reaches pre-analysis
+alone and makes no filler. The bad inputs reach ``s1_mb.rec`` and
 ``s2_mb.rec`` without a register, and both are stable while the MB is offered.
 
 A stage keeps one position for each row parity. The interlock holds every MB

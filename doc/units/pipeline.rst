@@ -40,6 +40,11 @@ A job of stream ``s`` is set up from the job's parameters and the state of
        that is not ``ref_buf``
    * - ``ref_base``
      - ``recon_base0`` or ``recon_base1`` as named by ``ref_buf``
+   * - ``mmap_hist``
+     - set when the picture has motion-map history (interface document,
+       section Motion-map history)
+   * - ``mmap_prev_base``
+     - the state's ``mmap_prev_base``, where the history is read
 
 .. list-table:: IDR rules
    :header-rows: 1
@@ -61,7 +66,10 @@ picture, ``idr_pic_id`` plus 1 after an IDR picture, ``pics_since_idr`` 0
 after an IDR picture and plus 1 otherwise, ``prev_qp`` and ``prev_bytes`` of
 this picture, and ``ref_damaged`` set when the writer reported
 ``idr_next``, a write error hit the reconstruction or the motion map, or a
-read of the reference window failed in a picture other than IDR. A
+read of the reference window failed in a picture other than IDR.
+``mmap_hist_valid`` is set when the picture was analysed by pre-analysis with
+``mmap_enable`` set and no motion map write failed, and ``mmap_prev_base``
+takes the job's ``mmap_base``. A
 job that ends with ``STATUS_RING_NO_ROOM`` or ``STATUS_ABORTED_QUEUED`` leaves the state
 unchanged.
 

@@ -149,6 +149,21 @@ buffer chosen is kept for the write-back and the completion.
 the same geometry (width, height, ``recon_stride`` and both buffer addresses
 equal to those stored with the reference).
 
+``mmap_hist`` follows the four conditions of section Motion-map history of
+the interface document. The picture is analysed when it is ``PIC_P``, or
+``PIC_IDR`` with ``ref_valid`` set in the captured state, and ``cfg`` has
+``mmap_enable`` set. The state has ``mmap_hist_valid`` set. The width and
+height equal ``ref_width`` and ``ref_height``. ``cfg.mmap_base`` equals the
+state's ``mmap_prev_base``, or the two maps, each ``mb_rows`` rows of
+``mb_cols`` rounded up to 16 bytes, do not overlap when their ends are
+compared as 33-bit sums. The first setup cycle registers the map size, the
+product of ``mb_rows`` and the number of 16-byte units in a row, together
+with the base and size comparisons. The second cycle compares the ends and
+registers ``mmap_hist`` with the picture type, so the flag is valid with the
+first ``valid`` of the picture ports and held, like the rest of the record,
+until the next job's setup. ``mmap_prev_base`` is the state's
+``mmap_prev_base``.
+
 Running a picture
 -----------------
 
@@ -251,19 +266,29 @@ replaced.
    * - ``noise_floor``, ``prev_sad_sum``
      - From ``pre_state_out``
    * - ``prev_qp``, ``prev_bytes``, ``bucket_level``, ``scene_change``,
-       ``skip_next``
+       ``skip_next``, ``prev_still``
      - From ``rc_state_out``. When the report has ``rc_state_none`` set
        (the writer ended the picture without a ``pic_end`` event, after a
        ring error in mid-picture), ``prev_qp`` is the job's QP,
-       ``prev_bytes`` is ``done.bytes`` and the other three are unchanged
+       ``prev_bytes`` is ``done.bytes`` and the other four are unchanged
+   * - ``mmap_hist_valid``
+     - Set when the picture was analysed (as for ``mmap_hist``), ``cfg`` has
+       ``mmap_enable`` set and no write error of the motion map client
+       (``WR_CLIENT_MMAP``) was reported while the job was held
+   * - ``mmap_prev_base``
+     - ``cfg.mmap_base``
 
 A write error counts when ``wr_err_valid`` reports a client other than the
 ring, or ``dbf_pic_done`` comes with ``dbf_pic_err``, while the job is held.
 Ring write errors are handled by the writer. Every read error reported while
 the job is held counts for the status, and one of ``RD_CLIENT_REF`` also for
 ``ref_damaged``, because a P_Skip filler predicted from a failed window read
-differs from the decoder's picture. A failed source or ROI read loses no
-reference data. The fillers themselves are made by the issue unit.
+differs from the decoder's picture. A failed source, ROI or motion map read
+loses no reference data. A failed motion map read (``RD_CLIENT_MMAP``) reaches
+the status as ``STATUS_READ_ERROR`` behind the writer's own status, forces no
+IDR picture and leaves ``mmap_hist_valid`` as the picture sets it, because the
+map that the picture writes is complete. The fillers themselves are made by
+the issue unit, from the source and window reads alone.
 
 Completion
 ~~~~~~~~~~
@@ -309,8 +334,10 @@ Synthesis
 
 Synthesis of the unit alone for ASAP7 (RVT cells) at the slow corner and a
 1,667 ps clock, with 500 ps input and output delays on every port, gives
-7,372 cells, 1,343 of them registers, an area of 892 um\ :sup:`2` and a worst
-setup slack of 235 ps (``make synth SYNTH_TOP=gv_seq``). The picture record
+8,363 cells, 1,452 of them registers, an area of 1,004 um\ :sup:`2` and a worst
+setup slack of 109 ps (``make synth SYNTH_TOP=gv_seq``). The worst paths end
+at the motion map size, whose rounding adders feed the multiplier in the
+first setup cycle. The picture record
 and the state written back are not registered again. They are formed from
 the job, the captured state and the setup registers, which hold still for the
 whole job. The job registers load
@@ -362,6 +389,11 @@ The bound checker ``gv_seq_chk`` holds these properties.
        state is written only after it
    * - Setup
      - Pictures are offered only before the run and taken once per port
+   * - History
+     - A picture offered with ``mmap_hist`` set has ``mmap_enable``, a state
+       with ``mmap_hist_valid``, the reference's width and height, is not
+       ``PIC_P_SKIP``, and carries the state's ``mmap_prev_base``
+       (``a_pic_history``)
    * - Run start
      - The first ``run_start`` follows all three setup handshakes at MB 0
        with ``run_first_in_slice``, a later one follows a flush in the
@@ -392,7 +424,12 @@ completions come from a model of the picture setup rules and of this
 document, written into the testbench. Each seed runs 90 jobs of both streams,
 with geometry and buffer changes, forced and periodic IDR pictures, skip-only
 pictures and random stream histories (frame number and IDR id at their wrap,
-damaged references), and one picture of the largest size.
+damaged references, motion-map history flags and bases), and one picture of
+the largest size. Before most jobs the testbench sets the stream's previous
+map base to the job's own, to a base one map size away on either side, to one
+16 bytes closer (overlapping), or to a random one, with the reference
+geometry of the job. Each seed must see history taken at the same base and
+at a separate one, and history refused for overlapping maps.
 
 .. list-table::
    :header-rows: 1
@@ -416,12 +453,23 @@ damaged references), and one picture of the largest size.
    * - Ring error in mid-picture and at the end, no room at start
      - Fill, no rate state, state unchanged for no room
    * - Write errors on the reconstruction, the motion map and the ring, an
-       error from deblocking, a read error of the source or ROI client
-     - Status and ``ref_damaged`` as above, ring errors ignored
+       error from deblocking, a read error of the source, ROI or motion map
+       client
+     - Status and ``ref_damaged`` as above, ring errors ignored, and
+       ``mmap_hist_valid`` cleared by a motion map write error only
    * - A read error of the reference window client, in P and IDR pictures
        (the stream is given a reference of the job's geometry first)
      - ``STATUS_READ_ERROR``, ``ref_damaged`` only after a P picture, so
        the next picture of the stream is IDR
+   * - A read error of the motion map client
+     - ``STATUS_READ_ERROR``, no ``ref_damaged``, ``mmap_hist_valid`` as
+       without the error
+   * - Map bases equal, one map size apart, 16 bytes into each other and
+       random, with ``mmap_enable``, ``mmap_hist_valid`` and the geometry
+       varied
+     - ``mmap_hist`` and ``mmap_prev_base`` in every picture, and
+       ``mmap_hist_valid``, ``mmap_prev_base`` and ``prev_still`` in every
+       state written, equal to the model
    * - Commit reports with ``filler`` set, most in the read error pictures
        and a few in any picture, some of them replays
      - ``fillers`` counts the committed ones on top of the report's count

@@ -265,6 +265,15 @@ module gv_seq_chk
       (!pic_dbf_valid || !dbf_taken))
   else gv_chk_pkg::fail($sformatf("%m"));
 
+  // history only from a map of the same geometry that the stream marked usable
+  a_pic_history :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pic_pre_valid && pic_pre.mmap_hist |-> pic_pre.cfg.mmap_enable &&
+      pre_state_in.mmap_hist_valid && pic_pre.pic_type != PIC_P_SKIP &&
+      pic_pre.cfg.width == pre_state_in.ref_width && pic_pre.cfg.height == pre_state_in.ref_height &&
+      pic_pre.mmap_prev_base == pre_state_in.mmap_prev_base)
+  else gv_chk_pkg::fail($sformatf("%m"));
+
   // run starts: MB 0 after every port took the picture, then only after a flush
   a_first_run :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -82,6 +82,11 @@ module gv_seq
   } seq_state_e;
 
   localparam int unsigned CountW = 2 * MbXW;
+  // the motion map pitch is mb_cols rounded up to 16 bytes, so it counts
+  // 256-pixel groups of the width
+  localparam int unsigned MapGroupW = DimW - 8 + 1;
+  localparam int unsigned MapRowsW = DimW - 4 + 1;
+  localparam int unsigned MapUnitsW = MapGroupW + MapRowsW;
 
   seq_state_e                       state_q;
   logic                             held_q;
@@ -94,6 +99,16 @@ module gv_seq
   logic                             same_geometry_q;
   logic                             period_due_q;
   logic             [FrameNumW-1:0] next_frame_num_q;
+  logic                             hist_size_q;
+  logic                             map_same_base_q;
+  logic             [MapUnitsW-1:0] map_units_q;
+  logic             [      AddrW:0] map_bytes;
+  logic             [MapGroupW-1:0] map_groups;
+  logic             [ MapRowsW-1:0] map_rows;
+  logic                             analysed;
+  logic                             analysed_q;
+  logic                             map_apart;
+  logic                             mmap_hist_q;
   logic             [  MbAddrW-1:0] total_mbs_q;
   logic                             idr;
   logic                             idr_q;
@@ -153,6 +168,7 @@ module gv_seq
   logic             [         31:0] rc_bucket_q;
   logic                             rc_scene_q;
   logic                             rc_skip_q;
+  logic                             rc_still_q;
   logic                             drained;
   logic                             collect;
   logic                             rc_take;
@@ -409,6 +425,10 @@ module gv_seq
     end
   end
 
+  // motion map size in 16-byte units, registered before its ends are compared
+  assign map_groups = MapGroupW'(job_q.cfg.width[DimW-1:8]) + MapGroupW'(|job_q.cfg.width[7:0]);
+  assign map_rows   = MapRowsW'(job_q.cfg.height[DimW-1:4]) + MapRowsW'(|job_q.cfg.height[3:0]);
+
   // setup, first cycle
   always_ff @(posedge clk) begin
     if (state_q == SEQ_CHECK) begin
@@ -422,6 +442,10 @@ module gv_seq
       period_due_q <= (job_q.cfg.idr_period != '0) &&
           ({1'b0, stream_q.pics_since_idr} + 17'd1 >= {1'b0, job_q.cfg.idr_period});
       next_frame_num_q <= stream_q.frame_num + 1'b1;
+      hist_size_q <= (job_q.cfg.width == stream_q.ref_width) &&
+          (job_q.cfg.height == stream_q.ref_height);
+      map_same_base_q <= (job_q.cfg.mmap_base == stream_q.mmap_prev_base);
+      map_units_q <= MapUnitsW'(map_groups) * MapUnitsW'(map_rows);
     end
   end
 
@@ -430,6 +454,14 @@ module gv_seq
       !same_geometry_q;
   assign recon_buf = stream_q.ref_valid && !stream_q.ref_buf;
 
+  // pre-analysis runs on P pictures and on IDR pictures of a stream with a reference
+  assign analysed = idr ? stream_q.ref_valid : !stream_q.skip_next;
+
+  // both maps have the job's size, because history needs the reference's geometry
+  assign map_bytes = (AddrW + 1)'({map_units_q, 4'b0000});
+  assign map_apart = ({1'b0, job_q.cfg.mmap_base} + map_bytes <= {1'b0, stream_q.mmap_prev_base}) ||
+      ({1'b0, stream_q.mmap_prev_base} + map_bytes <= {1'b0, job_q.cfg.mmap_base});
+
   always_ff @(posedge clk) begin
     if (state_q == SEQ_BUILD) begin
       idr_q <= idr;
@@ -437,6 +469,9 @@ module gv_seq
       window_q <= !idr || (stream_q.ref_valid && same_geometry_q);
       total_mbs_q <= MbAddrW'(CountW'(mb_cols_q) * CountW'(mb_rows_q));
       frame_num_q <= idr ? '0 : next_frame_num_q;
+      analysed_q <= analysed;
+      mmap_hist_q <= analysed && job_q.cfg.mmap_enable && stream_q.mmap_hist_valid && hist_size_q &&
+          (map_same_base_q || map_apart);
       if (idr) begin
         pic_type_q <= PIC_IDR;
       end else if (stream_q.skip_next) begin
@@ -467,6 +502,8 @@ module gv_seq
     pic.ref_base = stream_q.ref_buf ? job_q.cfg.recon_base1 : job_q.cfg.recon_base0;
     pic.recon_base = recon_buf_q ? job_q.cfg.recon_base1 : job_q.cfg.recon_base0;
     pic.recon_stride = job_q.cfg.recon_stride;
+    pic.mmap_hist = mmap_hist_q;
+    pic.mmap_prev_base = stream_q.mmap_prev_base;
     pic.cfg = job_q.cfg;
   end
 
@@ -509,6 +546,7 @@ module gv_seq
 
   // window read errors, and fillers that commit
   logic               ref_err_q;
+  logic               mmap_err_q;
   logic [MbAddrW-1:0] err_fillers_q;
   logic [MbAddrW-1:0] fillers_q;
 
@@ -520,6 +558,7 @@ module gv_seq
       ref_err_q     <= 1'b0;
       err_fillers_q <= '0;
       wr_err_q      <= 1'b0;
+      mmap_err_q    <= 1'b0;
       rc_seen_q     <= 1'b0;
     end else begin
       if (dbf_pic_done && collect) begin
@@ -539,6 +578,9 @@ module gv_seq
       if (collect && ((wr_err_valid && wr_err.client != 2'(WR_CLIENT_RING)) ||
                      (dbf_pic_done && dbf_pic_err))) begin
         wr_err_q <= 1'b1;
+      end
+      if (collect && wr_err_valid && (wr_err.client == 2'(WR_CLIENT_MMAP))) begin
+        mmap_err_q <= 1'b1;
       end
       if (rc_take) begin
         rc_seen_q <= 1'b1;
@@ -565,6 +607,7 @@ module gv_seq
       rc_bucket_q <= rc_state_out.bucket_level;
       rc_scene_q <= rc_state_out.scene_change;
       rc_skip_q <= rc_state_out.skip_next;
+      rc_still_q <= rc_state_out.prev_still;
     end
   end
 
@@ -602,14 +645,17 @@ module gv_seq
     end else begin
       next_state.pics_since_idr = stream_q.pics_since_idr + 1'b1;
     end
-    next_state.noise_floor  = pre_floor_q;
+    next_state.noise_floor = pre_floor_q;
     next_state.prev_sad_sum = pre_sad_sum_q;
+    next_state.mmap_hist_valid = analysed_q && job_q.cfg.mmap_enable && !mmap_err_q;
+    next_state.mmap_prev_base = job_q.cfg.mmap_base;
     if (!rc_none_q) begin
       next_state.prev_qp = rc_prev_qp_q;
       next_state.prev_bytes = rc_prev_bytes_q;
       next_state.bucket_level = rc_bucket_q;
       next_state.scene_change = rc_scene_q;
       next_state.skip_next = rc_skip_q;
+      next_state.prev_still = rc_still_q;
     end else begin
       next_state.prev_qp = job_q.qp;
       next_state.prev_bytes = done_bytes_q;

@@ -29,6 +29,7 @@ module tb_seq;
     SC_RING_WRITE_ERROR,
     SC_READ_ERROR,
     SC_REF_ERROR,
+    SC_MAP_READ_ERROR,
     SC_STRAY_ABORT,
     SC_COUNT
   } scenario_e;
@@ -59,6 +60,7 @@ module tb_seq;
     scenario_e   scenario;
     int unsigned event_mb;
     logic        primed;
+    logic        map_tried;
   } tb_job_t;
 
   logic clk = 1'b0;
@@ -253,6 +255,8 @@ module tb_seq;
   logic                           h_pre_wake;
   logic                           h_rd_err;
   logic                           h_ref_err;
+  logic                           h_map_wr_err;
+  logic                           h_analysed;
   int unsigned                    h_err_fillers;
   logic                           h_wr_err;
   logic                           h_dbf_done;
@@ -349,6 +353,10 @@ module tb_seq;
   int unsigned                    skip_pictures = 0;
   int unsigned                    wakes = 0;
   int unsigned                    largest = 0;
+  int unsigned                    hist_same_base = 0;
+  int unsigned                    hist_apart = 0;
+  int unsigned                    hist_overlap = 0;
+  int unsigned                    map_read_errors = 0;
 
   function automatic int unsigned pick(input int unsigned low, input int unsigned high);
     return low + ($urandom % (high - low + 1));
@@ -411,13 +419,22 @@ module tb_seq;
   endfunction
 
   // picture setup from the job and the stream state
+  // mb_rows rows of mb_cols rounded up to 16 bytes
+  function automatic longint map_size(input gv_stream_cfg_t cfg);
+    int unsigned cols;
+    cols = (int'(cfg.width) + 15) / 16;
+    return longint'((int'(cfg.height) + 15) / 16) * longint'((cols + 15) / 16 * 16);
+  endfunction
+
   task automatic model_setup(input gv_job_t job, input gv_stream_state_t st, output gv_pic_t pic,
                              output logic idr, output logic window, output logic buffer,
-                             output int unsigned total);
+                             output int unsigned total, output logic analysed);
     int unsigned cols;
     int unsigned rows;
     logic same;
     logic period;
+    logic hist_base;
+    longint size;
     cols = (int'(job.cfg.width) + 15) / 16;
     rows = (int'(job.cfg.height) + 15) / 16;
     same = job.cfg.width == st.ref_width && job.cfg.height == st.ref_height &&
@@ -428,6 +445,11 @@ module tb_seq;
     buffer = st.ref_valid ? !st.ref_buf : 1'b0;
     window = !idr || (st.ref_valid && same);
     total = cols * rows;
+    analysed = idr ? st.ref_valid : !st.skip_next;
+    size = map_size(job.cfg);
+    hist_base = job.cfg.mmap_base == st.mmap_prev_base ||
+        longint'(job.cfg.mmap_base) + size <= longint'(st.mmap_prev_base) ||
+        longint'(st.mmap_prev_base) + size <= longint'(job.cfg.mmap_base);
 
     pic = '0;
     pic.job_id = job.job_id;
@@ -447,6 +469,9 @@ module tb_seq;
     pic.ref_base = st.ref_buf ? job.cfg.recon_base1 : job.cfg.recon_base0;
     pic.recon_base = buffer ? job.cfg.recon_base1 : job.cfg.recon_base0;
     pic.recon_stride = job.cfg.recon_stride;
+    pic.mmap_hist = analysed && job.cfg.mmap_enable && st.mmap_hist_valid &&
+        job.cfg.width == st.ref_width && job.cfg.height == st.ref_height && hist_base;
+    pic.mmap_prev_base = st.mmap_prev_base;
     pic.cfg = job.cfg;
   endtask
 
@@ -469,14 +494,17 @@ module tb_seq;
     end else begin
       next.pics_since_idr = h_state.pics_since_idr + 1'b1;
     end
-    next.noise_floor  = h_pre_floor;
+    next.noise_floor = h_pre_floor;
     next.prev_sad_sum = h_pre_sad;
+    next.mmap_hist_valid = h_analysed && hj.job.cfg.mmap_enable && !h_map_wr_err;
+    next.mmap_prev_base = hj.job.cfg.mmap_base;
     if (!h_rc_none) begin
       next.prev_qp = h_rc_report.prev_qp;
       next.prev_bytes = h_rc_report.prev_bytes;
       next.bucket_level = h_rc_report.bucket_level;
       next.scene_change = h_rc_report.scene_change;
       next.skip_next = h_rc_report.skip_next;
+      next.prev_still = h_rc_report.prev_still;
     end else begin
       next.prev_qp = hj.job.qp;
       next.prev_bytes = h_done_bytes;
@@ -515,6 +543,17 @@ module tb_seq;
     return cpl;
   endfunction
 
+  // which rule of the map base decided a picture that meets the other conditions
+  task automatic count_history();
+    if (!h_analysed || !hj.job.cfg.mmap_enable || !h_state.mmap_hist_valid ||
+        hj.job.cfg.width != h_state.ref_width || hj.job.cfg.height != h_state.ref_height) begin
+      return;
+    end
+    if (hj.job.cfg.mmap_base == h_state.mmap_prev_base) hist_same_base++;
+    else if (h_pic.mmap_hist) hist_apart++;
+    else hist_overlap++;
+  endtask
+
   task automatic report(input string text);
     errors++;
     $display("ERROR at cycle %0d: %s", cycle, text);
@@ -531,7 +570,14 @@ module tb_seq;
         ref_errors_p, ref_errors_idr, read_fillers);
     $display("tb_seq: %0d rate reports after every other unit was done, %0d without state",
              late_reports, none_reports);
+    $display("tb_seq: history taken at the same map base %0d, at a separate one %0d times,",
+             hist_same_base, hist_apart);
+    $display("tb_seq: refused for overlapping maps %0d times, %0d motion map read errors",
+             hist_overlap, map_read_errors);
     if (ref_errors_p == 0) report("no window read error in a P picture");
+    if (hist_same_base == 0 || hist_apart == 0 || hist_overlap == 0) begin
+      report("a rule of the map base was never exercised");
+    end
     if (late_reports == 0) report("no rate report came after the other units were done");
     if (none_reports == 0) report("no rate report without state");
     for (int s = 0; s < 16; s++) begin
@@ -567,8 +613,13 @@ module tb_seq;
       endcase
     end
     if (chance(5)) stream_cfg[stream].idr_period = 16'(pick(0, 5));
+    // the map in place, another buffer, or MMAP_EN toggled
+    if (chance(8)) stream_cfg[stream].mmap_base = aligned_address();
+    if (chance(8)) stream_cfg[stream].mmap_enable = !stream_cfg[stream].mmap_enable;
     t.job = '0;
     t.primed = 1'b0;
+    // most jobs wait a cycle for a map history, the others may follow their predecessor at once
+    t.map_tried = chance(30);
     t.job.job_id = next_job_id;
     t.job.stream = stream;
     t.job.src_luma = aligned_address();
@@ -731,7 +782,8 @@ module tb_seq;
       hj = waiting.pop_front();
       hj.job = job_if.job;
       h_state = store[hj.job.stream];
-      model_setup(hj.job, h_state, h_pic, h_idr, h_window, h_buffer, h_total);
+      model_setup(hj.job, h_state, h_pic, h_idr, h_window, h_buffer, h_total, h_analysed);
+      if (!hj.job.abort) count_history();
       h_fire_edge = edge_no;
       h_pre_taken_pic = 1'b0;
       h_bsw_taken_pic = 1'b0;
@@ -743,6 +795,7 @@ module tb_seq;
       h_pre_result = 1'b0;
       h_rd_err = 1'b0;
       h_ref_err = 1'b0;
+      h_map_wr_err = 1'b0;
       h_err_fillers = 0;
       h_wr_err = 1'b0;
       h_dbf_done = 1'b0;
@@ -1066,6 +1119,45 @@ module tb_seq;
       store[s].ref_recon_base1 = waiting[0].job.cfg.recon_base1;
     end
 
+    // a stream history that puts the previous map next to the job's own, at the
+    // edges of overlap, so that every map base rule meets its boundary
+    if (!job_if.valid && !held && waiting.size() != 0 && !waiting[0].map_tried) begin
+      stream_e s;
+      gv_stream_cfg_t cfg;
+      logic [AddrW-1:0] size;
+      s = waiting[0].job.stream;
+      cfg = waiting[0].job.cfg;
+      size = AddrW'(map_size(cfg));
+      waiting[0].map_tried = 1'b1;
+      if (waiting[0].scenario != SC_REF_ERROR && !waiting[0].primed && !waiting[0].job.abort &&
+          chance(
+              70
+          )) begin
+        waiting[0].primed = 1'b1;
+        if (chance(90)) waiting[0].job.cfg.mmap_enable = 1'b1;
+        store[s].mmap_hist_valid = chance(90);
+        case ($urandom % 8)
+          0, 1: store[s].mmap_prev_base = cfg.mmap_base;
+          2: store[s].mmap_prev_base = cfg.mmap_base + size;
+          3: store[s].mmap_prev_base = cfg.mmap_base - size;
+          4: store[s].mmap_prev_base = cfg.mmap_base + size - 32'd16;
+          5: store[s].mmap_prev_base = cfg.mmap_base - size + 32'd16;
+          6: store[s].mmap_prev_base = cfg.mmap_base + 32'(16 * pick(1, 64));
+          default: store[s].mmap_prev_base = aligned_address();
+        endcase
+        if (chance(80)) begin
+          store[s].ref_valid  = 1'b1;
+          store[s].ref_width  = cfg.width;
+          store[s].ref_height = cfg.height;
+          if (chance(75)) begin
+            store[s].ref_recon_stride = cfg.recon_stride;
+            store[s].ref_recon_base0  = cfg.recon_base0;
+            store[s].ref_recon_base1  = cfg.recon_base1;
+          end
+        end
+      end
+    end
+
     if (first_after_reset) begin
       ctl_if.enable = 1'b1;
       job_if.valid  = waiting.size() != 0;
@@ -1078,7 +1170,8 @@ module tb_seq;
       ctl_if.enable = enable_gap == 0;
       if (offer_gap > 0) offer_gap--;
       else if (chance(10)) offer_gap = pick(1, 10);
-      job_if.valid = ctl_if.enable && offer_gap == 0 && waiting.size() != 0;
+      job_if.valid = ctl_if.enable && offer_gap == 0 && waiting.size() != 0 &&
+          (held || waiting[0].map_tried);
     end
     if (waiting.size() != 0) begin
       // a queued job marked for abort while it waits at the head
@@ -1107,12 +1200,14 @@ module tb_seq;
     if (!held && !job_if.valid && !(waiting.size() != 0 && waiting[0].primed) && chance(2)) begin
       stream_e s;
       s = stream_e'($urandom % NumStreams);
-      case ($urandom % 6)
+      case ($urandom % 8)
         0: store[s].frame_num = chance(50) ? 16'hffff : 16'($urandom);
         1: store[s].pics_since_idr = 16'(pick(0, 8));
         2: store[s].idr_pic_id = chance(50) ? 16'hffff : 16'($urandom);
         3: store[s].skip_next = chance(50);
         4: store[s].ref_damaged = chance(30);
+        5: store[s].mmap_hist_valid = chance(50);
+        6: store[s].mmap_prev_base = stream_cfg[s].mmap_base + 32'(16 * pick(0, 4));
         default: store[s] = random_state();
       endcase
       state_if.state[s] = store[s];
@@ -1432,6 +1527,15 @@ module tb_seq;
           wr_err_valid = 1'b1;
           wr_err.client = 2'(WR_CLIENT_MMAP);
           h_wr_err = 1'b1;
+          h_map_wr_err = 1'b1;
+        end
+        // a failed map read costs history only, and damages no reference
+        SC_MAP_READ_ERROR: begin
+          rd_err_valid = 1'b1;
+          rd_err.is_write = 1'b0;
+          rd_err.client = 2'(RD_CLIENT_MMAP);
+          h_rd_err = 1'b1;
+          map_read_errors++;
         end
         SC_RING_WRITE_ERROR: begin
           wr_err_valid  = 1'b1;
