@@ -66,12 +66,13 @@ file. A testbench that writes a file fails when it is given no folder.
        capture, queue order and full queue, completion FIFO order and full
        back-pressure, abort of queued and running jobs with the completion
        FIFO full, interrupt set, mask and clear, bus error capture, stream
-       state reset and its refusal, reset in mid-traffic and an access in the
+       state readback with both history bits set and clear, stream state
+       reset and its refusal, reset in mid-traffic and an access in the
        first cycle after reset
    * - ``rdma``
-     - random 2D requests from three clients, 4 KB crossings, read latency up
-       to 150 cycles with gaps, AR backpressure, SLVERR and DECERR in
-       mid-burst with the drain checked, flush per client in mid-traffic,
+     - random 2D requests from all four clients, 4 KB crossings, read
+       latency up to 150 cycles with gaps, AR backpressure, SLVERR and DECERR
+       in mid-burst with the drain and the reported client checked, flush per client in mid-traffic,
        resets in mid-traffic with every valid and ready output checked low in
        every reset cycle, a request held through reset and accepted in the
        second cycle out of it, and the sustained number of outstanding reads
@@ -157,10 +158,12 @@ file. A testbench that writes a file fails when it is given no folder.
    * - ``seq``
      - jobs of both streams through stub units, queued and running aborts,
        cap and I_PCM replays, ring-full closes, write errors, reference read
-       errors in P and IDR pictures, reset in mid-picture and an access in
-       the first cycle after reset, picture types, frame_num, idr_pic_id,
-       reference buffers, completions and the state write-back against the
-       testbench's model of the picture rules
+       errors in P and IDR pictures, motion map read errors, every map base
+       rule of the motion-map history at its boundary, reset in mid-picture
+       and an access in the first cycle after reset, picture types,
+       frame_num, idr_pic_id, reference buffers, the history flag,
+       completions and the state write-back against the testbench's model of
+       the picture rules
    * - ``issue``
      - MB issue order, records, search modes and the availability and data of
        B, C and D against a model of the picture and macroblock rules, the
