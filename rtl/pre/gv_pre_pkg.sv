@@ -19,8 +19,7 @@ package gv_pre_pkg;
   localparam int unsigned QuadProductW = QuadSadW + 4;
   localparam int unsigned QuadTermW = QuadProductW - 2;
 
-  // cold and level thresholds: the level threshold is 16 * gain * level plus
-  // 8 * gain plus a 16-bit offset, one table entry per level
+  // level threshold table and the explained test of the level rule
   localparam int unsigned LevelThresholdW = 18;
   localparam int unsigned LevelTableSize = 2 ** MmapLevelW;
   localparam int unsigned LevelCountW = MmapLevelW + 1;
