@@ -915,8 +915,8 @@ A picture has history when all of these hold at its start:
 At the end of a job, STATE.MMAP_HIST is set when the picture was analysed,
 MMAP_EN was set and no write of the motion map failed, and cleared
 otherwise, and MMAP_PREV takes the job's MMAP_BASE. A job completed with
-RING_NO_ROOM or aborted in the queue leaves both unchanged, and RESET_STATE
-clears MMAP_HIST. Note that an IDR picture without a reference, a skip-only
+RING_NO_ROOM or aborted in the queue writes no map and leaves both
+unchanged, and RESET_STATE clears MMAP_HIST. Note that an IDR picture without a reference, a skip-only
 picture and a picture with MMAP_EN clear therefore leave no history.
 
 In a picture with history, the map row of MB row r is read once, before the

@@ -43,6 +43,9 @@ Ports
    * - ``pic_end``
      - input
      - one-cycle pulse, the picture has no further commit
+   * - ``pic_empty``
+     - input
+     - with ``pic_end``, the picture was never started (no room in the ring)
    * - ``state_out_valid``
      - output
      - the end-of-picture results are valid
@@ -360,12 +363,10 @@ the MB's ROI row and map row are held and the beat queue has room. It asks for t
 goes, as the search does. In a picture that ran to its last MB the position
 is past the picture and no byte is made.
 
-The unit cannot tell a picture that ends with ``STATUS_RING_NO_ROOM``, in
-which no MB is coded, from a picture aborted before its first commit, because
-both give a ``pic_end`` without any commit. It writes the whole map of such a
-picture as an early close, when the picture is analysed and ``mmap_enable``
-is set. With history every level is written back unchanged, and without it
-every level is 0.
+A picture that the writer never started because the ring had no room
+(``STATUS_RING_NO_ROOM``) ends with ``pic_empty`` set beside ``pic_end``.
+It writes no map byte, so the map that the stream's state names as its
+history stays as it was.
 
 Noise floor
 -----------

@@ -91,6 +91,10 @@ Ports
      - output
      - One-cycle pulse, the picture has no further commit. Rate control
        takes it as the end of the picture (``pic_over``)
+   * - ``pre_pic_empty``
+     - output
+     - Valid with ``pre_pic_end``, the writer reported
+       ``STATUS_RING_NO_ROOM``, so pre-analysis writes no motion map
    * - ``pre_state_valid``, ``pre_state_ready``, ``pre_state_out``
      - handshake
      - End-of-picture results of pre-analysis

@@ -15,6 +15,7 @@ bind gv_pre gv_pre_chk u_pre_chk (
     .roi_data_valid (roi_rd.data_valid),
     .roi_data_tag   (roi_rd.data_tag),
     .analysed       (analysed_q),
+    .empty          (empty_q),
     .history        (history_q),
     .hist_req_valid (hist_rd.req_valid),
     .hist_req_ready (hist_rd.req_ready),

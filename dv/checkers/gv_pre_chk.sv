@@ -5,6 +5,7 @@ module gv_pre_chk
     input logic                                         clk,
     input logic                                         rst_n,
     input logic                                         pic_fire,
+    input logic                                         empty,
     input gv_pic_t                                      pic_q,
     input logic                                         pa_sad_valid,
     input logic                                         pa_ans_valid,
@@ -333,7 +334,7 @@ module gv_pre_chk
   a_map_byte_per_mb :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_out_valid && !out_seen |-> !pic_byte_twice && !pic_byte_outside &&
-      pic_bytes == (map_on ? int'(pic_q.mb_cols) * int'(pic_q.mb_rows) : 0))
+      pic_bytes == ((map_on && !empty) ? int'(pic_q.mb_cols) * int'(pic_q.mb_rows) : 0))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_map_bounds :

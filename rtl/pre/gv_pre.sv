@@ -7,6 +7,7 @@ module gv_pre
            gv_pic_if.dst                    pic,
     input  gv_stream_state_t                state_in,
     input  logic                            pic_end,
+    input  logic                            pic_empty,
     output logic                            state_out_valid,
     input  logic                            state_out_ready,
     output gv_stream_state_t                state_out,
@@ -131,6 +132,7 @@ module gv_pre
   logic             [           MbXW-1:0]              commit_x_q;
   logic             [           MbYW-1:0]              commit_y_q;
   logic                                                map_on;
+  logic                                                empty_q;
   logic             [         DrainW-1:0]              settle_count_q;
   logic             [           MbXW-1:0]              walk_x_q;
   logic             [        MbRowsW-1:0]              walk_y_q;
@@ -196,7 +198,7 @@ module gv_pre
           end
         end
         PH_WALK: begin
-          if (walk_done || !map_on) begin
+          if (walk_done || !map_on || empty_q) begin
             phase_q       <= PH_DRAIN;
             drain_count_q <= '0;
           end
@@ -545,7 +547,19 @@ module gv_pre
   // starts below the last row and writes nothing.
   assign walk_done = (walk_y_q == pic_q.mb_rows);
   assign walk_rows_ready = (!pic_q.cfg.roi_enable || roi_map_ready) && (!history_q || hist_map_ready);
-  assign walk_go = (phase_q == PH_WALK) && map_on && !walk_done && walk_rows_ready && mmap_room;
+  assign walk_go = (phase_q == PH_WALK) && map_on && !empty_q && !walk_done && walk_rows_ready &&
+      mmap_room;
+
+  // a picture that never started (no room in the ring) writes no map
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      empty_q <= 1'b0;
+    end else if ((phase_q == PH_RUN) && pic_end) begin
+      empty_q <= pic_empty;
+    end else if (pic_fire) begin
+      empty_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || start_q) begin

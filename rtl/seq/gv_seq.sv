@@ -26,6 +26,7 @@ module gv_seq
     output logic                           close_req,
     output logic                           recq_close_fill,
     output logic                           pre_pic_end,
+    output logic                           pre_pic_empty,
     input  logic                           pre_state_valid,
     output logic                           pre_state_ready,
     // pre-analysis and rate control return a whole state, of which only
@@ -226,6 +227,7 @@ module gv_seq
   assign close_req = rst_n && close_q;
   assign recq_close_fill = rst_n && close_fill_q;
   assign pre_pic_end = rst_n && pre_end_q;
+  assign pre_pic_empty = (done_status_q == STATUS_RING_NO_ROOM);
   assign pre_state_ready = rst_n && (state_q == SEQ_DRAIN) && !pre_taken_q;
   assign done.ready = rst_n && (state_q == SEQ_RUN);
 

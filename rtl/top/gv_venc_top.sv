@@ -203,6 +203,7 @@ module gv_venc_top
   // pre-analysis and rate state
   gv_stream_state_t               pre_state_in;
   logic                           pre_pic_end;
+  logic                           pre_pic_empty;
   logic                           pre_state_valid;
   logic                           pre_state_ready;
   gv_stream_state_t               pre_state_out;
@@ -369,6 +370,7 @@ module gv_venc_top
       .close_req         (close_req),
       .recq_close_fill   (recq_close_fill),
       .pre_pic_end       (pre_pic_end),
+      .pre_pic_empty     (pre_pic_empty),
       .pre_state_valid   (pre_state_valid),
       .pre_state_ready   (pre_state_ready),
       .pre_state_out     (pre_state_out),
@@ -504,6 +506,7 @@ module gv_venc_top
       .pic            (pic_pre),
       .state_in       (pre_state_in),
       .pic_end        (pre_pic_end),
+      .pic_empty      (pre_pic_empty),
       .state_out_valid(pre_state_valid),
       .state_out_ready(pre_state_ready),
       .state_out      (pre_state_out),

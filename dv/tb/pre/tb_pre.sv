@@ -31,6 +31,7 @@ module tb_pre;
 
   gv_stream_state_t state_in;
   logic pic_end;
+  logic pic_empty;
   logic state_out_valid;
   logic state_out_ready;
   gv_stream_state_t state_out;
@@ -55,6 +56,7 @@ module tb_pre;
       .pic            (pic),
       .state_in       (state_in),
       .pic_end        (pic_end),
+      .pic_empty      (pic_empty),
       .state_out_valid(state_out_valid),
       .state_out_ready(state_out_ready),
       .state_out      (state_out),
@@ -378,6 +380,9 @@ module tb_pre;
   longint unsigned end_latency_min[3] = '{1_000_000, 1_000_000, 1_000_000};
   longint unsigned end_latency_max[3] = '{0, 0, 0};
   logic closed_early;
+  // a picture closed before its first MB because the ring had no room
+  logic empty_pic = 1'b0;
+  int unsigned empty_pics = 0;
   int unsigned pics_in_place = 0;
   int unsigned pics_separate = 0;
   int unsigned pics_chained = 0;
@@ -420,6 +425,7 @@ module tb_pre;
     pic.pic = '0;
     state_in = '0;
     pic_end = 1'b0;
+    pic_empty = 1'b0;
     state_out_ready = 1'b0;
     pa_sad_valid = 1'b0;
     pa_sad = '0;
@@ -924,7 +930,7 @@ module tb_pre;
     end
 
     // the rest of a closed picture carries its old level
-    if (close_at < total && analysed && cur.cfg.mmap_enable) begin
+    if (close_at < total && analysed && cur.cfg.mmap_enable && !empty_pic) begin
       walks++;
       for (int m = close_at; m < total; m++) begin
         walk_bytes++;
@@ -983,9 +989,11 @@ module tb_pre;
     repeat (rand_range(0, 3)) @(negedge clk);
     walking   = 1'b1;
     pic_end   = 1'b1;
+    pic_empty = empty_pic;
     end_cycle = cycle;
     @(negedge clk);
-    pic_end = 1'b0;
+    pic_end   = 1'b0;
+    pic_empty = 1'b0;
     while (!state_out_valid) begin
       @(negedge clk);
       if (++waited > WaitLimit) begin
@@ -996,7 +1004,7 @@ module tb_pre;
     walking = 1'b0;
     begin
       int kind;
-      kind = !analysed ? 0 : (closed_early && cur.cfg.mmap_enable) ? 2 : 1;
+      kind = !analysed ? 0 : (closed_early && cur.cfg.mmap_enable && !empty_pic) ? 2 : 1;
       if (cycle - end_cycle < end_latency_min[kind]) end_latency_min[kind] = cycle - end_cycle;
       if (cycle - end_cycle > end_latency_max[kind]) end_latency_max[kind] = cycle - end_cycle;
     end
@@ -1051,7 +1059,7 @@ module tb_pre;
     if (cur.mmap_hist && cur.mmap_prev_base != cur.cfg.mmap_base) begin
       check_region(cur.mmap_prev_base, "history map");
     end
-    last_map_valid = analysed && cur.cfg.mmap_enable;
+    last_map_valid = analysed && cur.cfg.mmap_enable && !empty_pic;
     last_map_base = cur.cfg.mmap_base;
     last_cols = cols;
     last_rows = rows;
@@ -1093,7 +1101,9 @@ module tb_pre;
       endcase
       if (p % 10 == 3) close_at = rand_range(0, total - 1);
       closed_early = (close_at < total);
-      slow_writes  = ($urandom % 2);
+      empty_pic    = (close_at == 0) && ($urandom % 2 == 0 || empty_pics == 0);
+      if (empty_pic) empty_pics++;
+      slow_writes = ($urandom % 2);
       send_picture();
 
       if (p == ResetPicture) begin
@@ -1141,7 +1151,9 @@ module tb_pre;
     if (level_held == 0 || level_fall == 0 || level_explained == 0 || level_step_rise == 0 ||
         level_full_rise == 0 || level_no_history == 0)
       report("level rule not exercised");
-    if (bad_map_rows == 0 || filler_bytes == 0 || walks == 0) report("map cases not exercised");
+    if (bad_map_rows == 0 || filler_bytes == 0 || walks == 0 || empty_pics == 0) begin
+      report("map cases not exercised");
+    end
     errors += gv_chk_pkg::failures;
     if (errors == 0) begin
       $display("TB_RESULT: PASS");

@@ -92,6 +92,7 @@ module tb_seq;
   logic                           close_req;
   logic                           recq_close_fill;
   logic                           pre_pic_end;
+  logic                           pre_pic_empty;
   logic                           pre_state_valid;
   logic                           pre_state_ready;
   gv_stream_state_t               pre_state_out;
@@ -141,6 +142,7 @@ module tb_seq;
       .close_req         (close_req),
       .recq_close_fill   (recq_close_fill),
       .pre_pic_end       (pre_pic_end),
+      .pre_pic_empty     (pre_pic_empty),
       .pre_state_valid   (pre_state_valid),
       .pre_state_ready   (pre_state_ready),
       .pre_state_out     (pre_state_out),
@@ -993,6 +995,9 @@ module tb_seq;
 
     if (s_pre_pic_end) begin
       if (!held || !h_done) report("pre_pic_end before the report");
+      if (pre_pic_empty != (h_done_status == STATUS_RING_NO_ROOM)) begin
+        report("pre_pic_empty does not follow a picture without room");
+      end
       if (h_done && h_done_committed != h_total && !h_close_fill)
         report("pre_pic_end before the fill");
       h_pic_ends++;
