@@ -108,14 +108,14 @@ package gv_regs_pkg;
 
   // pre-analysis settings after reset, with which the porch targets are met
   localparam logic [7:0] StillGainReset = 8'h20;
-  localparam logic [7:0] MotionGainReset = 8'h30;
+  localparam logic [7:0] MotionGainReset = 8'h20;
   localparam logic [15:0] StillOffsetReset = 16'd256;
-  localparam logic [15:0] MotionOffsetReset = 16'd1024;
+  localparam logic [15:0] MotionOffsetReset = 16'd512;
   localparam logic [5:0] FloorPercentileReset = 6'd32;
   localparam logic [15:0] FloorMaxReset = 16'd2048;
   localparam logic [7:0] LevelGainReset = 8'h18;
-  localparam logic [3:0] LevelStepReset = 4'd2;
-  localparam logic [3:0] ExplainReset = 4'd12;
+  localparam logic [3:0] LevelStepReset = 4'd1;
+  localparam logic [3:0] ExplainReset = 4'd15;
   localparam logic [15:0] LevelOffsetReset = 16'd512;
   localparam logic [7:0] ColdGainReset = 8'h30;
   localparam logic [15:0] ColdOffsetReset = 16'd2048;

@@ -136,13 +136,13 @@
 #define GV_PRE_COLD_OFFSET_MASK  (0xFFFFu << GV_PRE_COLD_OFFSET_SHIFT)
 
 /* reset values of the pre-analysis settings */
-#define GV_PRE_GAIN_RESET          0x00003020u
+#define GV_PRE_GAIN_RESET          0x00002020u
 #define GV_PRE_STILL_OFFSET_RESET  256u
-#define GV_PRE_MOTION_OFFSET_RESET 1024u
+#define GV_PRE_MOTION_OFFSET_RESET 512u
 #define GV_PRE_FLOOR_RESET         ((2048u << GV_PRE_FLOOR_MAX_SHIFT) | 32u)
 #define GV_PRE_HIST_RESET                                                    \
-  ((512u << GV_PRE_LEVEL_OFFSET_SHIFT) | (12u << GV_PRE_EXPLAIN_SHIFT) |     \
-   (2u << GV_PRE_LEVEL_STEP_SHIFT) | (0x18u << GV_PRE_LEVEL_GAIN_SHIFT))
+  ((512u << GV_PRE_LEVEL_OFFSET_SHIFT) | (15u << GV_PRE_EXPLAIN_SHIFT) |     \
+   (1u << GV_PRE_LEVEL_STEP_SHIFT) | (0x18u << GV_PRE_LEVEL_GAIN_SHIFT))
 #define GV_PRE_COLD_RESET ((2048u << GV_PRE_COLD_OFFSET_SHIFT) | (0x30u << GV_PRE_COLD_GAIN_SHIFT))
 
 #define GV_WAKE_THRESHOLD_MASK 0x7FFFu
