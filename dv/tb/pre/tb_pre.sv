@@ -1100,6 +1100,7 @@ module tb_pre;
         default: close_at = total;
       endcase
       if (p % 10 == 3) close_at = rand_range(0, total - 1);
+      if (p % 10 == 6 && level < 1000 && empty_pics == 0) close_at = 0;
       closed_early = (close_at < total);
       empty_pic    = (close_at == 0) && ($urandom % 2 == 0 || empty_pics == 0);
       if (empty_pic) empty_pics++;
