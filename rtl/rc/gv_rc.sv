@@ -89,6 +89,7 @@ module gv_rc
       .target      (target),
       .ref_valid   (start_state.ref_valid),
       .after_idr   (after_idr),
+      .prev_still  (start_state.prev_still),
       .prev_qp     (start_state.prev_qp),
       .prev_bytes  (start_state.prev_bytes),
       .bucket_level(start_state.bucket_level),
@@ -111,6 +112,7 @@ module gv_rc
   logic                    counted_valid;
   stream_e                 counted_stream;
   logic    [     SadW-1:0] counted_sad;
+  logic                    counted_still;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -142,6 +144,7 @@ module gv_rc
     event_bits <= acct.bits;
     counted_stream <= commit.commit.rec.stream;
     counted_sad <= commit.commit.rec.zero_sad;
+    counted_still <= commit.commit.rec.still;
   end
 
   // accounting of the picture's own stream
@@ -320,28 +323,31 @@ module gv_rc
   );
 
   // zero-vector SAD sum of the committed MBs, counted as pre-analysis does,
-  // with a pending carry as for the bit count
+  // with a pending carry as for the bit count, and the still MBs among them
   logic                 commit_own;
   logic [  SadSumW-1:0] sad_sum;
   logic [  SadLowW-1:0] sad_low;
   logic                 sad_carry;
   logic [ SadHighW-1:0] sad_high;
   logic [SadCountW-1:0] sad_count;
+  logic [SadCountW-1:0] still_count;
 
   assign commit_own = active && analysed && counted_valid && counted_stream == stream;
 
   always_ff @(posedge clk) begin
     if (!rst_n || pic_start) begin
-      sad_low   <= '0;
+      sad_low <= '0;
       sad_carry <= 1'b0;
-      sad_high  <= '0;
+      sad_high <= '0;
       sad_count <= '0;
+      still_count <= '0;
     end else begin
       sad_high  <= sad_high + SadHighW'(sad_carry);
       sad_carry <= 1'b0;
       if (commit_own) begin
         {sad_carry, sad_low} <= (SadLowW + 1)'(sad_low) + (SadLowW + 1)'(counted_sad);
         sad_count <= sad_count + 1'b1;
+        still_count <= still_count + SadCountW'(counted_still);
       end
     end
   end
@@ -444,6 +450,7 @@ module gv_rc
       .pic_bits       (pic_bits),
       .sad_sum        (sad_sum),
       .sad_count      (sad_count),
+      .still_count    (still_count),
       .target         (target),
       .bucket_size    (bucket_size),
       .bucket_high    (bucket_high),

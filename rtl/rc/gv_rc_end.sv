@@ -20,6 +20,7 @@ module gv_rc_end
     input  logic             [    BitsW-1:0] pic_bits,
     input  logic             [  SadSumW-1:0] sad_sum,
     input  logic             [SadCountW-1:0] sad_count,
+    input  logic             [SadCountW-1:0] still_count,
     input  logic             [  TargetW-1:0] target,
     input  logic             [  BucketW-1:0] bucket_size,
     input  logic             [    HighW-1:0] bucket_high,
@@ -38,6 +39,16 @@ module gv_rc_end
   localparam int unsigned MarkW = BucketW + HighW;
   localparam int unsigned SceneProductW = SceneW + SadCountW;
   localparam int unsigned Stages = 7;
+  localparam int unsigned MeanW = $clog2(MeanMax + 1);
+  localparam int unsigned WalkSteps = $clog2(MeanMax);
+  localparam int unsigned TwiceW = RowSumW + 1;
+  localparam int unsigned WalkW = MbRowsW + WalkSteps + 1;
+  localparam int unsigned ReferenceStage = WalkSteps + 1;
+
+  // the walk and the clip must be done before the report is formed
+  if (ReferenceStage + 1 > Stages - 1) begin : g_walk_too_long
+    $error("rounded mean walk of %0d steps does not fit the report pipeline", WalkSteps);
+  end
 
   // report context, taken at go and carried to the output
   typedef enum logic [1:0] {
@@ -62,6 +73,7 @@ module gv_rc_end
   logic             [    HighW-1:0] bucket_high_q;
   logic             [   SceneW-1:0] scene_threshold_q;
   logic             [SadCountW-1:0] sad_count_q;
+  logic             [SadCountW-1:0] still_count_q;
   logic             [  SadSumW-1:0] sad_sum_q;
   logic             [  SadSumW-1:0] prev_sad_q;
   logic             [     SumW-1:0] base_q;
@@ -124,6 +136,7 @@ module gv_rc_end
       bucket_high_q <= bucket_high;
       scene_threshold_q <= scene_threshold;
       sad_count_q <= sad_count;
+      still_count_q <= still_count;
       sad_sum_q <= sad_sum;
       prev_sad_q <= state_in.prev_sad_sum;
       base_q <= base;
@@ -239,25 +252,68 @@ module gv_rc_end
     end
   end
 
-  // reference QP: the mean row offset rounded half away from zero, then clipped
-  logic signed [RowSumW:0] twice_sum;
-  logic signed [ SQpW-1:0] mean_qp;
-  logic        [  QpW-1:0] reference_qp;
+  // mostly still: more than half of the counted MBs were decided still
+  logic mostly_still;
 
   always_ff @(posedge clk) begin
     if (valid[0]) begin
-      twice_sum <= {offset_sum_q, 1'b0};
+      mostly_still <= analysed_q && ({still_count_q, 1'b0} > (SadCountW + 1)'(sad_count_q));
+    end
+  end
+
+  // Reference QP: the mean row offset rounded half away from zero. With
+  // x = 2|K| + R the mean is x / 2R rounded down and capped at MeanMax, which
+  // a restoring walk finds one quotient bit per cycle, from the top. x has a
+  // register of its own, because an adder shared with the walk's subtraction
+  // puts the load select in front of both carry chains. The walk matters only
+  // below the cap, where x is less than 2R times 2^WalkSteps, so it keeps the
+  // low WalkW bits of x.
+  logic                        negative;
+  logic        [   TwiceW-1:0] start_x;
+  logic        [    WalkW-1:0] walk_x;
+  logic        [    WalkW-1:0] remainder;
+  logic        [    WalkW-1:0] divisor;
+  logic                        take;
+  logic                        capped;
+  logic        [WalkSteps-1:0] quotient;
+  logic        [    MeanW-1:0] mean;
+  logic signed [     SQpW-1:0] mean_qp;
+  logic        [      QpW-1:0] reference_qp;
+
+  assign walk_x = valid[1] ? WalkW'(start_x) : remainder;
+  assign take   = walk_x >= divisor;
+  assign mean   = capped ? MeanW'(MeanMax) : MeanW'(quotient);
+
+  always_ff @(posedge clk) begin
+    if (valid[0]) begin
+      negative <= offset_sum_q < 0;
+      start_x  <= (TwiceW'(offset_sum_q < 0 ? -offset_sum_q : offset_sum_q) << 1) + TwiceW'(rows_q);
+      divisor  <= WalkW'(rows_q) << WalkSteps;
+    end else if (|valid[WalkSteps:1]) begin
+      divisor <= divisor >> 1;
+    end
+    if (|valid[WalkSteps:1]) begin
+      quotient  <= {quotient[WalkSteps-2:0], take};
+      remainder <= take ? walk_x - divisor : walk_x;
     end
     if (valid[1]) begin
-      if (twice_sum >= $signed({3'b000, rows_q})) begin
-        mean_qp <= $signed(SQpW'(pic_qp_q)) + $signed(SQpW'(1));
-      end else if (-twice_sum >= $signed({3'b000, rows_q})) begin
-        mean_qp <= $signed(SQpW'(pic_qp_q)) - $signed(SQpW'(1));
-      end else begin
-        mean_qp <= $signed(SQpW'(pic_qp_q));
-      end
+      capped <= start_x >= TwiceW'(rows_q) * TwiceW'(2 * MeanMax);
     end
-    if (valid[2]) begin
+  end
+
+  // a mostly still picture never lowers its reference below its QP
+  always_comb begin
+    if (negative && mostly_still) begin
+      mean_qp = $signed(SQpW'(pic_qp_q));
+    end else if (negative) begin
+      mean_qp = $signed(SQpW'(pic_qp_q)) - $signed(SQpW'(mean));
+    end else begin
+      mean_qp = $signed(SQpW'(pic_qp_q)) + $signed(SQpW'(mean));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid[ReferenceStage]) begin
       if (mean_qp < $signed(SQpW'(qp_min_q))) begin
         reference_qp <= qp_min_q;
       end else if (mean_qp > $signed(SQpW'(qp_max_q))) begin
@@ -287,6 +343,7 @@ module gv_rc_end
         report.prev_bytes = bytes;
         report.scene_change = 1'b0;
         report.skip_next = 1'b0;
+        report.prev_still = 1'b0;
       end
       REPORT_KEEP: begin
         report.bucket_level = level;
@@ -296,6 +353,7 @@ module gv_rc_end
         if (!hold) begin
           report.prev_qp = p_picture ? reference_qp : pic_qp_q;
           report.prev_bytes = bytes;
+          report.prev_still = mostly_still;
         end
         report.bucket_level = level;
         report.scene_change = scene_sad;

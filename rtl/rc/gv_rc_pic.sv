@@ -13,6 +13,7 @@ module gv_rc_pic
     input  logic      [     TargetW-1:0] target,
     input  logic                         ref_valid,
     input  logic                         after_idr,
+    input  logic                         prev_still,
     input  logic      [         QpW-1:0] prev_qp,
     input  logic      [            31:0] prev_bytes,
     input  logic      [BucketLevelW-1:0] bucket_level,
@@ -21,17 +22,13 @@ module gv_rc_pic
     output logic      [     TargetW-1:0] target_eff
 );
 
-  localparam int unsigned TableLen = 4;
+  localparam int unsigned TableLen = StepLen;
   localparam int unsigned IndexW = $clog2(TableLen);
-  localparam int unsigned FactorW = 7;
+  localparam int unsigned FactorW = StepFactorW;
   localparam int unsigned ProductW = TargetW + FactorW;
   localparam int unsigned ScaledW = 32 + 5;
   localparam int unsigned CountW = $clog2(TableLen + 1);
   localparam int unsigned MulLatency = 3;
-
-  // raise and lower factors in 32nds of the target
-  localparam logic [FactorW-1:0] RaiseFactor[TableLen] = '{7'd38, 7'd54, 7'd76, 7'd108};
-  localparam logic [FactorW-1:0] LowerFactor[TableLen] = '{7'd24, 7'd17, 7'd12, 7'd8};
 
   // effective target
   logic [TargetW-1:0] drain;
@@ -92,8 +89,8 @@ module gv_rc_pic
   end
 
   always_ff @(posedge clk) begin
-    raise_in <= RaiseFactor[index];
-    lower_in <= LowerFactor[index];
+    raise_in <= StepRaise[index];
+    lower_in <= StepLower[index];
   end
 
   gv_rc_mul #(
@@ -194,8 +191,9 @@ module gv_rc_pic
       take_step = 1'b1;
     end
 
+    // a mostly still reference never lowers the QP
     stepped = base;
-    if (take_step) begin
+    if (take_step && !(prev_still && lower_count > raise_count)) begin
       stepped = base + SQpW'(raise_count) - SQpW'(lower_count);
     end
 

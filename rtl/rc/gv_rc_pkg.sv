@@ -17,11 +17,36 @@ package gv_rc_pkg;
   localparam int unsigned SadHighW = SadSumW - SadLowW;
   localparam int unsigned SadCountW = MbAddrW;
 
-  // signed QP arithmetic: a QP, a step of up to 12 and a row step of up to 7
+  // signed QP arithmetic: a QP and a step, row step or mean row offset of up
+  // to 16 either way
   localparam int unsigned SQpW = QpW + 3;
 
-  // signed sum of the row offsets of a picture
-  localparam int unsigned RowSumW = MbRowsW + 2;
+  // signed sum of the row offsets of a picture, each offset up to a whole QP
+  // range either way
+  localparam int unsigned RowSumW = MbRowsW + QpW;
+
+  // picture step: raise and lower factors in 32nds of the effective target
+  localparam int unsigned StepLen = 4;
+  localparam int unsigned StepFactorW = 7;
+  localparam logic [StepFactorW-1:0] StepRaise[StepLen] = '{7'd36, 7'd48, 7'd68, 7'd96};
+  localparam logic [StepFactorW-1:0] StepLower[StepLen] = '{7'd30, 7'd22, 7'd16, 7'd11};
+
+  // row rule in 32nds of the pro-rata budget: climb or fall by the row step
+  // beyond the outer pair, an offset of 1 from the picture QP beyond the inner
+  localparam int unsigned RowFactorW = 6;
+  localparam logic [RowFactorW-1:0] RowClimb = 6'd36;
+  localparam logic [RowFactorW-1:0] RowRaise = 6'd34;
+  localparam logic [RowFactorW-1:0] RowLower = 6'd30;
+  localparam logic [RowFactorW-1:0] RowFall = 6'd28;
+
+  // largest rounded mean row offset taken into the reference QP
+  localparam int unsigned MeanMax = 16;
+
+  // row table weights of the row offsets -1, 0 and +1, in 16ths
+  localparam int unsigned WeightW = 5;
+  localparam logic [WeightW-1:0] WeightLower = 5'd14;
+  localparam logic [WeightW-1:0] WeightEven = 5'd16;
+  localparam logic [WeightW-1:0] WeightRaise = 5'd18;
 
   // row table entries, the shift of a picture of the target size to 256 to 511
   // units, and the least total of a usable table

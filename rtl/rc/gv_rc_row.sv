@@ -26,7 +26,7 @@ module gv_rc_row
   localparam int unsigned BudgetW = TargetW + ShareW;
   localparam int unsigned CompareW = CommittedW + 3;
   localparam int unsigned PieceW = BudgetW / 3;
-  localparam int unsigned FactorW = 6;
+  localparam int unsigned FactorW = RowFactorW;
   localparam int unsigned PartW = PieceW + FactorW;
   localparam int unsigned GapW = PieceW - FactorW;
   localparam int unsigned MiddleW = 2 * PieceW + FactorW;
@@ -34,11 +34,11 @@ module gv_rc_row
   localparam int unsigned CompareLowW = CompareW / 2;
   localparam int unsigned MulLatency = 4;
   localparam int unsigned Lead = MulLatency + 4;
-  localparam int unsigned Factors = 2;
+  localparam int unsigned Factors = 4;
   localparam int unsigned OffsetW = 4;
 
-  // budget factors in quarters, the raise entry first
-  localparam logic [FactorW-1:0] Factor[Factors] = '{6'd36, 6'd30};
+  // budget factors in 32nds, largest first
+  localparam logic [FactorW-1:0] Factor[Factors] = '{RowClimb, RowRaise, RowLower, RowFall};
 
   // committed bits times the table total, and the target times the row's share
   logic [CommittedW-1:0] committed;
@@ -139,10 +139,12 @@ module gv_rc_row
 
   assign at_least = high_gt | (high_eq & low_ge);
 
-  // offset from the picture QP
+  // offset from the picture QP, or a whole row step beyond the outer factors
   logic                      offset_valid;
   logic        [   MbYW-1:0] offset_row;
   logic signed [OffsetW-1:0] offset;
+  logic                      climb;
+  logic                      fall;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -152,8 +154,7 @@ module gv_rc_row
     end
   end
 
-  // +1 at 9/8 of the budget or more, -1 below 15/16 of it
-  assign offset = $signed(OffsetW'(at_least[0])) - $signed(OffsetW'(!at_least[1]));
+  assign offset = $signed(OffsetW'(at_least[1])) - $signed(OffsetW'(!at_least[2]));
 
   // The wanted QP is compared with both step limits and clipped before the
   // loop through the row above, which then holds only 7-bit compares and the
@@ -169,6 +170,8 @@ module gv_rc_row
 
   always_ff @(posedge clk) begin
     offset_row  <= lead_row[Lead-1];
+    climb       <= at_least[0];
+    fall        <= !at_least[Factors-1];
     wanted_low  <= wanted + $signed(SQpW'(row_step));
     wanted_high <= wanted - $signed(SQpW'(row_step));
     if (wanted < $signed(SQpW'(qp_min))) begin
@@ -184,15 +187,21 @@ module gv_rc_row
 
   // step limit against the row above, then the stream limits
   logic signed [SQpW-1:0] above;
+  logic        [ QpW-1:0] row_down;
+  logic        [ QpW-1:0] row_up;
   logic        [ QpW-1:0] row_qp;
 
   always_comb begin
+    row_down = (above < step_floor) ? qp_min : QpW'(above - $signed(SQpW'(row_step)));
+    row_up   = (above > step_ceiling) ? qp_max : QpW'(above + $signed(SQpW'(row_step)));
     if (hold) begin
       row_qp = pic_qp;
-    end else if (wanted_low < above) begin
-      row_qp = (above < step_floor) ? qp_min : QpW'(above - $signed(SQpW'(row_step)));
+    end else if (climb) begin
+      row_qp = row_up;
+    end else if (fall || wanted_low < above) begin
+      row_qp = row_down;
     end else if (wanted_high > above) begin
-      row_qp = (above > step_ceiling) ? qp_max : QpW'(above + $signed(SQpW'(row_step)));
+      row_qp = row_up;
     end else begin
       row_qp = wanted_clipped;
     end

@@ -24,7 +24,6 @@ module gv_rc_table
 
   localparam int unsigned EntryMax = (1 << ShareW) - 1;
   localparam int unsigned TableAddrW = MbYW + 1;
-  localparam int unsigned WeightW = 5;
   localparam int unsigned WeightedW = BitsW + WeightW;
   localparam int unsigned SumW = 40;
   localparam int unsigned YLowW = 20;
@@ -116,18 +115,18 @@ module gv_rc_table
     end
   end
 
-  // bits of the row and the weight of its offset from the picture QP
-  logic signed [      QpW:0] offset;
-  logic        [WeightW-1:0] weight;
-
-  assign offset = $signed({1'b0, row_qp}) - $signed({1'b0, pic_qp});
+  // bits of the row and the weight of its offset from the picture QP, which
+  // takes an offset beyond 1 as 1
+  logic [WeightW-1:0] weight;
 
   always_comb begin
-    case (offset)
-      -(QpW + 1)'(1): weight = WeightW'(14);
-      (QpW + 1)'(1): weight = WeightW'(18);
-      default: weight = WeightW'(16);
-    endcase
+    if (row_qp < pic_qp) begin
+      weight = WeightLower;
+    end else if (row_qp > pic_qp) begin
+      weight = WeightRaise;
+    end else begin
+      weight = WeightEven;
+    end
   end
 
   // The multiplier registers the row's bits and weight at its input. The low
