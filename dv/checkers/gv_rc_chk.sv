@@ -118,11 +118,13 @@ module gv_rc_chk
     carried.bucket_level = '0;
     carried.scene_change = 1'b0;
     carried.skip_next = 1'b0;
+    carried.prev_still = 1'b0;
     returned.prev_qp = '0;
     returned.prev_bytes = '0;
     returned.bucket_level = '0;
     returned.scene_change = 1'b0;
     returned.skip_next = 1'b0;
+    returned.prev_still = 1'b0;
   end
 
   // quiet in reset
@@ -181,12 +183,26 @@ module gv_rc_chk
                      setup.cfg.qp_row_step
                      ));
 
-  // rows within 1 of the picture QP, which rows 0 and 1 carry
+  // A row lies within 1 of the picture QP, which rows 0 and 1 carry, unless it
+  // moved by exactly the row step from the row above. A limit can cut that
+  // step short, so a row at a limit it moved toward is exempt as well.
   a_row_offset :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && answer && answered[0] && !held_flat |->
-      (qp <= answered_qp[0] + 1) && (qp + 1 >= answered_qp[0]))
-  else gv_chk_pkg::fail($sformatf("%m: row %0d QP %0d, picture QP %0d", row, qp, answered_qp[0]));
+      rst_n && answer && answered[0] && row != '0 && answered[row-1] && !held_flat |->
+      ((qp <= answered_qp[0] + 1) && (qp + 1 >= answered_qp[0])) ||
+      (qp == answered_qp[row-1] + setup.cfg.qp_row_step) ||
+      (qp + setup.cfg.qp_row_step == answered_qp[row-1]) ||
+      (qp == setup.cfg.qp_max && qp >= answered_qp[row-1]) ||
+      (qp == setup.cfg.qp_min && qp <= answered_qp[row-1]))
+  else
+    gv_chk_pkg::fail($sformatf(
+                     "%m: row %0d QP %0d after %0d, picture QP %0d, row step %0d",
+                     row,
+                     qp,
+                     answered_qp[row-1],
+                     answered_qp[0],
+                     setup.cfg.qp_row_step
+                     ));
 
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && answer && answered[row] |-> qp == answered_qp[row])
@@ -254,7 +270,7 @@ module gv_rc_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && state_valid && !state_none && !setup.cfg.rc_enable |->
       state_out.prev_qp == setup.qp && state_out.bucket_level == start_state.bucket_level &&
-      !state_out.scene_change && !state_out.skip_next)
+      !state_out.scene_change && !state_out.skip_next && !state_out.prev_still)
   else gv_chk_pkg::fail($sformatf("%m: state report with rate control off changed the bucket"));
 
 endmodule
