@@ -11,9 +11,10 @@ event of the writer, and at the end of row ``r`` it sets the QP of row
 for rows 0 to ``r``. The budget is shared among the rows in proportion to the
 bits that the stream's last complete picture spent on them, so every picture
 is steered to its own size. At picture end it updates the bucket, detects a
-scene change from the zero-vector SADs of the committed MBs and returns the
-new rate state, which the sequencer writes back to the stream context. The
-state asks for a skip-only picture next when the bucket passes its high mark.
+scene change from the zero-vector SADs of the committed MBs, counts how many
+of them were decided still and returns the new rate state, which the
+sequencer writes back to the stream context. The state asks for a skip-only
+picture next when the bucket passes its high mark.
 
 Every result is a function of the picture setup, the stream state, the
 stream configuration, the accounted bits, the committed MBs and the row
@@ -389,7 +390,14 @@ port.
 The picture QP is found by walking both lists of the step table, one raise
 and one lower factor per cycle, through two multipliers. Row ``r + 2`` is set
 by a pipeline that takes one row end per cycle, the row table is written by
-another, and the state is formed by an eight-stage pipeline.
+another, and the state is formed by an eight-stage pipeline. The rounded mean
+``e`` of the reference QP is found inside that pipeline by a restoring walk
+over ``x = 2|K| + R``, which takes one quotient bit a cycle against ``2R``
+shifted left by 3, 2, 1 and 0, while ``x`` is compared once with ``32R`` for
+the cap. The walk takes four cycles and keeps only the bits of ``x`` below
+the cap. ``x`` has a register of its own, because synthesis otherwise shares
+one adder between the load and the walk and puts the load select in front of
+its carry chain.
 
 Every multiplier has three register stages. The first forms the products of
 8-bit digits of the wider operand and 4-bit digits of the narrower one. The
@@ -401,7 +409,8 @@ for both carries from its lower half. The two row multipliers and the weight
 multiplier of the row table have an input stage in front, which registers the
 narrow operand once for each digit of the wide one to cut its fan-out.
 
-The row pipeline gives each budget factor its own copy of the budget, forms
+The row pipeline compares the committed bits with all four budget factors of
+the row rule at once. It gives each factor its own copy of the budget, forms
 the multiple from three 12-bit pieces of the budget, adds the pieces over two
 stages, and compares the multiple with four times the committed bits in two
 halves. The sums of the state pipeline (bucket level, 100 times the level
@@ -488,14 +497,14 @@ Synthesis
 
 Synthesis of the unit alone for ASAP7 (RVT cells) at the slow corner and a
 1,667 ps clock, with 500 ps input and output delays on every port, gives
-26,360 cells, 7,218 of them registers, and an area of 3,972
+27,492 cells, 7,639 of them registers, and an area of 4,187
 um\ :sup:`2` (``make synth SYNTH_TOP=gv_rc``). The 3,072 bits of the row
 table are flip-flops, because the RAM wrapper keeps arrays of up to 4,096
-bits in flip-flops. The worst slack by ideal clocks is +183 ps, and the
-synthesis estimate of the layout meets the clock with 216 ps to spare. The
-latest paths end in the effective target and in the digit products of the
-bucket's high mark, so the row QP registers, the latest endpoints of the
-earlier rules, are well inside the clock.
+bits in flip-flops. The worst slack by ideal clocks is +186 ps, and the
+synthesis estimate of the layout meets the clock with 209 ps to spare. The
+latest paths by ideal clocks end in the effective target and in the digit
+products of the bucket's high mark, and those of the layout estimate in the
+row table's read port.
 
 Verification
 ------------
@@ -520,16 +529,19 @@ The bound checker ``gv_rc_chk`` holds these properties.
        ``qp_max``, and with it off every row QP is the job's QP
    * - Row steps
      - Rows 0 and 1 have the same QP, and every later row differs from the
-       row above by at most ``qp_row_step`` and from row 0 by at most 1, or
-       not at all in a skip-only picture or with rate control off. A row
-       answered twice has one QP
+       row above by at most ``qp_row_step``, or not at all in a skip-only
+       picture or with rate control off. A row lies within 1 of row 0 unless
+       it differs from the row above by exactly ``qp_row_step`` or lies at the
+       ``qp_min`` or ``qp_max`` it moved toward. A row answered twice has one
+       QP
    * - State report
      - One report per picture set up, for its stream and held until taken,
        with state only after its ``pic_end`` event and without state only
        after a ``pic_over`` that had none. Every field that rate control does
        not own is unchanged, the level lies within the bucket, ``skip_next``
        follows only a P picture, and with rate control off the bucket is
-       unchanged and both flags are clear
+       unchanged and ``scene_change``, ``skip_next`` and ``prev_still`` are
+       clear
    * - Picture end order
      - No setup handshake while a report is owed or the row table of the
        picture before is still being written, one ``pic_over`` per picture,
