@@ -160,6 +160,12 @@ typedef struct {
   int percentile;
   int floor_max;
   int wake_threshold;
+  int level_gain;
+  int level_step;
+  int explain;
+  int level_offset;
+  int cold_gain;
+  int cold_offset;
   int force_idr;
   int qp;
   long long ring_size;
@@ -238,9 +244,14 @@ typedef struct {
 
   int zero_sad;
   int quadrant_sad;
+  int best_sad;
   int still;
   int moving;
   int roi;
+
+  /* background level read from the previous motion map, when the MB has history */
+  int history;
+  int old_level;
 
   int kind;
   int mv_x;
@@ -276,6 +287,13 @@ typedef struct {
   int motion_threshold;
   const uint8_t *roi_mask;
   int roi_row_bytes;
+
+  /* motion-map history: the previous map as read, and the MB rows whose read failed */
+  int history;
+  int cold_threshold;
+  const uint8_t *mmap_old;
+  int mmap_pitch;
+  int mmap_row_failed[GV_ENC_ROWS_MAX];
 
   /* last decision answered, which lowers the quadrant margin of the MB to its right */
   int decided_x;
@@ -314,6 +332,7 @@ struct gv_model_stream {
   int *dbf_nz;
   uint8_t *mmap;
   uint8_t *mmap_written;
+  uint8_t *mmap_last;
   uint8_t *recon_luma;
   uint8_t *recon_chroma;
   int recon_capacity;
@@ -333,6 +352,14 @@ int gv_enc_intra_choice(const gv_enc_pic_t *src, const gv_enc_pic_t *rec, int mb
                         int have_left, int have_above, int have_corner, int *i16_mode,
                         int *chroma_mode);
 void gv_enc_commit_mb(gv_model_stream_t *s, gv_enc_picture_t *pic, const gv_enc_mb_t *mb);
+
+/* ROI bit of an MB, 1 with ROI_EN clear */
+int gv_enc_roi_bit(const gv_enc_picture_t *pic, int mb_x, int mb_y);
+
+/* motion map byte of an MB that pre-analysis does not count: a filler, or an MB of an early
+   close; written only in an analysed picture with MMAP_EN */
+void gv_enc_map_uncounted(gv_model_stream_t *s, const gv_enc_picture_t *pic, int mb_x, int mb_y,
+                          int p_skip);
 
 #ifdef __cplusplus
 }

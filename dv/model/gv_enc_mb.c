@@ -9,6 +9,52 @@
 
 static int min_int(int a, int b) { return a < b ? a : b; }
 
+/* motion-map history */
+
+int gv_enc_roi_bit(const gv_enc_picture_t *pic, int mb_x, int mb_y) {
+  if (!pic->prm.roi_enable) return 1;
+  const uint8_t *row = &pic->roi_mask[(size_t)mb_y * pic->roi_row_bytes];
+  return (row[mb_x / 8] >> (mb_x % 8)) & 1;
+}
+
+static void read_history(const gv_enc_picture_t *pic, gv_enc_mb_t *mb) {
+  mb->history = pic->history && !pic->mmap_row_failed[mb->mb_y];
+  mb->old_level =
+      mb->history ? pic->mmap_old[(size_t)mb->mb_y * pic->mmap_pitch + mb->mb_x] >> 3 : 0;
+}
+
+/* the MB and its scaled largest quadrant against the picture and level thresholds, or against
+   the cold threshold without history */
+static int decide_moving(const gv_enc_picture_t *pic, const gv_enc_mb_t *mb, int scaled) {
+  const gv_enc_params_t *prm = &pic->prm;
+  int sad = mb->zero_sad;
+  if (!mb->history) return sad > pic->cold_threshold || scaled > pic->cold_threshold;
+  int level_threshold =
+      (int)((((256LL * mb->old_level + 128) * prm->level_gain) >> 4) + prm->level_offset);
+  return (sad > pic->motion_threshold && sad > level_threshold) ||
+         (scaled > pic->motion_threshold && scaled > level_threshold);
+}
+
+/* the level falls at once, and rises by at most LEVEL_STEP only when no vector explains the
+   change */
+static int new_level(const gv_enc_picture_t *pic, const gv_enc_mb_t *mb) {
+  int sad = mb->zero_sad;
+  int cur = min_int(31, sad >> 8);
+  if (!mb->history || cur <= mb->old_level) return cur;
+  if (16LL * mb->best_sad < (long long)pic->prm.explain * sad) return mb->old_level;
+  return min_int(cur, mb->old_level + pic->prm.level_step);
+}
+
+void gv_enc_map_uncounted(gv_model_stream_t *s, const gv_enc_picture_t *pic, int mb_x, int mb_y,
+                          int p_skip) {
+  if (!pic->analysed || !pic->prm.mmap_enable) return;
+  size_t at = (size_t)mb_y * pic->mmap_pitch + mb_x;
+  int history = pic->history && !pic->mmap_row_failed[mb_y];
+  int level = history ? pic->mmap_old[at] >> 3 : 0;
+  s->mmap[at] = (uint8_t)((level << 3) | (p_skip << 2) | (gv_enc_roi_bit(pic, mb_x, mb_y) << 1));
+  s->mmap_written[at] = 1;
+}
+
 /* neighbours */
 
 static int available(const gv_enc_picture_t *pic, int mb_x, int mb_y, int dx, int dy) {
@@ -401,6 +447,7 @@ void gv_enc_run_mb(gv_model_stream_t *s, gv_enc_picture_t *pic, gv_enc_mb_t *mb)
 
   mb->zero_sad = 0;
   mb->quadrant_sad = 0;
+  mb->best_sad = 0;
   mb->still = 0;
   mb->moving = 0;
   mb->roi = 0;
@@ -421,6 +468,7 @@ void gv_enc_run_mb(gv_model_stream_t *s, gv_enc_picture_t *pic, gv_enc_mb_t *mb)
       ime_mode = mb->force_pcm ? GV_IME_ZERO_ONLY : GV_IME_SEARCH;
     if (pic->idr && pic->zero_only) ime_mode = GV_IME_ZERO_ONLY;
   }
+  read_history(pic, mb);
   if (ime_mode != GV_IME_BYPASS) {
     int args[GV_IME_ARGS];
     mb->zero_sad = gv_enc_sad(&s->ref, src, mb->mb_x, mb->mb_y, 0, 0);
@@ -428,8 +476,7 @@ void gv_enc_run_mb(gv_model_stream_t *s, gv_enc_picture_t *pic, gv_enc_mb_t *mb)
     int left_moving = pic->decided_moving && pic->decided_x == mb->mb_x - 1 &&
                       pic->decided_y == mb->mb_y;
     int quadrant_scale = left_moving ? 16 : 13;
-    mb->moving = mb->zero_sad > pic->motion_threshold ||
-                 (quadrant_scale * mb->quadrant_sad) >> 2 > pic->motion_threshold;
+    mb->moving = decide_moving(pic, mb, (quadrant_scale * mb->quadrant_sad) >> 2);
     mb->still = !mb->moving && mb->zero_sad < pic->still_threshold;
     pic->decided_x = mb->mb_x;
     pic->decided_y = mb->mb_y;
@@ -452,6 +499,7 @@ void gv_enc_run_mb(gv_model_stream_t *s, gv_enc_picture_t *pic, gv_enc_mb_t *mb)
     nbr_args(s, pic, mb, 1, -1, &args[GV_IME_ARG_C]);
     nbr_args(s, pic, mb, -1, -1, &args[GV_IME_ARG_D]);
     gv_enc_ime(&s->ref, src, args, ime_res);
+    mb->best_sad = ime_res[GV_IME_RES_SAD];
   }
   pic->ime_left_x = ime_res[GV_IME_RES_MV_X];
   pic->ime_left_y = ime_res[GV_IME_RES_MV_Y];
@@ -634,6 +682,9 @@ void gv_enc_commit_mb(gv_model_stream_t *s, gv_enc_picture_t *pic, const gv_enc_
   if (mb->moving) info->flags |= GV_MODEL_MB_MOVING;
   if (mb->roi) info->flags |= GV_MODEL_MB_ROI;
   if (mb->filler) info->flags |= GV_MODEL_MB_FILLER;
+  if (mb->history) info->flags |= GV_MODEL_MB_HISTORY;
+  if (pic->analysed && mb->filler)
+    gv_enc_map_uncounted(s, pic, mb->mb_x, mb->mb_y, mb->kind == GV_MB_P_SKIP);
   if (!pic->analysed || mb->filler) return;
   info->flags |= GV_MODEL_MB_ANALYSED;
 
@@ -650,7 +701,7 @@ void gv_enc_commit_mb(gv_model_stream_t *s, gv_enc_picture_t *pic, const gv_enc_
     int pitch = (prm->mb_cols + 15) / 16 * 16;
     size_t at = (size_t)mb->mb_y * pitch + mb->mb_x;
     s->mmap[at] = (uint8_t)(mb->moving | (mb->roi << 1) | ((mb->kind == GV_MB_P_SKIP) << 2) |
-                            (min_int(31, sad >> 8) << 3));
+                            (new_level(pic, mb) << 3));
     s->mmap_written[at] = 1;
   }
 }

@@ -35,6 +35,8 @@ static int min_int(int a, int b) { return a < b ? a : b; }
 
 static int mbs_of(int pixels) { return (pixels + 15) / 16; }
 
+static int out_pitch(const gv_enc_params_t *prm) { return (prm->mb_cols + 15) / 16 * 16; }
+
 static void decode_params(const gv_model_job_t *job, gv_enc_params_t *prm) {
   memset(prm, 0, sizeof(*prm));
   prm->width = field(job->size, 0, 12);
@@ -55,6 +57,12 @@ static void decode_params(const gv_model_job_t *job, gv_enc_params_t *prm) {
   prm->percentile = field(job->pre_floor, 0, 6);
   prm->floor_max = field(job->pre_floor, 16, 16);
   prm->wake_threshold = field(job->wake_threshold, 0, 15);
+  prm->level_gain = field(job->pre_hist, 0, 8);
+  prm->level_step = field(job->pre_hist, 8, 4);
+  prm->explain = field(job->pre_hist, 12, 4);
+  prm->level_offset = field(job->pre_hist, 16, 16);
+  prm->cold_gain = field(job->pre_cold, 0, 8);
+  prm->cold_offset = field(job->pre_cold, 16, 16);
   prm->force_idr = field(job->job_ctrl, 1, 1);
   prm->qp = field(job->job_ctrl, 8, 6);
   prm->ring_size = job->ring_size;
@@ -151,6 +159,7 @@ void gv_model_stream_free(gv_model_stream_t *s) {
   free(s->dbf_nz);
   free(s->mmap);
   free(s->mmap_written);
+  free(s->mmap_last);
   free(s->recon_luma);
   free(s->recon_chroma);
   free(s->commits);
@@ -296,7 +305,8 @@ static void update_floor(gv_model_state_t *st, const gv_enc_picture_t *pic) {
 static uint32_t state_word(const gv_model_state_t *st) {
   return (uint32_t)(st->ref_valid & 1) | (uint32_t)(st->ref_buf & 1) << 1 |
          (uint32_t)(st->ref_damaged & 1) << 2 | (uint32_t)(st->skip_next & 1) << 3 |
-         (uint32_t)(st->prev_qp & 63) << 8 | (st->frame_num & 0xffffu) << 16;
+         (uint32_t)(st->mmap_hist & 1) << 4 | (uint32_t)(st->prev_qp & 63) << 8 |
+         (st->frame_num & 0xffffu) << 16;
 }
 
 static uint32_t advance_pointer(uint32_t pointer, uint32_t bytes, uint32_t ring_size) {
@@ -323,7 +333,8 @@ static int prepare_buffers(gv_model_stream_t *s, const gv_enc_params_t *prm) {
   if (!s->mmap) {
     s->mmap = (uint8_t *)malloc(MMAP_BYTES_MAX);
     s->mmap_written = (uint8_t *)malloc(MMAP_BYTES_MAX);
-    if (!s->mmap || !s->mmap_written) return -1;
+    s->mmap_last = (uint8_t *)calloc(MMAP_BYTES_MAX, 1);
+    if (!s->mmap || !s->mmap_written || !s->mmap_last) return -1;
   }
   if ((int)luma > s->recon_capacity) {
     free(s->recon_luma);
@@ -368,6 +379,7 @@ static void mark_fillers(gv_model_stream_t *s, const gv_enc_picture_t *pic, int 
     for (int comp = 0; comp < 2; comp++)
       for (int y = 0; y < 8; y++)
         memset(&rec->plane[1 + comp][(size_t)(8 * mb_y + y) * half_width + 8 * mb_x], 128, 8);
+    gv_enc_map_uncounted(s, pic, mb_x, mb_y, !pic->idr);
   }
 }
 
@@ -436,6 +448,30 @@ static void overlay_failed_reads(gv_model_stream_t *s, const gv_model_job_t *job
           ref->plane[1 + comp][(size_t)y * half_width + x] = job->failed_beat[(2 * x + comp) % 16];
 }
 
+/* the history rules at picture setup; returns 1 when a read of the previous map fails */
+static int setup_history(const gv_model_stream_t *s, const gv_model_job_t *job,
+                         gv_enc_picture_t *pic) {
+  const gv_model_state_t *st = &s->state;
+  const gv_enc_params_t *prm = &pic->prm;
+  uint64_t map_size = (uint64_t)((prm->mb_cols + 15) / 16 * 16) * prm->mb_rows;
+  range_t map = {job->mmap_base, map_size};
+  range_t prev_map = {st->mmap_prev, map_size};
+  int first;
+  int last;
+
+  pic->mmap_pitch = (prm->mb_cols + 15) / 16 * 16;
+  pic->cold_threshold =
+      (int)(((long long)st->noise_floor * prm->cold_gain) >> 4) + prm->cold_offset;
+  pic->history = pic->analysed && prm->mmap_enable && st->mmap_hist &&
+                 st->ref_width == (uint32_t)prm->width && st->ref_height == (uint32_t)prm->height &&
+                 (job->mmap_base == st->mmap_prev || !overlap(map, prev_map));
+  pic->mmap_old = job->mmap_prev ? job->mmap_prev : s->mmap_last;
+  memset(pic->mmap_row_failed, 0, sizeof(pic->mmap_row_failed));
+  if (!pic->history || !clip_rows(job->mmap_read_failed, prm->mb_rows, &first, &last)) return 0;
+  for (int y = first; y <= last; y++) pic->mmap_row_failed[y] = 1;
+  return 1;
+}
+
 int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_out_t *out) {
   gv_model_state_t *st = &s->state;
   gv_model_state_t start = s->state;
@@ -455,6 +491,7 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
   out->state = state_word(st);
   out->noise_floor = st->noise_floor;
   out->bucket_level = st->bucket_level;
+  out->mmap_prev = st->mmap_prev;
   out->pic_qp = -1;
   out->recon_buf = -1;
 
@@ -499,6 +536,7 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
   }
 
   if (prepare_buffers(s, prm)) return -1;
+  int mmap_read_error = setup_history(s, job, &pic);
   load_source(s, job, prm);
   if (pic.pic_type != GV_MODEL_PIC_IDR &&
       (s->ref.width != s->src.width || s->ref.height != s->src.height))
@@ -652,7 +690,8 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
 
   /* status after the writer's own, and the damaged reference */
   int write_error = job->recon_write_error || (prm->mmap_enable && job->mmap_write_error);
-  if (status == GV_MODEL_STATUS_OK && fault.read_error) status = GV_MODEL_STATUS_READ_ERROR;
+  if (status == GV_MODEL_STATUS_OK && (fault.read_error || mmap_read_error))
+    status = GV_MODEL_STATUS_READ_ERROR;
   if (status == GV_MODEL_STATUS_OK && write_error) status = GV_MODEL_STATUS_WRITE_ERROR;
   st->ref_valid = 1;
   st->ref_buf = recon_buf;
@@ -666,6 +705,11 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
   st->ref_recon_stride = (uint32_t)prm->recon_stride;
   st->ref_recon_base0 = job->recon_base0;
   st->ref_recon_base1 = job->recon_base1;
+
+  /* the map just written is the next picture's history */
+  st->mmap_hist = pic.analysed && prm->mmap_enable && !job->mmap_write_error;
+  st->mmap_prev = job->mmap_base;
+  if (st->mmap_hist) memcpy(s->mmap_last, s->mmap, (size_t)out_pitch(prm) * prm->mb_rows);
 
   /* completion */
   out->status = status;
@@ -699,5 +743,7 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
   out->mbs = s->mbs;
   out->commit_count = s->commit_count;
   out->commits = s->commits;
+  out->mmap_prev = st->mmap_prev;
+  out->mmap_history = pic.history;
   return status;
 }

@@ -4,7 +4,8 @@
 /* Testbench use: keep one stream object per stream context and call gv_model_encode once per
    job that left the queue, in job order, with the context registers and job window captured at
    submission and the memory images the job reads. Register fields are passed as the raw 32-bit
-   register values; clear the whole job structure first, so that fields added later stay 0. The
+   register values; clear the whole job structure first, so that fields added later stay 0, and
+   set PRE_HIST and PRE_COLD, whose reset values are not 0 (GV_MODEL_PRE_*_RESET). The
    arrays behind the pointers of gv_model_out_t belong to the stream object and stay valid until
    its next encode or free. After an early close the reconstruction is the encoder's buffer, with
    the remaining MBs as deblocked fillers, and not what a decoder shows. All entry points are plain
@@ -52,8 +53,12 @@ enum {
   GV_MODEL_MB_MOVING = 4,
   GV_MODEL_MB_ROI = 8,
   GV_MODEL_MB_FILLER = 16,
-  GV_MODEL_MB_ANALYSED = 32
+  GV_MODEL_MB_ANALYSED = 32,
+  GV_MODEL_MB_HISTORY = 64
 };
+
+/* reset values of PRE_HIST and PRE_COLD */
+enum { GV_MODEL_PRE_HIST_RESET = 0x0200c218, GV_MODEL_PRE_COLD_RESET = 0x08000030 };
 
 /* rows first to first + count - 1 of a plane, none when count is 0 */
 typedef struct {
@@ -114,6 +119,17 @@ typedef struct {
   int32_t ring_error_after;
   int32_t recon_write_error;
   int32_t mmap_write_error;
+
+  /* PRE_HIST and PRE_COLD, raw register values; note that their reset values are not 0 */
+  uint32_t pre_hist;
+  uint32_t pre_cold;
+
+  /* the motion map at MMAP_PREV as memory holds it at job start, mb_rows rows of the map pitch;
+     NULL takes the map that the stream object wrote last */
+  const uint8_t *mmap_prev;
+
+  /* MB rows whose motion map read failed, in a picture with history */
+  gv_model_rows_t mmap_read_failed;
 } gv_model_job_t;
 
 typedef struct {
@@ -184,6 +200,10 @@ typedef struct {
   const gv_model_mb_t *mbs;
   int32_t commit_count;
   const gv_model_commit_t *commits;
+
+  /* MMAP_PREV after the job, and whether the picture decided its MBs with history */
+  uint32_t mmap_prev;
+  int32_t mmap_history;
 } gv_model_out_t;
 
 /* stream state kept between jobs */
@@ -206,6 +226,8 @@ typedef struct {
   uint32_t ref_recon_stride;
   uint32_t ref_recon_base0;
   uint32_t ref_recon_base1;
+  int32_t mmap_hist;
+  uint32_t mmap_prev;
 } gv_model_state_t;
 
 typedef struct gv_model_stream gv_model_stream_t;

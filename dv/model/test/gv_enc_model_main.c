@@ -17,6 +17,7 @@ enum {
   RECON_BASE0 = 0x20000000,
   RECON_BASE1 = 0x24000000,
   MMAP_BASE = 0x30000000,
+  MMAP_BASE_ALTERNATE = 0x30800000,
   ROI_BASE = 0x31000000,
   RING_BASE = 0x40000000,
   RING_SIZE = 1 << 24,
@@ -40,6 +41,14 @@ typedef struct {
   int motion_offset;
   int percentile;
   int floor_max;
+  uint32_t pre_hist;
+  uint32_t pre_cold;
+  int no_mmap;
+  int mmap_alternate;
+  int mmap_fail_pic[MAX_ABORTS];
+  int mmap_fail_first[MAX_ABORTS];
+  int mmap_fail_rows[MAX_ABORTS];
+  int mmap_fails;
   int wake;
   int quiet;
   int abort_pic[MAX_ABORTS];
@@ -72,6 +81,9 @@ typedef struct {
   int figure_width;
   int figure_height;
   int figure_step;
+  int walk;
+  int walk_pictures;
+  int walk_sway;
 } options_t;
 
 static void usage(void) {
@@ -80,11 +92,14 @@ static void usage(void) {
           "         [--idr-period N] [--cap BYTES] [--stream OUT.264] [--recon OUT.yuv]\n"
           "         [--mmap OUT.bin] [--pre STILL_GAIN,MOTION_GAIN,STILL_OFFSET,MOTION_OFFSET]\n"
           "         [--floor PERCENTILE,FLOOR_MAX] [--wake N] [--abort PIC:MBS]\n"
+          "         [--hist LEVEL_GAIN,LEVEL_STEP,EXPLAIN,LEVEL_OFFSET] [--cold COLD_GAIN,COLD_OFFSET]\n"
+          "         [--no-mmap] [--mmap-alternate] [--mmap-read-error PIC:FIRST_ROW,ROWS]\n"
           "         [--abort-at-replay PIC:MBS] [--idr PIC]\n"
           "         [--ring-free PIC:BYTES] [--skip-next PIC] [--roi-half] [--replays] [--quiet]\n"
           "         [--rc TARGET,BUCKET,BUCKET_HIGH,SCENE_THRESHOLD] [--qp-limits MIN,MAX,STEP]\n"
           "         [--rate-check STEP_PIC] [--rate-trace]\n"
           "         [--porch] [--figure FROM,X,Y,WIDTH,HEIGHT,STEP]\n"
+          "         [--walk FROM,X,Y,WIDTH,HEIGHT,STEP,WALK,SWAY]\n"
           "       gv_enc_model_main --selftest [TRIALS]\n");
   exit(2);
 }
@@ -480,6 +495,8 @@ static void parse_options(int argc, char **argv, options_t *opt) {
   opt->motion_offset = 1024;
   opt->percentile = 32;
   opt->floor_max = 2048;
+  opt->pre_hist = GV_MODEL_PRE_HIST_RESET;
+  opt->pre_cold = GV_MODEL_PRE_COLD_RESET;
   opt->qp_max = 51;
   opt->rate_step = -2;
   for (int i = 1; i < argc; i++) {
@@ -503,6 +520,14 @@ static void parse_options(int argc, char **argv, options_t *opt) {
     }
     if (!strcmp(name, "--porch")) {
       opt->porch = 1;
+      continue;
+    }
+    if (!strcmp(name, "--no-mmap")) {
+      opt->no_mmap = 1;
+      continue;
+    }
+    if (!strcmp(name, "--mmap-alternate")) {
+      opt->mmap_alternate = 1;
       continue;
     }
     if (!value) usage();
@@ -531,6 +556,21 @@ static void parse_options(int argc, char **argv, options_t *opt) {
         usage();
     } else if (!strcmp(name, "--floor")) {
       if (parse_pair(value, ',', &opt->percentile, &opt->floor_max)) usage();
+    } else if (!strcmp(name, "--hist")) {
+      int gain, step, explain, offset;
+      if (sscanf(value, "%d,%d,%d,%d", &gain, &step, &explain, &offset) != 4) usage();
+      opt->pre_hist = (uint32_t)gain | (uint32_t)step << 8 | (uint32_t)explain << 12 |
+                      (uint32_t)offset << 16;
+    } else if (!strcmp(name, "--cold")) {
+      int gain, offset;
+      if (parse_pair(value, ',', &gain, &offset)) usage();
+      opt->pre_cold = (uint32_t)gain | (uint32_t)offset << 16;
+    } else if (!strcmp(name, "--mmap-read-error")) {
+      int k = opt->mmap_fails;
+      if (k == MAX_ABORTS || sscanf(value, "%d:%d,%d", &opt->mmap_fail_pic[k],
+                                    &opt->mmap_fail_first[k], &opt->mmap_fail_rows[k]) != 3)
+        usage();
+      opt->mmap_fails++;
     } else if (!strcmp(name, "--wake")) {
       opt->wake = atoi(value);
     } else if (!strcmp(name, "--abort") || !strcmp(name, "--abort-at-replay")) {
@@ -553,6 +593,13 @@ static void parse_options(int argc, char **argv, options_t *opt) {
                  &opt->figure_width, &opt->figure_height, &opt->figure_step) != 6)
         usage();
       opt->porch = 1;
+    } else if (!strcmp(name, "--walk")) {
+      if (sscanf(value, "%d,%d,%d,%d,%d,%d,%d,%d", &opt->figure_from, &opt->figure_x,
+                 &opt->figure_y, &opt->figure_width, &opt->figure_height, &opt->figure_step,
+                 &opt->walk_pictures, &opt->walk_sway) != 8)
+        usage();
+      opt->porch = 1;
+      opt->walk = 1;
     } else if (!strcmp(name, "--rate-check")) {
       opt->rate_step = atoi(value);
     } else if (!strcmp(name, "--skip-next")) {
@@ -648,10 +695,20 @@ static int check_rate(const long *sizes, int count, int target, int step_pic) {
   return failures;
 }
 
-/* the figure of --figure covers part of MB (x, y) in picture pic */
+/* left edge of the figure, which walks all the way with --figure, and with --walk stops after
+   WALK pictures and then moves SWAY pixels to the right and back in turn, as walkin_cases.sh
+   places it */
+static int figure_left(const options_t *opt, int pic) {
+  int n = pic - opt->figure_from;
+  if (!opt->walk || n < opt->walk_pictures) return opt->figure_x + opt->figure_step * n;
+  int stop = opt->figure_x + opt->figure_step * (opt->walk_pictures - 1);
+  return stop + opt->walk_sway * ((n - opt->walk_pictures + 1) % 2);
+}
+
+/* the figure of --figure or --walk covers part of MB (x, y) in picture pic */
 static int figure_covers(const options_t *opt, int pic, int x, int y) {
   if (pic < opt->figure_from) return 0;
-  int left = opt->figure_x + opt->figure_step * (pic - opt->figure_from);
+  int left = figure_left(opt, pic);
   int top = opt->figure_y;
   int right = left + opt->figure_width;
   int bottom = top + opt->figure_height;
@@ -669,12 +726,17 @@ typedef struct {
   long false_moving;
   long figure_mbs;
   long flagged;
+  int walk_pictures;
+  int walk_misses;
+  double walk_lowest;
 } porch_t;
 
 /* MBs that the figure covers in neither this picture nor the one before are still scene */
 static void count_porch(const options_t *opt, const gv_model_out_t *out, int pic, int mb_cols,
                         porch_t *porch) {
   if (out->pic_type != GV_MODEL_PIC_P) return;
+  long figure_before = porch->figure_mbs;
+  long flagged_before = porch->flagged;
   for (int m = 0; m < out->mb_count; m++) {
     const gv_model_mb_t *mb = &out->mbs[m];
     int x = m % mb_cols;
@@ -689,6 +751,18 @@ static void count_porch(const options_t *opt, const gv_model_out_t *out, int pic
       porch->false_moving += moving;
     }
   }
+
+  /* with --walk the figure moves in every picture it is in, so each must meet the target */
+  long figure_mbs = porch->figure_mbs - figure_before;
+  long flagged = porch->flagged - flagged_before;
+  if (!opt->walk || figure_mbs == 0) return;
+  double flagged_share = 100.0 * (double)flagged / (double)figure_mbs;
+  int standing = pic - opt->figure_from >= opt->walk_pictures;
+  printf("walk: picture %d %s, figure flagged %.1f%% (%ld of %ld)\n", pic,
+         standing ? "standing" : "walking", flagged_share, flagged, figure_mbs);
+  if (porch->walk_pictures++ == 0 || flagged_share < porch->walk_lowest)
+    porch->walk_lowest = flagged_share;
+  porch->walk_misses += 100 * flagged < 95 * figure_mbs;
 }
 
 static double share(long part, long whole) {
@@ -721,6 +795,11 @@ static int check_porch(const porch_t *porch) {
   if (100 * porch->flagged < 95 * porch->figure_mbs) {
     printf("porch: fewer than 95%% of the figure's MBs are moving\n");
     failures++;
+  }
+  if (porch->walk_pictures) {
+    printf("walk: %d pictures, lowest figure share %.1f%%, %d below 95%%\n", porch->walk_pictures,
+           porch->walk_lowest, porch->walk_misses);
+    failures += porch->walk_misses != 0;
   }
   return failures;
 }
@@ -786,7 +865,7 @@ int main(int argc, char **argv) {
   job.ring_size = RING_SIZE;
   job.slice_cap = (uint32_t)opt.cap;
   job.idr_period = (uint32_t)opt.idr_period;
-  job.mode = (opt.roi_half ? 3u : 1u) | (uint32_t)opt.rc_enable << 2;
+  job.mode = (opt.no_mmap ? 0u : 1u) | (opt.roi_half ? 2u : 0u) | (uint32_t)opt.rc_enable << 2;
   job.qp_limits =
       (uint32_t)opt.qp_min | (uint32_t)opt.qp_max << 8 | (uint32_t)opt.row_step << 16;
   job.rc_target = (uint32_t)opt.rc_target;
@@ -797,6 +876,8 @@ int main(int argc, char **argv) {
   job.pre_motion_offset = (uint32_t)opt.motion_offset;
   job.pre_floor = (uint32_t)opt.percentile | (uint32_t)opt.floor_max << 16;
   job.wake_threshold = (uint32_t)opt.wake;
+  job.pre_hist = opt.pre_hist;
+  job.pre_cold = opt.pre_cold;
   job.job_src_luma = SRC_LUMA_BASE;
   job.job_src_chroma = SRC_CHROMA_BASE;
   job.src_luma = luma;
@@ -825,6 +906,15 @@ int main(int argc, char **argv) {
       if (opt.force_idr_pic[k] == pic) job.job_ctrl |= 2;
     job.abort_after = -1;
     job.abort_at_replay = 0;
+    job.mmap_base = opt.mmap_alternate && (pic & 1) ? MMAP_BASE_ALTERNATE : MMAP_BASE;
+    job.mmap_read_failed.first = 0;
+    job.mmap_read_failed.count = 0;
+    for (int k = 0; k < opt.mmap_fails; k++) {
+      if (opt.mmap_fail_pic[k] == pic) {
+        job.mmap_read_failed.first = opt.mmap_fail_first[k];
+        job.mmap_read_failed.count = opt.mmap_fail_rows[k];
+      }
+    }
     for (int k = 0; k < opt.aborts; k++) {
       if (opt.abort_pic[k] == pic) {
         job.abort_after = opt.abort_mbs[k];
@@ -895,10 +985,10 @@ int main(int argc, char **argv) {
       printf(
           "pic %d type %d status %d bytes %u slices %d skip %d i16 %d i4 %d pcm %d replays %d "
           "moving %d "
-          "floor %u wake %d mbs %d fillers %d qp %d rows %d-%d bucket %u\n",
+          "floor %u wake %d mbs %d fillers %d qp %d rows %d-%d bucket %u hist %d\n",
           pic, out.pic_type, status, out.bytes, out.slices, skipped, intra, intra4, pcm, replays,
           out.moving_count, out.noise_floor, out.wake, out.committed_mbs, out.fillers, out.pic_qp,
-          row_low, row_high, out.bucket_level);
+          row_low, row_high, out.bucket_level, out.mmap_history);
 
     if (opt.rate_trace) {
       gv_model_state_t state;

@@ -77,7 +77,9 @@ enum {
   R_MMAP_PITCH,
   R_MMAP_ROWS,
   R_MB_COUNT,
-  R_COMMIT_COUNT
+  R_COMMIT_COUNT,
+  R_MMAP_PREV,
+  R_MMAP_HISTORY
 };
 
 /* fields of tb_top_model_mb */
@@ -110,6 +112,37 @@ static uint8_t roi_masks[2][ROI_BYTES];
 void tb_top_model_roi(int stream, int index, int value) {
   if (stream >= 0 && stream < 2 && index >= 0 && index < ROI_BYTES)
     roi_masks[stream][index] = (uint8_t)value;
+}
+
+/* PRE_HIST and PRE_COLD of each stream context, at their reset values until a case writes them */
+static int hist_regs_set[2];
+static uint32_t pre_hist[2];
+static uint32_t pre_cold[2];
+
+void tb_top_model_hist_regs(int stream, int hist, int cold) {
+  if (stream < 0 || stream > 1) return;
+  hist_regs_set[stream] = 1;
+  pre_hist[stream] = (uint32_t)hist;
+  pre_cold[stream] = (uint32_t)cold;
+}
+
+/* the motion map at MMAP_PREV as memory holds it when the next job of the stream starts, and the
+   MB rows whose map read fails in that job; both are used by that job only */
+enum { MMAP_BYTES = 160 * 128 };
+static uint8_t mmap_images[2][MMAP_BYTES];
+static int mmap_image_set[2];
+static gv_model_rows_t mmap_failed[2];
+
+void tb_top_model_mmap_image(int stream, int index, int value) {
+  if (stream < 0 || stream > 1 || index < 0 || index >= MMAP_BYTES) return;
+  mmap_images[stream][index] = (uint8_t)value;
+  mmap_image_set[stream] = 1;
+}
+
+void tb_top_model_mmap_read_error(int stream, int first_row, int rows) {
+  if (stream < 0 || stream > 1) return;
+  mmap_failed[stream].first = first_row;
+  mmap_failed[stream].count = rows;
 }
 
 /* returns the completion status of the job, or -1 when the model could not run it */
@@ -174,6 +207,12 @@ int tb_top_model_encode(int stream, const int *params, const char *source) {
   job.mmap_write_error = params[P_MMAP_WRITE_ERROR];
   for (int k = 0; k < 16; k++)
     job.failed_beat[k] = (uint8_t)((uint32_t)params[P_FAILED_BEAT + k / 4] >> (8 * (k % 4)));
+  job.pre_hist = hist_regs_set[stream] ? pre_hist[stream] : GV_MODEL_PRE_HIST_RESET;
+  job.pre_cold = hist_regs_set[stream] ? pre_cold[stream] : GV_MODEL_PRE_COLD_RESET;
+  job.mmap_prev = mmap_image_set[stream] ? mmap_images[stream] : NULL;
+  job.mmap_read_failed = mmap_failed[stream];
+  mmap_image_set[stream] = 0;
+  mmap_failed[stream].count = 0;
 
   if (!streams[stream]) streams[stream] = gv_model_stream_new();
   status = gv_model_encode(streams[stream], &job, &result);
@@ -231,6 +270,8 @@ int tb_top_model_field(int index) {
     case R_MMAP_ROWS: return result.mmap_rows;
     case R_MB_COUNT: return result.mb_count;
     case R_COMMIT_COUNT: return result.commit_count;
+    case R_MMAP_PREV: return (int)result.mmap_prev;
+    case R_MMAP_HISTORY: return result.mmap_history;
     default: return -1;
   }
 }
