@@ -430,6 +430,17 @@ module tb_top_host
     endcase
   endtask
 
+  // reads of MB rows of the motion map at MMAP_PREV fail until the errors are cleared; the
+  // stream's previous picture must have been collected, so that MMAP_PREV is known
+  task automatic fail_map_rows(input tb_job job, input int first, input int count,
+                               input logic [1:0] resp = RespSlverr);
+    tb_stream_cfg c = cfg[job.stream];
+    int unsigned base = u_out.map_prev_base[job.stream];
+    u_mem.add_error(1'b0, base + 32'(first) * c.mmap_stride(),
+                    base + 32'(first + count) * c.mmap_stride() - 1, resp, 1'b1);
+    job.mmap_read_failed = '{first, count};
+  endtask
+
   // contexts
   task automatic program_stream(input int stream, input tb_stream_cfg c);
     logic [31:0] qp_limits = 32'(c.qp_min) | 32'(c.qp_max) << 8 | 32'(c.row_step) << 16;
@@ -454,6 +465,9 @@ module tb_top_host
     reg_write(ctx_addr(stream, CtxPreMotionOffset), c.pre_motion_offset);
     reg_write(ctx_addr(stream, CtxPreFloor), c.pre_floor);
     reg_write(ctx_addr(stream, CtxWakeThreshold), c.wake_threshold);
+    // left at their reset values unless a case changes them, so that the reset values are used
+    if (c.pre_hist != PreHistReset) reg_write(ctx_addr(stream, CtxPreHist), c.pre_hist);
+    if (c.pre_cold != PreColdReset) reg_write(ctx_addr(stream, CtxPreCold), c.pre_cold);
     expect_reg(ctx_addr(stream, CtxSize), '1, 32'(c.height) << 16 | 32'(c.width),
                "context read back");
     cfg[stream] = c;
@@ -464,9 +478,10 @@ module tb_top_host
     allow(1'b1, c.ring_base, c.ring_size, "ring");
     if (c.mode[ModeMmapEn]) begin
       allow(1'b1, c.mmap_base, c.mmap_stride() * c.mb_rows(), "mmap");
-      for (int unsigned i = 0; i < c.mmap_stride() * c.mb_rows(); i++)
-      u_mem.write_byte(c.mmap_base + i, u_out.MmapPoison);
-      u_out.mmap_poisoned[stream] = 1'b1;
+      for (int unsigned i = 0; i < c.mmap_stride() * c.mb_rows(); i++) begin
+        u_mem.write_byte(c.mmap_base + i, u_out.MmapPoison);
+        u_out.map_shadow[c.mmap_base+i] = u_out.MmapPoison;
+      end
     end
     if (c.mode[ModeRoiEn])
       allow(1'b0, c.roi_base, 16 * ((c.mb_cols() + 127) / 128) * c.mb_rows(), "roi");
@@ -866,9 +881,9 @@ module tb_top_host
              ring_ptr[s] & RingOffsetMask
              ));
       ring_ptr[s] = advance(ring_ptr[s], job.bytes, c.ring_size);
-      u_out.collect(job, !later_job_of(s));
+      u_out.collect(job);
     end else if (coded) begin
-      u_out.read_mmap(job, !later_job_of(s));
+      u_out.read_mmap(job);
     end
 
     // stream state as the interface defines it

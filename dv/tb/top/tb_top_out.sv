@@ -65,6 +65,21 @@ module tb_top_out;
   );
   import "DPI-C" function int tb_top_model_mmap(input int index);
   import "DPI-C" function void tb_top_model_reset(input int stream);
+  import "DPI-C" function void tb_top_model_hist_regs(
+    input int stream,
+    input int pre_hist,
+    input int pre_cold
+  );
+  import "DPI-C" function void tb_top_model_mmap_image(
+    input int stream,
+    input int index,
+    input int value
+  );
+  import "DPI-C" function void tb_top_model_mmap_read_error(
+    input int stream,
+    input int first_row,
+    input int rows
+  );
   import "DPI-C" function int tb_top_model_patch(
     input int stream,
     input int plane,
@@ -118,11 +133,13 @@ module tb_top_out;
   int late_pops = 0;
   int masked_bytes = 0;
 
-  // every motion map byte of the stream holds MmapPoison
-  bit mmap_poisoned[2] = '{1'b0, 1'b0};
+  // motion map bytes as memory holds them, from the poison written at stream setup and every
+  // map read back after a picture, and MMAP_PREV of each stream
+  byte unsigned map_shadow[int unsigned];
+  int unsigned map_prev_base[2] = '{0, 0};
 
   // the picture's bytes out of the ring, its motion map and its reference crop
-  task automatic collect(input tb_job job, input bit last_of_stream);
+  task automatic collect(input tb_job job);
     int s = job.stream;
     tb_stream_cfg c = job.cfg;
     int offset;
@@ -152,7 +169,7 @@ module tb_top_out;
     whole_started[s] = 1'b1;
     foreach (job.stream_bytes[i]) tb_top_put(whole_slot[s], job.stream_bytes[i]);
 
-    read_mmap(job, last_of_stream);
+    read_mmap(job);
 
     expect_frame.job = job;
     // fillers of a failed source read reconstruct as the decoder does, those of a failed
@@ -169,18 +186,27 @@ module tb_top_out;
     frames[s].push_back(expect_frame);
   endtask
 
-  // The map is poisoned after it is read, so a byte the next picture leaves alone stands out. A
-  // picture dropped after a ring error has written its map too.
-  task automatic read_mmap(input tb_job job, input bit last_of_stream);
+  // The map stays in memory, because the next picture of the stream reads it as history. The
+  // map read at MMAP_PREV comes from the shadow, so it must be read back before the next picture
+  // of the stream writes it. A picture dropped after a ring error has written its map too.
+  task automatic read_mmap(input tb_job job);
     tb_stream_cfg c = job.cfg;
-    job.mmap_clean = mmap_poisoned[job.stream];
-    mmap_poisoned[job.stream] = last_of_stream;
+    int unsigned prev_base = map_prev_base[job.stream];
+    map_prev_base[job.stream] = c.mmap_base;
     if (!c.mode[ModeMmapEn]) return;
     for (int row = 0; row < c.mb_rows(); row++) begin
       for (int col = 0; col < c.mb_cols(); col++) begin
+        int unsigned at = 32'(row) * c.mmap_stride() + 32'(col);
+        job.mmap_prev.push_back(map_shadow.exists(prev_base + at) ? map_shadow[prev_base+at] : 8'h00);
+      end
+    end
+    for (int row = 0; row < c.mb_rows(); row++) begin
+      for (int col = 0; col < c.mb_cols(); col++) begin
         int unsigned addr = c.mmap_base + 32'(row) * c.mmap_stride() + 32'(col);
-        job.mmap.push_back(tb_top.u_host.u_mem.read_byte(addr));
-        if (last_of_stream) tb_top.u_host.u_mem.write_byte(addr, MmapPoison);
+        byte unsigned seen = tb_top.u_host.u_mem.read_byte(addr);
+        job.mmap_before.push_back(map_shadow.exists(addr) ? int'(map_shadow[addr]) : -1);
+        job.mmap.push_back(seen);
+        map_shadow[addr] = seen;
       end
     end
   endtask
@@ -389,6 +415,11 @@ module tb_top_out;
     tb_stream_cfg c = job.cfg;
 
     model_params(job, params);
+    tb_top_model_hist_regs(s, int'(c.pre_hist), int'(c.pre_cold));
+    tb_top_model_mmap_read_error(s, job.mmap_read_failed[0], job.mmap_read_failed[1]);
+    foreach (job.mmap_prev[i])
+      tb_top_model_mmap_image(s, (i / c.mb_cols()) * int'(c.mmap_stride()) + i % c.mb_cols(),
+                              int'(job.mmap_prev[i]));
     if (c.mode[ModeRoiEn])
       for (int i = 0; i < 16 * ((c.mb_cols() + 127) / 128) * c.mb_rows(); i++)
         tb_top_model_roi(s, i, int'(tb_top.u_host.u_mem.read_byte(c.roi_base + 32'(i))));
@@ -475,13 +506,15 @@ module tb_top_out;
           int expected = tb_top_model_mmap(row * pitch + col);
           int seen = int'(job.mmap[row*c.mb_cols()+col]);
           if (job.write_failed(c.mmap_base + 32'(row * c.mmap_stride() + col))) continue;
-          if (expected < 0 && job.mmap_clean && seen != MmapPoison) begin
+          int before = job.mmap_before[row*c.mb_cols()+col];
+          if (expected < 0 && before >= 0 && seen != before) begin
             tb_top.u_host.fail($sformatf(
-                               "%s: motion map of MB (%0d, %0d) written with %02h, model writes none",
+                               "%s: motion map of MB (%0d, %0d) written with %02h over %02h, model writes none",
                                job.describe(),
                                col,
                                row,
-                               seen
+                               seen,
+                               before
                                ));
             return;
           end

@@ -34,12 +34,19 @@ package tb_top_pkg;
   localparam logic [11:0] CtxPreMotionOffset = 12'h48;
   localparam logic [11:0] CtxPreFloor = 12'h4C;
   localparam logic [11:0] CtxWakeThreshold = 12'h50;
+  localparam logic [11:0] CtxPreHist = 12'h54;
+  localparam logic [11:0] CtxPreCold = 12'h58;
   localparam logic [11:0] CtxRingRdptr = 12'h60;
   localparam logic [11:0] CtxRingWrptr = 12'h64;
   localparam logic [11:0] CtxState = 12'h68;
   localparam logic [11:0] CtxNoiseFloor = 12'h6C;
   localparam logic [11:0] CtxBucketLevel = 12'h70;
   localparam logic [11:0] CtxStreamCmd = 12'h74;
+  localparam logic [11:0] CtxMmapPrev = 12'h78;
+
+  // reset values of the history registers
+  localparam logic [31:0] PreHistReset = 32'h0200_C218;
+  localparam logic [31:0] PreColdReset = 32'h0800_0030;
 
   // job window and completion FIFO
   localparam logic [11:0] RegJobSrcLuma = 12'h300;
@@ -376,6 +383,8 @@ package tb_top_pkg;
     int unsigned pre_motion_offset = 1024;
     int unsigned pre_floor = 32'h0800_0020;
     int unsigned wake_threshold = 32'h7FFF;
+    int unsigned pre_hist = PreHistReset;
+    int unsigned pre_cold = PreColdReset;
 
     function int mb_cols();
       return mb_count(width);
@@ -430,6 +439,8 @@ package tb_top_pkg;
       other.pre_motion_offset = pre_motion_offset;
       other.pre_floor = pre_floor;
       other.wake_threshold = wake_threshold;
+      other.pre_hist = pre_hist;
+      other.pre_cold = pre_cold;
       return other;
     endfunction
 
@@ -489,11 +500,15 @@ package tb_top_pkg;
     int src_chroma_failed[2] = '{0, 0};
     int ref_luma_failed[2] = '{0, 0};
     int ref_chroma_failed[2] = '{0, 0};
+    int mmap_read_failed[2] = '{0, 0};
     int unsigned failed_write_lo[$];
     int unsigned failed_write_hi[$];
     bit recon_write_failed;
     bit mmap_write_failed;
-    bit mmap_clean;
+    // map bytes before the picture (-1 where the testbench does not know them), and the map
+    // that the picture found at MMAP_PREV
+    int mmap_before[$];
+    byte unsigned mmap_prev[$];
 
     function bit read_faults();
       return src_luma_failed[1] != 0 || src_chroma_failed[1] != 0 || ref_luma_failed[1] != 0 ||
