@@ -490,9 +490,9 @@ static void parse_options(int argc, char **argv, options_t *opt) {
   opt->qp = 26;
   opt->frames = -1;
   opt->still_gain = 32;
-  opt->motion_gain = 48;
+  opt->motion_gain = 32;
   opt->still_offset = 256;
-  opt->motion_offset = 1024;
+  opt->motion_offset = 512;
   opt->percentile = 32;
   opt->floor_max = 2048;
   opt->pre_hist = GV_MODEL_PRE_HIST_RESET;

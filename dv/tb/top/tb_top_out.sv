@@ -505,16 +505,16 @@ module tb_top_out;
         for (int col = 0; col < c.mb_cols(); col++) begin
           int expected = tb_top_model_mmap(row * pitch + col);
           int seen = int'(job.mmap[row*c.mb_cols()+col]);
+          int earlier = job.mmap_before[row*c.mb_cols()+col];
           if (job.write_failed(c.mmap_base + 32'(row * c.mmap_stride() + col))) continue;
-          int before = job.mmap_before[row*c.mb_cols()+col];
-          if (expected < 0 && before >= 0 && seen != before) begin
+          if (expected < 0 && earlier >= 0 && seen != earlier) begin
             tb_top.u_host.fail($sformatf(
                                "%s: motion map of MB (%0d, %0d) written with %02h over %02h, model writes none",
                                job.describe(),
                                col,
                                row,
                                seen,
-                               before
+                               earlier
                                ));
             return;
           end

@@ -45,8 +45,8 @@ package tb_top_pkg;
   localparam logic [11:0] CtxMmapPrev = 12'h78;
 
   // reset values of the history registers
-  localparam logic [31:0] PreHistReset = 32'h0200_C218;
-  localparam logic [31:0] PreColdReset = 32'h0800_0030;
+  localparam logic [31:0] PreHistReset = 32'h0300_F118;
+  localparam logic [31:0] PreColdReset = 32'h0400_0030;
 
   // job window and completion FIFO
   localparam logic [11:0] RegJobSrcLuma = 12'h300;
@@ -378,9 +378,9 @@ package tb_top_pkg;
     int unsigned rc_target;
     int unsigned rc_bucket;
     int unsigned rc_ctrl;
-    int unsigned pre_gain = 32'h0000_3020;
+    int unsigned pre_gain = 32'h0000_2020;
     int unsigned pre_still_offset = 256;
-    int unsigned pre_motion_offset = 1024;
+    int unsigned pre_motion_offset = 512;
     int unsigned pre_floor = 32'h0800_0020;
     int unsigned wake_threshold = 32'h7FFF;
     int unsigned pre_hist = PreHistReset;
