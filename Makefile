@@ -58,7 +58,7 @@ PNR_UNITS ?= gv_regs gv_rdma gv_wdma gv_issue gv_rc gv_ime gv_tq gv_dbf gv_pre g
 
 SV_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
-.PHONY: help ci lint elab test coverage formal mutants mutants-equiv synth synth-netlist pnr pnr-unit equiv gate format format-check check-tools versions clean porch porch-model rate rate-model
+.PHONY: help ci lint elab test coverage formal mutants mutants-equiv synth synth-netlist pnr pnr-unit equiv gate format format-check check-tools versions clean porch porch-model hist-model rate rate-model
 
 help:
 	@echo "make ci            lint, test, coverage, elab, mutants and formal, stopping at the first failure"
@@ -76,6 +76,7 @@ help:
 	@echo "make gate          one top-level case on the synthesized netlist, from unknown state"
 	@echo "make porch         the porch, ROI and I_PCM cases of pre-analysis in the top-level testbench"
 	@echo "make porch-model   the porch figures on the encoder model at every QP (PORCH_SIZE=640x480)"
+	@echo "make hist-model    the porch under rate control and the figure that stands at the door, on the model"
 	@echo "make rate          the rate cases of the requirements in the top-level testbench"
 	@echo "make rate-model    the rate figures on the encoder model at 176x144 and 640x480"
 	@echo "make format        format the SystemVerilog in place"
@@ -256,6 +257,14 @@ porch-model:
 	gcc -O2 -Idv/model -o $(BUILD)/model/gv_enc_model_main $(MODEL_SOURCES)
 	sh scripts/porch_model.sh $(BUILD)/model/gv_enc_model_main $(BUILD)/porch-model-$(PORCH_SIZE) \
 	  $(PORCH_JOBS) $(PORCH_SIZE)
+
+# the motion-map history at 640x480: the porch and figure under rate control at the preview
+# stream's target, and a figure that walks in and stands at the door, at every QP
+
+hist-model:
+	@mkdir -p $(BUILD)/model
+	gcc -O2 -Idv/model -o $(BUILD)/model/gv_enc_model_main $(MODEL_SOURCES)
+	sh scripts/hist_model.sh $(BUILD)/model/gv_enc_model_main $(BUILD)/hist-model $(PORCH_JOBS)
 
 # the rate use case of the requirements: top-level cases in the simulator, and the model at
 # 176x144 and 640x480
