@@ -265,6 +265,15 @@ Every completion entry is checked as follows.
   of the write channels keeps with the running job. The bytes of a failed
   reconstruction or motion map burst are not compared, and the model's
   reference takes them from memory, because the next picture reads them.
+- The motion map, which stays in memory from one picture to the next,
+  because the next picture of the stream reads it as history. The testbench
+  keeps a copy of every map byte it has written or read back, from which it
+  gives the model the map at MMAP_PREV as the job found it, together with
+  PRE_HIST, PRE_COLD and the map rows whose reads the case made fail. A byte
+  that the model does not write must keep the value it had before the job.
+  The map of a picture is read back when its completion entry is popped, so
+  a case must not let the next picture of the same stream write that map
+  before then.
 
 The bytes of each stream are appended to a file of their own, and ffmpeg
 decodes it at the end of the case. Every decoded frame of a picture with

@@ -47,10 +47,11 @@ run() {
     log="$out/rate_${what}_$strength.log"
     "$driver" --input "$out/porch_${what}_s${strength}_$size.nv12" --size $size $rate "$@" \
       > "$log" || verdict=missed
-    bytes=$(awk '$1 == "pic" { total += $8; count++ } END { printf "%d", total / count }' "$log")
+    bytes=$(awk '$1 == "pic" && $2 >= 10 { total += $8; count++ } END { printf "%d", total / count }' "$log")
+    skips=$(awk '$1 == "pic" && $4 == 2 { count++ } END { printf "%d", count }' "$log")
     qps=$(awk '$1 == "pic" && $2 > 0 { printf "%s%d", sep, $32; sep = "," }' "$log")
     echo "rate noise $strength $what $verdict | $(sed -n 's/^porch: //p' "$log" | head -n 1)" \
-      "| $bytes bytes a picture, QPs $qps"
+      "| $bytes bytes a picture from picture 10, $skips skip-only, QPs $qps"
   else
     log="$out/walk_${strength}_$what.log"
     "$driver" --input "$out/walkin_s${strength}_$size.nv12" --size $size --qp "$what" "$@" \

@@ -420,7 +420,11 @@ them through DPI-C with matching structures or through a small C wrapper.
        write of the reconstruction
 
 ``gv_model_job_t`` holds the raw 32-bit register values, the memory images
-and the early close.
+and the early close. A caller clears the whole structure before it fills
+it, so that a field it does not know is 0. PRE_HIST and PRE_COLD are the
+exception, because their reset values are not 0, and a caller that does not
+program them passes ``GV_MODEL_PRE_HIST_RESET`` and
+``GV_MODEL_PRE_COLD_RESET``.
 
 .. list-table::
    :header-rows: 1
@@ -462,6 +466,16 @@ and the early close.
      - a ring burst failed twice after this many MBs had committed
    * - ``recon_write_error``, ``mmap_write_error``
      - a write of the reconstruction or of the motion map failed
+   * - ``pre_hist``, ``pre_cold``
+     - the PRE_HIST and PRE_COLD registers
+   * - ``mmap_prev``
+     - the motion map at MMAP_PREV as memory holds it when the job starts,
+       ``mb_rows`` rows of the map pitch, read only when the picture has
+       history. NULL takes the map that the stream object wrote last
+   * - ``mmap_read_failed``
+     - MB rows (first row and count) whose motion map read failed. It has
+       an effect only in a picture with history, because no other picture
+       reads the map
 
 ``gv_model_out_t`` holds the results. Its arrays belong to the stream
 object and stay valid until the stream's next encode or free.
@@ -500,18 +514,23 @@ object and stay valid until the stream's next encode or free.
        ``mmap_written`` are not written and keep their content
    * - ``moving_count``
      - committed moving MBs inside the ROI
+   * - ``mmap_prev``, ``mmap_history``
+     - the MMAP_PREV register after the job, and 1 when the picture had
+       history
    * - ``mbs``, ``mb_count``
      - per MB in raster order: coded kind, QP, deblocking QP, vector, MB
        layer bits, coded block pattern, Intra16x16 and chroma modes,
        zero-vector SAD, slice number, flags (committed, filler, still,
-       moving, ROI, counted by pre-analysis) and ``i4_bottom``
+       moving, ROI, counted by pre-analysis, decided with history) and
+       ``i4_bottom``
    * - ``commits``, ``commit_count``
      - every writer decision in order, as MB address and
        ``GV_MODEL_COMMIT_*`` kind
 
 ``gv_model_state_t`` holds the fields of ``gv_stream_state_t`` that the
 model uses, with the reference geometry (width, height, RECON_STRIDE and
-both buffer bases) stored with the reference.
+both buffer bases) stored with the reference, and ``mmap_hist`` and
+``mmap_prev`` (STATE.MMAP_HIST and MMAP_PREV).
 
 Early close
 ~~~~~~~~~~~
@@ -537,6 +556,67 @@ stops the MB loop as an abort does, but the writer codes no close and the
 picture publishes no bytes. The reconstruction still receives the fillers of
 an early close, which are told apart from read error fillers by a clear
 ``GV_MODEL_MB_COMMITTED``.
+
+Motion-map history
+~~~~~~~~~~~~~~~~~~
+
+The model follows the section Motion-map history of the Interface document.
+The stream state holds ``mmap_hist`` and ``mmap_prev``, and at picture setup
+the four validity conditions decide whether the picture has history: an
+analysed picture with MMAP_EN set, ``mmap_hist`` set, the width and height of
+the reference, and a map base equal to ``mmap_prev`` or a map that does not
+overlap the one at ``mmap_prev``. The old map is the image in
+``gv_model_job_t.mmap_prev``, or the model's own copy of the last map it
+wrote when the caller passes none. Because the whole old map is read before
+the picture's first MB, a map updated in place and two alternating maps give
+the same result, as they do in the encoder, whose read of a map row comes
+before the writes of its MBs.
+
+Each MB takes its old level from the old map when the picture has history
+and its map row is not among ``mmap_read_failed``, and it is then decided
+against the picture threshold and its level threshold. Every other MB of the
+picture is decided against the cold threshold. The new level of a counted MB
+uses the SAD of the best integer vector of the MB's last pass, which is the
+zero-vector SAD when the search stopped at the zero vector: for a still MB,
+in an IDR picture searched with the zero vector only, and for an MB replayed
+as I_PCM, whose pass searches the zero vector only. Such an MB is never
+explained, so its level rises by LEVEL_STEP when its SAD level is above the
+old one.
+
+Fillers of read errors write their byte at commit, and the MBs of an early
+close write theirs when the close is modelled, with the old level (0 without
+history), bit 0 clear, the ROI bit from the mask (1 with ROI_EN clear) and
+bit 2 set in a P picture. These bytes are written only in an
+analysed picture with MMAP_EN set, like every other map byte, so the map of
+such a picture has every MB byte written.
+
+At the end of a job that ran, ``mmap_hist`` is set for an analysed picture
+with MMAP_EN set and no map write error, and ``mmap_prev`` takes the job's
+MMAP_BASE. A rejected job and a job that completes with RING_NO_ROOM leave
+both unchanged. ``gv_model_stream_reset`` clears the whole stream state,
+so MMAP_PREV also reads 0 after RESET_STATE. A map read error gives
+READ_ERROR, after the writer's own statuses and before WRITE_ERROR, and it
+neither makes fillers nor damages the reference.
+
+The top-level testbench reaches the history through ``tb_top_model.c``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Function
+     - Action
+   * - ``tb_top_model_hist_regs(stream, pre_hist, pre_cold)``
+     - the stream's PRE_HIST and PRE_COLD from now on. The reset values
+       apply until the first call
+   * - ``tb_top_model_mmap_image(stream, index, value)``
+     - one byte of the map at MMAP_PREV as memory held it when the stream's
+       next job started, at ``row x pitch + column``. The next encode of the
+       stream uses the image and then drops it
+   * - ``tb_top_model_mmap_read_error(stream, first_row, rows)``
+     - the MB rows whose map read fails in the stream's next job
+   * - ``tb_top_model_field(22)``, ``tb_top_model_field(23)``
+     - MMAP_PREV after the job, and 1 when the picture had history
 
 Rate control
 ~~~~~~~~~~~~
@@ -616,10 +696,22 @@ early close. ``--rate-trace``
 prints the picture QP, effective target, row QPs with the bits accounted at
 each row end, and the rate state after every picture.
 
+MMAP_EN is set unless ``--no-mmap`` is given, and the map is updated in place
+at one base, or in two buffers used in turn with ``--mmap-alternate``.
+``--hist LEVEL_GAIN,LEVEL_STEP,EXPLAIN,LEVEL_OFFSET`` and ``--cold
+COLD_GAIN,COLD_OFFSET`` set PRE_HIST and PRE_COLD (their reset values by
+default), and ``--mmap-read-error PIC:FIRST_ROW,ROWS`` makes the map reads
+of those MB rows fail in picture PIC. Each picture's line ends with ``hist``,
+1 when the picture had history.
+
 ``--porch`` prints the porch figures of the requirements over the P
 pictures and fails when one misses its target, and ``--figure
 FROM,X,Y,WIDTH,HEIGHT,STEP`` gives it the figure of ``porch_cases.sh`` (section
-Results).
+Results). ``--walk FROM,X,Y,WIDTH,HEIGHT,STEP,WALK,SWAY`` gives it the figure
+of ``walkin_cases.sh``, which stops after WALK pictures and then moves SWAY
+pixels to the right and back in turn. The figure then moves in every
+picture it is in, so each of these pictures must reach the figure target of
+95% on its own, and a ``walk:`` line reports each of them.
 
 ``--rate-check STEP_PIC`` measures the targets of the rate requirement over
 the pictures encoded and fails when one is missed: the total size must lie
@@ -746,23 +838,28 @@ the header term outweighs most of the SATD that Intra4x4 saves.
      - 2% to 99%
      - 0% to 42%
 
-The static porch and the moving figure of the requirements are measured at
-640x480 by ``make porch-model``, with the default settings of the Interface
-document (section Stream contexts) at every QP from 0 to 51. The content
-comes from ``porch_cases.sh``: SMPTE HD bars of ffmpeg's lavfi source with
-ffmpeg's Gaussian noise filter at strengths 6, 12 and 18, renewed in every
-picture, and the same scene with a 160x256 figure of a sine texture that
-appears in picture 2 at (40, 160) and moves 6 pixels to the right in every
-later picture. Each run encodes 12 pictures of each content, an IDR picture
-and 11 P pictures, and the first P picture counts like the others. P_Skip
-and false motion are counted over the MBs of P pictures that the figure
-covers in neither the picture nor the one before, and the flagged share over
-the MBs that the figure covers in part or in whole. The target fails the run
-when it is missed on either content.
+The static porch and the moving figure of the requirements are measured by
+``make porch-model`` at 640x480, and with ``PORCH_SIZE=176x144`` at the size
+of the top-level porch cases, with the default settings of the Interface
+document (section Stream contexts) at every QP from 0 to 51. MMAP_EN is set
+and the map is updated in place, so every P picture after the first decides
+its MBs with history, and the first P picture, which has none, counts like
+the others. The content comes from ``porch_cases.sh``: SMPTE HD bars of
+ffmpeg's lavfi source with ffmpeg's Gaussian noise filter at strengths 6, 12
+and 18, renewed in every picture, and the same scene with a figure of a sine
+texture that appears in picture 2 and moves 6 pixels to the right in every
+later picture (160x256 at (40, 160) at 640x480, 64x96 at (10, 24) at
+176x144). Each run encodes 12 pictures of each content, an IDR picture and
+11 P pictures. P_Skip and false motion are counted over the MBs of P
+pictures that the figure covers in neither the picture nor the one before,
+and the flagged share over the MBs that the figure covers in part or in
+whole. The target fails the run when it is missed on either content, and
+the table gives the worst content.
 
 .. code-block:: sh
 
    make porch-model
+   make porch-model PORCH_SIZE=176x144
    # one run of it by hand
    sh dv/tests/cases/porch_cases.sh cases 640x480 12 12 2 40 160 160 256 6
    build/model/gv_enc_model_main --input cases/porch_figure_s12_640x480.nv12 \
@@ -770,30 +867,48 @@ when it is missed on either content.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 28 28 28
+   :widths: 12 16 24 24 24
 
-   * - Noise strength
+   * - Size
+     - Noise strength
      - Lowest P_Skip share
      - Highest false motion share
      - Lowest flagged share of the figure
-   * - 6
-     - 99.7% (QP 51)
-     - 0.86% (QP 50)
-     - 99.2% (QP 48 to 51)
-   * - 12
-     - 99.9%
-     - 0.21% (QP 51)
-     - 98.7% (QP 49)
-   * - 18
-     - 99.9%
-     - 0.05% (QP 51)
-     - 98.4% (QP 51)
+   * - 640x480
+     - 6
+     - 99.7% (QP 50)
+     - 0.03% (QP 50)
+     - 99.5% (QP 49)
+   * - 640x480
+     - 12
+     - 99.8% (QP 51)
+     - 0.02% (QP 48)
+     - 99.4% (QP 47)
+   * - 640x480
+     - 18
+     - 99.9% (QP 49)
+     - 0.02% (QP 49)
+     - 99.1% (QP 51)
+   * - 176x144
+     - 6
+     - 99.3% (QP 51)
+     - 0.97% (QP 51, 7 of 725 MBs)
+     - 97.9% (QP 51)
+   * - 176x144
+     - 12
+     - 97.5% (QP 51)
+     - 0.14% (QP 50)
+     - 97.0% (QP 51)
+   * - 176x144
+     - 18
+     - 97.8% (QP 51)
+     - 0.55% (QP 51)
+     - 95.8% (QP 51)
 
-All three targets hold at every QP and strength, in the first P picture too.
-At 176x144, where the figure covers only 336 MBs over the 10 P pictures that
-show it and the scene has more bar edges per MB, ``make porch-model
-PORCH_SIZE=176x144`` runs the figure of the porch cases (64x96 at (10, 24),
-6 pixels a picture). At the QPs of the porch cases it gives the figures
+All three targets hold at every QP, strength and size, in 312 runs. The
+margins are smallest at 176x144 and QP 51, where the scene has more bar
+edges per MB and the figure covers only 336 MBs over the 10 P pictures that
+show it. At the QPs of the porch cases the 176x144 runs give the figures
 below, over the 1,814 still MBs of both contents and the 336 figure MBs.
 
 .. list-table::
@@ -807,30 +922,54 @@ below, over the 1,814 still MBs of both contents and the 336 figure MBs.
      - Figure flagged
    * - 6
      - 0, 28, 51
-     - 99.9%, 100.0%, 99.7%
-     - 0.0%, 0.0%, 0.2%
-     - 99.7%, 100.0%, 92.3%
+     - 100.0%, 100.0%, 99.6%
+     - 0.0%, 0.0%, 0.44%
+     - 100.0%, 100.0%, 97.9%
    * - 12
      - 0, 28, 51
-     - 100.0%, 100.0%, 98.9%
-     - 0.0%, 0.0%, 0.1%
-     - 97.6%, 98.8%, 94.0%
+     - 100.0%, 100.0%, 98.7%
+     - 0.0%, 0.0%, 0.06%
+     - 99.7%, 100.0%, 97.0%
    * - 18
      - 0, 28, 51
-     - 100.0%, 100.0%, 98.2%
-     - 0.0%, 0.0%, 0.7%
-     - 97.0%, 97.9%, 95.5%
+     - 100.0%, 100.0%, 98.5%
+     - 0.0%, 0.0%, 0.33%
+     - 99.7%, 100.0%, 95.8%
 
-Over every QP at 176x144 the figure misses 95% at strength 6 and QP 50 and
-51 (94.3%, 92.3%) and at strength 12 and QP 49 to 51 (94.0% to 94.9%), and
-the still scene at strength 6 and QP 49 has 1.84% false motion (20 of 1,089
-MBs, two bar edges whose QP 49 reference differs from the source in one
-quadrant in every picture). The MBs the figure still misses are at its edges
-at high QP, where a quadrant it covers changes by no more than the coding
-error of a poor reference elsewhere in the scene.
+The history and its defaults were chosen on these runs, changing one value
+at a time from the final set. With the picture threshold alone (three times
+the floor plus 1,024, the earlier default, and no history) the figure missed
+95% at 176x144 at strength 6 and QP 50 and 51 (94.3%, 92.3%) and at strength
+12 and QP 49 to 51 (94.0% to 94.9%), and the still scene at strength 6 and
+QP 49 had 1.84% false motion, from two bar edges whose QP 49 reference
+differs from the source in one quadrant in every picture. The level
+threshold now holds off such an edge, so the picture threshold came down to
+twice the floor plus 512. With history and the earlier picture threshold the
+figure stays at 92.0% at 176x144 and QP 51, because the MBs at its edges lie
+below that threshold, which is 7,168 there with the floor clamped at 2,048.
+At 176x144 the other values gave:
 
-Four rules give these figures. Before them the first P picture after the
-first IDR picture flagged every MB as moving, because the noise floor was 0,
+* LEVEL_STEP 2: the figure at 89.6% (strength 18, QP 51) and below 95% in
+  six more runs from QP 49 up.
+* EXPLAIN 12: every porch target met, but the figure of ``make hist-model``
+  that stands at the door, here swaying by 3 pixels instead of 4, fell to
+  41.9% of its MBs flagged in a standing picture at QP 51, against 92.0%
+  with 15. At high QP the best vector of the figure's MBs explains only
+  part of their SAD (0.8 to 0.9 of it), because the reference is coded
+  coarsely, so their levels rose one step in every picture.
+* LEVEL_GAIN 0x14: up to 2.76% false motion and 95.6% P_Skip. LEVEL_GAIN
+  0x1C: the figure at 91.7%.
+* LEVEL_OFFSET 512: 96.4% of the figure content's still MBs P_Skip at
+  strength 18 and QP 51 (MBs that the figure had left two pictures before,
+  coded again as P_L0_16x16). LEVEL_OFFSET 1024: the figure at 94.9% there.
+* COLD_OFFSET 2048: every porch target met, but the figure of the rate
+  control run of ``make hist-model`` at strength 18 at 89.7% (section
+  History runs). Twice the floor plus 2,048 as the cold threshold: 1.10%
+  false motion at strength 6 and QP 51. The cold threshold acts only in the
+  first P picture of these runs.
+
+Four earlier rules are also needed for these figures. Before them the first
+P picture after the first IDR picture flagged every MB as moving, because the noise floor was 0,
 at QP 51 only 89.5% to 95.6% of the MBs of the lavfi static scene were
 P_Skip from the second P picture on, mostly I16x16 MBs that were neither
 still nor moving, and the figure was flagged in 94.8% of its MBs at strength
@@ -853,6 +992,89 @@ QPs of the porch cases:
   at 176x144. While a moving MB could still be still, the residue of the
   figure in MBs it had left stayed in the reference and gave up to 2.1%
   false motion at 176x144 and QP 38 to 46.
+
+History runs
+^^^^^^^^^^^^
+
+``make hist-model`` runs ``scripts/hist_model.sh`` at 640x480, the size of
+the preview stream, with the default settings and MMAP_EN set, at noise
+strengths 6, 12 and 18. It fails when a run misses a target.
+
+* The porch and figure contents of ``porch_cases.sh``, 30 pictures each,
+  under rate control at the doorbell's preview target: 2,000 bytes a
+  picture, a bucket of 16,000 bytes, BUCKET_HIGH 80, SCENE_THRESHOLD 2000,
+  QP limits 10 to 51 with a row step of 2, and a first QP of 30. The three
+  porch targets are checked as in ``make porch-model``.
+* A figure that walks in and stands at the door, from ``walkin_cases.sh``:
+  the 160x256 figure of the porch cases appears in picture 2 at x = -120,
+  y = 160, walks 24 pixels to the right in each of 12 pictures, and then
+  stands for ten pictures, 4 pixels to the right of where it stopped in
+  every other one, at every QP from 0 to 51. The figure moves in every
+  picture that shows it, so every such picture must have at least 95% of
+  the figure's MBs flagged, as well as the porch targets over the sequence.
+
+.. code-block:: sh
+
+   make hist-model
+   # one walk-in run by hand
+   sh dv/tests/cases/walkin_cases.sh cases 640x480 12 2 -120 160 160 256 24 12 4
+   build/model/gv_enc_model_main --input cases/walkin_s12_640x480.nv12 \
+       --size 640x480 --qp 51 --walk 2,-120,160,160,256,24,12,4
+
+Every run met its targets. Under rate control the bucket asks for skip-only
+pictures after the IDR picture, five of them in the figure runs at strength
+12 and 18. A skip-only picture leaves no history, so the P picture after it
+is decided with the cold threshold, and an MB that the figure covers in such
+a picture takes the figure's own SAD as its level. The figure keeps that
+level while its motion explains the change, so it is flagged only while its
+SAD stays above 1.5 times that level. At strength 18 the P pictures after
+skip-only pictures flag 159 to 167 of the figure's 176 MBs, and picture 29
+only 124, in MBs that the figure has covered since picture 11 (Known issues,
+section Weaknesses). The sizes are the mean of pictures 10 to 29.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 16 16 16 26
+
+   * - Content
+     - Noise strength
+     - P_Skip
+     - False motion
+     - Figure flagged
+     - Size, picture QPs from picture 10
+   * - porch
+     - 6, 12, 18
+     - 100.0%
+     - 0.00%
+     -
+     - 12 bytes, QP 10 (the minimum)
+   * - figure
+     - 6
+     - 100.0%
+     - 0.00%
+     - 99.7%
+     - 1,788 bytes, QP 25 to 27
+   * - figure
+     - 12
+     - 99.9%
+     - 0.07%
+     - 96.5%
+     - 1,753 bytes, QP 32 to 33
+   * - figure
+     - 18
+     - 99.9%
+     - 0.05%
+     - 95.5%
+     - 1,740 bytes, QP 36 to 37
+
+Over the 156 walk-in runs the lowest P_Skip share was 99.8% (strength 6, QP
+50), the highest false motion 0.03% (strength 6, QP 48), the lowest flagged
+share over a whole run 98.9% (strength 18, QP 44), and the lowest share of a
+single picture 95.5% (strength 12 and 18, standing pictures). With a sway of
+3 pixels instead of 4, a standing picture of strength 12 reaches only 94.9%,
+93.8% and 92.0% at QP 36, 45 and 51 (the QPs tried), because the MB column
+that the figure's edge enters by 3 pixels changes too little to be flagged,
+with or without history.
 
 Before Intra4x4 was added to the decision, and not repeated since, the same
 check passed with rate control on in 539 runs: the 17 NumPy and
