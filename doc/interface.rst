@@ -495,14 +495,14 @@ RESET_STATE leaves them unchanged.
      - 0x20
      - still below twice the floor plus the offset
    * - PRE_GAIN.MOTION_GAIN
-     - 0x30
-     - moving above three times the floor plus the offset, by the MB's SAD or
-       its scaled largest 8x8 quadrant SAD
+     - 0x20
+     - moving above twice the floor plus the offset, by the MB's SAD or its
+       scaled largest 8x8 quadrant SAD
    * - PRE_STILL_OFFSET
      - 256
      -
    * - PRE_MOTION_OFFSET
-     - 1024
+     - 512
      -
    * - PRE_FLOOR.PERCENTILE
      - 32
@@ -514,21 +514,21 @@ RESET_STATE leaves them unchanged.
      - 0x18
      - moving only above 1.5 times the MB's background level plus the offset
    * - PRE_HIST.LEVEL_STEP
-     - 2
-     - the level rises by at most 2 (512 SAD) a picture
+     - 1
+     - the level rises by at most 1 (256 SAD) a picture
    * - PRE_HIST.EXPLAIN
-     - 12
+     - 15
      - a change is explained by motion when the best integer SAD is below
-       12/16 of the zero-vector SAD
+       15/16 of the zero-vector SAD
    * - PRE_HIST.LEVEL_OFFSET
-     - 512
+     - 768
      -
    * - PRE_COLD.COLD_GAIN
      - 0x30
      - an MB without history is moving above three times the floor plus the
        cold offset
    * - PRE_COLD.COLD_OFFSET
-     - 2048
+     - 1024
      -
 
 Job submission window
