@@ -142,22 +142,17 @@ Targets
        ``throughput`` and ``throughput_cap``).
    * - Static noisy porch: at least 97% P_Skip, at most 1% false motion,
        at least 95% of a moving figure flagged
-     - Met on the model at 640x480 at every QP from 0 to 51 and noise
-       strengths 6, 12 and 18, the first P picture included (``make
-       porch-model``). In the RTL at 176x144 and QP 0, 28 and 51 (``make
-       porch``, where the RTL and the model agree on every picture), P_Skip
-       is at least 98.2% and false motion at most 0.7%, and the figure is
-       flagged in 97.0% to 100% of its MBs, except at QP 51 with strength 6
-       (92.2%) and 12 (94.0%), cases ``porch_noise6_qp51`` and
-       ``porch_noise12_qp51``, which are listed as failing. On the model over
-       every QP at 176x144 (``make porch-model PORCH_SIZE=176x144``), the
-       figure also misses at strength 6 and QP 50 (94.3%) and at strength 12
-       and QP 49 and 50 (94.0% to 94.9%), and false motion reaches 1.84% at
-       strength 6 and QP 49, from two bar edges whose reference differs from
-       the source in one quadrant in every picture. The misses are left
-       after two rules (whole-MB SAD, then the largest quadrant SAD), because
-       at high QP a quadrant that the figure's edge covers in part changes no
-       more than the coding error of a poor reference elsewhere in the scene.
+     - Met on the model with the motion-map history at 176x144 and 640x480
+       at every QP from 0 to 51 and noise strengths 6, 12 and 18, the first
+       P picture included (``make porch-model``, 312 runs), with the
+       smallest margins at 176x144 and QP 51 (97.5% P_Skip, 0.97% false
+       motion, 95.8% of the figure). Also met by the porch under rate
+       control at 2,000 bytes a picture and by a figure that stands at the
+       door (``make hist-model``). Not yet measured on the RTL with the
+       history: the cases ``porch_noise6_qp51`` and ``porch_noise12_qp51``
+       of ``make porch`` missed the figure target (92.2% and 94.0%) in the
+       RTL without the history and stay listed as failing until the RTL
+       with the history passes them.
 
 Weaknesses
 ----------
@@ -168,6 +163,19 @@ Weaknesses
 
    * - Unit
      - Weakness
+   * - Motion-map history
+     - A skip-only picture leaves no history, so under rate control every P
+       picture after one is decided with the cold threshold. An MB that a
+       moving figure covers in a picture without history takes the figure's
+       own SAD as its level, and keeps it while the figure's motion explains
+       the change, so the figure is flagged there only while its SAD stays
+       above 1.5 times that level. On the model at 640x480, strength 18 and
+       2,000 bytes a picture (``make hist-model``) the figure is flagged in
+       95.5% of its MBs over 30 pictures, but in only 124 of 176 in picture
+       29, and a map read error over the figure's rows in picture 5 lowers
+       the 12-picture figure share at strength 12 and QP 28 from 99.5% to
+       94.5%. Both follow from the rules of the Interface document (section
+       Motion-map history), which the model implements as written.
    * - ``gv_s3``
      - The availability of neighbours is worked out from the last MB that
        started a slice, so every slice's first MB must pass S3 before the
