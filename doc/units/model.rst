@@ -731,7 +731,13 @@ the effective target, a picture step, a row step held to
 QP_LIMITS.ROW_STEP with its row table entry, two row steps against a row
 table, a skip-only picture, the bucket with a skip-only request, the picture
 of a scene change and the one after it, an early close and rate control
-off.
+off. It then checks the history rules on a 64x64 picture whose one changed
+MB is worked out by hand: the moving decision on both sides of the level
+threshold and of the cold threshold, a level that rises by its step, one
+that a vector explains, one that falls, each validity rule (MMAP_HIST,
+overlapping and disjoint maps, a size change, MMAP_EN clear, a map write
+error, a skip-only picture), RING_NO_ROOM and RESET_STATE, a map read
+error and the bytes of an early close.
 
 .. code-block:: sh
 

@@ -461,18 +461,226 @@ static int check_rate_rules(void) {
   return errors;
 }
 
+/* the history rules on a 64x64 picture whose only changed MB is (1, 1), with a floor of 0, so
+   that the picture threshold is PRE_MOTION_OFFSET and the cold threshold COLD_OFFSET */
+
+enum { HIST_SIZE = 64, HIST_PITCH = 16, HIST_MAP = HIST_PITCH * 4, HIST_MB = 5 };
+
+typedef struct {
+  gv_model_stream_t *stream;
+  gv_model_job_t job;
+  gv_model_out_t out;
+  uint8_t ref_luma[HIST_SIZE * HIST_SIZE];
+  uint8_t ref_chroma[HIST_SIZE * HIST_SIZE / 2];
+  uint8_t src_luma[HIST_SIZE * HIST_SIZE];
+  uint8_t old_map[HIST_MAP];
+  int status;
+} hist_case_t;
+
+/* MB (1, 1) of the source is the reference plus offset, or with a shift the reference's ramp
+   moved by shift pixels; every other MB equals the reference, which is flat without a shift, so
+   that no vector explains an offset */
+static void hist_start(hist_case_t *c, int shift, int offset, int hist, int prev_base) {
+  gv_model_state_t state;
+  memset(c->ref_chroma, 128, sizeof(c->ref_chroma));
+  for (int y = 0; y < HIST_SIZE; y++) {
+    for (int x = 0; x < HIST_SIZE; x++) {
+      int inside = x >= 16 && x < 32 && y >= 16 && y < 32;
+      int ref = shift ? 2 * x + y : 100;
+      c->ref_luma[y * HIST_SIZE + x] = (uint8_t)ref;
+      c->src_luma[y * HIST_SIZE + x] = (uint8_t)(inside ? ref + 2 * shift + offset : ref);
+    }
+  }
+  if (!c->stream) c->stream = gv_model_stream_new();
+  gv_model_stream_set_reference(c->stream, c->ref_luma, c->ref_chroma, HIST_SIZE, HIST_SIZE,
+                                HIST_SIZE);
+  memset(&state, 0, sizeof(state));
+  state.ref_valid = 1;
+  state.prev_qp = 28;
+  state.ref_width = HIST_SIZE;
+  state.ref_height = HIST_SIZE;
+  state.ref_recon_stride = HIST_SIZE;
+  state.ref_recon_base0 = RECON_BASE0;
+  state.ref_recon_base1 = RECON_BASE1;
+  state.mmap_hist = hist;
+  state.mmap_prev = (uint32_t)prev_base;
+  gv_model_stream_set_state(c->stream, &state);
+
+  memset(&c->job, 0, sizeof(c->job));
+  c->job.size = HIST_SIZE | HIST_SIZE << 16;
+  c->job.src_stride = HIST_SIZE;
+  c->job.recon_stride = HIST_SIZE;
+  c->job.recon_base0 = RECON_BASE0;
+  c->job.recon_base1 = RECON_BASE1;
+  c->job.mmap_base = MMAP_BASE;
+  c->job.ring_base = RING_BASE;
+  c->job.ring_size = RING_SIZE;
+  c->job.mode = 1;
+  c->job.qp_limits = 51 << 8;
+  c->job.pre_gain = 0x2020;
+  c->job.pre_still_offset = 256;
+  c->job.pre_motion_offset = 512;
+  c->job.pre_floor = 32 | 2048u << 16;
+  c->job.pre_hist = GV_MODEL_PRE_HIST_RESET;
+  c->job.pre_cold = GV_MODEL_PRE_COLD_RESET;
+  c->job.job_src_luma = SRC_LUMA_BASE;
+  c->job.job_src_chroma = SRC_CHROMA_BASE;
+  c->job.job_ctrl = 28 << 8;
+  c->job.src_luma = c->src_luma;
+  c->job.src_chroma = c->ref_chroma;
+  c->job.abort_after = -1;
+  c->job.mmap_prev = c->old_map;
+  memset(c->old_map, 0, sizeof(c->old_map));
+}
+
+static int hist_run(hist_case_t *c) {
+  c->status = gv_model_encode(c->stream, &c->job, &c->out);
+  return c->status;
+}
+
+static int hist_expect(const char *what, int seen, int expected) {
+  if (seen == expected) return 0;
+  printf("selftest: history, %s is %d, expected %d\n", what, seen, expected);
+  return 1;
+}
+
+static int check_history_rules(void) {
+  hist_case_t c;
+  gv_model_state_t state;
+  int errors = 0;
+  memset(&c, 0, sizeof(c));
+
+  /* level 4: level threshold (1,152 x 0x18 >> 4) + 768 = 2,496, above 9 x 256 and below
+     10 x 256; no vector explains the change, so the level rises by one step */
+  hist_start(&c, 0, 10, 1, MMAP_BASE);
+  c.old_map[HIST_PITCH + 1] = 4 << 3;
+  hist_run(&c);
+  errors += hist_expect("history of an in-place map", c.out.mmap_history, 1);
+  errors += hist_expect("byte above the level threshold", c.out.mmap[HIST_PITCH + 1] & 0xf9,
+                        1 | 5 << 3);
+  errors += hist_expect("STATE.MMAP_HIST", (int)(c.out.state >> 4) & 1, 1);
+  hist_start(&c, 0, 9, 1, MMAP_BASE);
+  c.old_map[HIST_PITCH + 1] = 4 << 3;
+  hist_run(&c);
+  errors += hist_expect("byte below the level threshold", c.out.mmap[HIST_PITCH + 1] & 0xf9,
+                        5 << 3);
+
+  /* level 20 falls at once to the SAD level, also when a vector explains the change */
+  hist_start(&c, 0, 10, 1, MMAP_BASE);
+  c.old_map[HIST_PITCH + 1] = 20 << 3;
+  hist_run(&c);
+  errors += hist_expect("falling level", c.out.mmap[HIST_PITCH + 1] >> 3, 10);
+  hist_start(&c, 2, 0, 1, MMAP_BASE);
+  c.old_map[HIST_PITCH + 1] = 20 << 3;
+  hist_run(&c);
+  errors += hist_expect("falling explained level", c.out.mmap[HIST_PITCH + 1] >> 3, 4);
+
+  /* a ramp moved by 2 pixels: SAD 1,024 at the zero vector and 0 at the best vector, explained,
+     so level 1 stays */
+  hist_start(&c, 2, 0, 1, MMAP_BASE);
+  c.old_map[HIST_PITCH + 1] = 1 << 3;
+  hist_run(&c);
+  errors += hist_expect("explained level", c.out.mmap[HIST_PITCH + 1] >> 3, 1);
+
+  /* without history the cold threshold 1,024 decides, and the level is the SAD level */
+  hist_start(&c, 0, 5, 0, MMAP_BASE);
+  c.old_map[HIST_PITCH + 1] = 20 << 3;
+  hist_run(&c);
+  errors += hist_expect("history without MMAP_HIST", c.out.mmap_history, 0);
+  errors += hist_expect("cold byte", c.out.mmap[HIST_PITCH + 1] & 0xf9, 1 | 5 << 3);
+  hist_start(&c, 0, 4, 0, MMAP_BASE);
+  hist_run(&c);
+  errors += hist_expect("cold byte at the threshold", c.out.mmap[HIST_PITCH + 1] & 0xf9, 4 << 3);
+
+  /* validity: overlapping unequal maps, disjoint maps, another size, MMAP_EN clear */
+  hist_start(&c, 0, 10, 1, MMAP_BASE + HIST_MAP - 16);
+  hist_run(&c);
+  errors += hist_expect("history of overlapping maps", c.out.mmap_history, 0);
+  hist_start(&c, 0, 10, 1, MMAP_BASE + HIST_MAP);
+  hist_run(&c);
+  errors += hist_expect("history of disjoint maps", c.out.mmap_history, 1);
+  errors += hist_expect("MMAP_PREV", (int)(c.out.mmap_prev - MMAP_BASE), 0);
+  hist_start(&c, 0, 10, 1, MMAP_BASE);
+  gv_model_stream_get_state(c.stream, &state);
+  state.ref_width = HIST_SIZE - 2;
+  gv_model_stream_set_state(c.stream, &state);
+  hist_run(&c);
+  errors += hist_expect("history after a size change", c.out.mmap_history, 0);
+  hist_start(&c, 0, 10, 1, MMAP_BASE);
+  c.job.mode = 0;
+  hist_run(&c);
+  errors += hist_expect("history with MMAP_EN clear", c.out.mmap_history, 0);
+  errors += hist_expect("map bytes with MMAP_EN clear", c.out.mmap_written[0], 0);
+  errors += hist_expect("STATE.MMAP_HIST after MMAP_EN clear", (int)(c.out.state >> 4) & 1, 0);
+
+  /* a map write error and a skip-only picture leave no history, RING_NO_ROOM leaves it alone */
+  hist_start(&c, 0, 10, 1, MMAP_BASE);
+  c.job.mmap_write_error = 1;
+  hist_run(&c);
+  errors += hist_expect("history before a map write error", c.out.mmap_history, 1);
+  errors += hist_expect("STATE.MMAP_HIST after a map write error", (int)(c.out.state >> 4) & 1, 0);
+  hist_start(&c, 0, 10, 1, MMAP_BASE);
+  gv_model_stream_get_state(c.stream, &state);
+  state.skip_next = 1;
+  gv_model_stream_set_state(c.stream, &state);
+  hist_run(&c);
+  errors += hist_expect("history of a skip-only picture", c.out.mmap_history, 0);
+  errors += hist_expect("STATE.MMAP_HIST after a skip-only picture", (int)(c.out.state >> 4) & 1,
+                        0);
+  hist_start(&c, 0, 10, 1, MMAP_BASE + HIST_MAP);
+  c.job.ring_rdptr = 0;
+  c.job.ring_wrptr = RING_SIZE - 100;
+  errors += hist_expect("status with no ring room", hist_run(&c), GV_MODEL_STATUS_RING_NO_ROOM);
+  gv_model_stream_get_state(c.stream, &state);
+  errors += hist_expect("MMAP_HIST after RING_NO_ROOM", state.mmap_hist, 1);
+  errors += hist_expect("MMAP_PREV after RING_NO_ROOM", (int)(state.mmap_prev - MMAP_BASE),
+                        HIST_MAP);
+  gv_model_stream_reset(c.stream);
+  gv_model_stream_get_state(c.stream, &state);
+  errors += hist_expect("MMAP_HIST after RESET_STATE", state.mmap_hist, 0);
+
+  /* a read error on map row 1 decides that row cold, without fillers and without a damaged
+     reference */
+  hist_start(&c, 0, 5, 1, MMAP_BASE);
+  c.old_map[HIST_PITCH + 1] = 20 << 3;
+  c.job.mmap_read_failed.first = 1;
+  c.job.mmap_read_failed.count = 1;
+  errors += hist_expect("status of a map read error", hist_run(&c), GV_MODEL_STATUS_READ_ERROR);
+  errors += hist_expect("fillers of a map read error", c.out.fillers, 0);
+  errors += hist_expect("REF_DAMAGED after a map read error", (int)(c.out.state >> 2) & 1, 0);
+  errors += hist_expect("STATE.MMAP_HIST after a map read error", (int)(c.out.state >> 4) & 1, 1);
+  errors += hist_expect("byte in a failed row", c.out.mmap[HIST_PITCH + 1] & 0xf9, 1 | 5 << 3);
+
+  /* an abort after MB 5: every later MB carries its old level, ROI and P_Skip bits */
+  hist_start(&c, 0, 10, 1, MMAP_BASE);
+  for (int k = 0; k < HIST_MAP; k++) c.old_map[k] = (uint8_t)((k % 32) << 3 | 1);
+  c.job.abort_after = HIST_MB;
+  errors += hist_expect("status of an abort", hist_run(&c), GV_MODEL_STATUS_ABORTED);
+  for (int m = HIST_MB; m < 16; m++) {
+    int at = (m / 4) * HIST_PITCH + m % 4;
+    errors += hist_expect("byte of an early close", c.out.mmap[at], ((at % 32) << 3) | 6);
+    errors += hist_expect("early close byte written", c.out.mmap_written[at], 1);
+  }
+
+  gv_model_stream_free(c.stream);
+  return errors;
+}
+
 static int selftest(int trials) {
   int ime_errors = check_ime(trials);
   int fme_errors = check_fme(trials);
   int intra_errors = check_intra(trials);
   int residual_errors = check_residual(20 * trials);
   int rate_errors = check_rate_rules();
+  int history_errors = check_history_rules();
   printf("selftest: %d integer search trials, %d mismatches\n", trials, ime_errors);
   printf("selftest: %d sub-pel trials, %d mismatches\n", trials, fme_errors);
   printf("selftest: %d intra decision trials, %d mismatches\n", trials, intra_errors);
   printf("selftest: %d residual trials, %d mismatches\n", 20 * trials, residual_errors);
   printf("selftest: rate rules, %d mismatches\n", rate_errors);
-  return ime_errors || fme_errors || intra_errors || residual_errors || rate_errors;
+  printf("selftest: history rules, %d mismatches\n", history_errors);
+  return ime_errors || fme_errors || intra_errors || residual_errors || rate_errors ||
+         history_errors;
 }
 
 /* sequence encoding */
