@@ -522,14 +522,14 @@ RESET_STATE leaves them unchanged.
      - a change is explained by motion when the best integer SAD is below
        15/16 of the zero-vector SAD
    * - PRE_HIST.LEVEL_OFFSET
-     - 512
+     - 768
      -
    * - PRE_COLD.COLD_GAIN
      - 0x30
      - an MB without history is moving above three times the floor plus the
        cold offset
    * - PRE_COLD.COLD_OFFSET
-     - 2048
+     - 1024
      -
 
 Job submission window

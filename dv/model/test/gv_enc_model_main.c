@@ -17,6 +17,7 @@ enum {
   RECON_BASE0 = 0x20000000,
   RECON_BASE1 = 0x24000000,
   MMAP_BASE = 0x30000000,
+  MMAP_BASE_ALTERNATE = 0x30800000,
   ROI_BASE = 0x31000000,
   RING_BASE = 0x40000000,
   RING_SIZE = 1 << 24,
@@ -40,6 +41,14 @@ typedef struct {
   int motion_offset;
   int percentile;
   int floor_max;
+  uint32_t pre_hist;
+  uint32_t pre_cold;
+  int no_mmap;
+  int mmap_alternate;
+  int mmap_fail_pic[MAX_ABORTS];
+  int mmap_fail_first[MAX_ABORTS];
+  int mmap_fail_rows[MAX_ABORTS];
+  int mmap_fails;
   int wake;
   int quiet;
   int abort_pic[MAX_ABORTS];
@@ -72,6 +81,9 @@ typedef struct {
   int figure_width;
   int figure_height;
   int figure_step;
+  int walk;
+  int walk_pictures;
+  int walk_sway;
 } options_t;
 
 static void usage(void) {
@@ -80,11 +92,14 @@ static void usage(void) {
           "         [--idr-period N] [--cap BYTES] [--stream OUT.264] [--recon OUT.yuv]\n"
           "         [--mmap OUT.bin] [--pre STILL_GAIN,MOTION_GAIN,STILL_OFFSET,MOTION_OFFSET]\n"
           "         [--floor PERCENTILE,FLOOR_MAX] [--wake N] [--abort PIC:MBS]\n"
+          "         [--hist LEVEL_GAIN,LEVEL_STEP,EXPLAIN,LEVEL_OFFSET] [--cold COLD_GAIN,COLD_OFFSET]\n"
+          "         [--no-mmap] [--mmap-alternate] [--mmap-read-error PIC:FIRST_ROW,ROWS]\n"
           "         [--abort-at-replay PIC:MBS] [--idr PIC]\n"
           "         [--ring-free PIC:BYTES] [--skip-next PIC] [--roi-half] [--replays] [--quiet]\n"
           "         [--rc TARGET,BUCKET,BUCKET_HIGH,SCENE_THRESHOLD] [--qp-limits MIN,MAX,STEP]\n"
           "         [--rate-check STEP_PIC] [--rate-trace]\n"
           "         [--porch] [--figure FROM,X,Y,WIDTH,HEIGHT,STEP]\n"
+          "         [--walk FROM,X,Y,WIDTH,HEIGHT,STEP,WALK,SWAY]\n"
           "       gv_enc_model_main --selftest [TRIALS]\n");
   exit(2);
 }
@@ -446,18 +461,226 @@ static int check_rate_rules(void) {
   return errors;
 }
 
+/* the history rules on a 64x64 picture whose only changed MB is (1, 1), with a floor of 0, so
+   that the picture threshold is PRE_MOTION_OFFSET and the cold threshold COLD_OFFSET */
+
+enum { HIST_SIZE = 64, HIST_PITCH = 16, HIST_MAP = HIST_PITCH * 4, HIST_MB = 5 };
+
+typedef struct {
+  gv_model_stream_t *stream;
+  gv_model_job_t job;
+  gv_model_out_t out;
+  uint8_t ref_luma[HIST_SIZE * HIST_SIZE];
+  uint8_t ref_chroma[HIST_SIZE * HIST_SIZE / 2];
+  uint8_t src_luma[HIST_SIZE * HIST_SIZE];
+  uint8_t old_map[HIST_MAP];
+  int status;
+} hist_case_t;
+
+/* MB (1, 1) of the source is the reference plus offset, or with a shift the reference's ramp
+   moved by shift pixels; every other MB equals the reference, which is flat without a shift, so
+   that no vector explains an offset */
+static void hist_start(hist_case_t *c, int shift, int offset, int hist, int prev_base) {
+  gv_model_state_t state;
+  memset(c->ref_chroma, 128, sizeof(c->ref_chroma));
+  for (int y = 0; y < HIST_SIZE; y++) {
+    for (int x = 0; x < HIST_SIZE; x++) {
+      int inside = x >= 16 && x < 32 && y >= 16 && y < 32;
+      int ref = shift ? 2 * x + y : 100;
+      c->ref_luma[y * HIST_SIZE + x] = (uint8_t)ref;
+      c->src_luma[y * HIST_SIZE + x] = (uint8_t)(inside ? ref + 2 * shift + offset : ref);
+    }
+  }
+  if (!c->stream) c->stream = gv_model_stream_new();
+  gv_model_stream_set_reference(c->stream, c->ref_luma, c->ref_chroma, HIST_SIZE, HIST_SIZE,
+                                HIST_SIZE);
+  memset(&state, 0, sizeof(state));
+  state.ref_valid = 1;
+  state.prev_qp = 28;
+  state.ref_width = HIST_SIZE;
+  state.ref_height = HIST_SIZE;
+  state.ref_recon_stride = HIST_SIZE;
+  state.ref_recon_base0 = RECON_BASE0;
+  state.ref_recon_base1 = RECON_BASE1;
+  state.mmap_hist = hist;
+  state.mmap_prev = (uint32_t)prev_base;
+  gv_model_stream_set_state(c->stream, &state);
+
+  memset(&c->job, 0, sizeof(c->job));
+  c->job.size = HIST_SIZE | HIST_SIZE << 16;
+  c->job.src_stride = HIST_SIZE;
+  c->job.recon_stride = HIST_SIZE;
+  c->job.recon_base0 = RECON_BASE0;
+  c->job.recon_base1 = RECON_BASE1;
+  c->job.mmap_base = MMAP_BASE;
+  c->job.ring_base = RING_BASE;
+  c->job.ring_size = RING_SIZE;
+  c->job.mode = 1;
+  c->job.qp_limits = 51 << 8;
+  c->job.pre_gain = 0x2020;
+  c->job.pre_still_offset = 256;
+  c->job.pre_motion_offset = 512;
+  c->job.pre_floor = 32 | 2048u << 16;
+  c->job.pre_hist = GV_MODEL_PRE_HIST_RESET;
+  c->job.pre_cold = GV_MODEL_PRE_COLD_RESET;
+  c->job.job_src_luma = SRC_LUMA_BASE;
+  c->job.job_src_chroma = SRC_CHROMA_BASE;
+  c->job.job_ctrl = 28 << 8;
+  c->job.src_luma = c->src_luma;
+  c->job.src_chroma = c->ref_chroma;
+  c->job.abort_after = -1;
+  c->job.mmap_prev = c->old_map;
+  memset(c->old_map, 0, sizeof(c->old_map));
+}
+
+static int hist_run(hist_case_t *c) {
+  c->status = gv_model_encode(c->stream, &c->job, &c->out);
+  return c->status;
+}
+
+static int hist_expect(const char *what, int seen, int expected) {
+  if (seen == expected) return 0;
+  printf("selftest: history, %s is %d, expected %d\n", what, seen, expected);
+  return 1;
+}
+
+static int check_history_rules(void) {
+  hist_case_t c;
+  gv_model_state_t state;
+  int errors = 0;
+  memset(&c, 0, sizeof(c));
+
+  /* level 4: level threshold (1,152 x 0x18 >> 4) + 768 = 2,496, above 9 x 256 and below
+     10 x 256; no vector explains the change, so the level rises by one step */
+  hist_start(&c, 0, 10, 1, MMAP_BASE);
+  c.old_map[HIST_PITCH + 1] = 4 << 3;
+  hist_run(&c);
+  errors += hist_expect("history of an in-place map", c.out.mmap_history, 1);
+  errors += hist_expect("byte above the level threshold", c.out.mmap[HIST_PITCH + 1] & 0xf9,
+                        1 | 5 << 3);
+  errors += hist_expect("STATE.MMAP_HIST", (int)(c.out.state >> 4) & 1, 1);
+  hist_start(&c, 0, 9, 1, MMAP_BASE);
+  c.old_map[HIST_PITCH + 1] = 4 << 3;
+  hist_run(&c);
+  errors += hist_expect("byte below the level threshold", c.out.mmap[HIST_PITCH + 1] & 0xf9,
+                        5 << 3);
+
+  /* level 20 falls at once to the SAD level, also when a vector explains the change */
+  hist_start(&c, 0, 10, 1, MMAP_BASE);
+  c.old_map[HIST_PITCH + 1] = 20 << 3;
+  hist_run(&c);
+  errors += hist_expect("falling level", c.out.mmap[HIST_PITCH + 1] >> 3, 10);
+  hist_start(&c, 2, 0, 1, MMAP_BASE);
+  c.old_map[HIST_PITCH + 1] = 20 << 3;
+  hist_run(&c);
+  errors += hist_expect("falling explained level", c.out.mmap[HIST_PITCH + 1] >> 3, 4);
+
+  /* a ramp moved by 2 pixels: SAD 1,024 at the zero vector and 0 at the best vector, explained,
+     so level 1 stays */
+  hist_start(&c, 2, 0, 1, MMAP_BASE);
+  c.old_map[HIST_PITCH + 1] = 1 << 3;
+  hist_run(&c);
+  errors += hist_expect("explained level", c.out.mmap[HIST_PITCH + 1] >> 3, 1);
+
+  /* without history the cold threshold 1,024 decides, and the level is the SAD level */
+  hist_start(&c, 0, 5, 0, MMAP_BASE);
+  c.old_map[HIST_PITCH + 1] = 20 << 3;
+  hist_run(&c);
+  errors += hist_expect("history without MMAP_HIST", c.out.mmap_history, 0);
+  errors += hist_expect("cold byte", c.out.mmap[HIST_PITCH + 1] & 0xf9, 1 | 5 << 3);
+  hist_start(&c, 0, 4, 0, MMAP_BASE);
+  hist_run(&c);
+  errors += hist_expect("cold byte at the threshold", c.out.mmap[HIST_PITCH + 1] & 0xf9, 4 << 3);
+
+  /* validity: overlapping unequal maps, disjoint maps, another size, MMAP_EN clear */
+  hist_start(&c, 0, 10, 1, MMAP_BASE + HIST_MAP - 16);
+  hist_run(&c);
+  errors += hist_expect("history of overlapping maps", c.out.mmap_history, 0);
+  hist_start(&c, 0, 10, 1, MMAP_BASE + HIST_MAP);
+  hist_run(&c);
+  errors += hist_expect("history of disjoint maps", c.out.mmap_history, 1);
+  errors += hist_expect("MMAP_PREV", (int)(c.out.mmap_prev - MMAP_BASE), 0);
+  hist_start(&c, 0, 10, 1, MMAP_BASE);
+  gv_model_stream_get_state(c.stream, &state);
+  state.ref_width = HIST_SIZE - 2;
+  gv_model_stream_set_state(c.stream, &state);
+  hist_run(&c);
+  errors += hist_expect("history after a size change", c.out.mmap_history, 0);
+  hist_start(&c, 0, 10, 1, MMAP_BASE);
+  c.job.mode = 0;
+  hist_run(&c);
+  errors += hist_expect("history with MMAP_EN clear", c.out.mmap_history, 0);
+  errors += hist_expect("map bytes with MMAP_EN clear", c.out.mmap_written[0], 0);
+  errors += hist_expect("STATE.MMAP_HIST after MMAP_EN clear", (int)(c.out.state >> 4) & 1, 0);
+
+  /* a map write error and a skip-only picture leave no history, RING_NO_ROOM leaves it alone */
+  hist_start(&c, 0, 10, 1, MMAP_BASE);
+  c.job.mmap_write_error = 1;
+  hist_run(&c);
+  errors += hist_expect("history before a map write error", c.out.mmap_history, 1);
+  errors += hist_expect("STATE.MMAP_HIST after a map write error", (int)(c.out.state >> 4) & 1, 0);
+  hist_start(&c, 0, 10, 1, MMAP_BASE);
+  gv_model_stream_get_state(c.stream, &state);
+  state.skip_next = 1;
+  gv_model_stream_set_state(c.stream, &state);
+  hist_run(&c);
+  errors += hist_expect("history of a skip-only picture", c.out.mmap_history, 0);
+  errors += hist_expect("STATE.MMAP_HIST after a skip-only picture", (int)(c.out.state >> 4) & 1,
+                        0);
+  hist_start(&c, 0, 10, 1, MMAP_BASE + HIST_MAP);
+  c.job.ring_rdptr = 0;
+  c.job.ring_wrptr = RING_SIZE - 100;
+  errors += hist_expect("status with no ring room", hist_run(&c), GV_MODEL_STATUS_RING_NO_ROOM);
+  gv_model_stream_get_state(c.stream, &state);
+  errors += hist_expect("MMAP_HIST after RING_NO_ROOM", state.mmap_hist, 1);
+  errors += hist_expect("MMAP_PREV after RING_NO_ROOM", (int)(state.mmap_prev - MMAP_BASE),
+                        HIST_MAP);
+  gv_model_stream_reset(c.stream);
+  gv_model_stream_get_state(c.stream, &state);
+  errors += hist_expect("MMAP_HIST after RESET_STATE", state.mmap_hist, 0);
+
+  /* a read error on map row 1 decides that row cold, without fillers and without a damaged
+     reference */
+  hist_start(&c, 0, 5, 1, MMAP_BASE);
+  c.old_map[HIST_PITCH + 1] = 20 << 3;
+  c.job.mmap_read_failed.first = 1;
+  c.job.mmap_read_failed.count = 1;
+  errors += hist_expect("status of a map read error", hist_run(&c), GV_MODEL_STATUS_READ_ERROR);
+  errors += hist_expect("fillers of a map read error", c.out.fillers, 0);
+  errors += hist_expect("REF_DAMAGED after a map read error", (int)(c.out.state >> 2) & 1, 0);
+  errors += hist_expect("STATE.MMAP_HIST after a map read error", (int)(c.out.state >> 4) & 1, 1);
+  errors += hist_expect("byte in a failed row", c.out.mmap[HIST_PITCH + 1] & 0xf9, 1 | 5 << 3);
+
+  /* an abort after MB 5: every later MB carries its old level, ROI and P_Skip bits */
+  hist_start(&c, 0, 10, 1, MMAP_BASE);
+  for (int k = 0; k < HIST_MAP; k++) c.old_map[k] = (uint8_t)((k % 32) << 3 | 1);
+  c.job.abort_after = HIST_MB;
+  errors += hist_expect("status of an abort", hist_run(&c), GV_MODEL_STATUS_ABORTED);
+  for (int m = HIST_MB; m < 16; m++) {
+    int at = (m / 4) * HIST_PITCH + m % 4;
+    errors += hist_expect("byte of an early close", c.out.mmap[at], ((at % 32) << 3) | 6);
+    errors += hist_expect("early close byte written", c.out.mmap_written[at], 1);
+  }
+
+  gv_model_stream_free(c.stream);
+  return errors;
+}
+
 static int selftest(int trials) {
   int ime_errors = check_ime(trials);
   int fme_errors = check_fme(trials);
   int intra_errors = check_intra(trials);
   int residual_errors = check_residual(20 * trials);
   int rate_errors = check_rate_rules();
+  int history_errors = check_history_rules();
   printf("selftest: %d integer search trials, %d mismatches\n", trials, ime_errors);
   printf("selftest: %d sub-pel trials, %d mismatches\n", trials, fme_errors);
   printf("selftest: %d intra decision trials, %d mismatches\n", trials, intra_errors);
   printf("selftest: %d residual trials, %d mismatches\n", 20 * trials, residual_errors);
   printf("selftest: rate rules, %d mismatches\n", rate_errors);
-  return ime_errors || fme_errors || intra_errors || residual_errors || rate_errors;
+  printf("selftest: history rules, %d mismatches\n", history_errors);
+  return ime_errors || fme_errors || intra_errors || residual_errors || rate_errors ||
+         history_errors;
 }
 
 /* sequence encoding */
@@ -475,11 +698,13 @@ static void parse_options(int argc, char **argv, options_t *opt) {
   opt->qp = 26;
   opt->frames = -1;
   opt->still_gain = 32;
-  opt->motion_gain = 48;
+  opt->motion_gain = 32;
   opt->still_offset = 256;
-  opt->motion_offset = 1024;
+  opt->motion_offset = 512;
   opt->percentile = 32;
   opt->floor_max = 2048;
+  opt->pre_hist = GV_MODEL_PRE_HIST_RESET;
+  opt->pre_cold = GV_MODEL_PRE_COLD_RESET;
   opt->qp_max = 51;
   opt->rate_step = -2;
   for (int i = 1; i < argc; i++) {
@@ -503,6 +728,14 @@ static void parse_options(int argc, char **argv, options_t *opt) {
     }
     if (!strcmp(name, "--porch")) {
       opt->porch = 1;
+      continue;
+    }
+    if (!strcmp(name, "--no-mmap")) {
+      opt->no_mmap = 1;
+      continue;
+    }
+    if (!strcmp(name, "--mmap-alternate")) {
+      opt->mmap_alternate = 1;
       continue;
     }
     if (!value) usage();
@@ -531,6 +764,21 @@ static void parse_options(int argc, char **argv, options_t *opt) {
         usage();
     } else if (!strcmp(name, "--floor")) {
       if (parse_pair(value, ',', &opt->percentile, &opt->floor_max)) usage();
+    } else if (!strcmp(name, "--hist")) {
+      int gain, step, explain, offset;
+      if (sscanf(value, "%d,%d,%d,%d", &gain, &step, &explain, &offset) != 4) usage();
+      opt->pre_hist = (uint32_t)gain | (uint32_t)step << 8 | (uint32_t)explain << 12 |
+                      (uint32_t)offset << 16;
+    } else if (!strcmp(name, "--cold")) {
+      int gain, offset;
+      if (parse_pair(value, ',', &gain, &offset)) usage();
+      opt->pre_cold = (uint32_t)gain | (uint32_t)offset << 16;
+    } else if (!strcmp(name, "--mmap-read-error")) {
+      int k = opt->mmap_fails;
+      if (k == MAX_ABORTS || sscanf(value, "%d:%d,%d", &opt->mmap_fail_pic[k],
+                                    &opt->mmap_fail_first[k], &opt->mmap_fail_rows[k]) != 3)
+        usage();
+      opt->mmap_fails++;
     } else if (!strcmp(name, "--wake")) {
       opt->wake = atoi(value);
     } else if (!strcmp(name, "--abort") || !strcmp(name, "--abort-at-replay")) {
@@ -553,6 +801,13 @@ static void parse_options(int argc, char **argv, options_t *opt) {
                  &opt->figure_width, &opt->figure_height, &opt->figure_step) != 6)
         usage();
       opt->porch = 1;
+    } else if (!strcmp(name, "--walk")) {
+      if (sscanf(value, "%d,%d,%d,%d,%d,%d,%d,%d", &opt->figure_from, &opt->figure_x,
+                 &opt->figure_y, &opt->figure_width, &opt->figure_height, &opt->figure_step,
+                 &opt->walk_pictures, &opt->walk_sway) != 8)
+        usage();
+      opt->porch = 1;
+      opt->walk = 1;
     } else if (!strcmp(name, "--rate-check")) {
       opt->rate_step = atoi(value);
     } else if (!strcmp(name, "--skip-next")) {
@@ -648,10 +903,20 @@ static int check_rate(const long *sizes, int count, int target, int step_pic) {
   return failures;
 }
 
-/* the figure of --figure covers part of MB (x, y) in picture pic */
+/* left edge of the figure, which walks all the way with --figure, and with --walk stops after
+   WALK pictures and then moves SWAY pixels to the right and back in turn, as walkin_cases.sh
+   places it */
+static int figure_left(const options_t *opt, int pic) {
+  int n = pic - opt->figure_from;
+  if (!opt->walk || n < opt->walk_pictures) return opt->figure_x + opt->figure_step * n;
+  int stop = opt->figure_x + opt->figure_step * (opt->walk_pictures - 1);
+  return stop + opt->walk_sway * ((n - opt->walk_pictures + 1) % 2);
+}
+
+/* the figure of --figure or --walk covers part of MB (x, y) in picture pic */
 static int figure_covers(const options_t *opt, int pic, int x, int y) {
   if (pic < opt->figure_from) return 0;
-  int left = opt->figure_x + opt->figure_step * (pic - opt->figure_from);
+  int left = figure_left(opt, pic);
   int top = opt->figure_y;
   int right = left + opt->figure_width;
   int bottom = top + opt->figure_height;
@@ -669,12 +934,17 @@ typedef struct {
   long false_moving;
   long figure_mbs;
   long flagged;
+  int walk_pictures;
+  int walk_misses;
+  double walk_lowest;
 } porch_t;
 
 /* MBs that the figure covers in neither this picture nor the one before are still scene */
 static void count_porch(const options_t *opt, const gv_model_out_t *out, int pic, int mb_cols,
                         porch_t *porch) {
   if (out->pic_type != GV_MODEL_PIC_P) return;
+  long figure_before = porch->figure_mbs;
+  long flagged_before = porch->flagged;
   for (int m = 0; m < out->mb_count; m++) {
     const gv_model_mb_t *mb = &out->mbs[m];
     int x = m % mb_cols;
@@ -689,6 +959,18 @@ static void count_porch(const options_t *opt, const gv_model_out_t *out, int pic
       porch->false_moving += moving;
     }
   }
+
+  /* with --walk the figure moves in every picture it is in, so each must meet the target */
+  long figure_mbs = porch->figure_mbs - figure_before;
+  long flagged = porch->flagged - flagged_before;
+  if (!opt->walk || figure_mbs == 0) return;
+  double flagged_share = 100.0 * (double)flagged / (double)figure_mbs;
+  int standing = pic - opt->figure_from >= opt->walk_pictures;
+  printf("walk: picture %d %s, figure flagged %.1f%% (%ld of %ld)\n", pic,
+         standing ? "standing" : "walking", flagged_share, flagged, figure_mbs);
+  if (porch->walk_pictures++ == 0 || flagged_share < porch->walk_lowest)
+    porch->walk_lowest = flagged_share;
+  porch->walk_misses += 100 * flagged < 95 * figure_mbs;
 }
 
 static double share(long part, long whole) {
@@ -721,6 +1003,11 @@ static int check_porch(const porch_t *porch) {
   if (100 * porch->flagged < 95 * porch->figure_mbs) {
     printf("porch: fewer than 95%% of the figure's MBs are moving\n");
     failures++;
+  }
+  if (porch->walk_pictures) {
+    printf("walk: %d pictures, lowest figure share %.1f%%, %d below 95%%\n", porch->walk_pictures,
+           porch->walk_lowest, porch->walk_misses);
+    failures += porch->walk_misses != 0;
   }
   return failures;
 }
@@ -786,7 +1073,7 @@ int main(int argc, char **argv) {
   job.ring_size = RING_SIZE;
   job.slice_cap = (uint32_t)opt.cap;
   job.idr_period = (uint32_t)opt.idr_period;
-  job.mode = (opt.roi_half ? 3u : 1u) | (uint32_t)opt.rc_enable << 2;
+  job.mode = (opt.no_mmap ? 0u : 1u) | (opt.roi_half ? 2u : 0u) | (uint32_t)opt.rc_enable << 2;
   job.qp_limits =
       (uint32_t)opt.qp_min | (uint32_t)opt.qp_max << 8 | (uint32_t)opt.row_step << 16;
   job.rc_target = (uint32_t)opt.rc_target;
@@ -797,6 +1084,8 @@ int main(int argc, char **argv) {
   job.pre_motion_offset = (uint32_t)opt.motion_offset;
   job.pre_floor = (uint32_t)opt.percentile | (uint32_t)opt.floor_max << 16;
   job.wake_threshold = (uint32_t)opt.wake;
+  job.pre_hist = opt.pre_hist;
+  job.pre_cold = opt.pre_cold;
   job.job_src_luma = SRC_LUMA_BASE;
   job.job_src_chroma = SRC_CHROMA_BASE;
   job.src_luma = luma;
@@ -825,6 +1114,15 @@ int main(int argc, char **argv) {
       if (opt.force_idr_pic[k] == pic) job.job_ctrl |= 2;
     job.abort_after = -1;
     job.abort_at_replay = 0;
+    job.mmap_base = opt.mmap_alternate && (pic & 1) ? MMAP_BASE_ALTERNATE : MMAP_BASE;
+    job.mmap_read_failed.first = 0;
+    job.mmap_read_failed.count = 0;
+    for (int k = 0; k < opt.mmap_fails; k++) {
+      if (opt.mmap_fail_pic[k] == pic) {
+        job.mmap_read_failed.first = opt.mmap_fail_first[k];
+        job.mmap_read_failed.count = opt.mmap_fail_rows[k];
+      }
+    }
     for (int k = 0; k < opt.aborts; k++) {
       if (opt.abort_pic[k] == pic) {
         job.abort_after = opt.abort_mbs[k];
@@ -895,10 +1193,10 @@ int main(int argc, char **argv) {
       printf(
           "pic %d type %d status %d bytes %u slices %d skip %d i16 %d i4 %d pcm %d replays %d "
           "moving %d "
-          "floor %u wake %d mbs %d fillers %d qp %d rows %d-%d bucket %u\n",
+          "floor %u wake %d mbs %d fillers %d qp %d rows %d-%d bucket %u hist %d\n",
           pic, out.pic_type, status, out.bytes, out.slices, skipped, intra, intra4, pcm, replays,
           out.moving_count, out.noise_floor, out.wake, out.committed_mbs, out.fillers, out.pic_qp,
-          row_low, row_high, out.bucket_level);
+          row_low, row_high, out.bucket_level, out.mmap_history);
 
     if (opt.rate_trace) {
       gv_model_state_t state;
