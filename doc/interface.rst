@@ -915,10 +915,12 @@ A picture has history when all of these hold at its start:
 
 At the end of a job, STATE.MMAP_HIST is set when the picture was analysed,
 MMAP_EN was set and no write of the motion map failed, and cleared
-otherwise, and MMAP_PREV takes the job's MMAP_BASE. A job completed with
-RING_NO_ROOM or aborted in the queue writes no map and leaves both
-unchanged, and RESET_STATE clears MMAP_HIST. Note that an IDR picture without a reference, a skip-only
-picture and a picture with MMAP_EN clear therefore leave no history.
+otherwise, and MMAP_PREV takes the job's MMAP_BASE. A skip-only picture
+leaves both unchanged, because it changes neither the reference nor the map,
+and so does a job completed with RING_NO_ROOM or aborted in the queue, which
+writes no map. RESET_STATE clears MMAP_HIST. Note that an IDR picture
+without a reference and a picture with MMAP_EN clear therefore leave no
+history.
 
 In a picture with history, the map row of MB row r is read once, before the
 MB row is searched. An MB has history when its picture has history and the
@@ -944,7 +946,8 @@ vector):
 
 .. code-block:: none
 
-   without history:                  Ln = cur
+   without history, moving:          Ln = 0
+   without history, not moving:      Ln = cur
    cur <= Lo:                        Ln = cur
    16 * B < EXPLAIN * S (explained): Ln = Lo
    otherwise:                        Ln = min(cur, Lo + LEVEL_STEP)
@@ -953,7 +956,10 @@ The level therefore falls at once, and it rises only by LEVEL_STEP a picture
 and only when no vector explains the change. An edge whose reference differs
 from the source in every picture rises out of the moving decision within a
 few pictures, while an object that moves inside an MB keeps the MB's level
-and the MB stays moving.
+and the MB stays moving. An MB that is moving when it has no history starts
+from level 0, because its SAD then measures the object and not the
+background, and an object present in the first picture of a history would
+otherwise set its own level and be masked while it keeps moving.
 
 A filler MB, and every MB that an early close (abort, full ring or failed
 ring write) codes after the last committed MB, writes its byte too: the old

@@ -435,7 +435,7 @@ module tb_top_host
   task automatic fail_map_rows(input tb_job job, input int first, input int count,
                                input logic [1:0] resp = RespSlverr);
     tb_stream_cfg c = cfg[job.stream];
-    int unsigned base = u_out.map_prev_base[job.stream];
+    int unsigned  base = u_out.map_prev_base[job.stream];
     u_mem.add_error(1'b0, base + 32'(first) * c.mmap_stride(),
                     base + 32'(first + count) * c.mmap_stride() - 1, resp, 1'b1);
     job.mmap_read_failed = '{first, count};

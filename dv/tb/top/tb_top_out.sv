@@ -191,18 +191,19 @@ module tb_top_out;
   // of the stream writes it. A picture dropped after a ring error has written its map too.
   task automatic read_mmap(input tb_job job);
     tb_stream_cfg c = job.cfg;
-    int unsigned prev_base = map_prev_base[job.stream];
+    int unsigned  prev_base = map_prev_base[job.stream];
     map_prev_base[job.stream] = c.mmap_base;
     if (!c.mode[ModeMmapEn]) return;
     for (int row = 0; row < c.mb_rows(); row++) begin
       for (int col = 0; col < c.mb_cols(); col++) begin
         int unsigned at = 32'(row) * c.mmap_stride() + 32'(col);
-        job.mmap_prev.push_back(map_shadow.exists(prev_base + at) ? map_shadow[prev_base+at] : 8'h00);
+        job.mmap_prev.push_back(map_shadow.exists(prev_base + at
+                                ) ? map_shadow[prev_base+at] : 8'h00);
       end
     end
     for (int row = 0; row < c.mb_rows(); row++) begin
       for (int col = 0; col < c.mb_cols(); col++) begin
-        int unsigned addr = c.mmap_base + 32'(row) * c.mmap_stride() + 32'(col);
+        int unsigned  addr = c.mmap_base + 32'(row) * c.mmap_stride() + 32'(col);
         byte unsigned seen = tb_top.u_host.u_mem.read_byte(addr);
         job.mmap_before.push_back(map_shadow.exists(addr) ? int'(map_shadow[addr]) : -1);
         job.mmap.push_back(seen);

@@ -102,10 +102,12 @@ module tb_top_regs;
           zero.push_back(ctx_addr(s, 12'(offset)));
         end
       end
-      for (int offset = 'h60; offset <= 'h74; offset += 4) zero.push_back(ctx_addr(s, 12'(offset)));
-      tb_top.u_host.expect_reg(ctx_addr(s, CtxPreGain), '1, 32'h0000_3020, "reset value");
+      for (int offset = 'h5C; offset <= 'h78; offset += 4) zero.push_back(ctx_addr(s, 12'(offset)));
+      tb_top.u_host.expect_reg(ctx_addr(s, CtxPreGain), '1, 32'h0000_2020, "reset value");
       tb_top.u_host.expect_reg(ctx_addr(s, CtxPreStillOffset), '1, 32'd256, "reset value");
-      tb_top.u_host.expect_reg(ctx_addr(s, CtxPreMotionOffset), '1, 32'd1024, "reset value");
+      tb_top.u_host.expect_reg(ctx_addr(s, CtxPreMotionOffset), '1, 32'd512, "reset value");
+      tb_top.u_host.expect_reg(ctx_addr(s, 12'h54), '1, PreHistReset, "reset value");
+      tb_top.u_host.expect_reg(ctx_addr(s, 12'h58), '1, PreColdReset, "reset value");
       tb_top.u_host.expect_reg(ctx_addr(s, CtxPreFloor), '1, (32'd2048 << 16) | 32'd32,
                                "reset value");
     end
