@@ -102,7 +102,7 @@ module tb_top_regs;
           zero.push_back(ctx_addr(s, 12'(offset)));
         end
       end
-      for (int offset = 'h5C; offset <= 'h78; offset += 4) zero.push_back(ctx_addr(s, 12'(offset)));
+      for (int offset = 'h60; offset <= 'h78; offset += 4) zero.push_back(ctx_addr(s, 12'(offset)));
       tb_top.u_host.expect_reg(ctx_addr(s, CtxPreGain), '1, 32'h0000_2020, "reset value");
       tb_top.u_host.expect_reg(ctx_addr(s, CtxPreStillOffset), '1, 32'd256, "reset value");
       tb_top.u_host.expect_reg(ctx_addr(s, CtxPreMotionOffset), '1, 32'd512, "reset value");
@@ -180,13 +180,11 @@ module tb_top_regs;
         12'h00C,
         12'h020,
         12'h0FC,
-        12'h154,
-        12'h158,
         12'h15C,
-        12'h178,
+        12'h17C,
         12'h1FC,
-        12'h254,
-        12'h278,
+        12'h25C,
+        12'h27C,
         12'h31C,
         12'h37C,
         12'h39C,
