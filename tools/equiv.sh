@@ -44,6 +44,9 @@ gatesyn ref --top "$top" "${options[@]}" -o "$out_dir/in/ref.v" \
 cp "$netlist" "$out_dir/in/net.v"
 cp -r "$stages" "$out_dir/in/stages"
 
+# Both designs are compared from the end of a reset of rst_n, where a unit's
+# behaviour is specified. Without the reset the checker found no relation
+# between the registers of the write DMA and gave no answer.
 quoted_libraries=$(printf "'%s', " "${libraries[@]}")
 cat > "$out_dir/job.yaml" <<JOB
 input_paths:
@@ -56,6 +59,8 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['clk']
+reset: {rst_n: 0}
+reset_cycles: 2
 hints: ['in/stages']
 budget_wall_s: 3600
 threads: 2
