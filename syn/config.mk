@@ -25,9 +25,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# a low utilization, because the pins of units with many ports need the
-# perimeter, and pin access at the macro edges needs the room
+# a low utilization, because pin access at the macro edges needs the room
 export CORE_UTILIZATION ?= 25
+# lower still where the unit's pins need a longer die edge
+export PRE_FLOORPLAN_TCL = $(GV_ROOT)/syn/floorplan.tcl
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
