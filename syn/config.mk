@@ -32,3 +32,4 @@ export PRE_FLOORPLAN_TCL = $(GV_ROOT)/syn/floorplan.tcl
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
+export POST_CTS_TCL = $(GV_ROOT)/syn/cts.tcl
