@@ -15,6 +15,7 @@ RAM_MACROS ?= $(basename $(notdir $(wildcard $(GV_ROOT)/rtl/common/macros/*.sv))
 export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 10 10
+export POST_MACRO_PLACE_TCL = $(GV_ROOT)/syn/macro_place.tcl
 # macros are not drawn to the die edge, where they trapped the pins on metal 4
 export RTLMP_BOUNDARY_WT = 0
 export GDS_ALLOW_EMPTY = fake.*
