@@ -57,29 +57,40 @@ Tests and checks not yet in place
        drop after 47 steps.
    * - Layout
      - ``make pnr`` lays the design out unit by unit from one configuration
-       and constraint file, never whole. Ten units pass at both corners with
-       every net routed and no router DRC violation (``gv_regs``,
-       ``gv_rdma``, ``gv_wdma``, ``gv_issue``, ``gv_rc``, ``gv_ime``,
-       ``gv_tq``, ``gv_dbf``, ``gv_pre``, ``gv_recq``). ``gv_cavlc``,
-       ``gv_nbr`` and ``gv_refwin`` end with router DRC violations (best 21,
-       406 and 2,722 over two or more runs each), on metal 4 at macro pins
-       and at pins caught between macros and the die edge. ``gv_bsw`` and
-       ``gv_srcbuf`` route, but extraction finds 162 and 31 faults in the
-       layout and keeps no parasitics (one run each). ``gv_seq`` stops at
-       pin placement, because its 5,892 ports need a die perimeter of about
-       566 um and the shared configuration gives it 247 um. ``gv_fme``,
-       ``gv_s3``, ``gv_intra`` and ``gv_rowbuf`` have not been laid out. The
-       unit runs apply the top level's port delays to the ports of each
-       unit, so the wires between units are timed only by the synthesis
-       estimate.
+       and constraint file, never whole, and every unit at full size.
+       Seventeen units pass at both corners with every net routed and no
+       router DRC violation (the units of ``PNR_UNITS``). ``gv_regs``,
+       ``gv_rdma``, ``gv_rc``, ``gv_ime`` and ``gv_pre`` were last laid out
+       on earlier RTL and before the configuration's hooks were added. The
+       hooks change nothing in a unit without RAM macros whose pins fit the
+       die edge and whose hold the flow's own repair meets, which those five
+       are by their netlists, but the five have not been run again. Three
+       units do not pass. ``gv_s3`` (one run) routes clean and meets hold,
+       but misses setup at the slow corner by 19.1 ps (total 47.2 ps) on the
+       paths from the ``flush`` input to ``u_ctrl.slice_x``, which carry 29
+       hold buffers. The port's minimum delay of 50 ps is set against the
+       clock at the port, and the tree delays the clock at the unit's
+       registers by about 320 ps, so hold repair pads an input that also
+       starts a long path. A register on ``flush`` where it enters the unit
+       is the likely cure. ``gv_bsw`` ended with 57 router DRC violations and 14
+       shorts found by extraction at its RAM macro pins, which keep it from
+       writing parasitics (162 in its first run), and with 138 and 13 after
+       a first form of the macro placement rule (two attempts). It has not
+       been run with the final rule. ``gv_refwin`` ended with 312 router
+       DRC violations and 81 shorts with the final rule (2,722 violations
+       at best before), nearly all at one of its 48 macros, whose pins the
+       router reached over the macro through the next track in. The unit
+       runs apply the top level's port delays to the ports of each unit, so
+       the wires between units are timed only by the synthesis estimate.
    * - Equivalence and gate level
-     - ``make equiv`` proved the routed netlists of nine of the ten units
-       above equal to their RTL, with registers matched by the checker
-       rather than by name and the RAM macros compared at their pins. For
-       ``gv_wdma`` it ends without an answer (exit status 2), because it
-       finds no relation between the registers without the reset named, so
-       that unit is not proved. ``make gate`` runs one top-level case
-       (``idr_p``) on the synthesized netlist of the whole design.
+     - ``make equiv`` proved the routed netlist of each unit that passes the
+       layout equal to its RTL, and that of ``gv_s3`` too, with registers
+       matched by the checker rather than by name, the RAM macros compared
+       at their pins and both designs started from a reset of ``rst_n``.
+       ``gv_regs``, ``gv_rdma``, ``gv_rc``, ``gv_ime`` and ``gv_pre`` were
+       proved on their earlier layouts, before the reset was named. ``make
+       gate`` runs one top-level case (``idr_p``) on the synthesized netlist
+       of the whole design.
    * - Long cases in Verilator
      - The top-level cases marked ``sim-only`` in the seeds file (the rate
        sequences, the porch cases, ``ring_write_error``, ``vga`` and

@@ -74,7 +74,7 @@ Every target runs from the repository root and writes only below `build/`.
 | `make formal` | Every SymbiYosys task under `dv/formal/`, in parallel. |
 | `make mutants-equiv` | The eqy proofs that surviving mutants are equivalent to the design (outside CI, minutes each). |
 | `make synth` | The whole design synthesized for ASAP7 at the slow corner and timed at 1667 ps, with the RAM macros as library cells. `SYNTH_TOP=gv_regs` takes one unit. Reports are in `build/synth/TOP/`. It fails on a missing report section or a negative slack. |
-| `make pnr UNIT=gv_regs` | Synthesis of one unit, then the stock OpenROAD flow with the router, from `syn/config.mk` and `syn/gv_venc.sdc`, timed at the slow (WC) and fast (BC) corners by `syn/corners.tcl`. Without `UNIT` it lays out each unit of `PNR_UNITS` in turn (`gv_regs`, `gv_rdma`, `gv_wdma`, `gv_issue`, `gv_rc`, `gv_ime`, `gv_tq`, `gv_dbf`, `gv_pre`, `gv_recq`). The design (about 410,000 cells) is laid out unit by unit, never whole, with the same configuration and constraints for every unit, and the units that are not listed do not yet pass (see `doc/known_issues.rst`). Results are in `build/pnr/UNIT/`, and the run fails on a missing report, an unrouted net, a router DRC violation or a negative setup or hold slack at either corner. |
+| `make pnr UNIT=gv_regs` | Synthesis of one unit, then the stock OpenROAD flow with the router, from `syn/config.mk` and `syn/gv_venc.sdc`, timed at the slow (WC) and fast (BC) corners by `syn/corners.tcl`. Without `UNIT` it lays out each unit of `PNR_UNITS` in turn (`gv_regs`, `gv_rdma`, `gv_wdma`, `gv_issue`, `gv_rc`, `gv_ime`, `gv_tq`, `gv_dbf`, `gv_pre`, `gv_recq`, `gv_seq`, `gv_srcbuf`, `gv_rowbuf`, `gv_fme`, `gv_intra`, `gv_cavlc`, `gv_nbr`). The design (about 410,000 cells) is laid out unit by unit, never whole, with the same configuration and constraints for every unit. Every unit is laid out at full size, `gv_fme` (about 63,000 cells) and `gv_s3` (about 104,000, `gv_tq` included) too. The configuration's hooks lower the utilization of a unit whose pins need a longer die edge (`syn/floorplan.tcl`), place the RAM macros so that the router's vias stay off their supply straps (`syn/macro_place.tcl`) and repair hold after the clock tree without a cap on hold buffers (`syn/cts.tcl`). The units that are not listed do not yet pass (see `doc/known_issues.rst`). Results are in `build/pnr/UNIT/`, and the run fails on a missing report, an unrouted net, a router DRC violation or a negative setup or hold slack at either corner. |
 | `make equiv UNIT=gv_regs` | The routed netlist of `make pnr` proved equal to the unit's RTL by the equivalence checker, with the RAM macros compared at their pins. Results are in `build/equiv/UNIT/`. |
 | `make gate` | The top-level testbench on the netlist of `make synth` (case `idr_p`, `GATE_SEED=2`), with the kit's cell models and the macro models, started from unknown state. It passes when the case passes and every control output is known from the second reset edge on. Results are in `build/gate/`. |
 | `make porch` | The pre-analysis cases of the top-level testbench (seeds 48 to 58) in the simulator, with their P_Skip, false motion and moving figure shares. Logs are in `build/porch/`. |
@@ -107,7 +107,7 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | Line coverage of the RTL | 99.1% | `make coverage` |
 | Branch coverage of the RTL | 98.7% | `make coverage` |
 
-Ten units pass the layout at both corners with every net routed and no router DRC violation (`make pnr UNIT=...`), with setup slack of at least +263 ps at the slow corner and hold slack of at least +18.5 ps at the fast corner, and nine of their routed netlists are proved equal to their RTL (`make equiv UNIT=...`). Six units do not yet pass the layout and four have not been laid out, as `doc/known_issues.rst` says. The synthesized netlist of the whole design runs the top-level case `idr_p` from unknown state and leaves reset with every control output known (`make gate`).
+Seventeen units pass the layout at both corners with every net routed and no router DRC violation (`make pnr UNIT=...`), with setup slack of at least +66.3 ps at the slow corner and hold slack of at least +15.1 ps at the fast corner, and the routed netlist of each is proved equal to its RTL (`make equiv UNIT=...`). `gv_regs`, `gv_rdma`, `gv_rc`, `gv_ime` and `gv_pre` were last laid out and proved on earlier RTL and configuration. `gv_s3`, `gv_bsw` and `gv_refwin` do not yet pass, as `doc/known_issues.rst` says. The synthesized netlist of the whole design runs the top-level case `idr_p` from unknown state and leaves reset with every control output known (`make gate`).
 
 ## Known issues
 
