@@ -15,6 +15,7 @@ RAM_MACROS ?= $(basename $(notdir $(wildcard $(GV_ROOT)/rtl/common/macros/*.sv))
 export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 10 10
+export POST_MACRO_PLACE_TCL = $(GV_ROOT)/syn/macro_place.tcl
 # macros are not drawn to the die edge, where they trapped the pins on metal 4
 export RTLMP_BOUNDARY_WT = 0
 export GDS_ALLOW_EMPTY = fake.*
@@ -25,9 +26,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# a low utilization, because the pins of units with many ports need the
-# perimeter, and pin access at the macro edges needs the room
+# a low utilization, because pin access at the macro edges needs the room
 export CORE_UTILIZATION ?= 25
+# lower still where the unit's pins need a longer die edge
+export PRE_FLOORPLAN_TCL = $(GV_ROOT)/syn/floorplan.tcl
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
+export POST_CTS_TCL = $(GV_ROOT)/syn/cts.tcl
