@@ -340,7 +340,8 @@ integer vector of its search (S when the search stopped at the zero vector):
 
 .. code-block:: none
 
-   without history:                  Ln = cur
+   without history, rec.moving set:  Ln = 0
+   without history, otherwise:       Ln = cur
    cur <= Lo:                        Ln = cur
    16 * B < explain * S (explained): Ln = Lo
    otherwise:                        Ln = min(cur, Lo + level_step)
@@ -430,16 +431,16 @@ clocks and fan-out wire loads, before any buffer is inserted.
    * - Measure
      - Result
    * - cells
-     - 33,800
+     - 33,845
    * - registers
-     - 8,008
+     - 8,009
    * - area
-     - 4,892 um\ :sup:`2`
+     - 4,894 um\ :sup:`2`
    * - worst setup slack
-     - +128 ps
+     - +148 ps
 
-The worst path adds the address of the row after next in the history reader
-at its start. Each threshold product is formed from four 8 by 4 bit partial
+The worst path multiplies the committed MB count by the upper half of the
+floor percentile for the floor target. Each threshold product is formed from four 8 by 4 bit partial
 products of the floor and gain halves in one cycle, summed per floor half in
 the next and summed whole in the third, because the picture setup register
 that feeds them has a high fan-out. The level threshold of the MB is taken
@@ -535,9 +536,10 @@ in a buffer of its own, chains of pictures that read the map the previous
 picture wrote (in place and alternating), map rows read with an error in one
 burst of the row, SADs and quadrant SADs next to the level and cold
 thresholds, levels that fall, are held by an explained change, rise in full
-and rise by the step, level gains, steps and EXPLAIN values at their limits,
-filler bytes, early closes from the first MB and from mid-picture while the
-write DMA is slow, and the history buffer left unchanged. A seed fails
-unless maps in place, in a buffer of its own and chained, analysed pictures
-without history, each of the four level outcomes, map rows read with an
-error, filler bytes and an early close all occurred in it.
+and rise by the step, levels of moving and other MBs without history, level
+gains, steps and EXPLAIN values at their limits, filler bytes, early closes
+from the first MB and from mid-picture while the write DMA is slow, and the
+history buffer left unchanged. A seed fails unless maps in place, in a buffer
+of its own and chained, analysed pictures without history, each outcome of
+the level rule, map rows read with an error, filler bytes and an early close
+all occurred in it.

@@ -65,8 +65,12 @@ module gv_pre_level
   assign mb_hist = hist && !old_bad;
   assign raised  = (MmapLevelW + 1)'(old_level) + (MmapLevelW + 1)'(level_step);
 
+  // A moving MB without history starts from 0, because its SAD measures the
+  // object and not the background.
   always_comb begin
-    if (!mb_hist || (cur_q <= old_level)) begin
+    if (!mb_hist) begin
+      new_level = moving_q ? '0 : cur_q;
+    end else if (cur_q <= old_level) begin
       new_level = cur_q;
     end else if (explained_q) begin
       new_level = old_level;

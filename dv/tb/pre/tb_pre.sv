@@ -395,6 +395,7 @@ module tb_pre;
   int unsigned level_step_rise = 0;
   int unsigned level_full_rise = 0;
   int unsigned level_no_history = 0;
+  int unsigned level_cold_zero = 0;
   int unsigned bad_map_rows = 0;
   int unsigned filler_bytes = 0;
   int unsigned walks = 0;
@@ -826,6 +827,10 @@ module tb_pre;
     now = cur_level(sad[m]);
     lo  = old_level[m];
     if (!mb_hist(m)) begin
+      if (dec_moving[m]) begin
+        level_cold_zero++;
+        return 0;
+      end
       level_no_history++;
       return now;
     end
@@ -1144,13 +1149,14 @@ module tb_pre;
              level_held, level_cold_moving);
     $display("tb_pre: levels fell %0d, explained %0d, rose in full %0d, by the step %0d, cold %0d",
              level_fall, level_explained, level_full_rise, level_step_rise, level_no_history);
+    $display("tb_pre: %0d levels of moving MBs without history set to 0", level_cold_zero);
     $display("tb_pre: %0d filler bytes, %0d walks of %0d bytes", filler_bytes, walks, walk_bytes);
     if (first_floors == 0) report("no IDR picture without a reference");
     if (quad_moving == 0 || quad_full_scale == 0) report("quadrant rule not exercised");
     if (pics_in_place == 0 || pics_separate == 0 || pics_chained == 0 || pics_cold == 0)
       report("history cases not exercised");
     if (level_held == 0 || level_fall == 0 || level_explained == 0 || level_step_rise == 0 ||
-        level_full_rise == 0 || level_no_history == 0)
+        level_full_rise == 0 || level_no_history == 0 || level_cold_zero == 0)
       report("level rule not exercised");
     if (bad_map_rows == 0 || filler_bytes == 0 || walks == 0 || empty_pics == 0) begin
       report("map cases not exercised");
