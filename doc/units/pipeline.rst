@@ -69,7 +69,7 @@ this picture, and ``ref_damaged`` set when the writer reported
 read of the reference window failed in a picture other than IDR.
 ``mmap_hist_valid`` is set when the picture was analysed by pre-analysis with
 ``mmap_enable`` set and no motion map write failed, and ``mmap_prev_base``
-takes the job's ``mmap_base``. A
+takes the job's ``mmap_base``. A skip-only picture keeps both. A
 job that ends with ``STATUS_RING_NO_ROOM`` or ``STATUS_ABORTED_QUEUED`` leaves the state
 unchanged.
 

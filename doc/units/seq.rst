@@ -278,9 +278,10 @@ replaced.
    * - ``mmap_hist_valid``
      - Set when the picture was analysed (as for ``mmap_hist``), ``cfg`` has
        ``mmap_enable`` set and no write error of the motion map client
-       (``WR_CLIENT_MMAP``) was reported while the job was held
+       (``WR_CLIENT_MMAP``) was reported while the job was held. Unchanged
+       after a ``PIC_P_SKIP`` picture
    * - ``mmap_prev_base``
-     - ``cfg.mmap_base``
+     - ``cfg.mmap_base``, unchanged after a ``PIC_P_SKIP`` picture
 
 A write error counts when ``wr_err_valid`` reports a client other than the
 ring, or ``dbf_pic_done`` comes with ``dbf_pic_err``, while the job is held.
@@ -338,8 +339,8 @@ Synthesis
 
 Synthesis of the unit alone for ASAP7 (RVT cells) at the slow corner and a
 1,667 ps clock, with 500 ps input and output delays on every port, gives
-8,363 cells, 1,452 of them registers, an area of 1,004 um\ :sup:`2` and a worst
-setup slack of 109 ps (``make synth SYNTH_TOP=gv_seq``). The worst paths end
+8,400 cells, 1,452 of them registers, an area of 1,008 um\ :sup:`2` and a worst
+setup slack of 117 ps (``make synth SYNTH_TOP=gv_seq``). The worst paths end
 at the motion map size, whose rounding adders feed the multiplier in the
 first setup cycle. The picture record
 and the state written back are not registered again. They are formed from
@@ -397,7 +398,11 @@ The bound checker ``gv_seq_chk`` holds these properties.
      - A picture offered with ``mmap_hist`` set has ``mmap_enable``, a state
        with ``mmap_hist_valid``, the reference's width and height, is not
        ``PIC_P_SKIP``, and carries the state's ``mmap_prev_base``
-       (``a_pic_history``)
+       (``a_pic_history``). A state written after a ``PIC_P_SKIP`` picture
+       keeps ``mmap_hist_valid`` and ``mmap_prev_base``, and one written
+       after any other picture has the job's ``mmap_base`` and sets
+       ``mmap_hist_valid`` only for an analysed picture with
+       ``mmap_enable`` (``a_state_history``)
    * - Run start
      - The first ``run_start`` follows all three setup handshakes at MB 0
        with ``run_first_in_slice``, a later one follows a flush in the
@@ -433,7 +438,8 @@ the largest size. Before most jobs the testbench sets the stream's previous
 map base to the job's own, to a base one map size away on either side, to one
 16 bytes closer (overlapping), or to a random one, with the reference
 geometry of the job. Each seed must see history taken at the same base and
-at a separate one, and history refused for overlapping maps.
+at a separate one, history refused for overlapping maps, and a skip-only
+picture whose stream had ``mmap_hist_valid`` set.
 
 .. list-table::
    :header-rows: 1

@@ -9,6 +9,7 @@ bind gv_seq gv_seq_chk u_seq_chk (
     .cpl               (cpl.cpl),
     .state_wr_valid    (state.wr_valid),
     .state_wr_stream   (state.wr_stream),
+    .state_wr_state    (state.wr_state),
     .pic_pre_valid     (pic_pre.valid),
     .pic_pre_ready     (pic_pre.ready),
     .pic_pre           (pic_pre.pic),

@@ -11,6 +11,7 @@ module gv_seq_chk
     input gv_cpl_t                        cpl,
     input logic                           state_wr_valid,
     input stream_e                        state_wr_stream,
+    input gv_stream_state_t               state_wr_state,
     input logic                           pic_pre_valid,
     input logic                           pic_pre_ready,
     input gv_pic_t                        pic_pre,
@@ -272,6 +273,16 @@ module gv_seq_chk
       pre_state_in.mmap_hist_valid && pic_pre.pic_type != PIC_P_SKIP &&
       pic_pre.cfg.width == pre_state_in.ref_width && pic_pre.cfg.height == pre_state_in.ref_height &&
       pic_pre.mmap_prev_base == pre_state_in.mmap_prev_base)
+  else gv_chk_pkg::fail($sformatf("%m"));
+
+  // the history written back, kept as it was by a skip-only picture
+  a_state_history :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_wr_valid |-> (run_pic.pic_type == PIC_P_SKIP) ?
+      (state_wr_state.mmap_hist_valid == pre_state_in.mmap_hist_valid &&
+        state_wr_state.mmap_prev_base == pre_state_in.mmap_prev_base) :
+      (state_wr_state.mmap_prev_base == run_pic.cfg.mmap_base && (!state_wr_state.mmap_hist_valid ||
+        (run_pic.cfg.mmap_enable && (run_pic.pic_type == PIC_P || pre_state_in.ref_valid)))))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   // run starts: MB 0 after every port took the picture, then only after a flush

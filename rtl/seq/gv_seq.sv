@@ -647,10 +647,13 @@ module gv_seq
     end else begin
       next_state.pics_since_idr = stream_q.pics_since_idr + 1'b1;
     end
-    next_state.noise_floor = pre_floor_q;
+    next_state.noise_floor  = pre_floor_q;
     next_state.prev_sad_sum = pre_sad_sum_q;
-    next_state.mmap_hist_valid = analysed_q && job_q.cfg.mmap_enable && !mmap_err_q;
-    next_state.mmap_prev_base = job_q.cfg.mmap_base;
+    // a skip-only picture, the only one neither IDR nor analysed, keeps the history
+    if (idr_q || analysed_q) begin
+      next_state.mmap_hist_valid = analysed_q && job_q.cfg.mmap_enable && !mmap_err_q;
+      next_state.mmap_prev_base  = job_q.cfg.mmap_base;
+    end
     if (!rc_none_q) begin
       next_state.prev_qp = rc_prev_qp_q;
       next_state.prev_bytes = rc_prev_bytes_q;

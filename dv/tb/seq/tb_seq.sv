@@ -353,6 +353,7 @@ module tb_seq;
   int unsigned                    ref_errors_idr = 0;
   int unsigned                    read_fillers = 0;
   int unsigned                    skip_pictures = 0;
+  int unsigned                    skip_history_kept = 0;
   int unsigned                    wakes = 0;
   int unsigned                    largest = 0;
   int unsigned                    hist_same_base = 0;
@@ -496,10 +497,12 @@ module tb_seq;
     end else begin
       next.pics_since_idr = h_state.pics_since_idr + 1'b1;
     end
-    next.noise_floor = h_pre_floor;
+    next.noise_floor  = h_pre_floor;
     next.prev_sad_sum = h_pre_sad;
-    next.mmap_hist_valid = h_analysed && hj.job.cfg.mmap_enable && !h_map_wr_err;
-    next.mmap_prev_base = hj.job.cfg.mmap_base;
+    if (h_pic.pic_type != PIC_P_SKIP) begin
+      next.mmap_hist_valid = h_analysed && hj.job.cfg.mmap_enable && !h_map_wr_err;
+      next.mmap_prev_base  = hj.job.cfg.mmap_base;
+    end
     if (!h_rc_none) begin
       next.prev_qp = h_rc_report.prev_qp;
       next.prev_bytes = h_rc_report.prev_bytes;
@@ -576,7 +579,9 @@ module tb_seq;
              hist_same_base, hist_apart);
     $display("tb_seq: refused for overlapping maps %0d times, %0d motion map read errors",
              hist_overlap, map_read_errors);
+    $display("tb_seq: %0d skip-only pictures kept a valid map history", skip_history_kept);
     if (ref_errors_p == 0) report("no window read error in a P picture");
+    if (skip_history_kept == 0) report("no skip-only picture kept a valid map history");
     if (hist_same_base == 0 || hist_apart == 0 || hist_overlap == 0) begin
       report("a rule of the map base was never exercised");
     end
@@ -1057,6 +1062,7 @@ module tb_seq;
           $display("  expected %p", expected);
         end
         store[hj.job.stream] = s_state_wr_data;
+        if (h_pic.pic_type == PIC_P_SKIP && h_state.mmap_hist_valid) skip_history_kept++;
       end
       h_state_written = 1'b1;
     end
