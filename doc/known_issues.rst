@@ -10,18 +10,7 @@ release.
 Features not built
 ------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Item
-     - Reason and state
-   * - Motion-map history
-     - The interface document specifies it (section Motion-map history),
-       and the read DMA has its motion-map client, but pre-analysis does not
-       yet read the previous map, and the registers PRE_HIST, PRE_COLD and
-       MMAP_PREV and the STATE bits MMAP_HIST and PREV_STILL are not yet
-       built.
+Every feature of the requirements is built.
 
 Tests and checks not yet in place
 ---------------------------------
