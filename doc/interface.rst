@@ -529,7 +529,7 @@ RESET_STATE leaves them unchanged.
      - an MB without history is moving above three times the floor plus the
        cold offset
    * - PRE_COLD.COLD_OFFSET
-     - 1024
+     - 2048
      -
 
 Job submission window

@@ -118,7 +118,7 @@ package gv_regs_pkg;
   localparam logic [3:0] ExplainReset = 4'd15;
   localparam logic [15:0] LevelOffsetReset = 16'd768;
   localparam logic [7:0] ColdGainReset = 8'h30;
-  localparam logic [15:0] ColdOffsetReset = 16'd1024;
+  localparam logic [15:0] ColdOffsetReset = 16'd2048;
 
   localparam int unsigned StateRefValidBit = 0;
   localparam int unsigned StateRefBufBit = 1;

@@ -143,7 +143,7 @@
 #define GV_PRE_HIST_RESET                                                    \
   ((768u << GV_PRE_LEVEL_OFFSET_SHIFT) | (15u << GV_PRE_EXPLAIN_SHIFT) |     \
    (1u << GV_PRE_LEVEL_STEP_SHIFT) | (0x18u << GV_PRE_LEVEL_GAIN_SHIFT))
-#define GV_PRE_COLD_RESET ((1024u << GV_PRE_COLD_OFFSET_SHIFT) | (0x30u << GV_PRE_COLD_GAIN_SHIFT))
+#define GV_PRE_COLD_RESET ((2048u << GV_PRE_COLD_OFFSET_SHIFT) | (0x30u << GV_PRE_COLD_GAIN_SHIFT))
 
 #define GV_WAKE_THRESHOLD_MASK 0x7FFFu
 

@@ -222,7 +222,7 @@ module tb_regs;
       ctx_word[s][PRE_MOTION_OFFSET] = 32'd512;
       ctx_word[s][PRE_FLOOR] = (32'd2048 << 16) | 32'd32;
       ctx_word[s][PRE_HIST] = (32'd768 << 16) | (32'd15 << 12) | (32'd1 << 8) | 32'h18;
-      ctx_word[s][PRE_COLD] = (32'd1024 << 16) | 32'h30;
+      ctx_word[s][PRE_COLD] = (32'd2048 << 16) | 32'h30;
     end
     foreach (glob_word[a]) glob_word[a] = '0;
     glob_word[CTRL] = '0;
