@@ -581,7 +581,8 @@ zero-vector SAD when the search stopped at the zero vector: for a still MB,
 in an IDR picture searched with the zero vector only, and for an MB replayed
 as I_PCM, whose pass searches the zero vector only. Such an MB is never
 explained, so its level rises by LEVEL_STEP when its SAD level is above the
-old one.
+old one. A counted MB without history writes level 0 when it was decided
+moving and its SAD level otherwise.
 
 Fillers of read errors write their byte at commit, and the MBs of an early
 close write theirs when the close is modelled, with the old level (0 without
@@ -592,8 +593,9 @@ such a picture has every MB byte written.
 
 At the end of a job that ran, ``mmap_hist`` is set for an analysed picture
 with MMAP_EN set and no map write error, and ``mmap_prev`` takes the job's
-MMAP_BASE. A rejected job and a job that completes with RING_NO_ROOM leave
-both unchanged. ``gv_model_stream_reset`` clears the whole stream state,
+MMAP_BASE. A skip-only picture, a rejected job and a job that completes with
+RING_NO_ROOM leave both unchanged, and so does the model's copy of the last
+map. ``gv_model_stream_reset`` clears the whole stream state,
 so MMAP_PREV also reads 0 after RESET_STATE. A map read error gives
 READ_ERROR, after the writer's own statuses and before WRITE_ERROR, and it
 neither makes fillers nor damages the reference.
@@ -733,11 +735,14 @@ table, a skip-only picture, the bucket with a skip-only request, the picture
 of a scene change and the one after it, an early close and rate control
 off. It then checks the history rules on a 64x64 picture whose one changed
 MB is worked out by hand: the moving decision on both sides of the level
-threshold and of the cold threshold, a level that rises by its step, one
-that a vector explains, one that falls, each validity rule (MMAP_HIST,
-overlapping and disjoint maps, a size change, MMAP_EN clear, a map write
-error, a skip-only picture), RING_NO_ROOM and RESET_STATE, a map read
-error and the bytes of an early close.
+threshold and of the cold threshold, with level 0 for the moving MB and the
+SAD level for the other, a level that rises by its step, one that a vector
+explains, one that falls, each validity rule (MMAP_HIST, overlapping and
+disjoint maps, a size change, MMAP_EN clear, a map write error),
+RING_NO_ROOM and RESET_STATE, a map read error and the bytes of an early
+close. A skip-only picture, with MMAP_HIST set and clear, must keep
+MMAP_HIST and MMAP_PREV and write no map byte, and the P picture after it
+must read its history at the MMAP_PREV that was kept.
 
 .. code-block:: sh
 

@@ -36,11 +36,12 @@ static int decide_moving(const gv_enc_picture_t *pic, const gv_enc_mb_t *mb, int
 }
 
 /* the level falls at once, and rises by at most LEVEL_STEP only when no vector explains the
-   change */
+   change; a moving MB without history starts from 0, because its SAD measures the object */
 static int new_level(const gv_enc_picture_t *pic, const gv_enc_mb_t *mb) {
   int sad = mb->zero_sad;
   int cur = min_int(31, sad >> 8);
-  if (!mb->history || cur <= mb->old_level) return cur;
+  if (!mb->history) return mb->moving ? 0 : cur;
+  if (cur <= mb->old_level) return cur;
   if (16LL * mb->best_sad < (long long)pic->prm.explain * sad) return mb->old_level;
   return min_int(cur, mb->old_level + pic->prm.level_step);
 }

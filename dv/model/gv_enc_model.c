@@ -706,10 +706,13 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
   st->ref_recon_base0 = job->recon_base0;
   st->ref_recon_base1 = job->recon_base1;
 
-  /* the map just written is the next picture's history */
-  st->mmap_hist = pic.analysed && prm->mmap_enable && !job->mmap_write_error;
-  st->mmap_prev = job->mmap_base;
-  if (st->mmap_hist) memcpy(s->mmap_last, s->mmap, (size_t)out_pitch(prm) * prm->mb_rows);
+  /* the map just written is the next picture's history; a skip-only picture keeps the history
+     it found, because it changes neither the reference nor the map */
+  if (pic.pic_type != GV_MODEL_PIC_P_SKIP) {
+    st->mmap_hist = pic.analysed && prm->mmap_enable && !job->mmap_write_error;
+    st->mmap_prev = job->mmap_base;
+    if (st->mmap_hist) memcpy(s->mmap_last, s->mmap, (size_t)out_pitch(prm) * prm->mb_rows);
+  }
 
   /* completion */
   out->status = status;

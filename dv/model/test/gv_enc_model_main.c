@@ -582,12 +582,13 @@ static int check_history_rules(void) {
   hist_run(&c);
   errors += hist_expect("explained level", c.out.mmap[HIST_PITCH + 1] >> 3, 1);
 
-  /* without history the cold threshold 1,024 decides, and the level is the SAD level */
+  /* without history the cold threshold 1,024 decides, a moving MB starts from level 0 and any
+     other from its SAD level */
   hist_start(&c, 0, 5, 0, MMAP_BASE);
   c.old_map[HIST_PITCH + 1] = 20 << 3;
   hist_run(&c);
   errors += hist_expect("history without MMAP_HIST", c.out.mmap_history, 0);
-  errors += hist_expect("cold byte", c.out.mmap[HIST_PITCH + 1] & 0xf9, 1 | 5 << 3);
+  errors += hist_expect("cold moving byte", c.out.mmap[HIST_PITCH + 1] & 0xf9, 1);
   hist_start(&c, 0, 4, 0, MMAP_BASE);
   hist_run(&c);
   errors += hist_expect("cold byte at the threshold", c.out.mmap[HIST_PITCH + 1] & 0xf9, 4 << 3);
@@ -613,20 +614,33 @@ static int check_history_rules(void) {
   errors += hist_expect("map bytes with MMAP_EN clear", c.out.mmap_written[0], 0);
   errors += hist_expect("STATE.MMAP_HIST after MMAP_EN clear", (int)(c.out.state >> 4) & 1, 0);
 
-  /* a map write error and a skip-only picture leave no history, RING_NO_ROOM leaves it alone */
+  /* a map write error leaves no history, a skip-only picture and RING_NO_ROOM leave it alone */
   hist_start(&c, 0, 10, 1, MMAP_BASE);
   c.job.mmap_write_error = 1;
   hist_run(&c);
   errors += hist_expect("history before a map write error", c.out.mmap_history, 1);
   errors += hist_expect("STATE.MMAP_HIST after a map write error", (int)(c.out.state >> 4) & 1, 0);
-  hist_start(&c, 0, 10, 1, MMAP_BASE);
-  gv_model_stream_get_state(c.stream, &state);
-  state.skip_next = 1;
-  gv_model_stream_set_state(c.stream, &state);
+  for (int hist = 0; hist < 2; hist++) {
+    hist_start(&c, 0, 10, hist, MMAP_BASE + HIST_MAP);
+    gv_model_stream_get_state(c.stream, &state);
+    state.skip_next = 1;
+    gv_model_stream_set_state(c.stream, &state);
+    hist_run(&c);
+    errors += hist_expect("history of a skip-only picture", c.out.mmap_history, 0);
+    errors += hist_expect("STATE.MMAP_HIST after a skip-only picture",
+                          (int)(c.out.state >> 4) & 1, hist);
+    errors += hist_expect("MMAP_PREV after a skip-only picture",
+                          (int)(c.out.mmap_prev - MMAP_BASE), HIST_MAP);
+    errors += hist_expect("map bytes of a skip-only picture", c.out.mmap_written[0], 0);
+  }
+
+  /* the P picture after the skip-only picture reads the map at the MMAP_PREV it kept */
+  c.job.mmap_base = MMAP_BASE + HIST_MAP;
+  c.old_map[HIST_PITCH + 1] = 4 << 3;
   hist_run(&c);
-  errors += hist_expect("history of a skip-only picture", c.out.mmap_history, 0);
-  errors += hist_expect("STATE.MMAP_HIST after a skip-only picture", (int)(c.out.state >> 4) & 1,
-                        0);
+  errors += hist_expect("history after a skip-only picture", c.out.mmap_history, 1);
+  errors += hist_expect("byte after a skip-only picture", c.out.mmap[HIST_PITCH + 1] & 0xf9,
+                        1 | 5 << 3);
   hist_start(&c, 0, 10, 1, MMAP_BASE + HIST_MAP);
   c.job.ring_rdptr = 0;
   c.job.ring_wrptr = RING_SIZE - 100;
@@ -649,7 +663,7 @@ static int check_history_rules(void) {
   errors += hist_expect("fillers of a map read error", c.out.fillers, 0);
   errors += hist_expect("REF_DAMAGED after a map read error", (int)(c.out.state >> 2) & 1, 0);
   errors += hist_expect("STATE.MMAP_HIST after a map read error", (int)(c.out.state >> 4) & 1, 1);
-  errors += hist_expect("byte in a failed row", c.out.mmap[HIST_PITCH + 1] & 0xf9, 1 | 5 << 3);
+  errors += hist_expect("byte in a failed row", c.out.mmap[HIST_PITCH + 1] & 0xf9, 1);
 
   /* an abort after MB 5: every later MB carries its old level, ROI and P_Skip bits */
   hist_start(&c, 0, 10, 1, MMAP_BASE);
