@@ -188,11 +188,12 @@ module tb_top_out;
 
   // The map stays in memory, because the next picture of the stream reads it as history. The
   // map read at MMAP_PREV comes from the shadow, so it must be read back before the next picture
-  // of the stream writes it. A picture dropped after a ring error has written its map too.
+  // of the stream writes it. A picture dropped after a ring error has written its map too. A
+  // skip-only picture keeps MMAP_PREV.
   task automatic read_mmap(input tb_job job);
     tb_stream_cfg c = job.cfg;
     int unsigned  prev_base = map_prev_base[job.stream];
-    map_prev_base[job.stream] = c.mmap_base;
+    if (job.pic_type != PicSkipOnly) map_prev_base[job.stream] = c.mmap_base;
     if (!c.mode[ModeMmapEn]) return;
     for (int row = 0; row < c.mb_rows(); row++) begin
       for (int col = 0; col < c.mb_cols(); col++) begin
