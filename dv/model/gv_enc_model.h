@@ -58,7 +58,7 @@ enum {
 };
 
 /* reset values of PRE_HIST and PRE_COLD */
-enum { GV_MODEL_PRE_HIST_RESET = 0x0300f118, GV_MODEL_PRE_COLD_RESET = 0x04000030 };
+enum { GV_MODEL_PRE_HIST_RESET = 0x0300f118, GV_MODEL_PRE_COLD_RESET = 0x08000030 };
 
 /* rows first to first + count - 1 of a plane, none when count is 0 */
 typedef struct {

@@ -582,16 +582,16 @@ static int check_history_rules(void) {
   hist_run(&c);
   errors += hist_expect("explained level", c.out.mmap[HIST_PITCH + 1] >> 3, 1);
 
-  /* without history the cold threshold 1,024 decides, a moving MB starts from level 0 and any
+  /* without history the cold threshold 2,048 decides, a moving MB starts from level 0 and any
      other from its SAD level */
-  hist_start(&c, 0, 5, 0, MMAP_BASE);
+  hist_start(&c, 0, 9, 0, MMAP_BASE);
   c.old_map[HIST_PITCH + 1] = 20 << 3;
   hist_run(&c);
   errors += hist_expect("history without MMAP_HIST", c.out.mmap_history, 0);
   errors += hist_expect("cold moving byte", c.out.mmap[HIST_PITCH + 1] & 0xf9, 1);
-  hist_start(&c, 0, 4, 0, MMAP_BASE);
+  hist_start(&c, 0, 8, 0, MMAP_BASE);
   hist_run(&c);
-  errors += hist_expect("cold byte at the threshold", c.out.mmap[HIST_PITCH + 1] & 0xf9, 4 << 3);
+  errors += hist_expect("cold byte at the threshold", c.out.mmap[HIST_PITCH + 1] & 0xf9, 8 << 3);
 
   /* validity: overlapping unequal maps, disjoint maps, another size, MMAP_EN clear */
   hist_start(&c, 0, 10, 1, MMAP_BASE + HIST_MAP - 16);
@@ -655,7 +655,7 @@ static int check_history_rules(void) {
 
   /* a read error on map row 1 decides that row cold, without fillers and without a damaged
      reference */
-  hist_start(&c, 0, 5, 1, MMAP_BASE);
+  hist_start(&c, 0, 9, 1, MMAP_BASE);
   c.old_map[HIST_PITCH + 1] = 20 << 3;
   c.job.mmap_read_failed.first = 1;
   c.job.mmap_read_failed.count = 1;

@@ -46,7 +46,7 @@ package tb_top_pkg;
 
   // reset values of the history registers
   localparam logic [31:0] PreHistReset = 32'h0300_F118;
-  localparam logic [31:0] PreColdReset = 32'h0400_0030;
+  localparam logic [31:0] PreColdReset = 32'h0800_0030;
 
   // job window and completion FIFO
   localparam logic [11:0] RegJobSrcLuma = 12'h300;
