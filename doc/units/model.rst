@@ -889,21 +889,21 @@ the table gives the worst content.
      - 6
      - 99.7% (QP 50)
      - 0.03% (QP 50)
-     - 99.5% (QP 49)
+     - 99.5% (QP 51)
    * - 640x480
      - 12
      - 99.8% (QP 51)
-     - 0.02% (QP 48)
+     - 0.02% (QP 49)
      - 99.4% (QP 47)
    * - 640x480
      - 18
      - 99.9% (QP 49)
-     - 0.02% (QP 49)
+     - 0.01% (one MB)
      - 99.1% (QP 51)
    * - 176x144
      - 6
      - 99.3% (QP 51)
-     - 0.97% (QP 51, 7 of 725 MBs)
+     - 0.83% (QP 51, 6 of 725 MBs)
      - 97.9% (QP 51)
    * - 176x144
      - 12
@@ -913,7 +913,7 @@ the table gives the worst content.
    * - 176x144
      - 18
      - 97.8% (QP 51)
-     - 0.55% (QP 51)
+     - 0.28% (QP 51)
      - 95.8% (QP 51)
 
 All three targets hold at every QP, strength and size, in 312 runs. The
@@ -934,7 +934,7 @@ below, over the 1,814 still MBs of both contents and the 336 figure MBs.
    * - 6
      - 0, 28, 51
      - 100.0%, 100.0%, 99.6%
-     - 0.0%, 0.0%, 0.44%
+     - 0.0%, 0.0%, 0.33%
      - 100.0%, 100.0%, 97.9%
    * - 12
      - 0, 28, 51
@@ -944,7 +944,7 @@ below, over the 1,814 still MBs of both contents and the 336 figure MBs.
    * - 18
      - 0, 28, 51
      - 100.0%, 100.0%, 98.5%
-     - 0.0%, 0.0%, 0.33%
+     - 0.0%, 0.0%, 0.11%
      - 99.7%, 100.0%, 95.8%
 
 The history and its defaults were chosen on these runs, changing one value
@@ -958,7 +958,10 @@ threshold now holds off such an edge, so the picture threshold came down to
 twice the floor plus 512. With history and the earlier picture threshold the
 figure stays at 92.0% at 176x144 and QP 51, because the MBs at its edges lie
 below that threshold, which is 7,168 there with the floor clamped at 2,048.
-At 176x144 the other values gave:
+At 176x144 the other values gave the results below. All but the last were
+measured before the two latest rules of the Interface document (a skip-only
+picture keeps the history, and a moving MB without history starts from
+level 0) and were not repeated since.
 
 * LEVEL_STEP 2: the figure at 89.6% (strength 18, QP 51) and below 95% in
   six more runs from QP 49 up.
@@ -973,11 +976,35 @@ At 176x144 the other values gave:
 * LEVEL_OFFSET 512: 96.4% of the figure content's still MBs P_Skip at
   strength 18 and QP 51 (MBs that the figure had left two pictures before,
   coded again as P_L0_16x16). LEVEL_OFFSET 1024: the figure at 94.9% there.
-* COLD_OFFSET 2048: every porch target met, but the figure of the rate
-  control run of ``make hist-model`` at strength 18 at 89.7% (section
-  History runs). Twice the floor plus 2,048 as the cold threshold: 1.10%
-  false motion at strength 6 and QP 51. The cold threshold acts only in the
-  first P picture of these runs.
+* COLD_OFFSET 1024: 2.34% and 2.62% false motion at strength 6 and 18 and
+  QP 51. COLD_OFFSET 1536 and 1664: 1.79% at strength 18 and QP 51. Every
+  value tried from 1792 to 3072 (1792, 1856, 1920, 1984, 2048, 2112, 2240,
+  2304, 2560 and 3072) gives the figures of the tables above. The cold
+  threshold acts only in the first P picture of these runs, where a still
+  MB that it flags starts from level 0 and stays moving in the later
+  pictures. At 640x480 and in ``make hist-model``, 1024, 1536, 2048, 2560
+  and 3072 were tried, and each met every target.
+
+COLD_OFFSET is 2048 because a higher offset loses more of a figure that is
+already present in the first P picture. This was measured apart from the
+make targets, with the figure of ``make porch-model`` appearing in picture
+1 and each picture of the figure checked on its own:
+
+.. code-block:: sh
+
+   sh dv/tests/cases/porch_cases.sh cases 640x480 12 12 1 40 160 160 256 6
+   build/model/gv_enc_model_main --input cases/porch_figure_s12_640x480.nv12 \
+       --size 640x480 --qp 48 --walk 1,40,160,160,256,6,20,0
+
+At 640x480, over every QP and the three strengths, the first P picture
+flags at least 96.0% of the figure's MBs with COLD_OFFSET 2048, 95.5% with
+2560 and 93.8% with 3072, and with 2048 every run meets the three targets
+over its pictures and every later picture flags at least 95.5%. At 176x144
+the same content misses targets with every offset tried (1024, 2048, 2560,
+3072). With 2048 the first P picture flags as little as 80.0% of the
+figure's 35 MBs, the figure share of a run is as low as 93.0%, and 12 of
+the 156 runs, at QP 47 to 51, have 1.2% to 5.4% false motion (Known issues,
+section Weaknesses).
 
 Four earlier rules are also needed for these figures. Before them the first
 P picture after the first IDR picture flagged every MB as moving, because the noise floor was 0,
@@ -1034,14 +1061,9 @@ strengths 6, 12 and 18. It fails when a run misses a target.
 
 Every run met its targets. Under rate control the bucket asks for skip-only
 pictures after the IDR picture, five of them in the figure runs at strength
-12 and 18. A skip-only picture leaves no history, so the P picture after it
-is decided with the cold threshold, and an MB that the figure covers in such
-a picture takes the figure's own SAD as its level. The figure keeps that
-level while its motion explains the change, so it is flagged only while its
-SAD stays above 1.5 times that level. At strength 18 the P pictures after
-skip-only pictures flag 159 to 167 of the figure's 176 MBs, and picture 29
-only 124, in MBs that the figure has covered since picture 11 (Known issues,
-section Weaknesses). The sizes are the mean of pictures 10 to 29.
+12 and 18 and one in the porch runs at these strengths. A skip-only picture
+keeps the history, so only the first P picture of a run is decided with the
+cold threshold. The sizes are the mean of pictures 10 to 29.
 
 .. list-table::
    :header-rows: 1
@@ -1068,20 +1090,20 @@ section Weaknesses). The sizes are the mean of pictures 10 to 29.
    * - figure
      - 12
      - 99.9%
-     - 0.07%
-     - 96.5%
-     - 1,753 bytes, QP 32 to 33
+     - 0.10%
+     - 99.3%
+     - 1,767 bytes, QP 31 to 33
    * - figure
      - 18
      - 99.9%
-     - 0.05%
-     - 95.5%
-     - 1,740 bytes, QP 36 to 37
+     - 0.09%
+     - 99.1%
+     - 1,728 bytes, QP 36 to 37
 
 Over the 156 walk-in runs the lowest P_Skip share was 99.8% (strength 6, QP
 50), the highest false motion 0.03% (strength 6, QP 48), the lowest flagged
-share over a whole run 98.9% (strength 18, QP 44), and the lowest share of a
-single picture 95.5% (strength 12 and 18, standing pictures). With a sway of
+share over a whole run 98.9% (strength 18, QP 44 to 46), and the lowest share
+of a single picture 95.5% (strength 12 and 18, standing pictures). With a sway of
 3 pixels instead of 4, a standing picture of strength 12 reaches only 94.9%,
 93.8% and 92.0% at QP 36, 45 and 51 (the QPs tried), because the MB column
 that the figure's edge enters by 3 pixels changes too little to be flagged,
