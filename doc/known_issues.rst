@@ -143,7 +143,7 @@ Targets
      - Met on the model with the motion-map history at 176x144 and 640x480
        at every QP from 0 to 51 and noise strengths 6, 12 and 18, the first
        P picture included (``make porch-model``, 312 runs), with the
-       smallest margins at 176x144 and QP 51 (97.5% P_Skip, 0.97% false
+       smallest margins at 176x144 and QP 51 (97.5% P_Skip, 0.83% false
        motion, 95.8% of the figure). Also met by the porch under rate
        control at 2,000 bytes a picture and by a figure that stands at the
        door (``make hist-model``). Not yet measured on the RTL with the
@@ -162,18 +162,18 @@ Weaknesses
    * - Unit
      - Weakness
    * - Motion-map history
-     - A skip-only picture leaves no history, so under rate control every P
-       picture after one is decided with the cold threshold. An MB that a
-       moving figure covers in a picture without history takes the figure's
-       own SAD as its level, and keeps it while the figure's motion explains
-       the change, so the figure is flagged there only while its SAD stays
-       above 1.5 times that level. On the model at 640x480, strength 18 and
-       2,000 bytes a picture (``make hist-model``) the figure is flagged in
-       95.5% of its MBs over 30 pictures, but in only 124 of 176 in picture
-       29, and a map read error over the figure's rows in picture 5 lowers
-       the 12-picture figure share at strength 12 and QP 28 from 99.5% to
-       94.5%. Both follow from the rules of the Interface document (section
-       Motion-map history), which the model implements as written.
+     - A moving MB without history starts from level 0, so an MB flagged in
+       a picture without history (the first P picture of a stream, or map
+       rows whose read failed) stays moving until its level climbs by
+       LEVEL_STEP in pictures where no vector explains the change. A figure
+       already present in the first P picture leaves level 0 behind it too.
+       On the model at 176x144, with the figure of ``make porch-model``
+       appearing in picture 1 and a cold offset of 2048, 12 of 156 runs (QP
+       47 to 51) have 1.2% to 5.4% false motion in MBs that the figure has
+       left, the first P picture flags as little as 80.0% of the figure, and
+       a whole run as little as 93.0%. At 640x480 the same content meets
+       every target. An IDR picture after a change of geometry is analysed
+       with the search in bypass, so it leaves a map of level 0 as history.
    * - ``gv_s3``
      - The availability of neighbours is worked out from the last MB that
        started a slice, so every slice's first MB must pass S3 before the
