@@ -217,6 +217,7 @@ typedef struct {
   int analysed;
   uint32_t sad_sum;
   int counted;
+  int still;
 } gv_enc_rc_result_t;
 
 void gv_enc_rc_finish(const gv_enc_rc_t *rc, const gv_enc_params_t *prm,
@@ -293,6 +294,7 @@ typedef struct {
 
   int hist[GV_ENC_HIST_BINS];
   int counted;
+  int still_count;
   uint32_t sad_sum;
   int moving_count;
   int wake;

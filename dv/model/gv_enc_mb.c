@@ -642,6 +642,7 @@ void gv_enc_commit_mb(gv_model_stream_t *s, gv_enc_picture_t *pic, const gv_enc_
   pic->hist[min_int(GV_ENC_HIST_BINS - 1, sad >> 6)]++;
   pic->sad_sum += (uint32_t)sad;
   pic->counted++;
+  pic->still_count += mb->still;
   if (mb->moving && mb->roi) {
     pic->moving_count++;
     if (prm->wake_threshold != 0 && pic->moving_count == prm->wake_threshold) pic->wake = 1;

@@ -296,7 +296,7 @@ static void update_floor(gv_model_state_t *st, const gv_enc_picture_t *pic) {
 static uint32_t state_word(const gv_model_state_t *st) {
   return (uint32_t)(st->ref_valid & 1) | (uint32_t)(st->ref_buf & 1) << 1 |
          (uint32_t)(st->ref_damaged & 1) << 2 | (uint32_t)(st->skip_next & 1) << 3 |
-         (uint32_t)(st->prev_qp & 63) << 8 | (st->frame_num & 0xffffu) << 16;
+         (uint32_t)(st->prev_still & 1) << 5 | (uint32_t)(st->prev_qp & 63) << 8 | (st->frame_num & 0xffffu) << 16;
 }
 
 static uint32_t advance_pointer(uint32_t pointer, uint32_t bytes, uint32_t ring_size) {
@@ -635,6 +635,7 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
   rate.analysed = pic.analysed;
   rate.sad_sum = pic.sad_sum;
   rate.counted = pic.counted;
+  rate.still = pic.still_count;
 
   /* a ring error in mid-picture ends the picture without a report of rate control, so the
      sequencer keeps the QP of the picture setup, which is the job's */

@@ -193,6 +193,7 @@ typedef struct {
   int32_t ref_damaged;
   int32_t skip_next;
   int32_t scene_change;
+  int32_t prev_still;
   int32_t prev_qp;
   uint32_t frame_num;
   uint32_t idr_pic_id;

@@ -382,27 +382,27 @@ static int check_rate_rules(void) {
   start.bucket_level = 2400;
   start.prev_sad_sum = 100000;
 
-  /* pay-back 62 of 300, effective target 938, size ratio 1500/938: step +1 */
+  /* pay-back 31 of 300, effective target 969, size ratio 1500/969 from 73/64 and 96/64 up: step +2 */
   gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P);
-  errors += rc.effective_target != 938 || rc.pic_qp != 31;
+  errors += rc.effective_target != 969 || rc.pic_qp != 32;
 
-  /* 2,400 bits in the first of 9 even rows against 938 bytes: offset +1, and the table entry
-     2400 >> 4 */
+  /* 2,400 bits in the first of 9 even rows against 969 bytes, 89/32 of the budget: offset +4,
+     limited to Step 2 above row 1, and the table entry 2400 >> 4 */
   gv_enc_rc_row_end(&rc, &prm, 0, 2400);
-  errors += rc.row_qp[1] != 31 || rc.row_qp[2] != 32 || table.valid || table.cumulative[0] != 150;
+  errors += rc.row_qp[1] != 32 || rc.row_qp[2] != 34 || table.valid || table.cumulative[0] != 150;
   gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P_SKIP);
   gv_enc_rc_row_end(&rc, &prm, 0, 2400);
   errors += rc.pic_qp != 30 || rc.row_qp[2] != 30;
 
-  /* a shaped budget of a quarter of the picture after row 0: 1,876 bits keep the QP, 1,600 bits
-     lower it by 1 */
+  /* a shaped budget of a quarter of the picture after row 0: 1,876 bits keep the QP and give the
+     entry (117 + 3 * 100 + 2) >> 2, and 1,600 bits, below 7/8, take it 2 down */
   table.valid = 1;
   table.rows = 9;
   table.total = 400;
   table.cumulative[0] = 100;
   gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P);
   gv_enc_rc_row_end(&rc, &prm, 0, 1876);
-  errors += !rc.shaped || rc.row_qp[2] != 31;
+  errors += !rc.shaped || rc.row_qp[2] != 32 || table.cumulative[0] != 104;
   table.valid = 1;
   table.cumulative[0] = 100;
   gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P);
@@ -410,39 +410,53 @@ static int check_rate_rules(void) {
   errors += rc.row_qp[2] != 30;
 
   /* bucket 2400 + 1200 - 1000, over 80%, and a SAD change of 200,000 over 99 MBs: the picture of
-     the scene change holds the reference, and the next one takes its QP, rows 1 below it in 1 of
-     9 rows */
+     the scene change holds the reference, and the next one takes its QP, with a mean row offset
+     of -2/9 that rounds to 0, and its still MBs */
   result.pic_type = GV_MODEL_PIC_P;
   result.complete = 1;
   result.bytes = 1200;
   result.analysed = 1;
   result.sad_sum = 300000;
   result.counted = 99;
+  result.still = 50;
   after = start;
   gv_enc_rc_finish(&rc, &prm, &start, &result, &after);
   errors += after.bucket_level != 2600 || !after.skip_next || !after.scene_change ||
-            after.prev_qp != 30 || after.prev_bytes != 1500 || !table.valid || table.rows != 9;
+            after.prev_qp != 30 || after.prev_bytes != 1500 || after.prev_still || !table.valid ||
+            table.rows != 9;
   start.scene_change = 1;
   after = start;
   gv_enc_rc_finish(&rc, &prm, &start, &result, &after);
-  errors += !after.scene_change || after.prev_qp != 31 || after.prev_bytes != 1200;
+  errors += !after.scene_change || after.prev_qp != 32 || after.prev_bytes != 1200 ||
+            !after.prev_still;
   start.scene_change = 0;
   result.counted = 101;
   result.complete = 0;
   after = start;
   gv_enc_rc_finish(&rc, &prm, &start, &result, &after);
-  errors +=
-      after.skip_next || after.scene_change || after.prev_qp != 30 || after.prev_bytes != 1500;
+  errors += after.skip_next || after.scene_change || after.prev_qp != 30 ||
+            after.prev_bytes != 1500 || after.prev_still;
+
+  /* a mostly still reference of 100 bytes would lower the QP by 4, and keeps it */
+  start.prev_bytes = 100;
+  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P);
+  errors += rc.pic_qp != 26;
+  start.prev_still = 1;
+  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P);
+  errors += rc.pic_qp != 30;
+  start.prev_still = 0;
+  start.prev_bytes = 1500;
 
   /* rate control off */
   prm.rc_enable = 0;
   start.skip_next = 1;
+  start.prev_still = 1;
   gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P_SKIP);
   result.complete = 1;
   after = start;
   gv_enc_rc_finish(&rc, &prm, &start, &result, &after);
   errors += rc.pic_qp != 20 || after.prev_qp != 20 || after.bucket_level != 2400 ||
-            after.skip_next || after.prev_bytes != 1200;
+            after.skip_next || after.prev_bytes != 1200 || after.prev_still;
   return errors;
 }
 
