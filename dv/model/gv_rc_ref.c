@@ -3,15 +3,16 @@
 #include <stdint.h>
 #include <string.h>
 
-enum { MAX_ROWS = 128, STREAMS = 2, ENTRY_MAX = 4095, TOTAL_MIN = 32 };
+enum { MAX_ROWS = 128, STREAMS = 2, ENTRY_MAX = 4095, TOTAL_MIN = 32, MEAN_MAX = 16, SPAN = 24 };
 
-static const int step_raise[] = {38, 54, 76, 108};
-static const int step_lower[] = {24, 17, 12, 8};
-static const int row_raise[] = {36};
-static const int row_lower[] = {30};
+/* picture step in 64ths, row offsets in 32nds */
+static const int step_raise[] = {73, 96, 136, 192};
+static const int step_lower[] = {57, 44, 32, 22};
+static const int row_raise[] = {34, 36, 54, 81, 122, 182, 273, 410, 615};
+static const int row_lower[] = {30, 28, 19, 12, 8};
 
-/* weights of the row offsets -1 to +1 */
-static const uint64_t weight[] = {14, 16, 18};
+/* row weights 16 * 2^(j / 3) */
+static const uint64_t weight[] = {16, 20, 25};
 
 struct config {
   int rc_enable;
@@ -32,6 +33,7 @@ struct state {
   uint64_t prev_sad_sum;
   uint64_t bucket_level;
   int scene_change;
+  int prev_still;
 };
 
 struct table {
@@ -66,6 +68,8 @@ static struct {
   uint64_t weighted;
   uint32_t sad_sum;
   uint64_t sad_count;
+  uint64_t still_count;
+  int64_t step;
   int ended;
   int64_t result[GV_RC_RES_COUNT];
 } pic;
@@ -105,7 +109,7 @@ void gv_rc_ref_config(int rc_enable, int target, int bucket_size, int bucket_hig
 }
 
 void gv_rc_ref_state(int ref_valid, int pics_since_idr, int prev_qp, int prev_bytes,
-                     int prev_sad_sum, int bucket_level, int scene_change) {
+                     int prev_sad_sum, int bucket_level, int scene_change, int prev_still) {
   st.ref_valid = ref_valid != 0;
   st.pics_since_idr = (uint32_t)pics_since_idr;
   st.prev_qp = prev_qp;
@@ -113,6 +117,7 @@ void gv_rc_ref_state(int ref_valid, int pics_since_idr, int prev_qp, int prev_by
   st.prev_sad_sum = (uint32_t)prev_sad_sum;
   st.bucket_level = (uint32_t)bucket_level;
   st.scene_change = scene_change != 0;
+  st.prev_still = prev_still != 0;
 }
 
 /* signed count: entries of raise that hold minus entries of lower that hold */
@@ -133,7 +138,9 @@ static int64_t picture_qp(void) {
   if (pic.pic_type == GV_RC_PIC_P_SKIP) return clip(st.prev_qp);
   if (!st.ref_valid) return clip(pic.pic_qp);
   if (st.pics_since_idr == 0) return clip(st.prev_qp);
-  step = table_count(32 * st.prev_bytes, pic.target, step_raise, 4, step_lower, 4);
+  step = table_count(64 * st.prev_bytes, pic.target, step_raise, 4, step_lower, 4);
+  pic.step = step;
+  if (st.prev_still && step < 0) step = 0;
   return clip(st.prev_qp + step);
 }
 
@@ -149,7 +156,7 @@ int gv_rc_ref_start(int pic_type, int pic_qp, int stream, int mb_rows) {
   t = &tables[pic.stream];
 
   drain = st.bucket_level >> 3;
-  if (drain > (cfg.target >> 4)) drain = cfg.target >> 4;
+  if (drain > (cfg.target >> 5)) drain = cfg.target >> 5;
   pic.target = cfg.target - drain;
   pic.qp = picture_qp();
   pic.analysed = pic_type == GV_RC_PIC_P || (pic_type == GV_RC_PIC_IDR && st.ref_valid);
@@ -185,7 +192,7 @@ static void decide_row(int row) {
   if (hold_rows()) {
     pic.row_qp[row + 2] = (int)pic.qp;
   } else {
-    offset = table_count(committed, budget, row_raise, 1, row_lower, 1);
+    offset = table_count(committed, budget, row_raise, 9, row_lower, 5);
     limited = min64(max64(pic.qp + offset, above - cfg.row_step), above + cfg.row_step);
     pic.row_qp[row + 2] = (int)clip(limited);
   }
@@ -197,15 +204,23 @@ static void write_entry(int row) {
   struct table *t = &tables[pic.stream];
   uint64_t row_bits = pic.bits - pic.row_start_bits;
   int64_t k = pic.row_qp[row] - pic.qp;
+  int64_t octave;
+  uint64_t product;
   uint64_t entry;
 
   if (!pic.writes_table) return;
   if (row == 0) t->valid = 0;
-  if (k < -1) k = -1;
-  if (k > 1) k = 1;
-  pic.weighted = (pic.weighted + ((row_bits * weight[k + 1]) >> 4)) & 0xffffffffffull;
+  k = min64(max64(k, -SPAN), SPAN);
+  octave = (k + 3 * SPAN) / 3 - SPAN;
+  product = row_bits * weight[k - 3 * octave];
+  product = octave >= 0 ? (product << octave) >> 4 : product >> (4 - octave);
+  pic.weighted = (pic.weighted + product) & 0xffffffffffull;
   entry = pic.weighted >> pic.shift;
-  t->entry[row] = entry > ENTRY_MAX ? ENTRY_MAX : entry;
+  if (entry > ENTRY_MAX) entry = ENTRY_MAX;
+
+  /* a shaped picture moves the entry a quarter of the way to its own */
+  if (pic.shaped) entry = (entry + 3 * pic.share[row] + 2) >> 2;
+  t->entry[row] = entry;
 }
 
 static void picture_end(void) {
@@ -217,6 +232,7 @@ static void picture_end(void) {
   int hold;
   int64_t offsets = 0;
   int64_t mean = 0;
+  int mostly_still;
   uint64_t sad_diff;
   int64_t *res = pic.result;
   struct table *t = &tables[pic.stream];
@@ -227,6 +243,7 @@ static void picture_end(void) {
   scene_change = pic.analysed && cfg.scene_threshold != 0 &&
                  sad_diff > cfg.scene_threshold * pic.sad_count;
   hold = p_picture && scene_change && !st.scene_change && st.pics_since_idr != 0;
+  mostly_still = pic.analysed && 2 * pic.still_count > pic.sad_count;
 
   if (pic.writes_table && complete) {
     t->valid = 1;
@@ -238,7 +255,11 @@ static void picture_end(void) {
   res[GV_RC_RES_TARGET] = (int64_t)pic.target;
   res[GV_RC_RES_BUCKET_LEVEL] = level;
   res[GV_RC_RES_SKIP_NEXT] = 0;
+  res[GV_RC_RES_STEP] = pic.step;
+  res[GV_RC_RES_MEAN] = 0;
+  res[GV_RC_RES_PREV_STILL] = st.prev_still;
   if (!cfg.rc_enable) {
+    res[GV_RC_RES_PREV_STILL] = 0;
     res[GV_RC_RES_PREV_QP] = pic.qp;
     res[GV_RC_RES_PREV_BYTES] = (int64_t)(uint32_t)bytes;
     res[GV_RC_RES_BUCKET_LEVEL] = (int64_t)st.bucket_level;
@@ -252,12 +273,18 @@ static void picture_end(void) {
       res[GV_RC_RES_PREV_QP] = st.prev_qp;
       res[GV_RC_RES_PREV_BYTES] = (int64_t)st.prev_bytes;
     } else {
-      /* reference QP: the mean row offset rounded half away from zero */
+      /* reference QP: the mean row offset rounded half away from zero, never lowered by a
+         mostly still picture */
       for (int row = 0; row < pic.rows; row++) offsets += pic.row_qp[row] - pic.qp;
-      if (2 * offsets >= pic.rows) mean = 1;
-      else if (-2 * offsets >= pic.rows) mean = -1;
+      for (int64_t j = 1; j <= MEAN_MAX; j++) {
+        if (2 * offsets >= (2 * j - 1) * pic.rows) mean = j;
+        if (-2 * offsets >= (2 * j - 1) * pic.rows) mean = -j;
+      }
+      res[GV_RC_RES_MEAN] = mean;
+      if (mostly_still && mean < 0) mean = 0;
       res[GV_RC_RES_PREV_QP] = p_picture ? clip(pic.qp + mean) : pic.qp;
       res[GV_RC_RES_PREV_BYTES] = (int64_t)(uint32_t)bytes;
+      res[GV_RC_RES_PREV_STILL] = mostly_still;
     }
     res[GV_RC_RES_SCENE_CHANGE] = scene_change;
     res[GV_RC_RES_SKIP_NEXT] = p_picture && cfg.bucket_high != 0 &&
@@ -278,11 +305,12 @@ void gv_rc_ref_acct(int bits, int row_end_flag, int pic_end) {
   if (pic_end) picture_end();
 }
 
-void gv_rc_ref_commit(int kind, int filler, int stream, int zero_sad) {
+void gv_rc_ref_commit(int kind, int filler, int stream, int zero_sad, int still) {
   if (pic.ended || !pic.analysed) return;
   if (kind != GV_RC_COMMIT_OK || filler || stream != pic.stream) return;
   pic.sad_sum += (uint32_t)zero_sad;
   pic.sad_count++;
+  pic.still_count += still != 0;
 }
 
 int gv_rc_ref_row_qp(int row) {
