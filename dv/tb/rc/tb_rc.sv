@@ -19,6 +19,15 @@ module tb_rc;
   localparam int unsigned StepFactors = 8;
   localparam int unsigned SweepPictures = 2 * StepFactors;
 
+  // steady pictures whose sizes at two neighbouring QPs lie on both sides of
+  // a band edge, first the upper edge and then the lower one: 8 bytes of
+  // picture for each 7 of target above it and 87 for each 100 below it
+  localparam int unsigned SettlePictures = 30;
+  localparam int unsigned SettleEnd = SweepPictures + 2 * SettlePictures;
+  localparam int unsigned SettleFinal = 6;
+  localparam real SettleAbove = 1.16;
+  localparam real SettleBelow = 0.87;
+
   // latencies of the unit document, counted from the cycle of the event
   localparam int unsigned QpReadyCycles = 14;
   localparam int unsigned RowReadyCycles = 15;
@@ -149,6 +158,23 @@ module tb_rc;
   int unsigned scene_reports = 0;
   int unsigned skip_reports = 0;
   int unsigned row_changes = 0;
+  int unsigned rows_beyond_up = 0;
+  int unsigned rows_beyond_down = 0;
+  int unsigned still_references = 0;
+  int unsigned held_steps = 0;
+  int unsigned wide_means = 0;
+  int unsigned held_means = 0;
+  int unsigned settled_phases = 0;
+
+  // still MBs of the picture, in percent of its commits
+  int unsigned still_percent = 0;
+
+  // steady phase: bits of an MB at the phase's QP, and the picture QPs
+  logic steady = 1'b0;
+  int unsigned steady_bits = 0;
+  int unsigned steady_qp = 0;
+  int settle_qp[$];
+  longint unsigned settle_bytes = 0;
 
   // mid-picture reset
   int unsigned reset_picture = 0;
@@ -169,18 +195,19 @@ module tb_rc;
                                                 input gv_stream_state_t state);
     longint unsigned drain;
     drain = longint'(state.bucket_level) >> 3;
-    if (drain > (longint'(cfg.rc_target) >> 4)) drain = longint'(cfg.rc_target) >> 4;
+    if (drain > (longint'(cfg.rc_target) >> 5)) drain = longint'(cfg.rc_target) >> 5;
     return longint'(cfg.rc_target) - drain;
   endfunction
 
-  // factors of the picture step, raise entries first
+  // factors of the picture step in 64ths, raise entries first
   function automatic int unsigned step_factor(input int unsigned index);
-    int unsigned factors[StepFactors] = '{38, 54, 76, 108, 24, 17, 12, 8};
+    int unsigned factors[StepFactors] = '{73, 96, 136, 192, 57, 44, 32, 22};
     return factors[index];
   endfunction
 
+  // factors of the row offsets in 32nds, the band edges twice as often
   function automatic int unsigned row_factor();
-    int unsigned factors[$] = '{30, 36};
+    int unsigned factors[$] = '{28, 28, 30, 34, 36, 36, 54, 81, 122, 182, 273, 410, 615, 19, 12, 8};
     return factors[$urandom%factors.size()];
   endfunction
 
@@ -233,10 +260,19 @@ module tb_rc;
     $display("tb_rc: %0d values aimed at a boundary, %0d reports without state, %0d cycles held",
              aimed, none_reports, held_reports);
     $display("tb_rc: %0d pictures with row shares from the table", shaped_pictures);
+    $display("tb_rc: %0d rows two or more above the picture QP, %0d two or more below",
+             rows_beyond_up, rows_beyond_down);
+    $display(
+        "tb_rc: %0d still references, %0d steps held by one, %0d mean offsets beyond 1, %0d held",
+        still_references, held_steps, wide_means, held_means);
+    $display("tb_rc: %0d of 2 steady phases settled", settled_phases);
     if (rc_pictures == 0 || skip_pictures == 0 || early_pictures == 0 || scene_reports == 0 ||
-        row_changes == 0 || none_reports == 0 || held_reports == 0 || shaped_pictures == 0) begin
+        row_changes == 0 || none_reports == 0 || held_reports == 0 || shaped_pictures == 0 ||
+        rows_beyond_up == 0 || rows_beyond_down == 0 || still_references == 0 ||
+        held_steps == 0 || wide_means == 0 || held_means == 0) begin
       report("a rule was never exercised");
     end
+    if (settled_phases != 2) report("a steady phase was not checked");
     if (errors == 0) begin
       $display("TB_RESULT: PASS");
       $finish;
@@ -321,7 +357,8 @@ module tb_rc;
     end else begin
       stream = stream_e'(chance(75) ? 0 : 1);
     end
-    if (pictures_started < 2 || chance(4)) new_config(stream);
+    steady = pictures_started >= SweepPictures && pictures_started < SettleEnd;
+    if (pictures_started < 2 || !steady && chance(4)) new_config(stream);
 
     // first a sweep of both sides of every picture QP table entry, from a
     // state that takes the step
@@ -340,11 +377,16 @@ module tb_rc;
       context_state[stream].bucket_level = chance(50) ? '0 : $urandom;
       context_state[stream].prev_bytes = 32'
           ((longint'(step_factor(pictures_started / 2)) *
-            target_of(stream_cfg[stream], context_state[stream]) + 31) / 32 - pictures_started % 2);
+            target_of(stream_cfg[stream], context_state[stream]) + 63) / 64 - pictures_started % 2);
+    end
+
+    if (steady) begin
+      stream = STREAM_MAIN;
+      if ((pictures_started - SweepPictures) % SettlePictures == 0) new_steady_phase();
     end
 
     // stream history: reset, random and damaged states now and then
-    kind = (pictures_started < SweepPictures) ? 50 : $urandom % 50;
+    kind = (pictures_started < SweepPictures || steady) ? 50 : $urandom % 50;
     if (kind == 0) begin
       context_state[stream] = '0;
     end else if (kind == 1) begin
@@ -353,7 +395,7 @@ module tb_rc;
       context_state[stream].scene_change = ~context_state[stream].scene_change;
     end
     // previous size next to a step of the picture QP table
-    if (pictures_started >= SweepPictures && chance(30)) begin
+    if (pictures_started >= SweepPictures && !steady && chance(30)) begin
       context_state[stream].prev_bytes = 32'(boundary(
           step_factor(
               $urandom % StepFactors
@@ -361,7 +403,7 @@ module tb_rc;
           target_of(
               stream_cfg[stream], context_state[stream]
           ),
-          32
+          64
       ));
       aimed++;
     end
@@ -372,9 +414,7 @@ module tb_rc;
     picture.cfg = stream_cfg[stream];
     picture.mb_cols = MbXW'(stream_cols[stream]);
     picture.mb_rows = MbRowsW'(stream_rows[stream]);
-    if (!state.ref_valid || state.ref_damaged || pictures_started >= SweepPictures && chance(
-            4
-        )) begin
+    if (!state.ref_valid || state.ref_damaged || pictures_started >= SettleEnd && chance(4)) begin
       picture.pic_type = PIC_IDR;
     end else if (state.skip_next) begin
       picture.pic_type = PIC_P_SKIP;
@@ -384,14 +424,16 @@ module tb_rc;
     picture.qp = QpW'(pick(0, QpLimit));
 
     // illumination steps and scene cuts
-    if (chance(5)) begin
+    if (steady) begin
+      lit_pictures[stream] = 0;
+    end else if (chance(5)) begin
       lit_pictures[stream] = 1;
       complexity[stream]   = complexity[stream] * 1.5;
     end else if (lit_pictures[stream] > 0) begin
       lit_pictures[stream]--;
     end
 
-    kind = (pictures_started < SweepPictures) ? 40 : $urandom % 40;
+    kind = (pictures_started < SettleEnd) ? 40 : $urandom % 40;
     if (kind == 0) begin
       picture_end = END_NONE;
     end else if (kind == 1) begin
@@ -404,12 +446,75 @@ module tb_rc;
       picture_end = END_COMPLETE;
     end
 
+    // mostly still pictures, and pictures on either side of half still
+    kind = $urandom % 6;
+    still_percent = steady ? 0 : (kind == 0) ? 100 : (kind == 1) ? pick(45, 55) : pick(0, 100);
+
     event_percent = pick(30, 100);
     if (pictures_started == reset_picture) begin
       reset_mb = stream_cols[stream] + ($urandom % (stream_cols[stream] *
                                                    (stream_rows[stream] - 1)));
     end
     pictures_started++;
+  endtask
+
+  // a stream whose MB size depends only on the row QP, halving every 6 QP,
+  // with the target placed so that the first QP misses the dead band and the
+  // next one in the direction of the step lies inside it
+  task automatic new_steady_phase();
+    gv_stream_cfg_t cfg;
+    int unsigned mbs;
+    real ratio;
+    cfg = stream_cfg[STREAM_MAIN];
+    cfg.rc_enable = 1'b1;
+    cfg.qp_min = '0;
+    cfg.qp_max = QpW'(QpLimit);
+    cfg.qp_row_step = 3'(pick(1, 3));
+    cfg.rc_bucket_size = '0;
+    cfg.rc_bucket_high = '0;
+    cfg.scene_threshold = '0;
+    stream_cols[STREAM_MAIN] = pick(MinCols, SmallCols);
+    stream_rows[STREAM_MAIN] = pick(4, SmallRows);
+    mbs = stream_cols[STREAM_MAIN] * stream_rows[STREAM_MAIN];
+    steady_qp = pick(12, 40);
+    steady_bits = pick(200, 2000);
+    ratio = (pictures_started == SweepPictures) ? SettleAbove : SettleBelow;
+    cfg.rc_target = 24'(int'(real'(mbs * steady_bits) / 8.0 / ratio + 0.5));
+    stream_cfg[STREAM_MAIN] = cfg;
+    context_state[STREAM_MAIN] = '0;
+    context_state[STREAM_MAIN].ref_valid = 1'b1;
+    context_state[STREAM_MAIN].pics_since_idr = 16'd3;
+    context_state[STREAM_MAIN].prev_qp = QpW'(steady_qp);
+    context_state[STREAM_MAIN].prev_bytes = 32'(cfg.rc_target);
+    settle_qp.delete();
+  endtask
+
+  // the phase settles: one QP over its last pictures, never back at the QP it
+  // left, at most three changes, and the last size inside the dead band
+  task automatic check_settled();
+    int unsigned changes;
+    logic settled;
+    longint unsigned target;
+    string text;
+    changes = 0;
+    settled = 1'b1;
+    target = longint'(stream_cfg[STREAM_MAIN].rc_target);
+    text = "";
+    foreach (settle_qp[k]) begin
+      text = $sformatf("%s %0d", text, settle_qp[k]);
+      if (k > 0 && settle_qp[k] != settle_qp[k-1]) changes++;
+      if (k > 1 && settle_qp[k] == int'(steady_qp)) settled = 1'b0;
+      if (k >= SettlePictures - SettleFinal && settle_qp[k] != settle_qp[SettlePictures-1]) begin
+        settled = 1'b0;
+      end
+    end
+    if (changes > 3 || 64 * settle_bytes < 57 * target || 64 * settle_bytes >= 73 * target) begin
+      settled = 1'b0;
+    end
+    $display("tb_rc: steady phase from QP %0d, target %0d, last %0d bytes, picture QPs%s",
+             steady_qp, target, settle_bytes, text);
+    if (!settled) report("the picture QP of a steady phase did not settle inside the dead band");
+    settled_phases++;
   endtask
 
   // start of the picture in the model
@@ -422,7 +527,8 @@ module tb_rc;
                      int'(cfg.rc_bucket_high), int'(cfg.scene_threshold), int'(cfg.qp_min),
                      int'(cfg.qp_max), int'(cfg.qp_row_step));
     gv_rc_ref_state(int'(s.ref_valid), int'(s.pics_since_idr), int'(s.prev_qp), int'(s.prev_bytes),
-                    int'(s.prev_sad_sum), int'(s.bucket_level), int'(s.scene_change));
+                    int'(s.prev_sad_sum), int'(s.bucket_level), int'(s.scene_change),
+                    int'(s.prev_still));
     model_qp = gv_rc_ref_start(int'(picture.pic_type), int'(picture.qp), int'(picture.stream),
                                int'(picture.mb_rows));
     analysed = picture.pic_type == PIC_P || (picture.pic_type == PIC_IDR && s.ref_valid);
@@ -451,6 +557,7 @@ module tb_rc;
     expected_state.bucket_level = gv_rc_ref_result(ResBucketLevel);
     expected_state.scene_change = gv_rc_ref_result(ResSceneChange) != 0;
     expected_state.skip_next = gv_rc_ref_result(ResSkipNext) != 0;
+    expected_state.prev_still = gv_rc_ref_result(ResPrevStill) != 0;
     expected_stream = picture.stream;
     expected_none = 1'b0;
     expect_state = 1'b1;
@@ -465,13 +572,32 @@ module tb_rc;
     end
     if (expected_state.scene_change) scene_reports++;
     if (expected_state.skip_next) skip_reports++;
+
+    // still references and the rounded mean, where they changed the result
+    if (picture.cfg.rc_enable && model_rows_ended == picture.mb_rows &&
+        picture.pic_type != PIC_P_SKIP) begin
+      if (expected_state.prev_still) still_references++;
+      if (s.prev_still && gv_rc_ref_result(ResStep) < 0) held_steps++;
+      if (gv_rc_ref_result(ResMean) >= 2 || gv_rc_ref_result(ResMean) <= -2) wide_means++;
+      if (expected_state.prev_still && gv_rc_ref_result(
+              ResMean
+          ) < 0 && picture.pic_type == PIC_P) begin
+        held_means++;
+      end
+    end
+
+    if (steady) begin
+      settle_qp.push_back(model_qp);
+      settle_bytes = bits_sent >> 3;
+      if (settle_qp.size() == SettlePictures) check_settled();
+    end
   endtask
 
   task automatic write_back();
     gv_stream_state_t state;
     state = expected_state;
     state.ref_valid = 1'b1;
-    state.ref_damaged = chance(3);
+    state.ref_damaged = !steady && chance(3);
     state.pics_since_idr = (picture.pic_type == PIC_IDR) ? '0 : state.pics_since_idr + 1'b1;
     if (analysed) state.prev_sad_sum = 32'(counted_sad_sum);
     context_state[expected_stream] = state;
@@ -524,7 +650,8 @@ module tb_rc;
     end else if (model_active) begin
       if (commit_if.valid) begin
         gv_rc_ref_commit(int'(commit_if.commit.kind), int'(commit_if.commit.rec.filler),
-                         int'(commit_if.commit.rec.stream), int'(commit_if.commit.rec.zero_sad));
+                         int'(commit_if.commit.rec.stream), int'(commit_if.commit.rec.zero_sad),
+                         int'(commit_if.commit.rec.still));
         if (commit_if.commit.kind == COMMIT_OK && !commit_if.commit.rec.filler &&
             commit_if.commit.rec.stream == picture.stream && analysed) begin
           counted_sad_sum += commit_if.commit.rec.zero_sad;
@@ -552,6 +679,8 @@ module tb_rc;
       requests++;
       if (!request_repeat) begin
         answered_qp[rows_answered] = int'(rowqp_if.qp);
+        if (picture.cfg.rc_enable && int'(rowqp_if.qp) >= model_qp + 2) rows_beyond_up++;
+        if (picture.cfg.rc_enable && int'(rowqp_if.qp) <= model_qp - 2) rows_beyond_down++;
         if (rows_answered > 0 && answered_qp[rows_answered] != answered_qp[rows_answered-1]) begin
           row_changes++;
         end
@@ -581,17 +710,19 @@ module tb_rc;
       end
       if (!expected_none && state_out !== expected_state) begin
         report($sformatf(
-               "state prev_qp %0d prev_bytes %0d level %0d scene %b skip %b, expected %0d %0d %0d %b %b",
+               "state prev_qp %0d prev_bytes %0d level %0d scene %b skip %b still %b, expected %0d %0d %0d %b %b %b",
                state_out.prev_qp,
                state_out.prev_bytes,
                state_out.bucket_level,
                state_out.scene_change,
                state_out.skip_next,
+               state_out.prev_still,
                expected_state.prev_qp,
                expected_state.prev_bytes,
                expected_state.bucket_level,
                expected_state.scene_change,
-               expected_state.skip_next
+               expected_state.skip_next,
+               expected_state.prev_still
                ));
         state_mismatch = 1'b1;
       end
@@ -715,6 +846,8 @@ module tb_rc;
   function automatic int unsigned mb_bits(input stream_e stream, input int qp);
     real size;
     int unsigned kind;
+    if (steady)
+      return int'($floor(real'(steady_bits) * (2.0 ** ((real'(steady_qp) - real'(qp)) / 6.0))));
     kind = $urandom % 256;
     if (kind < 40) return 0;
     if (kind == 255) return MaxEventBits;
@@ -738,6 +871,7 @@ module tb_rc;
     commit_if.commit.rec.filler = chance(5);
     commit_if.commit.rec.stream = own ? picture.stream : stream_e'(~picture.stream);
     commit_if.commit.rec.zero_sad = mb_sad(picture.stream);
+    commit_if.commit.rec.still = chance(still_percent);
   endtask
 
   // bits or SAD of a row's last MB next to a boundary of the row table, the
@@ -818,10 +952,10 @@ module tb_rc;
       end
 
       // parameter sets and slice headers
-      if (header_pending || chance(2)) begin
+      if (header_pending || !steady && chance(2)) begin
         acct_if.valid  = 1'b1;
         acct_if.stream = picture.stream;
-        acct_if.bits   = 19'(pick(0, 2000));
+        acct_if.bits   = steady ? '0 : 19'(pick(0, 2000));
         header_pending = 1'b0;
         if (chance(30)) drive_commit(1'b1);
         return;
@@ -837,9 +971,9 @@ module tb_rc;
       if (next_y == rows) begin
         acct_if.valid = 1'b1;
         acct_if.stream = picture.stream;
-        acct_if.bits = 19'(pick(0, 40));
+        acct_if.bits = steady ? '0 : 19'(pick(0, 40));
         acct_if.pic_end = 1'b1;
-        if (chance(30)) aim_event();
+        if (!steady && chance(30)) aim_event();
         all_sent = 1'b1;
         return;
       end
@@ -855,7 +989,7 @@ module tb_rc;
         acct_if.row_end = next_x == cols - 1;
         acct_if.pic_end = acct_if.row_end && next_y == rows - 1 && !trailing_end;
         drive_commit(chance(97));
-        if (acct_if.row_end && chance(30)) aim_event();
+        if (acct_if.row_end && !steady && chance(30)) aim_event();
         mbs_sent++;
         if (acct_if.pic_end) all_sent = 1'b1;
         if (acct_if.row_end) begin
@@ -980,7 +1114,7 @@ module tb_rc;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     verbose = $test$plusargs("verbose");
     void'($urandom(seed));
-    reset_picture = pick(3, NumPictures - 3);
+    reset_picture = pick(SettleEnd + 3, NumPictures - 3);
     foreach (context_state[s]) context_state[s] = random_state();
     foreach (lit_pictures[s]) lit_pictures[s] = 0;
     picture = '0;

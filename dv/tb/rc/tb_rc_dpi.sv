@@ -18,7 +18,8 @@ package tb_rc_dpi;
     input int prev_bytes,
     input int prev_sad_sum,
     input int bucket_level,
-    input int scene_change
+    input int scene_change,
+    input int prev_still
   );
   import "DPI-C" function int gv_rc_ref_start(
     input int pic_type,
@@ -35,7 +36,8 @@ package tb_rc_dpi;
     input int kind,
     input int filler,
     input int stream,
-    input int zero_sad
+    input int zero_sad,
+    input int still
   );
   import "DPI-C" function int gv_rc_ref_row_qp(input int row);
   import "DPI-C" function int gv_rc_ref_rows_final();
@@ -52,5 +54,8 @@ package tb_rc_dpi;
   localparam int ResSkipNext = 4;
   localparam int ResPicQp = 5;
   localparam int ResTarget = 6;
+  localparam int ResPrevStill = 7;
+  localparam int ResStep = 8;
+  localparam int ResMean = 9;
 
 endpackage
