@@ -26,7 +26,7 @@ module gv_rc_pic
   localparam int unsigned IndexW = $clog2(TableLen);
   localparam int unsigned FactorW = StepFactorW;
   localparam int unsigned ProductW = TargetW + FactorW;
-  localparam int unsigned ScaledW = 32 + 5;
+  localparam int unsigned ScaledW = 32 + StepScale;
   localparam int unsigned CountW = $clog2(TableLen + 1);
   localparam int unsigned MulLatency = 3;
 
@@ -59,10 +59,10 @@ module gv_rc_pic
 
   always_ff @(posedge clk) begin
     if (start) begin
-      if ((bucket_level >> 3) > BucketLevelW'(target >> 4)) begin
-        drain <= target >> 4;
+      if ((bucket_level >> DrainShift) > BucketLevelW'(target >> DrainCapShift)) begin
+        drain <= target >> DrainCapShift;
       end else begin
-        drain <= TargetW'(bucket_level >> 3);
+        drain <= TargetW'(bucket_level >> DrainShift);
       end
     end
     if (drain_valid) begin
@@ -127,14 +127,14 @@ module gv_rc_pic
     end
   end
 
-  // compare with 32 times the previous size
+  // compare with 64 times the previous size
   logic [ScaledW-1:0] scaled;
   logic               hit_valid;
   logic               hit_last;
   logic               raise_hit;
   logic               lower_hit;
 
-  assign scaled = {prev_bytes, 5'b0};
+  assign scaled = {prev_bytes, StepScale'(0)};
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin

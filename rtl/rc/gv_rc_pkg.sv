@@ -25,28 +25,49 @@ package gv_rc_pkg;
   // range either way
   localparam int unsigned RowSumW = MbRowsW + QpW;
 
-  // picture step: raise and lower factors in 32nds of the effective target
+  // picture step: raise and lower factors in 64ths of the effective target
   localparam int unsigned StepLen = 4;
-  localparam int unsigned StepFactorW = 7;
-  localparam logic [StepFactorW-1:0] StepRaise[StepLen] = '{7'd36, 7'd48, 7'd68, 7'd96};
-  localparam logic [StepFactorW-1:0] StepLower[StepLen] = '{7'd30, 7'd22, 7'd16, 7'd11};
+  localparam int unsigned StepFactorW = 8;
+  localparam int unsigned StepScale = 6;
+  localparam logic [StepFactorW-1:0] StepRaise[StepLen] = '{8'd73, 8'd96, 8'd136, 8'd192};
+  localparam logic [StepFactorW-1:0] StepLower[StepLen] = '{8'd57, 8'd44, 8'd32, 8'd22};
 
-  // row rule in 32nds of the pro-rata budget: climb or fall by the row step
-  // beyond the outer pair, an offset of 1 from the picture QP beyond the inner
-  localparam int unsigned RowFactorW = 6;
-  localparam logic [RowFactorW-1:0] RowClimb = 6'd36;
-  localparam logic [RowFactorW-1:0] RowRaise = 6'd34;
-  localparam logic [RowFactorW-1:0] RowLower = 6'd30;
-  localparam logic [RowFactorW-1:0] RowFall = 6'd28;
+  // effective target: the bucket pulls at most a 32nd of the target
+  localparam int unsigned DrainShift = 3;
+  localparam int unsigned DrainCapShift = 5;
+
+  // Row offset ladder in 32nds of the pro-rata budget, in ascending order.
+  // Each factor that the committed bits reach adds 1, so the offset is the
+  // count less the number of lower factors.
+  localparam int unsigned RowLen = 14;
+  localparam int unsigned RowLowerLen = 5;
+  localparam int unsigned RowFactorW = 10;
+  localparam logic [RowFactorW-1:0] RowFactor[RowLen] = '{
+      10'd8,
+      10'd12,
+      10'd19,
+      10'd28,
+      10'd30,
+      10'd34,
+      10'd36,
+      10'd54,
+      10'd81,
+      10'd122,
+      10'd182,
+      10'd273,
+      10'd410,
+      10'd615
+  };
 
   // largest rounded mean row offset taken into the reference QP
   localparam int unsigned MeanMax = 16;
 
-  // row table weights of the row offsets -1, 0 and +1, in 16ths
+  // Row table weight 2^(k/3) for the row offset k, as a mantissa of
+  // 16 * 2^(j/3) and a shift of k/3 octaves, with k clamped to the span.
   localparam int unsigned WeightW = 5;
-  localparam logic [WeightW-1:0] WeightLower = 5'd14;
-  localparam logic [WeightW-1:0] WeightEven = 5'd16;
-  localparam logic [WeightW-1:0] WeightRaise = 5'd18;
+  localparam int unsigned WeightSpan = 24;
+  localparam int unsigned WeightSteps = 3;
+  localparam logic [WeightW-1:0] WeightMantissa[WeightSteps] = '{5'd16, 5'd20, 5'd25};
 
   // row table entries, the shift of a picture of the target size to 256 to 511
   // units, and the least total of a usable table

@@ -34,11 +34,8 @@ module gv_rc_row
   localparam int unsigned CompareLowW = CompareW / 2;
   localparam int unsigned MulLatency = 4;
   localparam int unsigned Lead = MulLatency + 4;
-  localparam int unsigned Factors = 4;
-  localparam int unsigned OffsetW = 4;
-
-  // budget factors in 32nds, largest first
-  localparam logic [FactorW-1:0] Factor[Factors] = '{RowClimb, RowRaise, RowLower, RowFall};
+  localparam int unsigned Factors = RowLen;
+  localparam int unsigned CountW = $clog2(Factors + 1);
 
   // committed bits times the table total, and the target times the row's share
   logic [CommittedW-1:0] committed;
@@ -122,9 +119,9 @@ module gv_rc_row
     committed_x4[1] <= committed_x4[0];
     committed_x4[2] <= committed_x4[1];
     for (int index = 0; index < Factors; index++) begin
-      part_low[index] <= PartW'(budget_copy[index][PieceW-1:0]) * PartW'(Factor[index]);
-      part_middle[index] <= PartW'(budget_copy[index][2*PieceW-1:PieceW]) * PartW'(Factor[index]);
-      part_high[index] <= PartW'(budget_copy[index][BudgetW-1:2*PieceW]) * PartW'(Factor[index]);
+      part_low[index] <= PartW'(budget_copy[index][PieceW-1:0]) * PartW'(RowFactor[index]);
+      part_middle[index] <= PartW'(budget_copy[index][2*PieceW-1:PieceW]) * PartW'(RowFactor[index]);
+      part_high[index] <= PartW'(budget_copy[index][BudgetW-1:2*PieceW]) * PartW'(RowFactor[index]);
       // the low and high parts do not overlap, so only the middle one is added
       multiple_low[index][PieceW-1:0] <= part_low[index][PieceW-1:0];
       {multiple_carry[index], multiple_low[index][MiddleW-1:PieceW]} <=
@@ -139,12 +136,21 @@ module gv_rc_row
 
   assign at_least = high_gt | (high_eq & low_ge);
 
-  // offset from the picture QP, or a whole row step beyond the outer factors
-  logic                      offset_valid;
-  logic        [   MbYW-1:0] offset_row;
-  logic signed [OffsetW-1:0] offset;
-  logic                      climb;
-  logic                      fall;
+  // The offset is the count of factors reached less the number of lower
+  // factors. The picture QP, the row step and that number are summed beside
+  // the count, which then takes one add.
+  logic                     offset_valid;
+  logic        [  MbYW-1:0] offset_row;
+  logic        [CountW-1:0] reached;
+  logic signed [  SQpW-1:0] base;
+  logic signed [  SQpW-1:0] base_low;
+  logic signed [  SQpW-1:0] base_high;
+  logic signed [  SQpW-1:0] wanted;
+  logic signed [  SQpW-1:0] wanted_low;
+  logic signed [  SQpW-1:0] wanted_high;
+  logic        [   QpW-1:0] wanted_clipped;
+  logic signed [  SQpW-1:0] step_floor;
+  logic signed [  SQpW-1:0] step_ceiling;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -154,26 +160,25 @@ module gv_rc_row
     end
   end
 
-  assign offset = $signed(OffsetW'(at_least[1])) - $signed(OffsetW'(!at_least[2]));
+  always_comb begin
+    reached = '0;
+    for (int index = 0; index < Factors; index++) begin
+      reached = reached + CountW'(at_least[index]);
+    end
+  end
+
+  assign base = $signed(SQpW'(pic_qp)) - $signed(SQpW'(RowLowerLen));
+  assign base_low = base + $signed(SQpW'(row_step));
+  assign base_high = base - $signed(SQpW'(row_step));
+  assign wanted = base + $signed(SQpW'(reached));
 
   // The wanted QP is compared with both step limits and clipped before the
   // loop through the row above, which then holds only 7-bit compares and the
   // final select. This relies on the row above lying inside the limits.
-  logic signed [SQpW-1:0] wanted;
-  logic signed [SQpW-1:0] wanted_low;
-  logic signed [SQpW-1:0] wanted_high;
-  logic        [ QpW-1:0] wanted_clipped;
-  logic signed [SQpW-1:0] step_floor;
-  logic signed [SQpW-1:0] step_ceiling;
-
-  assign wanted = $signed(SQpW'(pic_qp)) + SQpW'(offset);
-
   always_ff @(posedge clk) begin
     offset_row  <= lead_row[Lead-1];
-    climb       <= at_least[0];
-    fall        <= !at_least[Factors-1];
-    wanted_low  <= wanted + $signed(SQpW'(row_step));
-    wanted_high <= wanted - $signed(SQpW'(row_step));
+    wanted_low  <= base_low + $signed(SQpW'(reached));
+    wanted_high <= base_high + $signed(SQpW'(reached));
     if (wanted < $signed(SQpW'(qp_min))) begin
       wanted_clipped <= qp_min;
     end else if (wanted > $signed(SQpW'(qp_max))) begin
@@ -196,9 +201,7 @@ module gv_rc_row
     row_up   = (above > step_ceiling) ? qp_max : QpW'(above + $signed(SQpW'(row_step)));
     if (hold) begin
       row_qp = pic_qp;
-    end else if (climb) begin
-      row_qp = row_up;
-    end else if (fall || wanted_low < above) begin
+    end else if (wanted_low < above) begin
       row_qp = row_down;
     end else if (wanted_high > above) begin
       row_qp = row_up;

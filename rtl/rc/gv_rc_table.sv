@@ -24,7 +24,15 @@ module gv_rc_table
 
   localparam int unsigned EntryMax = (1 << ShareW) - 1;
   localparam int unsigned TableAddrW = MbYW + 1;
-  localparam int unsigned WeightedW = BitsW + WeightW;
+  localparam int unsigned OctaveBias = WeightSpan / WeightSteps;
+  localparam int unsigned OctaveW = $clog2(2 * OctaveBias + 1);
+  localparam int unsigned PositionW = $clog2(2 * WeightSpan + 1);
+  localparam int unsigned StepIndexW = $clog2(WeightSteps);
+  localparam int unsigned WeightFracW = 4;
+  localparam int unsigned ShiftedW = BitsW + 2 * OctaveBias;
+  localparam int unsigned WeightedW = ShiftedW + WeightW;
+  localparam int unsigned DropW = OctaveBias + WeightFracW;
+  localparam int unsigned SmoothW = ShareW + 2;
   localparam int unsigned SumW = 40;
   localparam int unsigned YLowW = 20;
   localparam int unsigned YHighW = SumW - YLowW;
@@ -115,40 +123,57 @@ module gv_rc_table
     end
   end
 
-  // bits of the row and the weight of its offset from the picture QP, which
-  // takes an offset beyond 1 as 1
-  logic [WeightW-1:0] weight;
+  // Weight of the row offset k from the picture QP. The position k + 24 of
+  // the clamped offset is split into octaves of 3 steps, with x * 171 / 512
+  // standing in for x / 3, which it equals for x up to 48. The row's bits are
+  // shifted left by the octave (k / 3 + 8) and the product right by 12, so
+  // the product keeps every bit that the rule's shift right keeps.
+  logic signed [      SQpW-1:0] offset;
+  logic        [ PositionW-1:0] position;
+  logic        [ PositionW+7:0] position_third;
+  logic        [   OctaveW-1:0] octave;
+  logic        [StepIndexW-1:0] step_index;
+  logic        [   WeightW-1:0] weight;
+  logic        [  ShiftedW-1:0] shifted;
 
   always_comb begin
-    if (row_qp < pic_qp) begin
-      weight = WeightLower;
-    end else if (row_qp > pic_qp) begin
-      weight = WeightRaise;
+    offset = $signed(SQpW'(row_qp)) - $signed(SQpW'(pic_qp));
+    if (offset < -$signed(SQpW'(WeightSpan))) begin
+      position = '0;
+    end else if (offset > $signed(SQpW'(WeightSpan))) begin
+      position = PositionW'(2 * WeightSpan);
     end else begin
-      weight = WeightEven;
+      position = PositionW'(offset + $signed(SQpW'(WeightSpan)));
     end
+    position_third = (PositionW + 8)'(position) * (PositionW + 8)'(171);
+    octave = OctaveW'(position_third >> 9);
+    step_index = StepIndexW'(position - PositionW'(octave) * PositionW'(WeightSteps));
+    weight = WeightMantissa[step_index];
+    shifted = ShiftedW'(row_bits) << octave;
   end
 
-  // The multiplier registers the row's bits and weight at its input. The low
-  // four bits of the product fall below the weight's 16ths.
+  // The multiplier registers the shifted bits and the weight at its input.
+  // Only the bits from 12 up, 40 of them, enter the sum, which is kept
+  // modulo 2^40.
   // verilator lint_off UNUSEDSIGNAL
   logic [WeightedW-1:0] weighted;
   // verilator lint_on UNUSEDSIGNAL
 
   gv_rc_mul #(
-      .AW        (BitsW),
+      .AW        (ShiftedW),
       .BW        (WeightW),
       .InputStage(1'b1)
   ) u_weight_mul (
       .clk    (clk),
-      .a      (row_bits),
+      .a      (shifted),
       .b      (weight),
       .product(weighted)
   );
 
   logic [MulLatency-1:0] mul_valid;
   logic [MulLatency-1:0] mul_last;
-  logic [      MbYW-1:0] mul_row   [MulLatency];
+  logic [      MbYW-1:0] mul_row   [  MulLatency];
+  logic [    ShareW-1:0] mul_share [MulLatency-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n || setup_q) begin
@@ -158,21 +183,26 @@ module gv_rc_table
     end
   end
 
+  // the row's share comes a cycle after its row end, so it joins one stage late
   always_ff @(posedge clk) begin
-    mul_last   <= {mul_last[MulLatency-2:0], (MbRowsW'(row_index) + 1'b1) == rows};
+    mul_last <= {mul_last[MulLatency-2:0], (MbRowsW'(row_index) + 1'b1) == rows};
     mul_row[0] <= row_index;
+    mul_share[0] <= share;
     for (int stage = 1; stage < MulLatency; stage++) begin
       mul_row[stage] <= mul_row[stage-1];
+    end
+    for (int stage = 1; stage < MulLatency - 1; stage++) begin
+      mul_share[stage] <= mul_share[stage-1];
     end
   end
 
   // weighted sum of the rows so far, with a pending carry between its halves
-  logic [    YLowW-1:0] sum_low;
-  logic                 sum_carry;
-  logic [   YHighW-1:0] sum_high;
-  logic [WeightedW-5:0] addend;
+  logic [ YLowW-1:0] sum_low;
+  logic              sum_carry;
+  logic [YHighW-1:0] sum_high;
+  logic [  SumW-1:0] addend;
 
-  assign addend = weighted[WeightedW-1:4];
+  assign addend = weighted[DropW+:SumW];
 
   always_ff @(posedge clk) begin
     if (setup_q) begin
@@ -181,18 +211,20 @@ module gv_rc_table
       sum_high  <= '0;
     end else if (mul_valid[MulLatency-1]) begin
       {sum_carry, sum_low} <= (YLowW + 1)'(sum_low) + (YLowW + 1)'(addend[YLowW-1:0]);
-      sum_high <= sum_high + YHighW'(sum_carry) + YHighW'(addend[WeightedW-5:YLowW]);
+      sum_high <= sum_high + YHighW'(sum_carry) + addend[SumW-1:YLowW];
     end
   end
 
   // entry: the sum scaled down and saturated
-  logic            sum_valid;
-  logic            sum_last;
-  logic [MbYW-1:0] sum_row;
-  logic            scale_valid;
-  logic            scale_last;
-  logic [MbYW-1:0] scale_row;
-  logic [SumW-1:0] scaled;
+  logic               sum_valid;
+  logic               sum_last;
+  logic [   MbYW-1:0] sum_row;
+  logic               scale_valid;
+  logic               scale_last;
+  logic [   MbYW-1:0] scale_row;
+  logic [   SumW-1:0] scaled;
+  logic [ ShareW-1:0] sum_share;
+  logic [SmoothW-1:0] scale_share;
 
   always_ff @(posedge clk) begin
     if (!rst_n || setup_q) begin
@@ -210,14 +242,21 @@ module gv_rc_table
     scale_last <= sum_last;
     scale_row <= sum_row;
     scaled <= {sum_high + YHighW'(sum_carry), sum_low} >> shift;
+    sum_share <= mul_share[MulLatency-2];
+    scale_share <= SmoothW'(sum_share) * SmoothW'(3) + SmoothW'(2);
   end
 
   logic              last_done;
   logic [ShareW-1:0] last_entry;
   logic              ended;
   logic [ShareW-1:0] entry;
+  logic [ShareW-1:0] own_entry;
+  logic [ShareW-1:0] smoothed;
 
-  assign entry = (scaled > SumW'(EntryMax)) ? ShareW'(EntryMax) : ShareW'(scaled);
+  // a shaped picture moves the entry a quarter of the way to its own
+  assign own_entry = (scaled > SumW'(EntryMax)) ? ShareW'(EntryMax) : ShareW'(scaled);
+  assign smoothed = ShareW'((SmoothW'(own_entry) + scale_share) >> 2);
+  assign entry = shaped ? smoothed : own_entry;
 
   always_ff @(posedge clk) begin
     if (!rst_n || setup_q) begin
