@@ -28,6 +28,9 @@ module gv_rc_table
   localparam int unsigned OctaveW = $clog2(2 * OctaveBias + 1);
   localparam int unsigned PositionW = $clog2(2 * WeightSpan + 1);
   localparam int unsigned StepIndexW = $clog2(WeightSteps);
+  localparam int unsigned ThirdFactor = 171;
+  localparam int unsigned ThirdShift = 9;
+  localparam int unsigned ThirdW = PositionW + ThirdShift;
   localparam int unsigned WeightFracW = 4;
   localparam int unsigned ShiftedW = BitsW + 2 * OctaveBias;
   localparam int unsigned WeightedW = ShiftedW + WeightW;
@@ -130,7 +133,7 @@ module gv_rc_table
   // the product keeps every bit that the rule's shift right keeps.
   logic signed [      SQpW-1:0] offset;
   logic        [ PositionW-1:0] position;
-  logic        [ PositionW+7:0] position_third;
+  logic        [    ThirdW-1:0] position_third;
   logic        [   OctaveW-1:0] octave;
   logic        [StepIndexW-1:0] step_index;
   logic        [   WeightW-1:0] weight;
@@ -145,10 +148,15 @@ module gv_rc_table
     end else begin
       position = PositionW'(offset + $signed(SQpW'(WeightSpan)));
     end
-    position_third = (PositionW + 8)'(position) * (PositionW + 8)'(171);
-    octave = OctaveW'(position_third >> 9);
+    position_third = ThirdW'(position) * ThirdW'(ThirdFactor);
+    octave = OctaveW'(position_third >> ThirdShift);
     step_index = StepIndexW'(position - PositionW'(octave) * PositionW'(WeightSteps));
-    weight = WeightMantissa[step_index];
+    weight = WeightMantissa[0];
+    for (int index = 1; index < WeightSteps; index++) begin
+      if (step_index == StepIndexW'(index)) begin
+        weight = WeightMantissa[index];
+      end
+    end
     shifted = ShiftedW'(row_bits) << octave;
   end
 
