@@ -8,6 +8,7 @@ bind gv_rc gv_rc_chk u_rc_chk (
     .acct_stream(acct.stream),
     .acct_row_end(acct.row_end),
     .acct_pic_end(acct.pic_end),
+    .acct_bits(acct.bits),
     .req_valid(row_qp.req_valid),
     .req_ready(row_qp.req_ready),
     .row(row_qp.row),
@@ -19,5 +20,9 @@ bind gv_rc gv_rc_chk u_rc_chk (
     .state_stream(state_stream),
     .state_none(state_none),
     .state_out(state_out),
-    .table_busy((|u_table.mul_valid) || u_table.sum_valid || u_table.scale_valid || u_table.ended)
+    .table_busy((|u_table.mul_valid) || u_table.sum_valid || u_table.scale_valid || u_table.ended),
+    .decide_valid(u_row.in_valid),
+    .decide_row(u_row.in_row),
+    .decide_share(u_row.in_share),
+    .share_total(u_row.share_total)
 );

@@ -1,32 +1,43 @@
 module gv_rc_chk
   import gv_pkg::*;
+  import gv_rc_pkg::*;
 #(
     localparam int unsigned MaxAnswerWait = 32
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        pic_valid,
-    input logic                        pic_ready,
-    input gv_pic_t                     pic,
-    input logic                        acct_valid,
-    input stream_e                     acct_stream,
-    input logic                        acct_row_end,
-    input logic                        acct_pic_end,
-    input logic                        req_valid,
-    input logic                        req_ready,
-    input logic             [MbYW-1:0] row,
-    input logic             [ QpW-1:0] qp,
-    input gv_stream_state_t            state_in,
-    input logic                        pic_over,
-    input logic                        state_valid,
-    input logic                        state_ready,
-    input stream_e                     state_stream,
-    input logic                        state_none,
-    input gv_stream_state_t            state_out,
-    input logic                        table_busy
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             pic_valid,
+    input logic                             pic_ready,
+    input gv_pic_t                          pic,
+    input logic                             acct_valid,
+    input stream_e                          acct_stream,
+    input logic                             acct_row_end,
+    input logic                             acct_pic_end,
+    input logic             [AcctBitsW-1:0] acct_bits,
+    input logic                             req_valid,
+    input logic                             req_ready,
+    input logic             [     MbYW-1:0] row,
+    input logic             [      QpW-1:0] qp,
+    input gv_stream_state_t                 state_in,
+    input logic                             pic_over,
+    input logic                             state_valid,
+    input logic                             state_ready,
+    input stream_e                          state_stream,
+    input logic                             state_none,
+    input gv_stream_state_t                 state_out,
+    input logic                             table_busy,
+    input logic                             decide_valid,
+    input logic             [     MbYW-1:0] decide_row,
+    input logic             [   ShareW-1:0] decide_share,
+    input logic             [   ShareW-1:0] share_total
 );
 
   localparam int RowLead = 2;
+
+  // row budget band in 32nds, and the least offset from the picture QP beyond it
+  localparam longint unsigned BandLow = 28;
+  localparam longint unsigned BandHigh = 36;
+  localparam int BeyondOffset = 2;
 
   // picture in flight, from the setup handshake and the accounting events
   logic                             active;
@@ -40,6 +51,16 @@ module gv_rc_chk
   int unsigned                      wait_cycles;
   logic             [MaxMbRows-1:0] answered;
   logic             [      QpW-1:0] answered_qp [MaxMbRows];
+
+  // bits up to each row end, and where they lay against the row's budget
+  longint unsigned                  pic_bits;
+  longint unsigned                  bits_at_end [MaxMbRows];
+  logic             [MaxMbRows-1:0] judged;
+  logic             [MaxMbRows-1:0] over_band;
+  logic             [MaxMbRows-1:0] under_band;
+  longint unsigned                  target_eff;
+  longint unsigned                  committed;
+  longint unsigned                  budget;
 
   logic                             pic_fire;
   logic                             acct_own;
@@ -75,9 +96,15 @@ module gv_rc_chk
         start_state <= state_in;
         rows_ended <= 0;
         answered <= '0;
+        pic_bits <= 0;
+        judged <= '0;
       end else if (acct_own) begin
+        pic_bits <= pic_bits + longint'(acct_bits);
         if (acct_row_end) begin
           rows_ended <= rows_ended + 1;
+          if (rows_ended < MaxMbRows) begin
+            bits_at_end[rows_ended] <= pic_bits + longint'(acct_bits);
+          end
         end
         if (acct_pic_end) begin
           active <= 1'b0;
@@ -94,6 +121,13 @@ module gv_rc_chk
         owed <= 1'b1;
       end else if (state_fire) begin
         owed <= 1'b0;
+      end
+
+      // the band of the row decided at this row end
+      if (decide_valid && !pic_fire && int'(decide_row) + RowLead < MaxMbRows) begin
+        judged[int'(decide_row)+RowLead] <= 1'b1;
+        over_band[int'(decide_row)+RowLead] <= committed >= BandHigh * budget;
+        under_band[int'(decide_row)+RowLead] <= committed < BandLow * budget;
       end
 
       if (answer && !pic_fire && int'(row) < MaxMbRows) begin
@@ -125,6 +159,18 @@ module gv_rc_chk
     returned.scene_change = 1'b0;
     returned.skip_next = 1'b0;
     returned.prev_still = 1'b0;
+  end
+
+  // committed bits and the budget of the rows up to the decided row end, both
+  // times 32, from the setup, the accounted bits and the row shares in use
+  always_comb begin
+    target_eff = longint'(start_state.bucket_level) >> 3;
+    if (target_eff > (longint'(setup.cfg.rc_target) >> 5)) begin
+      target_eff = longint'(setup.cfg.rc_target) >> 5;
+    end
+    target_eff = longint'(setup.cfg.rc_target) - target_eff;
+    committed = 32 * bits_at_end[decide_row] * longint'(share_total);
+    budget = 8 * target_eff * longint'(decide_share);
   end
 
   // quiet in reset
@@ -183,26 +229,73 @@ module gv_rc_chk
                      setup.cfg.qp_row_step
                      ));
 
-  // A row lies within 1 of the picture QP, which rows 0 and 1 carry, unless it
-  // moved by exactly the row step from the row above. A limit can cut that
-  // step short, so a row at a limit it moved toward is exempt as well.
-  a_row_offset :
+  // Inside 7/8 to 9/8 of the budget at its row end a row lies within 1 of the
+  // picture QP, which rows 0 and 1 carry, or has moved toward it by exactly the
+  // row step. No limit cuts such a step, because the picture QP lies inside.
+  a_row_band :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && answer && answered[0] && row != '0 && answered[row-1] && !held_flat |->
+      rst_n && answer && answered[0] && row > MbYW'(1) && answered[row-1] && !held_flat &&
+      judged[row] && !over_band[row] && !under_band[row] |->
       ((qp <= answered_qp[0] + 1) && (qp + 1 >= answered_qp[0])) ||
-      (qp == answered_qp[row-1] + setup.cfg.qp_row_step) ||
-      (qp + setup.cfg.qp_row_step == answered_qp[row-1]) ||
-      (qp == setup.cfg.qp_max && qp >= answered_qp[row-1]) ||
-      (qp == setup.cfg.qp_min && qp <= answered_qp[row-1]))
+      (qp + setup.cfg.qp_row_step == answered_qp[row-1] && qp > answered_qp[0] + 1) ||
+      (qp == answered_qp[row-1] + setup.cfg.qp_row_step && qp + 1 < answered_qp[0]))
   else
     gv_chk_pkg::fail($sformatf(
-                     "%m: row %0d QP %0d after %0d, picture QP %0d, row step %0d",
+                     "%m: row %0d QP %0d inside the band after %0d, picture QP %0d, row step %0d",
                      row,
                      qp,
                      answered_qp[row-1],
                      answered_qp[0],
                      setup.cfg.qp_row_step
                      ));
+
+  // Beyond the band the offset is at least 2 in size, so the row reaches 2
+  // from the picture QP, or moves by the row step toward it, or stops at the
+  // limit on that side.
+  a_row_over :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && answer && answered[0] && row > MbYW'(1) && answered[row-1] && !held_flat &&
+      judged[row] && over_band[row] |->
+      (int'(qp) >= int'(answered_qp[0]) + BeyondOffset) ||
+      (qp == answered_qp[row-1] + setup.cfg.qp_row_step) || (qp == setup.cfg.qp_max))
+  else
+    gv_chk_pkg::fail($sformatf(
+                     "%m: row %0d QP %0d over the band after %0d, picture QP %0d, row step %0d",
+                     row,
+                     qp,
+                     answered_qp[row-1],
+                     answered_qp[0],
+                     setup.cfg.qp_row_step
+                     ));
+
+  a_row_under :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && answer && answered[0] && row > MbYW'(1) && answered[row-1] && !held_flat &&
+      judged[row] && under_band[row] |->
+      (int'(qp) + BeyondOffset <= int'(answered_qp[0])) ||
+      (qp + setup.cfg.qp_row_step == answered_qp[row-1]) || (qp == setup.cfg.qp_min))
+  else
+    gv_chk_pkg::fail($sformatf(
+                     "%m: row %0d QP %0d under the band after %0d, picture QP %0d, row step %0d",
+                     row,
+                     qp,
+                     answered_qp[row-1],
+                     answered_qp[0],
+                     setup.cfg.qp_row_step
+                     ));
+
+  c_row_band_step :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      answer && answered[0] && row > MbYW'(1) && answered[row-1] && !held_flat && judged[row] &&
+      !over_band[row] && !under_band[row] && (qp > answered_qp[0] + 1 || qp + 1 < answered_qp[0]));
+
+  c_row_over :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      answer && row > MbYW'(1) && !held_flat && judged[row] && over_band[row]);
+
+  c_row_under :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      answer && row > MbYW'(1) && !held_flat && judged[row] && under_band[row]);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && answer && answered[row] |-> qp == answered_qp[row])
