@@ -388,7 +388,8 @@ port.
        the ``pic_end`` event
 
 The picture QP is found by walking both lists of the step table, one raise
-and one lower factor per cycle, through two multipliers. Row ``r + 2`` is set
+and one lower factor per cycle, through two multipliers of the effective
+target by an 8-bit factor. Row ``r + 2`` is set
 by a pipeline that takes one row end per cycle, the row table is written by
 another, and the state is formed by an eight-stage pipeline. The rounded mean
 ``e`` of the reference QP is found inside that pipeline by a restoring walk
@@ -409,21 +410,36 @@ for both carries from its lower half. The two row multipliers and the weight
 multiplier of the row table have an input stage in front, which registers the
 narrow operand once for each digit of the wide one to cut its fan-out.
 
-The row pipeline compares the committed bits with all four budget factors of
-the row rule at once. It gives each factor its own copy of the budget, forms
-the multiple from three 12-bit pieces of the budget, adds the pieces over two
-stages, and compares the multiple with four times the committed bits in two
-halves. The sums of the state pipeline (bucket level, 100 times the level
-and both SAD differences) are split at their middle bit over two register
-stages, while its comparisons are single-stage. The picture's bit count, the
-bits of the current row and the SAD sum are each kept as a 20-bit low part, a
-pending carry and a high part, and are registered whole before they are
-used. The bits of the row restart with the first event after a row end, so
-the row table needs no subtraction. The weighted sum ``Y`` is kept in the
-same way, and the entry is shifted and saturated in the two stages after it.
-The bucket level less the target and the product of the bucket size and the
-high mark depend only on the setup, so they are formed while the picture is
-coded.
+The row pipeline compares the committed bits with all fourteen factors of
+the row offset ladder at once, so it takes one row end per cycle. It gives
+each factor its own copy of the budget, forms the multiple from three 12-bit
+pieces of the budget, adds the pieces over two stages, and compares the
+multiple with four times the committed bits in two halves. The offset is the
+number of factors reached less 5, the number of lower factors. The picture QP
+less 5, and that sum plus and minus the row step, are formed beside the
+count, so the stage after the compare holds one popcount and one add. The
+sums of the state pipeline (bucket level, 100 times the level and both SAD
+differences) are split at their middle bit over two register stages, while
+its comparisons are single-stage. The picture's bit count, the bits of the
+current row and the SAD sum are each kept as a 20-bit low part, a pending
+carry and a high part, and are registered whole before they are used. The
+bits of the row restart with the first event after a row end, so the row
+table needs no subtraction. The bucket level less the target and the product
+of the bucket size and the high mark depend only on the setup, so they are
+formed while the picture is coded.
+
+The weight of the row table is applied in the cycle after the row end. The
+position ``k + 24`` of the clamped offset is split into an octave and a step
+of the mantissa by multiplying it by 171 and dropping 9 bits, which equals a
+division by 3 for every value up to 48. The bits of the row are shifted left
+by the octave (0 to 16) into 48 bits, multiplied by the 5-bit mantissa, and
+the product is taken from its bit 12 up. This keeps every bit that the rule's
+shift right keeps, so the sum is exact. The weighted sum ``Y`` is kept as a
+low part, a pending carry and a high part like the bit count, and the entry
+is shifted and saturated in the two stages after it. The share ``N(r)`` read
+at the row end follows the row down the pipeline one stage behind its bits,
+``3 N(r) + 2`` is formed beside the shift, and a shaped picture writes the
+smoothed entry.
 
 Entry ``r`` of the row table is read in the cycle after the event that ends
 row ``r`` is registered, and the picture writes its own entry ``r`` later,
@@ -497,14 +513,14 @@ Synthesis
 
 Synthesis of the unit alone for ASAP7 (RVT cells) at the slow corner and a
 1,667 ps clock, with 500 ps input and output delays on every port, gives
-27,492 cells, 7,639 of them registers, and an area of 4,187
+33,169 cells, 9,159 of them registers, and an area of 5,062
 um\ :sup:`2` (``make synth SYNTH_TOP=gv_rc``). The 3,072 bits of the row
 table are flip-flops, because the RAM wrapper keeps arrays of up to 4,096
-bits in flip-flops. The worst slack by ideal clocks is +186 ps, and the
-synthesis estimate of the layout meets the clock with 209 ps to spare. The
-latest paths by ideal clocks end in the effective target and in the digit
-products of the bucket's high mark, and those of the layout estimate in the
-row table's read port.
+bits in flip-flops. The worst slack by ideal clocks is +125 ps, and
+the synthesis estimate of the layout meets the clock with 191 ps to spare.
+The latest paths, by ideal clocks and in the layout estimate, end in the
+pieces of the budget multiple by the largest factor (615) of the row
+pipeline.
 
 Verification
 ------------
@@ -530,10 +546,17 @@ The bound checker ``gv_rc_chk`` holds these properties.
    * - Row steps
      - Rows 0 and 1 have the same QP, and every later row differs from the
        row above by at most ``qp_row_step``, or not at all in a skip-only
-       picture or with rate control off. A row lies within 1 of row 0 unless
-       it differs from the row above by exactly ``qp_row_step`` or lies at the
-       ``qp_min`` or ``qp_max`` it moved toward. A row answered twice has one
-       QP
+       picture or with rate control off. A row answered twice has one QP
+   * - Row band
+     - The checker sums the accounted bits up to each row end and forms
+       ``V`` and ``W`` from them, from the effective target of the setup and
+       state, and from the shares ``N(r)`` and ``N`` that the row pipeline
+       takes. When ``28 W <= V < 36 W`` at the end of row ``r``, row
+       ``r + 2`` lies within 1 of row 0, or has moved toward it from the row
+       above by exactly ``qp_row_step``. When ``V >= 36 W`` it lies at least 2
+       above row 0, or ``qp_row_step`` above the row above, or at
+       ``qp_max``, and when ``V < 28 W`` the same holds downward with
+       ``qp_min``
    * - State report
      - One report per picture set up, for its stream and held until taken,
        with state only after its ``pic_end`` event and without state only
@@ -554,7 +577,12 @@ DPI, and it keeps the stream contexts as the sequencer does. It pulses
 at random and now and then holds it low for up to 60 cycles, and checks that
 the report rises in the cycle given above and stays until it is taken. Each
 seed runs 300 pictures of both streams. The first 16 sweep both sides of every factor
-of the picture step from a state that takes the step. The rest have
+of the picture step from a state that takes the step. The next 60 form two
+steady phases of 30 pictures of the main stream, whose MB size depends only on
+the row QP and whose target places the size at the starting QP at 1.16 and
+then 0.87 times the target. In each phase the picture QP must leave the
+starting QP, change at most three times, hold one value over the last six
+pictures and end with a size inside the dead band. The rest have
 random sizes, limits, targets, buckets, high marks and thresholds, rate
 control on and off, IDR, P and skip-only pictures, illumination steps, and
 pictures that end complete (half of them with the ``pic_end`` event after
@@ -563,8 +591,11 @@ picture QP is known,
 or without a ``pic_end`` event. MB sizes follow the row QP (halving every 6 QP), and a third of
 the row ends, picture ends and last SADs are set next to a boundary of the
 row offsets (from the row shares of the reference), the high mark or the
-scene threshold. The reference keeps both row tables as the rules give them,
-and a seed must use a row table in some pictures. Requests for a row come up
+scene threshold. Commits are marked still for all, none or about half of the MBs of a
+picture. The reference keeps both row tables as the rules give them, and a
+seed must use a row table in some pictures, code rows two or more above and
+below the picture QP, return a rounded mean row offset beyond 1, and take
+still references that hold back a step and a mean row offset. Requests for a row come up
 to two rows ahead of the lag where the picture completes, and are repeated
 for rows that have not ended. The other stream's events and commits, replay
 and filler commits and a reset in mid-picture, which clears both tables,
