@@ -23,8 +23,8 @@ static const int picture_lower[] = {57, 44, 32, 22};
 static const int row_raise[] = {34, 36, 54, 81, 122, 182, 273, 410, 615};
 static const int row_lower[] = {30, 28, 19, 12, 8};
 
-/* 16 times 2 to the power of j / 3, for j 0 to 2 */
-static const int row_weight[3] = {16, 20, 25};
+/* 16 times 2 to the power of j / 6, for j 0 to 5 */
+static const int row_weight[6] = {16, 18, 20, 23, 25, 29};
 
 #define COUNT_OF(table) ((int)(sizeof(table) / sizeof((table)[0])))
 
@@ -41,11 +41,11 @@ static int bit_length(long long value) {
   return length;
 }
 
-/* row bits brought back to the picture QP, 2 to the power of offset / 3 */
+/* row bits brought back to the picture QP, 2 to the power of offset / 6 */
 static long long row_weighted(long long bits, int offset) {
   offset = (int)min_ll(max_ll(offset, -WEIGHT_SPAN), WEIGHT_SPAN);
-  int octave = offset >= 0 ? offset / 3 : -((2 - offset) / 3);
-  long long product = bits * row_weight[offset - 3 * octave];
+  int octave = offset >= 0 ? offset / 6 : -((5 - offset) / 6);
+  long long product = bits * row_weight[offset - 6 * octave];
   return octave >= 0 ? (product << octave) >> 4 : product >> (4 - octave);
 }
 

@@ -11,8 +11,8 @@ static const int step_lower[] = {57, 44, 32, 22};
 static const int row_raise[] = {34, 36, 54, 81, 122, 182, 273, 410, 615};
 static const int row_lower[] = {30, 28, 19, 12, 8};
 
-/* row weights 16 * 2^(j / 3) */
-static const uint64_t weight[] = {16, 20, 25};
+/* row weights 16 * 2^(j / 6) */
+static const uint64_t weight[] = {16, 18, 20, 23, 25, 29};
 
 struct config {
   int rc_enable;
@@ -211,8 +211,8 @@ static void write_entry(int row) {
   if (!pic.writes_table) return;
   if (row == 0) t->valid = 0;
   k = min64(max64(k, -SPAN), SPAN);
-  octave = (k + 3 * SPAN) / 3 - SPAN;
-  product = row_bits * weight[k - 3 * octave];
+  octave = (k + 6 * SPAN) / 6 - SPAN;
+  product = row_bits * weight[k - 6 * octave];
   product = octave >= 0 ? (product << octave) >> 4 : product >> (4 - octave);
   pic.weighted = (pic.weighted + product) & 0xffffffffffull;
   entry = pic.weighted >> pic.shift;
