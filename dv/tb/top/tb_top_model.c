@@ -77,7 +77,8 @@ enum {
   R_MMAP_PITCH,
   R_MMAP_ROWS,
   R_MB_COUNT,
-  R_COMMIT_COUNT
+  R_COMMIT_COUNT,
+  R_PIC_QP
 };
 
 /* fields of tb_top_model_mb */
@@ -231,6 +232,7 @@ int tb_top_model_field(int index) {
     case R_MMAP_ROWS: return result.mmap_rows;
     case R_MB_COUNT: return result.mb_count;
     case R_COMMIT_COUNT: return result.commit_count;
+    case R_PIC_QP: return result.pic_qp;
     default: return -1;
   }
 }

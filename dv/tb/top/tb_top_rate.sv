@@ -7,16 +7,16 @@ module tb_top_rate;
   );
   import "DPI-C" function int tb_top_get(input int slot);
   import "DPI-C" function void tb_top_close(input int slot);
+  import "DPI-C" function int tb_top_model_field(input int index);
 
   localparam int FirstSeed = 36;
-  localparam int Cases = 4;
-  localparam int Width = 176;
-  localparam int Height = 144;
+  localparam int Cases = 8;
   localparam int Pictures = 60;
-  localparam int StepAt = 30;
   localparam int Settle = 5;
   localparam int FirstQp = 30;
   localparam int unsigned RateRing = 32'h0002_0000;
+  localparam int unsigned VgaRing = 32'h0010_0000;
+  localparam int ModelPicQp = 22;
 
   // targets of the requirements, in percent
   localparam int PictureBand = 15;
@@ -24,7 +24,7 @@ module tb_top_rate;
 
   // rate settings of the measurement: bucket of eight targets, high mark 80%, scene threshold
   // 2000, QP 10 to 45 with row steps of 1, and still detection off so that rate control steers
-  // every MB
+  // every MB, unless a case takes the default pre-analysis settings
   localparam int BucketTargets = 8;
   localparam int BucketHigh = 80;
   localparam int SceneThreshold = 2000;
@@ -33,6 +33,19 @@ module tb_top_rate;
   localparam int RowStep = 1;
   localparam int unsigned PreGain = 32'h0000_3000;
   localparam int unsigned PreStillOffset = 0;
+
+  // one sequence: content, size, target, step picture and settings
+  typedef struct {
+    string command;
+    string path;
+    int width;
+    int height;
+    int unsigned target;
+    int step_at;
+    int slice_cap;
+    bit product_settings;
+    bit held_to_band;
+  } scenario_t;
 
   int seed = 1;
 
@@ -46,6 +59,10 @@ module tb_top_rate;
       1: return "rate_pan_noise8";
       2: return "rate_lavfi_pan";
       3: return "rate_porch_light";
+      4: return "rate_light_off";
+      5: return "rate_vga_pan";
+      6: return "rate_texture";
+      7: return "rate_porch_light_on";
       default: return "unknown";
     endcase
   endfunction
@@ -56,44 +73,93 @@ module tb_top_rate;
     return 1'b0;
   endfunction
 
+  function automatic scenario_t numpy(input string folder, input string name, input int width,
+                                      input int height, input real sigma,
+                                      input int unsigned target);
+    scenario_t scenario;
+    string size = $sformatf("%0dx%0d", width, height);
+    scenario.command = $sformatf(
+        "python3 dv/tests/cases/gen_cases.py %s --size %s --frames %0d --step-at 30 --case %s --sigma %0.0f",
+        folder,
+        size,
+        Pictures,
+        name,
+        sigma
+    );
+    scenario.path = {folder, "/", name, "_", size, ".nv12"};
+    scenario.width = width;
+    scenario.height = height;
+    scenario.target = target;
+    scenario.step_at = 30;
+    scenario.slice_cap = 0;
+    scenario.product_settings = 1'b0;
+    scenario.held_to_band = 1'b1;
+    return scenario;
+  endfunction
+
+  function automatic scenario_t lavfi(input string folder, input string name, input int width,
+                                      input int height, input int unsigned target,
+                                      input int step_at);
+    scenario_t scenario;
+    string size = $sformatf("%0dx%0d", width, height);
+    scenario.command =
+        $sformatf("sh dv/tests/cases/lavfi_cases.sh %s %s %0d", folder, size, Pictures);
+    scenario.path = {folder, "/", name, "_", size, ".nv12"};
+    scenario.width = width;
+    scenario.height = height;
+    scenario.target = target;
+    scenario.step_at = step_at;
+    scenario.slice_cap = 0;
+    scenario.product_settings = 1'b0;
+    scenario.held_to_band = 1'b1;
+    return scenario;
+  endfunction
+
   task automatic run(input string name, input int run_seed);
     string folder = $sformatf("%s/content", tb_top.u_host.out_dir);
-    string numpy = $sformatf(
-        "python3 dv/tests/cases/gen_cases.py %s --size %0dx%0d --frames %0d --step-at %0d",
-        folder,
-        Width,
-        Height,
-        Pictures,
-        StepAt
-    );
-    string picture_size = $sformatf("%0dx%0d", Width, Height);
+    scenario_t scenario;
     seed = run_seed;
-    if (name == "rate_pan_noise4")
-      case_rate(name, {numpy, " --case pan_step --sigma 4"}, {
-                folder, "/pan_step_", picture_size, ".nv12"}, 700);
-    else if (name == "rate_pan_noise8")
-      case_rate(name, {numpy, " --case pan_step --sigma 8"}, {
-                folder, "/pan_step_", picture_size, ".nv12"}, 1500);
-    else if (name == "rate_lavfi_pan")
-      case_rate(name, $sformatf(
-                "sh dv/tests/cases/lavfi_cases.sh %s %s %0d", folder, picture_size, Pictures), {
-                folder, "/lavfi_pan_step_", picture_size, ".nv12"}, 800);
-    else if (name == "rate_porch_light")
-      case_rate(name, {numpy, " --case illumination_step --sigma 4"}, {
-                folder, "/illumination_step_", picture_size, ".nv12"}, 700);
-    else fail($sformatf("no rate control case named %s", name));
+    if (name == "rate_pan_noise4") begin
+      scenario = numpy(folder, "pan_step", 176, 144, 4, 700);
+    end else if (name == "rate_pan_noise8") begin
+      scenario = numpy(folder, "pan_step", 176, 144, 8, 1500);
+    end else if (name == "rate_lavfi_pan") begin
+      scenario = lavfi(folder, "lavfi_pan_step", 176, 144, 800, 30);
+    end else if (name == "rate_porch_light") begin
+      scenario = numpy(folder, "illumination_step", 176, 144, 4, 700);
+    end else if (name == "rate_light_off") begin
+      scenario = numpy(folder, "illumination_off", 176, 144, 4, 700);
+      scenario.slice_cap = 1200;
+    end else if (name == "rate_vga_pan") begin
+      scenario = numpy(folder, "pan_step", 640, 480, 4, 6000);
+      scenario.slice_cap = 4000;
+    end else if (name == "rate_texture") begin
+      scenario = lavfi(folder, "lavfi_texture_step", 176, 144, 2000, 30);
+      scenario.slice_cap = 1200;
+      scenario.product_settings = 1'b1;
+    end else if (name == "rate_porch_light_on") begin
+      // a static porch codes far below its target by design, so only the caps and the step
+      // picture are held to a figure
+      scenario = lavfi(folder, "lavfi_porch_light_on", 176, 144, 700, 20);
+      scenario.slice_cap = 1200;
+      scenario.product_settings = 1'b1;
+      scenario.held_to_band = 1'b0;
+    end else begin
+      fail($sformatf("no rate control case named %s", name));
+      return;
+    end
+    case_rate(name, scenario);
   endtask
 
-  // every frame of a generated sequence
-  task automatic load_content(input string command, input string path,
-                              output tb_picture pictures[$]);
+  // every frame of a generated scenario
+  task automatic load_content(input scenario_t scenario, output tb_picture pictures[$]);
     int slot;
     int value = 0;
-    if ($system({command, " > /dev/null"}) != 0)
-      tb_top.u_host.fatal($sformatf("content command failed: %s", command));
-    slot = tb_top_open(path, "rb");
+    if ($system({scenario.command, " > /dev/null"}) != 0)
+      tb_top.u_host.fatal($sformatf("content command failed: %s", scenario.command));
+    slot = tb_top_open(scenario.path, "rb");
     for (int k = 0; k < Pictures; k++) begin
-      tb_picture pic = new(Width, Height);
+      tb_picture pic = new(scenario.width, scenario.height);
       foreach (pic.luma[i]) begin
         value = tb_top_get(slot);
         pic.luma[i] = byte'(value);
@@ -106,7 +172,8 @@ module tb_top_rate;
     end
     tb_top_close(slot);
     if (slot < 0 || value < 0)
-      tb_top.u_host.fatal($sformatf("rate content %s has fewer than %0d frames", path, Pictures));
+      tb_top.u_host.fatal($sformatf(
+                          "rate content %s has fewer than %0d frames", scenario.path, Pictures));
   endtask
 
   // error of a size against its goal, in hundredths of a percent
@@ -119,50 +186,94 @@ module tb_top_rate;
     return $sformatf("%s%0d.%02d%%", hundredths < 0 ? "-" : "+", magnitude / 100, magnitude % 100);
   endfunction
 
-  // the illumination step at StepAt on the main stream, every picture compared with the model
-  task automatic case_rate(input string name, input string command, input string path,
-                           input int unsigned target);
+  function automatic int magnitude(input int value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  // the step on the main stream, every picture compared with the model
+  task automatic case_rate(input string name, input scenario_t scenario);
     tb_picture pictures[$];
-    tb_stream_cfg cfg = tb_top.stream_cfg(0, Width, Height, RateRing);
+    tb_stream_cfg cfg = tb_top.stream_cfg(
+        0, scenario.width, scenario.height, scenario.width > 176 ? VgaRing : RateRing
+    );
     longint total = 0;
     int worst = 0;
     int worst_picture = -1;
     int total_error;
+    int unsigned bucket = BucketTargets * scenario.target;
+    string qps = "";
+    int skip_after = -1;
 
-    load_content(command, path, pictures);
+    load_content(scenario, pictures);
     cfg.mode = 1 << ModeRcEn;
-    cfg.rc_target = target;
-    cfg.rc_bucket = BucketTargets * target;
+    cfg.slice_cap = scenario.slice_cap;
+    cfg.rc_target = scenario.target;
+    cfg.rc_bucket = bucket;
     cfg.rc_ctrl = BucketHigh | SceneThreshold << 16;
     cfg.qp_min = QpMin;
     cfg.qp_max = QpMax;
     cfg.row_step = RowStep;
-    cfg.pre_gain = PreGain;
-    cfg.pre_still_offset = PreStillOffset;
+    if (!scenario.product_settings) begin
+      cfg.pre_gain = PreGain;
+      cfg.pre_still_offset = PreStillOffset;
+    end
     tb_top.open_stream(0, cfg);
     tb_top.u_host.enable(1'b1);
 
     for (int k = 0; k < Pictures; k++) begin
       tb_job job;
       int error;
+      int qp;
+      logic [31:0] level;
       tb_top.encode(0, pictures[k], FirstQp, 1'b0, $sformatf("%s picture %0d", name, k), job);
-      error = error_of(job.bytes, target);
-      $display("tb_top: %s picture %0d type %0d: %0d bytes, %s", name, k, job.pic_type, job.bytes,
-               percent(error));
+      qp = tb_top_model_field(ModelPicQp);
+      tb_top.u_host.reg_read(ctx_addr(0, CtxBucketLevel), level);
+      error = error_of(job.bytes, scenario.target);
+      $display("tb_top: %s picture %0d type %0d QP %0d: %0d bytes, %s, bucket %0d", name, k,
+               job.pic_type, qp, job.bytes, percent(error), level);
       total += job.bytes;
-      if (k >= StepAt + Settle && (error < 0 ? -error : error) > (worst < 0 ? -worst : worst)) begin
+      if (k >= scenario.step_at) begin
+        qps = $sformatf("%s %0d%s", qps, qp, job.pic_type == PicSkipOnly ? "s" : "");
+        if (job.pic_type == PicSkipOnly && skip_after < 0) skip_after = k;
+      end
+      if (k == scenario.step_at) begin
+        $display(
+            "tb_top: rate %s: step picture %0d is %0d bytes against a target of %0d (%s), bucket %0d of %0d after it",
+            name, k, job.bytes, scenario.target, percent(error), level, bucket);
+        if (!scenario.held_to_band && 100 * level > BucketHigh * bucket)
+          fail($sformatf(
+               "%s: the step picture leaves the bucket at %0d, over %0d%% of %0d",
+               name,
+               level,
+               BucketHigh,
+               bucket
+               ));
+      end
+      if (k >= scenario.step_at + Settle && magnitude(error) > magnitude(worst)) begin
         worst = error;
         worst_picture = k;
       end
     end
     tb_top.u_host.close_streams();
 
-    total_error = error_of(total, longint'(target) * Pictures);
+    total_error = error_of(total, longint'(scenario.target) * Pictures);
+    $display("tb_top: rate %s: picture QPs from the step at %0d on:%s", name, scenario.step_at,
+             qps);
+    if (skip_after >= 0)
+      $display(
+          "tb_top: rate %s: first skip-only picture after the step is picture %0d", name, skip_after
+      );
+    else $display("tb_top: rate %s: no skip-only picture after the step", name);
     $display("tb_top: rate %s: worst picture from %0d on %s (picture %0d), total %s", name,
-             StepAt + Settle, percent(worst), worst_picture, percent(total_error));
+             scenario.step_at + Settle, percent(worst), worst_picture, percent(total_error));
     $display("TB_METRIC: %s_worst_hundredths=%0d", name, worst);
     $display("TB_METRIC: %s_total_hundredths=%0d", name, total_error);
-    if ((worst < 0 ? -worst : worst) > 100 * PictureBand)
+    if (!scenario.held_to_band) begin
+      if (skip_after >= 0)
+        fail($sformatf("%s: picture %0d after the step is skip-only", name, skip_after));
+      return;
+    end
+    if (magnitude(worst) > 100 * PictureBand)
       fail($sformatf(
            "%s: picture %0d is %s from the target of %0d bytes, more than %0d%% after the step",
            name,
@@ -170,10 +281,10 @@ module tb_top_rate;
            percent(
                worst
            ),
-           target,
+           scenario.target,
            PictureBand
            ));
-    if ((total_error < 0 ? -total_error : total_error) > 100 * TotalBand)
+    if (magnitude(total_error) > 100 * TotalBand)
       fail($sformatf(
            "%s: %0d pictures total %s from the target, more than %0d%%",
            name,

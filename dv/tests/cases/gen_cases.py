@@ -11,6 +11,7 @@ CASES = (
     "pan",
     "static_noise",
     "illumination_step",
+    "illumination_off",
     "pan_step",
     "flare",
     "random_noise",
@@ -206,6 +207,9 @@ def frames_of(case, rng, height, width, count, sigma, step_at):
             frame_cr = shifted(cr, 0.875 * n, 0.25 * n)
         elif case == "illumination_step":
             if n >= step_at:
+                frame_y = 40 + 1.5 * frame_y
+        elif case == "illumination_off":
+            if n < step_at:
                 frame_y = 40 + 1.5 * frame_y
         elif case == "pan_step":
             # whole-pel steps, so that the pictures before the step cost about the same

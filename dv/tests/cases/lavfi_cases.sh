@@ -35,6 +35,14 @@ make_case lavfi_pan \
 make_case lavfi_pan_step \
   "mandelbrot=s=${pan_width}x${pan_height}:r=25:maxiter=256:start_scale=0.6:end_scale=0.6:start_x=-0.7436:start_y=0.1318,crop=${width}:${height}:x='32+3*n':y='32+n',format=yuv420p,eq=brightness=0.3:contrast=1.2:enable='gte(n\,${frames}/2)',noise=alls=6:allf=t"
 make_case lavfi_static_noise "${still},noise=alls=12:allf=t"
+
+# a texture that moves in every MB, brighter from half way, under noise 12
+make_case lavfi_texture_step \
+  "color=c=gray:s=${size}:r=25,format=yuv420p,geq=lum='128+50*sin((X+3*N)/2.3)*cos((Y+N)/3.1)+30*sin((X-2*N)/9.7+Y/7.3)':cb='128+20*sin(X/11.0)':cr='128+20*cos(Y/13.0)',eq=brightness=0.25:contrast=1.3:enable='gte(n\,${frames}/2)',noise=alls=12:allf=t"
+
+# the still scene under noise 12, and the light switching on after a third of the frames
+make_case lavfi_porch_light_on \
+  "${still},eq=brightness=0.3:contrast=1.2:enable='gte(n\,${frames}/3)',noise=alls=12:allf=t"
 make_case lavfi_illumination_step \
   "${still},eq=brightness=0.3:contrast=1.2:enable='gte(n\,${frames}/2)',noise=alls=6:allf=t"
 make_case lavfi_flare \
