@@ -898,8 +898,9 @@ module tb_top_host
         ref_damaged[s] = state[StateRefDamaged];
         damage_unknown[s] = 1'b0;
       end
-      if (state !== {16'(frame_num[s]), 2'b00, 6'(prev_qp[s]), 4'b0000, skip_next[s],
-                     ref_damaged[s], 1'(ref_buf[s]), ref_valid[s]})
+      // PREV_STILL follows the MBs' still decisions, which the model comparison checks
+      if (state !== {16'(frame_num[s]), 2'b00, 6'(prev_qp[s]), 2'b00, state[StatePrevStill], 1'b0,
+                     skip_next[s], ref_damaged[s], 1'(ref_buf[s]), ref_valid[s]})
         fail($sformatf(
              "%s: STATE %08h, expected FRAME_NUM %0d PREV_QP %0d DAMAGED %0d REF_BUF %0d VALID %0d",
              what,

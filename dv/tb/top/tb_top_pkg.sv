@@ -94,6 +94,7 @@ package tb_top_pkg;
   localparam int StateRefBuf = 1;
   localparam int StateRefDamaged = 2;
   localparam int StateSkipNext = 3;
+  localparam int StatePrevStill = 5;
   localparam int StatePrevQpLsb = 8;
   localparam int StateFrameNumLsb = 16;
 
