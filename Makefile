@@ -260,7 +260,7 @@ porch-model:
 # the rate use case of the requirements: top-level cases in the simulator, and the model at
 # 176x144 and 640x480
 
-RATE_SEEDS := $(shell seq 36 39)
+RATE_SEEDS := $(shell seq 36 43)
 RATE_JOBS ?= 4
 
 rate:
@@ -271,7 +271,7 @@ rate:
 	@failed=0; for seed in $(RATE_SEEDS); do \
 	  log=$(BUILD)/rate/$$seed/sim.log; \
 	  sed -n 's/^tb_top: case \([a-z0-9_]*\),.*/seed '$$seed' \1/p' $$log; \
-	  sed -n 's/^tb_top: \(rate .*: worst picture .*\)/  \1/p' $$log; \
+	  sed -n 's/^tb_top: \(rate .*\)/  \1/p' $$log; \
 	  if [ "$$(grep -c '^TB_RESULT: PASS$$' $$log)" = 1 ]; then echo "  PASS"; \
 	  else grep -m 5 '^ERROR' $$log | sed 's/^/  /'; echo "  FAIL (log $$log)"; failed=$$((failed + 1)); fi; \
 	done; echo "rate: $(words $(RATE_SEEDS)) cases, $$failed failed"; [ $$failed -eq 0 ]

@@ -10,25 +10,35 @@ driver=$1
 out=$2
 jobs=${3:-2}
 frames=60
-step=30
 
-# the four sequences at both sizes, each with its own target in bytes
+# the sequences at both sizes
 for size in 176x144 640x480; do
   python3 dv/tests/cases/gen_cases.py "$out/noise4" --size $size --frames $frames \
-    --case pan_step --case illumination_step --sigma 4 > /dev/null
+    --case pan_step --case illumination_step --case illumination_off --sigma 4 > /dev/null
   python3 dv/tests/cases/gen_cases.py "$out/noise8" --size $size --frames $frames \
     --case pan_step --sigma 8 > /dev/null
   sh dv/tests/cases/lavfi_cases.sh "$out/lavfi" $size $frames > /dev/null
 done
+
+# name, size, content, target in bytes, slice cap, picture of the step, and the settings:
+# still detection off and held to the targets, the default pre-analysis settings held to the
+# targets, or the default settings held only to the caps and to a step picture that leaves the
+# bucket below its high mark without a skip-only picture after it
 cat > "$out/runs" <<RUNS
-pan_noise4 176x144 noise4/pan_step 700
-pan_noise8 176x144 noise8/pan_step 1500
-lavfi_pan 176x144 lavfi/lavfi_pan_step 800
-porch_light 176x144 noise4/illumination_step 700
-pan_noise4 640x480 noise4/pan_step 6000
-pan_noise8 640x480 noise8/pan_step 16000
-lavfi_pan 640x480 lavfi/lavfi_pan_step 8000
-porch_light 640x480 noise4/illumination_step 6000
+pan_noise4 176x144 noise4/pan_step 700 0 30 held
+pan_noise8 176x144 noise8/pan_step 1500 0 30 held
+lavfi_pan 176x144 lavfi/lavfi_pan_step 800 0 30 held
+porch_light 176x144 noise4/illumination_step 700 0 30 held
+light_off 176x144 noise4/illumination_off 700 1200 30 held
+texture 176x144 lavfi/lavfi_texture_step 2000 1200 30 product
+porch_light_on 176x144 lavfi/lavfi_porch_light_on 700 1200 20 listed
+pan_noise4 640x480 noise4/pan_step 6000 0 30 held
+pan_noise8 640x480 noise8/pan_step 16000 0 30 held
+lavfi_pan 640x480 lavfi/lavfi_pan_step 8000 0 30 held
+porch_light 640x480 noise4/illumination_step 6000 0 30 held
+light_off 640x480 noise4/illumination_off 6000 4000 30 held
+texture 640x480 lavfi/lavfi_texture_step 24000 4000 30 product
+porch_light_on 640x480 lavfi/lavfi_porch_light_on 6000 4000 20 listed
 RUNS
 
 # the settings of the top-level rate cases, with scene detection on and off
@@ -37,22 +47,39 @@ run() {
   size=$2
   file=$3
   target=$4
-  scene=$5
+  cap=$5
+  step=$6
+  kind=$7
+  scene=$8
   log="$out/${name}_${size}_$scene.log"
+  bucket=$((8 * target))
+  pre="--pre 0,48,0,1024"
+  check="--rate-check $step"
+  [ "$kind" = held ] || pre=""
+  [ "$kind" = listed ] && check=""
   verdict=met
-  "$driver" --input "$out/${file}_$size.nv12" --size $size --qp 30 \
-    --rc "$target,$((8 * target)),80,$scene" --qp-limits 10,45,1 --pre 0,48,0,1024 \
-    --rate-check $step > "$log" || verdict=missed
+  # shellcheck disable=SC2086
+  "$driver" --input "$out/${file}_$size.nv12" --size $size --qp 30 --cap $cap \
+    --rc "$target,$bucket,80,$scene" --qp-limits 10,45,1 $pre $check > "$log" || verdict=missed
+  qps=$(awk -v step=$step '$1 == "pic" && $2 >= step { printf " %d%s", $(NF - 4), $4 == 2 ? "s" : "" }' "$log")
+  if [ "$kind" = listed ]; then
+    level=$(awk -v step=$step '$1 == "pic" && $2 == step { print $NF }' "$log")
+    bytes=$(awk -v step=$step '$1 == "pic" && $2 == step { print $8 }' "$log")
+    skips=$(awk -v step=$step '$1 == "pic" && $2 >= step && $4 == 2 { n++ } END { print n + 0 }' "$log")
+    [ $((100 * level)) -le $((80 * bucket)) ] && [ "$skips" -eq 0 ] || verdict=missed
+    echo "$name $size target $target scene $scene $verdict | step picture $bytes bytes, bucket $level of $bucket, $skips skip-only after it | QPs from the step:$qps"
+    return
+  fi
   total=$(sed -n 's/^rate: [0-9]* pictures, .*, \([-+0-9.]*%\)$/\1/p' "$log")
   worst=$(sed -n "s/^rate: pictures $((step + 5)) to [0-9]*, \(.*\)$/\1/p" "$log")
-  echo "$name $size target $target scene $scene $verdict | total $total | after the step: $worst"
+  echo "$name $size target $target scene $scene $verdict | total $total | after the step: $worst | QPs from the step:$qps"
 }
 
 index=0
 for scene in 2000 0; do
-  while read -r name size file target; do
+  while read -r name size file target cap step kind; do
     index=$((index + 1))
-    run "$name" "$size" "$file" "$target" $scene > "$out/result_$index" &
+    run "$name" "$size" "$file" "$target" "$cap" "$step" "$kind" $scene > "$out/result_$index" &
     while [ "$(jobs -p | wc -l)" -ge "$jobs" ]; do sleep 0.2; done
   done < "$out/runs"
 done

@@ -555,8 +555,9 @@ not written yet and do not count. For the last MB of a picture they are
 taken before the writer closes the slice, because the writer accounts the
 skip run and the trailing bits of the close in its own event with
 ``pic_end``. At the end of the picture the rate fields
-of the state are written as the rules give them, with the SAD sum and MB
-count that pre-analysis counted. A picture is complete when every MB
+of the state are written as the rules give them, with the SAD sum, MB count
+and still MB count of the MBs that pre-analysis counted at commit. The state
+keeps ``prev_still``, which STATE shows as PREV_STILL. A picture is complete when every MB
 committed, whatever its status. After a ring error before the last MB the
 rate fields are not written, apart from ``prev_qp``, which takes the job's
 QP, and ``prev_bytes``, which becomes 0. The row table of the rules is kept
@@ -635,11 +636,12 @@ random pictures: the integer search and sub-pel refinement with
 ``gv_ime_model_mb`` and ``gv_fme_model_mb``, the intra mode decision with
 ``gv_intra_ref_mb``, and, on 20 N random MBs, the S3 residual path with
 ``gv_s3_ref_mb``. It also checks the rate rules on values worked out by hand:
-the effective target, a picture step, a row step held to
-QP_LIMITS.ROW_STEP with its row table entry, two row steps against a row
-table, a skip-only picture, the bucket with a skip-only request, the picture
-of a scene change and the one after it, an early close and rate control
-off.
+the effective target, a picture step of two, a row offset beyond the band
+held to QP_LIMITS.ROW_STEP with its row table entry, a row inside and one
+below the band against a row table with the entry moved a quarter of the
+way, a skip-only picture, the bucket with a skip-only request, the picture
+of a scene change and the one after it with a mostly still count, an early
+close, a step of -4 held at 0 by a still reference, and rate control off.
 
 .. code-block:: sh
 
@@ -909,26 +911,31 @@ pictures, and the target of 100,000 bytes drives the QP to its minimum.
      - ring space 705 and 1,300 bytes, a forced IDR picture
 
 The rate targets of the requirements were measured on the model with
-``make rate-model``, which runs ``scripts/rate_model.sh`` on the four
-sequences of the top-level rate cases at 176x144 and 640x480: 60 pictures
-with the illumination step at picture 30, a first QP of 30, a bucket of
-eight targets, BUCKET_HIGH 80, QP limits 10 to 45 with a row step of 1, and
-still detection off (``--pre 0,48,0,1024``), with scene detection at 2000
-and off. The NumPy pans were made with noise of 4 and 8 luma levels, and
-the porch is the NumPy ``illumination_step`` scene with noise 4. One run
-reads as below.
+``make rate-model``, which runs ``scripts/rate_model.sh`` on the sequences of
+the top-level rate cases at 176x144 and 640x480, with scene detection at
+2000 and off: 60 pictures with the step at picture 30, a first QP of 30, a
+bucket of eight targets, BUCKET_HIGH 80 and QP limits 10 to 45 with a row
+step of 1. The NumPy pans were made with noise of 4 and 8 luma levels, and
+the porch is the NumPy scene with noise 4, 1.5 times brighter from the step
+on (``illumination_step``) or before it (``illumination_off``). These run
+with still detection off (``--pre 0,48,0,1024``). The moving texture and the
+static porch before the light switches on (``lavfi_texture_step`` and
+``lavfi_porch_light_on``, both under noise 12) run with the default
+pre-analysis settings, and the runs with the light off, the texture and the
+porch have a slice cap. One run reads as below.
 
 .. code-block:: sh
 
    python3 dv/tests/cases/gen_cases.py cases --size 640x480 --frames 60 \
        --case pan_step --sigma 8
    build/model/gv_enc_model_main --input cases/pan_step_640x480.nv12 \
-       --size 640x480 --qp 30 --rc 16000,128000,80,2000 --qp-limits 10,45,1 \
-       --pre 0,48,0,1024 --rate-check 30
+       --size 640x480 --qp 30 --cap 0 --rc 16000,128000,80,2000 \
+       --qp-limits 10,45,1 --pre 0,48,0,1024 --rate-check 30
 
 The table gives the error of the total over the 60 pictures and the worst
 error of a picture from picture 35 on, both against the target, with scene
-detection on and off.
+detection on and off. The script also lists the picture QPs from the step
+on for every run.
 
 .. list-table::
    :header-rows: 1
@@ -944,74 +951,110 @@ detection on and off.
    * - ``pan_step``, noise 4
      - 640x480
      - 6,000
-     - +2.45%
-     - -6.1%
-     - +1.43%
+     - +1.89%
      - -6.2%
+     - +1.21%
+     - -5.1%
    * - ``pan_step``, noise 8
      - 640x480
      - 16,000
-     - -0.96%
-     - -12.9%
-     - -1.26%
-     - -12.4%
+     - +1.94%
+     - -9.3%
+     - +1.59%
+     - -9.1%
    * - ``lavfi_pan_step``
      - 640x480
      - 8,000
-     - -0.63%
-     - -13.2%
-     - -0.86%
-     - -13.3%
+     - -1.08%
+     - -12.2%
+     - -1.87%
+     - -11.2%
    * - ``illumination_step``
      - 640x480
      - 6,000
-     - +2.48%
-     - -13.8%
-     - +2.75%
-     - -14.7%
+     - +2.69%
+     - -10.1%
+     - +1.78%
+     - -9.5%
+   * - ``illumination_off``
+     - 640x480
+     - 6,000
+     - +3.12%
+     - -9.0%
+     - +1.66%
+     - -10.4%
+   * - ``lavfi_texture_step``
+     - 640x480
+     - 24,000
+     - +0.91%
+     - -2.4%
+     - +0.47%
+     - -2.4%
    * - ``pan_step``, noise 4
      - 176x144
      - 700
-     - +0.55%
-     - -16.6%
-     - +0.11%
-     - -14.6%
+     - +2.53%
+     - +17.3%
+     - +1.55%
+     - +20.6%
    * - ``pan_step``, noise 8
      - 176x144
      - 1,500
-     - +1.13%
-     - -11.5%
-     - +0.58%
-     - -11.9%
+     - +0.52%
+     - +11.4%
+     - +0.17%
+     - +11.3%
    * - ``lavfi_pan_step``
      - 176x144
      - 800
-     - +0.18%
-     - -17.1%
-     - +0.31%
-     - -20.4%
+     - +2.58%
+     - -20.2%
+     - +1.63%
+     - -24.6%
    * - ``illumination_step``
      - 176x144
      - 700
-     - +3.65%
-     - -14.9%
-     - +2.24%
-     - -13.7%
+     - +3.63%
+     - +24.4%
+     - +2.96%
+     - +24.1%
+   * - ``illumination_off``
+     - 176x144
+     - 700
+     - +3.37%
+     - +19.1%
+     - +2.46%
+     - +16.6%
+   * - ``lavfi_texture_step``
+     - 176x144
+     - 2,000
+     - +1.41%
+     - -3.5%
+     - -0.24%
+     - -9.6%
 
-At 640x480 every run meets both targets. At 176x144 the total is met in
-every run and the picture band is missed in three: the noise 4 pan with
-scene detection (2 pictures, at most 17% below the target) and the lavfi pan
-with scene detection (1 picture, 17% below) and without it (4 pictures, at
-most 20% below). Such a picture has only nine MB rows, the last two of
-which are set before any bits of the picture are seen, so the rows trim
-less of the picture's error than at 640x480, and a picture QP that lies
-within the dead band of the picture step stays put. The picture of the
-step is held as the scene rules say, and the next picture, coded at the QP
-of the picture before the step, lies within the band in seven of the eight
-runs with scene detection (the noise 8 pan at 176x144 is 21% below the
-target there and within the band from picture 32 on). These
-figures were measured with the decision rules of pre-analysis that code an
-MB not flagged as moving never as intra.
+At 640x480 every run meets both targets, and so does the moving texture with
+the default settings at 176x144. At 176x144 the total is met in every run,
+and the picture band is missed by the noise 4 pan, the lavfi pan and the
+porch with the light switching on and off, with scene detection on and off
+(3 to 6 pictures each). These contents change size by about 1.4 per QP at
+that size (the noise 4 pan codes 829 bytes at QP 26 and 588 at QP 27 against
+a target of 700), so no single QP lies inside 15% of the target, and their
+size at one fixed QP spreads by about 15% from picture to picture. The rows
+must mix two QPs, and with nine MB rows, the last two of which are set
+before any of the picture's bits are seen, they do not hold every picture
+inside the band. The earlier rules, with a dead band of 3/4 to 19/16 of the
+effective target and rows always within 1 of the picture QP, missed in 3 of
+the 16 runs then measured, by 17% to 20%.
+
+The static porch runs, held only to the slice cap and to the step picture,
+code 11 bytes a picture at the held QP of 30 before the step. The step
+picture is 1,647 bytes against a target of 700 at 176x144, leaving the bucket
+at 947 of 5,600 bytes, and 10,486 bytes against 6,000 at 640x480, leaving it
+at 4,486 of 48,000, and no skip-only picture follows. With scene detection
+the step picture is held and the QP stays at 30. Without it the step picture
+becomes the reference, its rows take the QP to 35, and the lit porch, mostly
+still again, keeps QP 35.
 
 The self-test with 500
 random pictures (10,000 residual MBs) finds no difference between the

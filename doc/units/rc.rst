@@ -65,20 +65,22 @@ Effective target
 
 The bucket holds the bytes sent above target and not yet paid back. A
 picture aims at a target lowered by an eighth of the bucket level, and by at
-most a sixteenth of the target, so that the bucket drains over the following
-pictures while every picture stays close to the target:
+most a 32nd of the target, so that the bucket drains over the following
+pictures while the dead band of the picture step stays inside 15% of the
+target:
 
 .. code-block:: none
 
-   D  = min(s.bucket_level >> 3, T >> 4)
+   D  = min(s.bucket_level >> 3, T >> 5)
    Te = T - D
 
 Picture QP
 ~~~~~~~~~~
 
 The state holds a reference picture for the QP: ``s.prev_qp`` is the QP at
-which it ended and ``s.prev_bytes`` its size. The picture QP ``Q`` is the
-first of these that applies:
+which it ended, ``s.prev_bytes`` its size and ``s.prev_still`` whether its
+MBs were mostly still. The picture QP ``Q`` is the first of these that
+applies:
 
 #. A skip-only picture (``pic.pic_type`` is ``PIC_P_SKIP``):
    ``Q = clip(s.prev_qp)``.
@@ -93,14 +95,19 @@ first of these that applies:
 .. code-block:: none
 
    P = s.prev_bytes
-   d = count(32 * P >= m * Te, {38, 54, 76, 108})
-       - count(32 * P < m * Te, {24, 17, 12, 8})
+   d = count(64 * P >= m * Te, {73, 96, 136, 192})
+       - count(64 * P < m * Te, {57, 44, 32, 22})
+   if s.prev_still: d = max(d, 0)
 
-The step is 0 while ``P`` lies between 3/4 and 19/16 of ``Te``, because the
-rows of a picture make up such errors and the reference already holds the
-rounded mean of its row QPs (Picture end and early close). It is at most 4
-either way. With
-``Te`` equal to 0 every raise entry holds, so ``d`` is 4.
+The step is 0 while ``P`` lies in the dead band from 57/64 to 73/64 of
+``Te``. Because ``Te`` lies between 31/32 and 1 times ``T``, the band lies
+between 0.863 and 1.141 times ``T``, so a picture outside 15% of the target
+always moves the QP of the next one. The band's ratio of 1.28 is wider than
+the size ratio of one QP step, which is about 1.12 for content whose size
+halves every 6 QP, so one QP lands inside it and the QP settles. The step is
+at most 4 either way, and with ``Te`` equal to 0 every raise entry holds, so
+``d`` is 4. A reference of mostly still MBs never lowers the QP, because
+their size does not depend on it (Scene change).
 
 Row QP
 ~~~~~~
@@ -116,15 +123,22 @@ the row table of the stream (next section) when it is usable, and
 
    V = 32 * A(r) * N
    W = 8 * Te * N(r)
-   o = (V >= 36 * W) - (V < 30 * W)                           (signed)
+   o = count(V >= m * W, {34, 36, 54, 81, 122, 182, 273, 410, 615})
+       - count(V < m * W, {30, 28, 19, 12, 8})                (signed)
    u = min(max(Q + o, q[r + 1] - Step), q[r + 1] + Step)      (signed)
    q[r + 2] = clip(u)
 
-The offset ``o`` is +1 when the committed bits exceed the budget by 1/8 or
-more, -1 when they fall short of it by more than 1/16, and 0 otherwise. It
-is taken from the picture QP, so the rows follow the running error without
-winding up, and a wider range was seen to make the rows of content whose
-size changes steeply with the QP swing from row to row.
+While the committed bits lie within 7/8 to 9/8 of the budget (``V`` from 28
+to below 36 times ``W``) the offset ``o`` is -1, 0 or +1, and the rows stay
+within 1 of ``Q``. Beyond that band the offset is at least 2, and it grows by
+one for each further factor of about 1.5 of the error, up to +9 at 19 times
+the budget and down to -5 below a quarter of it. The rows move towards
+``Q + o`` by ``Step`` per row, so a full-frame illumination step coded at a
+low QP is caught inside its own picture. The offset is taken from the picture
+QP and not from the row above, so the rows follow the error without winding
+up. A rule that raised every row by ``Step`` while the bits stayed beyond the
+band was seen to swing the rows by 10 QP and more.
+
 Because ``q[r + 1]`` lies within the limits, every row differs from the row
 above it by at most ``Step``. A ``Step`` of 0 keeps every row at ``Q``. A
 skip-only picture codes every row with ``Q``.
@@ -149,37 +163,53 @@ picture's own entry ``r`` is written.
 
 Every row end of a picture with rate control on that is not skip-only
 writes the entry of its row. The bits of the row are brought back to the
-picture QP by a weight from its offset ``k = q[r] - Q``, which is -1, 0 or
-+1:
+picture QP by the weight ``2^(k / 6)`` of its offset ``k``, formed from a
+mantissa and a shift:
 
 .. code-block:: none
 
    sh      = max(len(T) - 6, 0)      len(x): bit length of x, len(0) = 0
+   k       = min(max(q[r] - Q, -24), 24)                     (signed)
+   g       = floor(k / 6)                                     (signed)
+   w       = M[k - 6 * g]
    b       = A(r) - A(r - 1)
-   Y(r)    = Y(r - 1) + ((b * w[k]) >> 4)      Y(-1) = 0
-   c[r]    = min(Y(r) >> sh, 4095)
+   Y(r)    = Y(r - 1) + ((b * w) << g) >> 4      when g >= 0
+           = Y(r - 1) + (b * w) >> (4 - g)       when g < 0,   Y(-1) = 0
+   n       = min(Y(r) >> sh, 4095)
+   c[r]    = (n + 3 * N(r) + 2) >> 2             when the picture uses the table
+           = n                                   otherwise
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 28 12 12 12 12 12 12
 
-   * - ``k``
-     - -1
+   * - ``k - 6 * g``
      - 0
      - 1
-   * - ``w[k]``
-     - 14
+     - 2
+     - 3
+     - 4
+     - 5
+   * - ``M``
      - 16
      - 18
+     - 20
+     - 23
+     - 25
+     - 29
 
-The weight is 16 times ``2^(k / 6)``, rounded. The shift ``sh`` places a
+The mantissa is 16 times ``2^(j / 6)``, rounded. The shift ``sh`` places a
 picture of the target size at 256 to 511 units, so an entry saturates only
-above eight times the target. ``Y`` is kept in 40 bits. The first row end of
-a picture clears the valid flag. A complete IDR or P picture sets it at its
-``pic_end`` event, with ``Rt = R`` and ``Ct = c[R - 1]``. A picture closed
-early therefore leaves the table invalid once one of its rows has ended,
-and a picture without a row end, a skip-only picture and a picture with
-rate control off leave it as it was.
+above eight times the target. ``Y`` is kept in 40 bits. A picture that uses
+the table moves each entry a quarter of the way from the old entry to its
+own, because the size of content with sensor noise changes faster than the
+weight assumes, and an entry taken whole from rows at other QPs made the row
+offsets of the next picture flip. The first row end of a picture clears the
+valid flag. A complete IDR or P picture sets it at its ``pic_end`` event,
+with ``Rt = R`` and ``Ct = c[R - 1]``. A picture closed early therefore
+leaves the table invalid once one of its rows has ended, and a picture
+without a row end, a skip-only picture and a picture with rate control off
+leave it as it was.
 
 Bucket and skip-only pictures
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -210,15 +240,16 @@ A skip-only picture leaves the reference of the picture QP and the scene
 flag unchanged, so the next picture steps from the picture before it. Its
 bytes still enter the bucket.
 
-Scene change
-~~~~~~~~~~~~
+Scene change and still pictures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The SAD sum ``Z`` and the MB count ``Nz`` of a picture are counted from the
-commit broadcast exactly as pre-analysis counts its statistics: every commit
-of kind ``COMMIT_OK`` with ``rec.filler`` clear and ``rec.stream`` equal to
-the picture's stream, between the setup handshake and the ``pic_end`` event
-(a commit in the cycle of that event included), adds ``rec.zero_sad`` to the
-32-bit ``Z`` and 1 to ``Nz``. Only an analysed picture counts, which is a P
+The SAD sum ``Z``, the MB count ``Nz`` and the still count ``Ns`` of a
+picture are counted from the commit broadcast exactly as pre-analysis counts
+its statistics: every commit of kind ``COMMIT_OK`` with ``rec.filler`` clear
+and ``rec.stream`` equal to the picture's stream, between the setup handshake
+and the ``pic_end`` event (a commit in the cycle of that event included),
+adds ``rec.zero_sad`` to the 32-bit ``Z`` and 1 to ``Nz``, and 1 to ``Ns``
+when ``rec.still`` is set. Only an analysed picture counts, which is a P
 picture or an IDR picture with ``s.ref_valid`` set. ``s.prev_sad_sum`` holds
 the sum of the last analysed picture, written by pre-analysis.
 
@@ -227,6 +258,7 @@ the sum of the last analysed picture, written by pre-analysis.
    scene_change = analysed and (S != 0) and (|Z - s.prev_sad_sum| > S * Nz)
    hold         = (pic.pic_type == PIC_P) and scene_change
                   and not s.scene_change and (s.pics_since_idr != 0)
+   mostly_still = analysed and (2 * Ns > Nz)
 
 A threshold of 0 turns the SAD test off. The picture of a scene change, such
 as a light switched on, is mostly coded as intra MBs, so its size says
@@ -235,6 +267,12 @@ reference of the picture QP as it was, and the next picture, which is
 flagged as well when the SAD sum falls back, becomes the new reference
 because ``s.scene_change`` is then set. The first P picture after an IDR
 picture always becomes the reference.
+
+A still MB is coded as P_Skip or with a zero vector whatever the QP, so the
+size of a mostly still picture says nothing about what a lower QP buys. Such
+a reference never lowers the picture QP, and a long static porch therefore
+keeps the QP it had when the scene became still instead of sinking to
+``Qmin`` before the light switches on.
 
 Picture end and early close
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -264,6 +302,11 @@ returned at picture end are:
      - ``Pb``
      - ``s.prev_bytes``
      - ``s.prev_bytes``
+   * - ``prev_still``
+     - ``mostly_still``
+     - ``mostly_still``
+     - ``s.prev_still``
+     - ``s.prev_still``
    * - ``bucket_level``
      - ``L``
      - ``L``
@@ -280,17 +323,22 @@ returned at picture end are:
      - as above
      - 0
 
-Here ``e`` is the mean row offset rounded half away from zero, with
-``K`` the sum of ``q[r] - Q`` over the ``R`` rows of the picture:
+Here ``e`` is the mean row offset rounded half away from zero, with ``K``
+the sum of ``q[r] - Q`` over the ``R`` rows of the picture, and it never
+lowers the QP of a mostly still picture:
 
 .. code-block:: none
 
-   e = (2 * K >= R) - (-2 * K >= R)      (signed)
+   e = sign(K) * count(2 * |K| >= (2 * j - 1) * R, j = 1 to 16)      (signed)
+   if mostly_still: e = max(e, 0)
+
+The reference then holds the QP at which most of the picture was coded,
+which after a picture caught by its rows can be far from ``Q``.
 
 The ``hold`` column applies to a complete P picture for which ``hold`` is
 set. Every other field is returned as ``s``. A picture without a ``pic_end``
 event before the next setup handshake (no room in the ring at its start)
-returns no state.
+returns no state, and the state it repeats keeps ``s.prev_still``.
 
 Rate control off
 ~~~~~~~~~~~~~~~~
@@ -298,24 +346,26 @@ Rate control off
 With ``cfg.rc_enable`` clear the picture QP is ``pic.qp`` without clipping
 and every row is coded with it. The state is still returned, as ``s`` with
 ``prev_qp`` set to ``pic.qp``, ``prev_bytes`` to ``Pb`` (also after an early
-close), ``bucket_level`` unchanged, and ``scene_change`` and ``skip_next``
-cleared, so that a stream never stays skip-only after rate control is turned
-off.
+close), ``bucket_level`` unchanged, and ``scene_change``, ``skip_next`` and
+``prev_still`` cleared, so that a stream never stays skip-only after rate
+control is turned off.
 
 Limits of the rules
 ~~~~~~~~~~~~~~~~~~~
 
 The last two rows of a picture are set before any of their bits are seen,
-and every row lies within 1 of ``Q``, so the rows trim an error of about
-10% on content whose size halves every 6 QP and more on content whose size
-changes faster. A picture whose size at ``Q`` differs more from its budget
-is brought back by the picture step of the next picture. The bucket only counts bytes above target, so
-the long-run size follows the target through the picture steps and the row
-offsets. A picture pays back at most a sixteenth of the target, so an
-excess of more than about 3.7 targets (a large first IDR picture and an
-illumination step together) is not fully paid back within 60 pictures. A
-bucket that is smaller than the excess of a picture loses the part of it
-above ``B``, which is never paid back.
+and inside the band every row lies within 1 of ``Q``. Content whose size
+changes by more than the band's ratio of 1.28 per QP has no QP inside the
+band, and its pictures are held near the target only by the row offsets.
+The noisy 176x144 sequences of ``make rate-model`` change by about 1.4 per
+QP, and their size at one QP spreads by about 15% from picture to picture,
+so some of their pictures miss the 15% band after the step (see the rate
+figures of :doc:`model`).
+The bucket only counts bytes above target, so the long-run size follows the
+target through the picture steps and the row offsets. A picture pays back at
+most a 32nd of the target, so an excess of more than about 1.8 targets is not
+fully paid back within 60 pictures. A bucket that is smaller than the excess
+of a picture loses the part of it above ``B``, which is never paid back.
 
 Ports
 -----
