@@ -679,8 +679,12 @@ module tb_rc;
       requests++;
       if (!request_repeat) begin
         answered_qp[rows_answered] = int'(rowqp_if.qp);
-        if (picture.cfg.rc_enable && int'(rowqp_if.qp) >= model_qp + 2) rows_beyond_up++;
-        if (picture.cfg.rc_enable && int'(rowqp_if.qp) <= model_qp - 2) rows_beyond_down++;
+        if (picture.cfg.rc_enable && gv_rc_ref_row_qp(rows_answered) >= model_qp + 2) begin
+          rows_beyond_up++;
+        end
+        if (picture.cfg.rc_enable && gv_rc_ref_row_qp(rows_answered) <= model_qp - 2) begin
+          rows_beyond_down++;
+        end
         if (rows_answered > 0 && answered_qp[rows_answered] != answered_qp[rows_answered-1]) begin
           row_changes++;
         end
