@@ -260,7 +260,8 @@ porch-model:
 # the rate use case of the requirements: top-level cases in the simulator, and the model at
 # 176x144 and 640x480
 
-RATE_SEEDS := $(shell seq 36 43)
+# the 640x480 case first, because it takes longest
+RATE_SEEDS := 41 $(filter-out 41,$(shell seq 36 43))
 RATE_JOBS ?= 4
 
 rate:
