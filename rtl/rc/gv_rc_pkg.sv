@@ -62,12 +62,19 @@ package gv_rc_pkg;
   // largest rounded mean row offset taken into the reference QP
   localparam int unsigned MeanMax = 16;
 
-  // Row table weight 2^(k/3) for the row offset k, as a mantissa of
-  // 16 * 2^(j/3) and a shift of k/3 octaves, with k clamped to the span.
+  // Row table weight 2^(k/6) for the row offset k, as a mantissa of
+  // 16 * 2^(j/6) and a shift of k/6 octaves, with k clamped to the span.
   localparam int unsigned WeightW = 5;
   localparam int unsigned WeightSpan = 24;
-  localparam int unsigned WeightSteps = 3;
-  localparam logic [WeightW-1:0] WeightMantissa[WeightSteps] = '{5'd16, 5'd20, 5'd25};
+  localparam int unsigned WeightSteps = 6;
+  localparam logic [WeightW-1:0] WeightMantissa[WeightSteps] = '{
+      5'd16,
+      5'd18,
+      5'd20,
+      5'd23,
+      5'd25,
+      5'd29
+  };
 
   // row table entries, the shift of a picture of the target size to 256 to 511
   // units, and the least total of a usable table

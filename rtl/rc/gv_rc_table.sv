@@ -28,9 +28,9 @@ module gv_rc_table
   localparam int unsigned OctaveW = $clog2(2 * OctaveBias + 1);
   localparam int unsigned PositionW = $clog2(2 * WeightSpan + 1);
   localparam int unsigned StepIndexW = $clog2(WeightSteps);
-  localparam int unsigned ThirdFactor = 171;
-  localparam int unsigned ThirdShift = 9;
-  localparam int unsigned ThirdW = PositionW + ThirdShift;
+  localparam int unsigned OctaveShift = 10;
+  localparam int unsigned OctaveFactor = ((1 << OctaveShift) + WeightSteps - 1) / WeightSteps;
+  localparam int unsigned OctaveProductW = PositionW + OctaveShift;
   localparam int unsigned WeightFracW = 4;
   localparam int unsigned ShiftedW = BitsW + 2 * OctaveBias;
   localparam int unsigned WeightedW = ShiftedW + WeightW;
@@ -127,17 +127,17 @@ module gv_rc_table
   end
 
   // Weight of the row offset k from the picture QP. The position k + 24 of
-  // the clamped offset is split into octaves of 3 steps, with x * 171 / 512
-  // standing in for x / 3, which it equals for x up to 48. The row's bits are
-  // shifted left by the octave (k / 3 + 8) and the product right by 12, so
-  // the product keeps every bit that the rule's shift right keeps.
-  logic signed [      SQpW-1:0] offset;
-  logic        [ PositionW-1:0] position;
-  logic        [    ThirdW-1:0] position_third;
-  logic        [   OctaveW-1:0] octave;
-  logic        [StepIndexW-1:0] step_index;
-  logic        [   WeightW-1:0] weight;
-  logic        [  ShiftedW-1:0] shifted;
+  // the clamped offset is split into octaves of 6 steps, with x * 171 / 1024
+  // standing in for x / 6, which it equals for x up to 48. The row's bits are
+  // shifted left by the octave (k / 6 + 4) and the product right by 8, so the
+  // product keeps every bit that the rule's shift right keeps.
+  logic signed [          SQpW-1:0] offset;
+  logic        [     PositionW-1:0] position;
+  logic        [OctaveProductW-1:0] position_scaled;
+  logic        [       OctaveW-1:0] octave;
+  logic        [    StepIndexW-1:0] step_index;
+  logic        [       WeightW-1:0] weight;
+  logic        [      ShiftedW-1:0] shifted;
 
   always_comb begin
     offset = $signed(SQpW'(row_qp)) - $signed(SQpW'(pic_qp));
@@ -148,8 +148,8 @@ module gv_rc_table
     end else begin
       position = PositionW'(offset + $signed(SQpW'(WeightSpan)));
     end
-    position_third = ThirdW'(position) * ThirdW'(ThirdFactor);
-    octave = OctaveW'(position_third >> ThirdShift);
+    position_scaled = OctaveProductW'(position) * OctaveProductW'(OctaveFactor);
+    octave = OctaveW'(position_scaled >> OctaveShift);
     step_index = StepIndexW'(position - PositionW'(octave) * PositionW'(WeightSteps));
     weight = WeightMantissa[0];
     for (int index = 1; index < WeightSteps; index++) begin
@@ -161,8 +161,7 @@ module gv_rc_table
   end
 
   // The multiplier registers the shifted bits and the weight at its input.
-  // Only the bits from 12 up, 40 of them, enter the sum, which is kept
-  // modulo 2^40.
+  // Only the bits from 8 up enter the sum, which is kept modulo 2^40.
   // verilator lint_off UNUSEDSIGNAL
   logic [WeightedW-1:0] weighted;
   // verilator lint_on UNUSEDSIGNAL
@@ -210,7 +209,7 @@ module gv_rc_table
   logic [YHighW-1:0] sum_high;
   logic [  SumW-1:0] addend;
 
-  assign addend = weighted[DropW+:SumW];
+  assign addend = SumW'(weighted[WeightedW-1:DropW]);
 
   always_ff @(posedge clk) begin
     if (setup_q) begin
