@@ -480,10 +480,10 @@ formed while the picture is coded.
 
 The weight of the row table is applied in the cycle after the row end. The
 position ``k + 24`` of the clamped offset is split into an octave and a step
-of the mantissa by multiplying it by 171 and dropping 9 bits, which equals a
-division by 3 for every value up to 48. The bits of the row are shifted left
-by the octave (0 to 16) into 48 bits, multiplied by the 5-bit mantissa, and
-the product is taken from its bit 12 up. This keeps every bit that the rule's
+of the mantissa by multiplying it by 171 and dropping 10 bits, which equals a
+division by 6 for every value up to 48. The bits of the row are shifted left
+by the octave (``g + 4``, 0 to 8) into 40 bits, multiplied by the 5-bit
+mantissa, and the product is taken from its bit 8 up. This keeps every bit that the rule's
 shift right keeps, so the sum is exact. The weighted sum ``Y`` is kept as a
 low part, a pending carry and a high part like the bit count, and the entry
 is shifted and saturated in the two stages after it. The share ``N(r)`` read
@@ -563,11 +563,11 @@ Synthesis
 
 Synthesis of the unit alone for ASAP7 (RVT cells) at the slow corner and a
 1,667 ps clock, with 500 ps input and output delays on every port, gives
-33,169 cells, 9,159 of them registers, and an area of 5,062
+32,815 cells, 9,124 of them registers, and an area of 5,038
 um\ :sup:`2` (``make synth SYNTH_TOP=gv_rc``). The 3,072 bits of the row
 table are flip-flops, because the RAM wrapper keeps arrays of up to 4,096
-bits in flip-flops. The worst slack by ideal clocks is +125 ps, and
-the synthesis estimate of the layout meets the clock with 191 ps to spare.
+bits in flip-flops. The worst slack by ideal clocks is +85 ps, and
+the synthesis estimate of the layout meets the clock with 167 ps to spare.
 The latest paths, by ideal clocks and in the layout estimate, end in the
 pieces of the budget multiple by the largest factor (615) of the row
 pipeline.
