@@ -161,8 +161,8 @@ module gv_rc_chk
     returned.prev_still = 1'b0;
   end
 
-  // committed bits and the budget of the rows up to the decided row end, both
-  // times 32, from the setup, the accounted bits and the row shares in use
+  // V and W of the row rule at the decided row end, from the setup, the
+  // accounted bits and the row shares in use
   always_comb begin
     target_eff = longint'(start_state.bucket_level) >> 3;
     if (target_eff > (longint'(setup.cfg.rc_target) >> 5)) begin
