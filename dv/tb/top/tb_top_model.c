@@ -78,6 +78,7 @@ enum {
   R_MMAP_ROWS,
   R_MB_COUNT,
   R_COMMIT_COUNT,
+  R_PIC_QP,
   R_MMAP_PREV,
   R_MMAP_HISTORY
 };
@@ -270,6 +271,7 @@ int tb_top_model_field(int index) {
     case R_MMAP_ROWS: return result.mmap_rows;
     case R_MB_COUNT: return result.mb_count;
     case R_COMMIT_COUNT: return result.commit_count;
+    case R_PIC_QP: return result.pic_qp;
     case R_MMAP_PREV: return (int)result.mmap_prev;
     case R_MMAP_HISTORY: return result.mmap_history;
     default: return -1;
