@@ -968,6 +968,11 @@ MB's ROI bit of this picture, and bit 2 set for an MB coded as P_Skip (every
 MB of an early close in a P picture). The map of a picture that was analysed
 and had MMAP_EN set is therefore complete, however the picture ended.
 
+An IDR picture whose stream has a valid reference of another size is
+analysed, but its search does not read the reference, so every MB has a
+zero-vector SAD of 0 and is neither still nor moving, and its map byte is 0
+(level 0, and bit 1 clear also when ROI_EN is clear).
+
 When the map is updated in place, every MB's byte is read before the
 encoder writes its new value. A read error on the map costs the MB rows it
 hits their history, and the job ends with READ_ERROR, but no MB becomes a
