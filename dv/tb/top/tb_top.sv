@@ -216,6 +216,7 @@ module tb_top;
   tb_top_porch u_porch ();
   tb_top_fault u_fault ();
   tb_top_limits u_limits ();
+  tb_top_hist u_hist ();
 
   // ports quiet in reset, an access in the first cycle after it, fixed AXI fields
   logic in_reset = 1'b1;
@@ -663,6 +664,7 @@ module tb_top;
   localparam int ModulePorch = 5;
   localparam int ModuleFault = 6;
   localparam int ModuleLimits = 7;
+  localparam int ModuleHist = 8;
 
   int case_module = 0;
   bit case_done = 1'b0;
@@ -714,7 +716,8 @@ module tb_top;
     if (index >= 1 && index <= 35) return names[index-1];
     if (index >= 36 && index <= 47) return u_rate.name_of(index);
     if (index >= 48 && index <= 59) return u_porch.name_of(index);
-    if (index >= 60 && index <= 79) return u_fault.name_of(index);
+    if (index >= 60 && index <= 70) return u_fault.name_of(index);
+    if (index >= 71 && index <= 79) return u_hist.name_of(index);
     if (index >= 80 && index <= 99) return u_limits.name_of(index);
     return "unknown";
   endfunction
@@ -757,6 +760,7 @@ module tb_top;
       else if (u_porch.owns(case_name)) run_in_module(ModulePorch);
       else if (u_fault.owns(case_name)) run_in_module(ModuleFault);
       else if (u_limits.owns(case_name)) run_in_module(ModuleLimits);
+      else if (u_hist.owns(case_name)) run_in_module(ModuleHist);
       else u_host.fail($sformatf("no case named %s (seed %0d)", case_name, seed));
     endcase
     u_host.final_checks();
