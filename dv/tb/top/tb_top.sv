@@ -573,7 +573,8 @@ module tb_top;
     end
   endtask
 
-  // cycles per MB over P pictures at 176x144, with a cap that P pictures at the lower QP hit
+  // cycles per MB over P pictures at 176x144, with a cap that P pictures at the lower QP hit, and
+  // without the cap with the motion map and its history on, as the product runs
   task automatic case_throughput(input int cap, input int qp);
     tb_stream_cfg cfg = stream_cfg(0, 176, 144, 32'h0004_0000);
     tb_job jobs[ThroughputPictures];
@@ -581,6 +582,7 @@ module tb_top;
     int mbs;
     int replays = 0;
     cfg.slice_cap = cap;
+    if (cap == 0) cfg.mode = 1 << ModeMmapEn;
     open_stream(0, cfg);
     u_host.u_mem.set_read_latency(150, 150);
     u_host.u_mem.set_write_backpressure(10);
