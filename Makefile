@@ -230,7 +230,7 @@ gate:
 # the static porch of the requirements: top-level cases in the simulator, and the model at
 # PORCH_SIZE over every QP
 
-PORCH_SEEDS := $(shell seq 48 58)
+PORCH_SEEDS := $(shell seq 48 59)
 PORCH_JOBS ?= 2
 PORCH_SIZE ?= 640x480
 PORCH_RUN = $(subst {filelist},dv/tb/top/tb.f,$(subst {top},tb_top,$(SIM_RUN)))

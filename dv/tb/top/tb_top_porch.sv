@@ -44,11 +44,38 @@ module tb_top_porch;
   localparam int PcmStrength = 18;
   localparam int PcmPictures = 6;
 
+  // the porch and figure with rate control on the preview stream at a doorbell target, at the
+  // size and with the figure of the porch runs of the model at 640x480
+  localparam int RateWidth = 640;
+  localparam int RateHeight = 480;
+  localparam int RatePictures = 8;
+  localparam int RateStrength = 12;
+  localparam int RateFigureX = 40;
+  localparam int RateFigureY = 160;
+  localparam int RateFigureWidth = 160;
+  localparam int RateFigureHeight = 256;
+  localparam int RateTarget = 2000;
+  localparam int RateBucketTargets = 16;
+  localparam int RateBucketHigh = 80;
+  localparam int RateSceneThreshold = 2000;
+  localparam int RateQpMin = 10;
+  localparam int RateQpMax = 45;
+  localparam int RateFirstQp = 36;
+  localparam int unsigned RateRing = 32'h0008_0000;
+
   // model flags and kinds as the model reports them
   localparam int ModelFlagMoving = 4;
   localparam int ModelKindSkip = 0;
 
   int seed = 1;
+
+  // size and figure of the running case
+  int frame_width = Width;
+  int frame_height = Height;
+  int figure_x = FigureX;
+  int figure_y = FigureY;
+  int figure_width = FigureWidth;
+  int figure_height = FigureHeight;
 
   function automatic void fail(input string message);
     tb_top.u_host.fail(message);
@@ -60,11 +87,12 @@ module tb_top_porch;
       return $sformatf("porch_noise%0d_qp%0d", Strengths[porch/3], Qps[porch%3]);
     if (porch == 9) return "porch_roi_wake";
     if (porch == 10) return "porch_pcm";
+    if (porch == 11) return "porch_rc";
     return "unknown";
   endfunction
 
   function automatic bit owns(input string name);
-    for (int index = FirstSeed; index < FirstSeed + 11; index++)
+    for (int index = FirstSeed; index < FirstSeed + 12; index++)
     if (name == name_of(index)) return 1'b1;
     return 1'b0;
   endfunction
@@ -78,6 +106,7 @@ module tb_top_porch;
       end
     if (name == "porch_roi_wake") case_roi_wake();
     else if (name == "porch_pcm") case_pcm();
+    else if (name == "porch_rc") case_rc();
     else fail($sformatf("no pre-analysis and the static porch case named %s", name));
   endtask
 
@@ -89,8 +118,8 @@ module tb_top_porch;
         tb_top.u_host.out_dir,
         kind,
         strength,
-        Width,
-        Height
+        frame_width,
+        frame_height
     );
   endfunction
 
@@ -103,15 +132,15 @@ module tb_top_porch;
         $sformatf(
             "sh dv/tests/cases/porch_cases.sh %s/content %0dx%0d %0d %s > /dev/null",
             tb_top.u_host.out_dir,
-            Width,
-            Height,
+            frame_width,
+            frame_height,
             frames,
             arguments
         )
     ));
     slot = tb_top_open(path, "rb");
     for (int k = 0; k < frames; k++) begin
-      tb_picture pic = new(Width, Height);
+      tb_picture pic = new(frame_width, frame_height);
       foreach (pic.luma[i]) begin
         value = tb_top_get(slot);
         pic.luma[i] = byte'(value);
@@ -134,14 +163,14 @@ module tb_top_porch;
     int right = left + width;
     if (index < from) return 1'b0;
     if (left < 0) left = 0;
-    if (right > Width) right = Width;
+    if (right > frame_width) right = frame_width;
     return left < right && left < 16 * mb_x + 16 && right > 16 * mb_x && y < 16 * mb_y + 16 &&
         y + height > 16 * mb_y;
   endfunction
 
   function automatic bit figure_covers(input int index, input int mb_x, input int mb_y);
-    return covers(index, FigureFrom, FigureX, FigureY, FigureWidth, FigureHeight, FigureStep, mb_x,
-                  mb_y);
+    return covers(index, FigureFrom, figure_x, figure_y, figure_width, figure_height, FigureStep,
+                  mb_x, mb_y);
   endfunction
 
   // the three porch figures of the requirements, from the motion map and from the model
@@ -157,39 +186,59 @@ module tb_top_porch;
   // MBs that the figure covers in neither this picture nor the one before are still scene
   function automatic void count(input tb_job jobs[$], input bit figure, inout porch_count_t rtl,
                                 inout porch_count_t model);
+    int mbs = mb_count(frame_width) * mb_count(frame_height);
+    porch_count_t picture_rtl;
+    porch_count_t picture_model;
     foreach (jobs[k]) begin
       tb_job job = jobs[k];
       if (job.pic_type != PicP) continue;
-      if (job.mmap.size() != Width * Height / 256 || job.model_kind.size() != job.mmap.size()) begin
+      if (job.mmap.size() != mbs || job.model_kind.size() != job.mmap.size()) begin
         fail($sformatf(
              "%s: motion map of %0d bytes and %0d MBs of the model, expected %0d each",
              job.describe(),
              job.mmap.size(),
              job.model_kind.size(),
-             Width * Height / 256
+             mbs
              ));
         continue;
       end
+      picture_rtl   = '{default: 0};
+      picture_model = '{default: 0};
       foreach (job.mmap[mb]) begin
-        int x = mb % (Width / 16);
-        int y = mb / (Width / 16);
+        int x = mb % mb_count(frame_width);
+        int y = mb / mb_count(frame_width);
         bit rtl_moving = job.mmap[mb][0];
         bit model_moving = (job.model_flags[mb] & ModelFlagMoving) != 0;
         if (figure && figure_covers(k, x, y)) begin
-          rtl.figure_mbs++;
-          rtl.flagged += rtl_moving;
-          model.figure_mbs++;
-          model.flagged += model_moving;
+          picture_rtl.figure_mbs++;
+          picture_rtl.flagged += rtl_moving;
+          picture_model.figure_mbs++;
+          picture_model.flagged += model_moving;
         end else if (!figure || !figure_covers(k - 1, x, y)) begin
-          rtl.still_mbs++;
-          rtl.skipped += job.mmap[mb][2];
-          rtl.false_moving += rtl_moving;
-          model.still_mbs++;
-          model.skipped += job.model_kind[mb] == ModelKindSkip;
-          model.false_moving += model_moving;
+          picture_rtl.still_mbs++;
+          picture_rtl.skipped += job.mmap[mb][2];
+          picture_rtl.false_moving += rtl_moving;
+          picture_model.still_mbs++;
+          picture_model.skipped += job.model_kind[mb] == ModelKindSkip;
+          picture_model.false_moving += model_moving;
         end
       end
+      $display(
+          "tb_top: %s: false motion %0d (model %0d) of %0d still MBs, figure flagged %0d (model %0d) of %0d",
+          job.describe(), picture_rtl.false_moving, picture_model.false_moving,
+          picture_rtl.still_mbs, picture_rtl.flagged, picture_model.flagged,
+          picture_rtl.figure_mbs);
+      add(rtl, picture_rtl);
+      add(model, picture_model);
     end
+  endfunction
+
+  function automatic void add(inout porch_count_t sum, input porch_count_t part);
+    sum.still_mbs += part.still_mbs;
+    sum.skipped += part.skipped;
+    sum.false_moving += part.false_moving;
+    sum.figure_mbs += part.figure_mbs;
+    sum.flagged += part.flagged;
   endfunction
 
   function automatic string percent(input int part, input int whole);
@@ -247,6 +296,7 @@ module tb_top_porch;
       tb_stream_cfg cfg = tb_top.stream_cfg(stream, Width, Height, PorchRing);
       cfg.mode = 1 << ModeMmapEn;
       tb_top.open_stream(stream, cfg);
+      expect_product_settings(stream);
     end
     tb_top.u_host.enable(1'b1);
     for (int k = 0; k < Pictures; k++) begin
@@ -265,6 +315,66 @@ module tb_top_porch;
     count(jobs[1], 1'b1, rtl, model);
     report(label, "RTL", rtl);
     report(label, "model", model);
+    judge(label, rtl);
+  endtask
+
+  // the porch cases run with the motion map and the history settings of reset
+  task automatic expect_product_settings(input int stream);
+    tb_top.u_host.expect_reg(ctx_addr(stream, CtxPreHist), '1, PreHistReset, "PRE_HIST at reset");
+    tb_top.u_host.expect_reg(ctx_addr(stream, CtxPreCold), '1, PreColdReset, "PRE_COLD at reset");
+  endtask
+
+  // the walking figure on the preview stream with rate control steering it, and the product's
+  // pre-analysis and history settings
+  task automatic case_rc();
+    tb_picture walking[$];
+    tb_stream_cfg cfg;
+    tb_job jobs[$];
+    porch_count_t rtl = '{default: 0};
+    porch_count_t model = '{default: 0};
+    string label = $sformatf("noise %0d rate control at %0d bytes", RateStrength, RateTarget);
+    longint total = 0;
+    frame_width = RateWidth;
+    frame_height = RateHeight;
+    figure_x = RateFigureX;
+    figure_y = RateFigureY;
+    figure_width = RateFigureWidth;
+    figure_height = RateFigureHeight;
+    load_content($sformatf(
+                 "%0d %0d %0d %0d %0d %0d %0d",
+                 RateStrength,
+                 FigureFrom,
+                 figure_x,
+                 figure_y,
+                 figure_width,
+                 figure_height,
+                 FigureStep
+                 ), content_path("figure", RateStrength), RatePictures, walking);
+    cfg = tb_top.stream_cfg(1, frame_width, frame_height, RateRing);
+    cfg.mode = 1 << ModeMmapEn | 1 << ModeRcEn;
+    cfg.rc_target = RateTarget;
+    cfg.rc_bucket = RateBucketTargets * RateTarget;
+    cfg.rc_ctrl = RateBucketHigh | RateSceneThreshold << 16;
+    cfg.qp_min = RateQpMin;
+    cfg.qp_max = RateQpMax;
+    cfg.row_step = 1;
+    tb_top.open_stream(1, cfg);
+    expect_product_settings(1);
+    tb_top.u_host.enable(1'b1);
+    for (int k = 0; k < RatePictures; k++) begin
+      tb_job job;
+      tb_top.encode(1, walking[k], RateFirstQp, 1'b0, $sformatf("rate figure picture %0d", k), job);
+      $display("tb_top: porch %s picture %0d: %s, %0d bytes, QP %0d", label, k, pic_type_name(
+               job.pic_type), job.bytes, job.state_seen[StatePrevQpLsb+:6]);
+      total += job.bytes;
+      jobs.push_back(job);
+    end
+    tb_top.u_host.close_streams();
+
+    count(jobs, 1'b1, rtl, model);
+    report(label, "RTL", rtl);
+    report(label, "model", model);
+    $display("TB_METRIC: porch_rc_mean_bytes=%0d", total / RatePictures);
     judge(label, rtl);
   endtask
 
