@@ -230,3 +230,58 @@ Second review of the plan
        reads with padding taking no slots (``make test-refwin``), and top
        cases ``throughput`` and ``throughput_cap`` measure the whole block
        (DR-11).
+
+Review of the motion-map history
+--------------------------------
+
+A third review covered the plan's motion map as the per-MB history of a
+stream, the picture step band of rate control and jobs that no longer
+overlap. The cases of the motion-map history are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-12
+     - The background level rises by its step whenever an MB's SAD is high,
+       moving or not. A person who walks up and stands at the door drops out
+       of the motion map after a few pictures, and the wake count falls while
+       someone is there.
+     - High
+     - The level rises only when the integer search finds no vector that
+       explains the change (best SAD below EXPLAIN sixteenths of the
+       zero-vector SAD), and it falls at once.
+     - Top case ``hist_door``: a figure walks in and stands at the door for
+       ten pictures, moving by one pixel a picture, and at least 95% of its
+       MBs are flagged in every picture. ``make porch`` and ``make
+       porch-model`` at every QP.
+   * - DR-14
+     - A picture without history (first P picture, after a geometry change,
+       after MMAP_EN is set again, after a map write error) falls back to the
+       picture threshold alone, which flagged up to 1.84% of a high-QP porch.
+       Picture 2 of a stream would also take the map of an IDR picture
+       without pre-analysis as history.
+     - Medium
+     - History needs a previous picture that ran pre-analysis with MMAP_EN
+       and no map write error, the same size and a map that is the same or
+       disjoint. Without history the level starts from the current SAD, and
+       the MB is decided with COLD_GAIN and COLD_OFFSET.
+     - Top cases ``hist_rules`` and ``hist_write_error`` (each rule, with
+       STATE.MMAP_HIST and MMAP_PREV read back), ``hist_read_error``, and
+       the porch cases with the first P picture counted.
+   * - DR-16
+     - Filler and early-close MBs copy the whole old map byte, so the map
+       shows the last picture's moving flags and ROI in MBs that were never
+       analysed and disagrees with the wake count.
+     - Low
+     - They carry only the old level, with the moving bit clear and this
+       picture's skip and ROI bits.
+     - Top cases ``hist_abort`` (a P and an IDR picture closed by aborts)
+       and ``hist_ring_full`` (a P picture closed by a full ring), with a
+       moving figure in the old map and the ROI mask changed, every byte
+       checked.

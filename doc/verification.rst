@@ -357,8 +357,9 @@ of every completion.
      - bytes and motion maps equal between the two passes
    * - 10
      - ``throughput``
-     - 176x144, an IDR and three P pictures queued together, 150-cycle
-       reads and 10% write backpressure
+     - 176x144, an IDR and three P pictures queued together, the motion map
+       on and updated in place, so that the P pictures after the first fetch
+       it as history, 150-cycle reads and 10% write backpressure
      - prints ``TB_METRIC: cycles_per_mb=N`` over the P pictures, at most 900
    * - 11
      - ``read_error``
@@ -451,7 +452,7 @@ of every completion.
      -
    * - 26
      - ``throughput_cap``
-     - as ``throughput`` at QP 12 with a cap of 800
+     - as ``throughput`` at QP 12 with a cap of 800, with the motion map off
      - prints ``TB_METRIC: cycles_per_mb_capped=N``, at most 900, and a P
        picture with more than one slice
    * - 27
@@ -518,13 +519,18 @@ of every completion.
 Porch cases
 ~~~~~~~~~~~
 
-The cases of ``tb_top_porch`` (seeds 48 to 58) measure the static porch of
+The cases of ``tb_top_porch`` (seeds 48 to 59) measure the static porch of
 the requirements in the RTL, and ``make porch`` runs them and prints their
 figures. Their content comes from ``porch_cases.sh`` in ``dv/tests/cases``,
 SMPTE HD bars with ffmpeg's Gaussian noise filter, renewed in every picture.
-Every picture is compared with the model as in every other case, and the
-default pre-analysis settings of :doc:`interface` are used. Each case takes
-0.4 to 0.8 million cycles, so CI runs them in the simulator alone.
+Every picture is compared with the model as in every other case. The cases
+run as the product does: the motion map is on and updated in place, so every
+P picture after the first takes the previous map as history, and the
+pre-analysis and history settings keep their reset values, which each case
+reads back from PRE_HIST and PRE_COLD. The figures count every P picture,
+the first P picture of a stream (decided without history) included. Seeds
+48 to 58 take 0.4 to 0.8 million cycles and seed 59 about 3 million, so CI
+runs them in the simulator alone.
 
 .. list-table::
    :header-rows: 1
@@ -562,6 +568,16 @@ default pre-analysis settings of :doc:`interface` are used. Each case takes
        on: 6 pictures of the figure sequence
      - I_PCM replays in P pictures and in IDR pictures with a reference,
        whose map bytes and floor the model checks
+   * - 59
+     - ``porch_rc``
+     - 640x480 on the preview stream at noise strength 12 with rate control
+       on at a doorbell target of 2,000 bytes a picture (bucket of 16
+       targets, BUCKET_HIGH 80, SCENE_THRESHOLD 2000, QP 10 to 45, row step
+       1, first QP 36): 8 pictures of a 160x256 figure that appears in
+       picture 2 at (40, 160) and moves 6 pixels to the right in every
+       later picture
+     - the three porch figures as in seeds 48 to 56, and the size and QP of
+       every picture printed
 
 Each porch case prints the three figures for the RTL and for the model. With
 the RTL of the quadrant motion rule (Pre-analysis, section Decision), every
@@ -797,6 +813,120 @@ pictures, and compares every picture with the model.
 
 The runs that fail are listed in :doc:`known_issues` with the unit that the
 failure points to.
+
+Motion-map history cases
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases of ``tb_top_hist`` (seeds 71 to 79) check the motion-map history of
+:doc:`interface` (section Motion-map history) across pictures. Every picture
+is compared with the model as in every other case, its bytes, its
+reconstruction and its whole map included. Beside the model, the case keeps
+its own account of the history rules and checks them without the model:
+
+- After every job, STATE.MMAP_HIST and MMAP_PREV against the rules, and
+  whether each picture has history against the picture that the case meant
+  to show. The model's history flag of every committed MB must agree with
+  the rules.
+- Every map byte against the map that the stream's previous picture left at
+  MMAP_PREV. With history no level rises by more than LEVEL_STEP. A
+  committed MB's ROI bit equals the mask, and its skip bit equals its kind
+  in the stream. An MB after the last committed MB of an early close holds
+  its old level with history and 0 without, the moving bit clear, the ROI
+  bit of the picture and the skip bit of a P picture.
+- Probes. A probe picture renews one MB column (column 1 on the main stream,
+  2 on the preview) with black and white noise, which no vector explains and
+  whose SAD holds the level at its top of 31. A probe MB with history rises
+  by exactly LEVEL_STEP from its old level, and without history it reaches
+  31. A still picture before each probe brings the column's level down, so
+  the two outcomes differ.
+
+The scene is a value-noise texture at QP 28 with noise renewed in every
+picture, unless the table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 14 46 34
+
+   * - Seed
+     - Case
+     - Stimulus
+     - Checks beyond the above
+   * - 71
+     - ``hist_buffers``
+     - 64x64, an IDR picture and six P pictures with the map updated in
+       place, then seven with MMAP_BASE moved between two buffers before
+       every picture and LEVEL_STEP 3
+     - history in every P picture after the first, probes rising by 2 and
+       then by 3
+   * - 72
+     - ``hist_rules``
+     - 64x64, each rule that takes the history away followed by pictures
+       that have it again: the first P picture, a size change to 64x48 (an
+       IDR picture, analysed with every SAD 0), a P picture with MMAP_EN
+       clear and the picture after it, a map base one row past the last map
+       (overlapping it), then a base right below the last map (disjoint)
+     - no history in the first P picture, the IDR picture after the size
+       change, the picture after MMAP_EN is set again and the first picture
+       on the overlapping map, history in the rest
+   * - 73
+     - ``hist_write_error``
+     - 64x64, SLVERR on the map beat of MB row 1 in a P probe picture
+     - WRITE_ERROR with history in that picture, the client and address
+       captured, MMAP_HIST clear after it, an IDR probe picture next that is
+       analysed without history, history from the picture after it
+   * - 74
+     - ``hist_read_error``
+     - 64x96, SLVERR on every read of map row 2 at MMAP_PREV in a P probe
+       picture (``u_host.fail_map_rows``)
+     - READ_ERROR, BUS_ERR_INFO with client 3 and the row's address, no
+       filler, map row 2 decided without history and the other rows with
+       it, MMAP_HIST set, a P picture next that has history everywhere
+   * - 75
+     - ``hist_cap_replay``
+     - 64x64 at QP 12 with a cap of 800 and the map updated in place, a
+       moving textured square and probes, seven pictures at 1-cycle reads
+       and again after RESET_STATE at reads of 100 to 150 cycles with 10%
+       read gaps, 20% write backpressure and write responses after up to
+       40 cycles
+     - cap replays in the P pictures with history, at least one slice that
+       starts after the first MB of a row, so that the replay goes back
+       behind the map row that the search had reached (4 MBs are in
+       flight), bytes and maps equal between the two passes
+   * - 76
+     - ``hist_streams``
+     - main 64x64 with its map updated in place and preview 64x32 with two
+       map buffers in turn, one job of each queued together for seven
+       rounds, the probes of the two streams in different columns and
+       pictures
+     - each stream's STATE.MMAP_HIST, MMAP_PREV and levels against its own
+       previous map
+   * - 77
+     - ``hist_door``
+     - 96x64, three still pictures, then a 28x40 figure of vertical stripes
+       (values 80 and 160, period 8) that walks in from the left 10 pixels a
+       picture for four pictures and stands at (34, 16) for ten, moving by
+       one pixel in every picture (DR-12)
+     - in every picture in which the figure moves, at least 95% of the MBs
+       that it covers moving. A standing MB's SAD (about 17 to 19 levels)
+       lies below the level threshold that a level rising by 2 a picture
+       would reach within five pictures, so an MB whose level rose while
+       the figure stands would drop out
+   * - 78
+     - ``hist_abort``
+     - 64x128 with ROI on every other MB column, a textured square in MB
+       rows 5 to 7, a P picture aborted a third of a picture's run time
+       after it starts under a shifted ROI mask, then the IDR probe picture
+       after it, also aborted, then an IDR and a P probe picture (DR-16)
+     - ABORTED with MBs left for the early close in both, the early-close
+       bytes of a P and of an IDR picture with history, history in the
+       pictures after each abort
+   * - 79
+     - ``hist_ring_full``
+     - 64x64 with ROI on every other MB column and a 2 KB ring that the host
+       holds, a P picture at QP 0 with black and white noise over MB rows 0
+       and 1 above the square that moved there (DR-16)
+     - RING_FULL, the early-close bytes with history, the IDR probe picture
+       after it with history
 
 Content and parameter limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
