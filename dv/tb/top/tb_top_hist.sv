@@ -37,8 +37,8 @@ module tb_top_hist;
   localparam int DoorFigureWidth = 28;
   localparam int DoorFigureHeight = 40;
   localparam int DoorStep = 10;
-  localparam int DoorLow = 80;
-  localparam int DoorHigh = 160;
+  localparam int DoorLow = 96;
+  localparam int DoorHigh = 144;
 
   string names[9] = '{
       "hist_buffers",
@@ -72,23 +72,27 @@ module tb_top_hist;
 
   // content
 
-  // the still scene with fresh sensor noise, and the probe column when asked
+  // A flat grey scene with fresh sensor noise, and the probe column when asked. Black and white
+  // noise is as far from every grey block as from another noise block, so no vector explains it.
   function automatic tb_picture scene(input int width, input int height, input bit probe,
                                       input int salt, input int stream = 0);
     tb_picture pic = new(width, height);
-    pic.texture(0, 0, 11);
+    pic.flat(128, 128, 128);
     pic.add_noise(rng, 3);
     if (probe) binary_patch(pic, 16 * ProbeColumn[stream], 0, 16, height, salt);
     return pic;
   endfunction
 
-  // the scene with a textured square that moves from picture to picture
+  // the scene with a square of grey texture that moves from picture to picture
   function automatic tb_picture figure_scene(input int width, input int height, input bit probe,
                                              input int salt, input int x, input int y,
                                              input int size, input int stream = 0);
     tb_picture pic = new(width, height);
-    pic.texture(0, 0, 11);
-    pic.square(x, y, size, 1'b1);
+    pic.flat(128, 128, 128);
+    for (int row = y; row < y + size && row < height; row++)
+    for (int col = x; col < x + size && col < width; col++)
+    if (row >= 0 && col >= 0)
+      pic.luma[row*width+col] = 8'(80 + pic.texture_at(col - x, row - y, 7) * 3 / 8);
     pic.add_noise(rng, 3);
     if (probe) binary_patch(pic, 16 * ProbeColumn[stream], 0, 16, height, salt);
     return pic;
@@ -168,9 +172,12 @@ module tb_top_hist;
     return mb < roi_mask[stream].size() && roi_mask[stream][mb];
   endfunction
 
-  // every byte of the map against the level rules, which need no model: with history the level
-  // rises by at most LEVEL_STEP, and a probe MB rises by exactly that much, while a probe MB
-  // without history takes its own SAD level, which the noise holds at the top
+  // Every byte of the map against the level rules, which need no model. With history the level
+  // rises by at most LEVEL_STEP, and a probe MB rises by that much unless the search explains
+  // it, while a probe MB without history takes its own SAD level, which the noise holds at the top.
+  int probes[2] = '{0, 0};
+  int probes_stepped[2] = '{0, 0};
+
   function automatic void check_levels(input tb_job job, input bit history, input bit probe,
                                        output int jumped);
     tb_stream_cfg c = job.cfg;
@@ -260,6 +267,10 @@ module tb_top_hist;
              )
              ));
       jumped += int'(level > top);
+      if (probe && x == ProbeColumn[s]) begin
+        probes[mb_history]++;
+        probes_stepped[mb_history] += int'(mb_history ? level == top : level == LevelMax);
+      end
       if (mb_history && level > top)
         fail($sformatf(
              "%s: level of MB (%0d, %0d) rose from %0d to %0d with history, expected %0d at most",
@@ -270,15 +281,16 @@ module tb_top_hist;
              level,
              top
              ));
-      else if (probe && x == ProbeColumn[s] && mb_history && level != top)
+      else if (probe && x == ProbeColumn[s] && mb_history && level != top && level != old)
         fail($sformatf(
-             "%s: probe MB (%0d, %0d) has level %0d after %0d with history, expected %0d",
+             "%s: probe MB (%0d, %0d) has level %0d after %0d with history, expected %0d or %0d",
              job.describe(),
              x,
              y,
              level,
              old,
-             top
+             top,
+             old
              ));
       else if (probe && x == ProbeColumn[s] && !mb_history && level != LevelMax)
         fail($sformatf(
@@ -806,6 +818,14 @@ module tb_top_hist;
     tb_top.u_host.close_streams();
   endtask
 
+  function automatic void summary();
+    $display("TB_METRIC: hist_probe_mbs_cold=%0d", probes[0]);
+    $display("TB_METRIC: hist_probe_mbs_history=%0d", probes[1]);
+    $display("TB_METRIC: hist_probe_mbs_history_stepped=%0d", probes_stepped[1]);
+    if (probes_stepped[1] == 0 && probes[1] != 0)
+      fail($sformatf("none of %0d probe MBs with history rose by LEVEL_STEP", probes[1]));
+  endfunction
+
   task automatic run(input string name, input int run_seed);
     seed = run_seed;
     rng  = new(seed);
@@ -821,6 +841,7 @@ module tb_top_hist;
       "hist_ring_full": run_ring_full();
       default: fail($sformatf("no motion-map history case named %s", name));
     endcase
+    summary();
   endtask
 
   initial begin
