@@ -45,7 +45,7 @@ module tb_top_porch;
   localparam int PcmPictures = 6;
 
   // the porch and figure with rate control on the preview stream at a doorbell target, at the
-  // size and with the figure of the porch runs of the model at 640x480
+  // size, with the figure and with the rate settings of the history runs of the model
   localparam int RateWidth = 640;
   localparam int RateHeight = 480;
   localparam int RatePictures = 8;
@@ -55,13 +55,19 @@ module tb_top_porch;
   localparam int RateFigureWidth = 160;
   localparam int RateFigureHeight = 256;
   localparam int RateTarget = 2000;
-  localparam int RateBucketTargets = 16;
+  localparam int RateBucketTargets = 8;
   localparam int RateBucketHigh = 80;
   localparam int RateSceneThreshold = 2000;
   localparam int RateQpMin = 10;
-  localparam int RateQpMax = 45;
-  localparam int RateFirstQp = 36;
+  localparam int RateQpMax = 51;
+  localparam int RateRowStep = 2;
+  localparam int RateFirstQp = 30;
   localparam int unsigned RateRing = 32'h0008_0000;
+
+  // the picture threshold of the product (PRE_GAIN and PRE_MOTION_OFFSET at reset), which the
+  // stream settings of the testbench do not hold
+  localparam int unsigned ProductPreGain = 32'h0000_2020;
+  localparam int unsigned ProductMotionOffset = 512;
 
   // model flags and kinds as the model reports them
   localparam int ModelFlagMoving = 4;
@@ -295,6 +301,7 @@ module tb_top_porch;
     for (int stream = 0; stream < 2; stream++) begin
       tb_stream_cfg cfg = tb_top.stream_cfg(stream, Width, Height, PorchRing);
       cfg.mode = 1 << ModeMmapEn;
+      product_settings(cfg);
       tb_top.open_stream(stream, cfg);
       expect_product_settings(stream);
     end
@@ -318,7 +325,12 @@ module tb_top_porch;
     judge(label, rtl);
   endtask
 
-  // the porch cases run with the motion map and the history settings of reset
+  // the porch cases run with the motion map and the pre-analysis and history settings of reset
+  function automatic void product_settings(input tb_stream_cfg cfg);
+    cfg.pre_gain = ProductPreGain;
+    cfg.pre_motion_offset = ProductMotionOffset;
+  endfunction
+
   task automatic expect_product_settings(input int stream);
     tb_top.u_host.expect_reg(ctx_addr(stream, CtxPreHist), '1, PreHistReset, "PRE_HIST at reset");
     tb_top.u_host.expect_reg(ctx_addr(stream, CtxPreCold), '1, PreColdReset, "PRE_COLD at reset");
@@ -357,7 +369,8 @@ module tb_top_porch;
     cfg.rc_ctrl = RateBucketHigh | RateSceneThreshold << 16;
     cfg.qp_min = RateQpMin;
     cfg.qp_max = RateQpMax;
-    cfg.row_step = 1;
+    cfg.row_step = RateRowStep;
+    product_settings(cfg);
     tb_top.open_stream(1, cfg);
     expect_product_settings(1);
     tb_top.u_host.enable(1'b1);
