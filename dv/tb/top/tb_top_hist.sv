@@ -176,6 +176,7 @@ module tb_top_hist;
   // rises by at most LEVEL_STEP, and a probe MB rises by that much unless the search explains
   // it, while a probe MB without history takes its own SAD level, which the noise holds at the top.
   int probes[2] = '{0, 0};
+  int early_old_moving = 0;
   int probes_stepped[2] = '{0, 0};
 
   function automatic void check_levels(input tb_job job, input bit history, input bit probe,
@@ -211,6 +212,7 @@ module tb_top_hist;
       int top = (old + step > LevelMax) ? LevelMax : old + step;
       if (job.write_failed(c.mmap_base + 32'(y * c.mmap_stride() + x))) continue;
       if (early && mb >= job.mbs) begin
+        if (mb_history) early_old_moving += int'(prev_map[s][mb][MovingBit]);
         byte unsigned expected = 8'(old << LevelLsb) | 8'(in_roi(
             s, mb
         )) << RoiBit | 8'(job.pic_type == PicP) << SkipBit;
@@ -325,6 +327,7 @@ module tb_top_hist;
                history, "", "none"
            )
            ));
+    early_old_moving = 0;
     if (looked) check_levels(job, history, probe, jumped);
     $display("tb_top: %s: %s, history %0d, %0d MBs above the history bound", job.describe(), pick(
              looked, "analysed with the map", "map not checked"), history, jumped);
@@ -378,11 +381,28 @@ module tb_top_hist;
     return cfg;
   endfunction
 
+  // The history settings are written even where they equal the reset values, so that the cases
+  // decide with the settings that the model is given whatever the reset values.
+  task automatic start_stream(input int stream, input tb_stream_cfg cfg);
+    tb_top.open_stream(stream, cfg);
+    write_history_settings(stream, cfg);
+  endtask
+
+  task automatic reprogram(input int stream, input tb_stream_cfg cfg);
+    tb_top.u_host.program_stream(stream, cfg);
+    write_history_settings(stream, cfg);
+  endtask
+
+  task automatic write_history_settings(input int stream, input tb_stream_cfg cfg);
+    tb_top.u_host.reg_write(ctx_addr(stream, CtxPreHist), cfg.pre_hist);
+    tb_top.u_host.reg_write(ctx_addr(stream, CtxPreCold), cfg.pre_cold);
+  endtask
+
   // the stream's context with only its map base moved, which poisons the new map
   task automatic move_map(input int stream, input int unsigned base);
     tb_stream_cfg cfg = tb_top.u_host.cfg[stream].copy();
     cfg.mmap_base = base;
-    tb_top.u_host.program_stream(stream, cfg);
+    reprogram(stream, cfg);
   endtask
 
   // cases
@@ -407,7 +427,7 @@ module tb_top_hist;
     tb_stream_cfg cfg = map_cfg(0, 64, 64, LargeRing);
     int unsigned buffers[2] = '{cfg.mmap_base + 32'h0000_1000, cfg.mmap_base};
     tb_job job;
-    tb_top.open_stream(0, cfg);
+    start_stream(0, cfg);
     tb_top.u_host.enable(1'b1);
     encode(0, scene(64, 64, 1'b0, 0), 1'b0, "IDR picture", job, 0);
     probe_run(0, 1, 6, "in place", 0);
@@ -416,7 +436,7 @@ module tb_top_hist;
       tb_stream_cfg moved = tb_top.u_host.cfg[0].copy();
       moved.mmap_base = buffers[k%2];
       moved.pre_hist[LevelStepLsb+:4] = 4'(LevelStepOther);
-      tb_top.u_host.program_stream(0, moved);
+      reprogram(0, moved);
       encode(0, scene(64, 64, probe, 10 + k), probe, $sformatf(
              "buffer %0d picture %0d%s", k % 2, k, pick(probe, " (probe)", "")), job, 1);
     end
@@ -427,7 +447,7 @@ module tb_top_hist;
   task automatic run_rules();
     tb_stream_cfg cfg = map_cfg(0, 64, 64, LargeRing);
     tb_job job;
-    tb_top.open_stream(0, cfg);
+    start_stream(0, cfg);
     tb_top.u_host.enable(1'b1);
 
     // first P picture
@@ -438,7 +458,7 @@ module tb_top_hist;
     tb_top.u_host.u_out.split_stream(0);
     cfg = cfg.copy();
     cfg.height = 48;
-    tb_top.open_stream(0, cfg);
+    start_stream(0, cfg);
     encode(0, scene(64, 48, 1'b0, 10), 1'b0, "IDR picture after the size change", job, 0);
     expect_type(job, PicIdr);
     probe_run(0, 11, 4, "size changed", 1);
@@ -446,11 +466,11 @@ module tb_top_hist;
     // MMAP_EN off, then on
     cfg = cfg.copy();
     cfg.mode = 0;
-    tb_top.open_stream(0, cfg);
+    start_stream(0, cfg);
     encode(0, scene(64, 48, 1'b0, 20), 1'b0, "MMAP_EN clear", job, 0);
     cfg = cfg.copy();
     cfg.mode = 1 << ModeMmapEn;
-    tb_top.open_stream(0, cfg);
+    start_stream(0, cfg);
     probe_run(0, 21, 4, "MMAP_EN set again", 0);
 
     // a base one row past the last map, which overlaps it, then a base that ends where the
@@ -469,7 +489,7 @@ module tb_top_hist;
     int unsigned lo;
     logic [31:0] address;
     logic [31:0] info;
-    tb_top.open_stream(0, cfg);
+    start_stream(0, cfg);
     tb_top.u_host.enable(1'b1);
     encode(0, scene(64, 64, 1'b0, 0), 1'b0, "IDR picture", job, 0);
     probe_run(0, 1, 3, "first P", 0);
@@ -515,7 +535,7 @@ module tb_top_hist;
     int unsigned lo;
     logic [31:0] address;
     logic [31:0] info;
-    tb_top.open_stream(0, cfg);
+    start_stream(0, cfg);
     tb_top.u_host.enable(1'b1);
     encode(0, scene(64, 96, 1'b0, 0), 1'b0, "IDR picture", job, 0);
     probe_run(0, 1, 3, "first P", 0);
@@ -565,7 +585,7 @@ module tb_top_hist;
     int replays = 0;
     int crossing = 0;
     cfg.slice_cap = 800;
-    tb_top.open_stream(0, cfg);
+    start_stream(0, cfg);
     tb_top.u_host.enable(1'b1);
     for (int pass = 0; pass < 2; pass++) begin
       rng = new(seed);
@@ -593,7 +613,12 @@ module tb_top_hist;
         replays += a.model_cap_replays;
         foreach (a.slice_first[n]) crossing += int'(n > 0 && a.slice_first[n] % 4 != 0);
       end
-      if (!tb_top.same_bytes(a.stream_bytes, b.stream_bytes) || !tb_top.same_bytes(a.mmap, b.mmap))
+      // the IDR picture without a reference writes no map, which holds other bytes in each pass
+      if (!tb_top.same_bytes(
+              a.stream_bytes, b.stream_bytes
+          ) || (k > 0 && !tb_top.same_bytes(
+              a.mmap, b.mmap
+          )))
         fail($sformatf(
              "capped picture %0d: %0d and %0d bytes at 1-cycle and long reads; bytes or motion map differ",
              k,
@@ -615,8 +640,8 @@ module tb_top_hist;
     tb_stream_cfg main_cfg = map_cfg(0, 64, 64, LargeRing);
     tb_stream_cfg preview_cfg = map_cfg(1, 64, 32, LargeRing);
     int unsigned buffers[2] = '{preview_cfg.mmap_base, preview_cfg.mmap_base + 32'h0000_0800};
-    tb_top.open_stream(0, main_cfg);
-    tb_top.open_stream(1, preview_cfg);
+    start_stream(0, main_cfg);
+    start_stream(1, preview_cfg);
     tb_top.u_host.enable(1'b1);
     for (int k = 0; k < StreamRounds; k++) begin
       tb_job jobs[2];
@@ -665,7 +690,7 @@ module tb_top_hist;
     int flagged = 0;
     int standing_covered = 0;
     int standing_flagged = 0;
-    tb_top.open_stream(0, cfg);
+    start_stream(0, cfg);
     tb_top.u_host.enable(1'b1);
     for (int k = 0; k < DoorStill + DoorWalk + DoorStand; k++) begin
       tb_picture pic = new(DoorWidth, DoorHeight);
@@ -734,6 +759,14 @@ module tb_top_hist;
     end
   endtask
 
+  // the old map had moving MBs where the early close wrote, so the cleared moving bit shows
+  function automatic void expect_old_moving(input tb_job job);
+    $display("tb_top: %s: %0d MBs of the early close were moving in the old map", job.describe(),
+             early_old_moving);
+    if (early_old_moving == 0)
+      fail($sformatf("%s: no MB of the early close was moving in the old map", job.describe()));
+  endfunction
+
   // the picture, aborted a share of the last picture's run time after it starts
   task automatic aborted(input tb_picture pic, input bit force_idr, input longint unsigned span,
                          input string label, output tb_job job);
@@ -760,7 +793,7 @@ module tb_top_hist;
     tb_job job;
     longint unsigned span;
     cfg.mode = 1 << ModeMmapEn | 1 << ModeRoiEn;
-    tb_top.open_stream(0, cfg);
+    start_stream(0, cfg);
     set_roi(0, 1'b0);
     tb_top.u_host.enable(1'b1);
     encode(0, scene(64, 128, 1'b0, 0), 1'b0, "IDR picture", job, 0);
@@ -773,6 +806,7 @@ module tb_top_hist;
     aborted(figure_scene(64, 128, 1'b0, 3, 20, 80, 32), 1'b0, span,
             "P picture with the figure, aborted", job);
     note(job, 1'b0, 1);
+    expect_old_moving(job);
 
     // the IDR picture after it has history, and is closed early too
     set_roi(0, 1'b0);
@@ -792,7 +826,7 @@ module tb_top_hist;
     tb_picture pic;
     cfg.mode = 1 << ModeMmapEn | 1 << ModeRoiEn;
     cfg.slice_cap = 800;
-    tb_top.open_stream(0, cfg);
+    start_stream(0, cfg);
     set_roi(0, 1'b0);
     tb_top.u_host.enable(1'b1);
     encode(0, scene(64, 64, 1'b0, 0), 1'b0, "IDR picture", job, 0);
@@ -810,6 +844,7 @@ module tb_top_hist;
     tb_top.u_host.release_ring(0);
     tb_top.u_host.hold_ring[0] = 1'b0;
     note(job, 1'b0, 1);
+    expect_old_moving(job);
 
     set_roi(0, 1'b0);
     encode(0, scene(64, 64, 1'b1, 4), 1'b1, "IDR picture after the full ring (probe)", job, 1);
