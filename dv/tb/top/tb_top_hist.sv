@@ -212,10 +212,10 @@ module tb_top_hist;
       int top = (old + step > LevelMax) ? LevelMax : old + step;
       if (job.write_failed(c.mmap_base + 32'(y * c.mmap_stride() + x))) continue;
       if (early && mb >= job.mbs) begin
-        if (mb_history) early_old_moving += int'(prev_map[s][mb][MovingBit]);
         byte unsigned expected = 8'(old << LevelLsb) | 8'(in_roi(
             s, mb
         )) << RoiBit | 8'(job.pic_type == PicP) << SkipBit;
+        if (mb_history) early_old_moving += int'(prev_map[s][mb][MovingBit]);
         if (now != expected)
           fail($sformatf(
                "%s: MB (%0d, %0d) after the %0d committed MBs wrote %02h over %02h, expected %02h (%s level, moving clear)",
