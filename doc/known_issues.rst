@@ -108,6 +108,39 @@ Tests and checks not yet in place
        reset cycle. ``make mutants`` runs each row on seed 1 of its
        testbench in the simulator only.
 
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - Top case ``hist_rules`` (seed 72)
+     - The IDR picture after a size change is analysed with every SAD 0,
+       and the RTL and the model write its map bytes with the ROI bit clear
+       although ROI_EN is clear. The Interface document (Memory formats)
+       puts every MB inside the ROI when ROI_EN is clear, while the
+       Reference model document lists ROI clear among the consequences of a
+       geometry change. The documents must agree before the case can pass.
+       Every history rule of the case passes.
+   * - Top case ``throughput`` (seed 10) and the porch cases (seeds 48 to
+       59)
+     - The RTL still resets PRE_HIST to 0x0200_C218 and PRE_COLD to
+       0x0800_0030, the values before the history settings were settled,
+       while the Interface document and the model give 0x0300_F118 and
+       0x0400_0030. With the motion map on, the RTL therefore decides with
+       other history settings than the model from the first P picture on,
+       and the porch cases also fail their read back of the two registers.
+       The throughput figure of the run (465 cycles per MB) is the RTL's
+       own.
+   * - Top case ``porch_rc`` (seed 59)
+     - Besides the reset values above, the RTL codes MB 480 (the first MB of
+       MB row 12) of the 640x480 IDR picture under rate control as Intra4x4
+       and the model as Intra16x16, at row QP 31 in both, and the pictures
+       after it differ from then on.
+
 Targets
 -------
 
@@ -139,7 +172,9 @@ Targets
        (``make rate``).
    * - At most 900 cycles per MB on P pictures
      - Met, by the figures in the README (``make test-top``, cases
-       ``throughput`` and ``throughput_cap``).
+       ``throughput`` and ``throughput_cap``). The case ``throughput`` runs
+       with the motion map and its history on and measured 465 cycles per
+       MB, in a run that fails its model comparison (see Failing tests).
    * - Static noisy porch: at least 97% P_Skip, at most 1% false motion,
        at least 95% of a moving figure flagged
      - Met on the model with the motion-map history at 176x144 and 640x480
@@ -152,7 +187,9 @@ Targets
        history: the cases ``porch_noise6_qp51`` and ``porch_noise12_qp51``
        of ``make porch`` missed the figure target (92.2% and 94.0%) in the
        RTL without the history and stay listed as failing until the RTL
-       with the history passes them.
+       with the history passes them. ``make porch`` on the RTL with the
+       history ran with the RTL's old PRE_HIST and PRE_COLD reset values
+       (see Failing tests), so its figures are not those of the product.
 
 Weaknesses
 ----------

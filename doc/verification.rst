@@ -591,8 +591,9 @@ runs them in the simulator alone.
      - the three porch figures as in seeds 48 to 56, and the size and QP of
        every picture printed
 
-Each porch case prints the three figures for the RTL and for the model. With
-the RTL of the quadrant motion rule (Pre-analysis, section Decision), every
+Each porch case prints the three figures for the RTL and for the model, and
+the two counts of every P picture. With the RTL of the quadrant motion rule
+(Pre-analysis, section Decision), before the motion-map history, every
 picture of seeds 48 to 58 matched the model, so the two agree, and ``make
 porch`` gave the figures below (the P_Skip and false motion shares over
 1,814 still MBs, the flagged share over 336 figure MBs).
@@ -663,6 +664,18 @@ target at every QP (Reference model, section Results). In the ROI case the
 figure wakes the block in pictures 6 to 12, with 4 to 12 moving MBs inside
 the region, not in picture 5 with 1, and not in pictures 2 to 4 and 13 to 15
 with 8 to 13 moving MBs outside it only.
+
+``make porch`` was run again on the RTL with the motion-map history, whose
+PRE_HIST and PRE_COLD still reset to the values before the history settings
+were settled (0x0200_C218 and 0x0800_0030). Every case then fails its read
+back of the two registers, and the RTL decides with other history settings
+than the model, which takes the reset values of :doc:`interface`, so the
+maps differ from the first P picture on. The porch targets of the RTL with
+the history are therefore not yet measured. In ``porch_rc`` the model meets
+the three targets (99.4% P_Skip, 0.4% false motion, 97.5% of the figure
+over the P pictures), and the RTL's bytes already differ from the model's in
+the IDR picture, at the first MB of MB row 12 (MB 480), which the RTL codes
+as Intra4x4 and the model as Intra16x16 at row QP 31.
 
 Rate cases
 ~~~~~~~~~~

@@ -77,7 +77,7 @@ Every target runs from the repository root and writes only below `build/`.
 | `make pnr UNIT=gv_regs` | Synthesis of one unit, then the stock OpenROAD flow with the router, from `syn/config.mk` and `syn/gv_venc.sdc`, timed at the slow (WC) and fast (BC) corners by `syn/corners.tcl`. Without `UNIT` it lays out each unit of `PNR_UNITS` in turn (`gv_regs`, `gv_rdma`, `gv_wdma`, `gv_issue`, `gv_rc`, `gv_ime`, `gv_tq`, `gv_dbf`, `gv_pre`, `gv_recq`). The design (about 410,000 cells) is laid out unit by unit, never whole, with the same configuration and constraints for every unit, and the units that are not listed do not yet pass (see `doc/known_issues.rst`). Results are in `build/pnr/UNIT/`, and the run fails on a missing report, an unrouted net, a router DRC violation or a negative setup or hold slack at either corner. |
 | `make equiv UNIT=gv_regs` | The routed netlist of `make pnr` proved equal to the unit's RTL by the equivalence checker, with the RAM macros compared at their pins. Results are in `build/equiv/UNIT/`. |
 | `make gate` | The top-level testbench on the netlist of `make synth` (case `idr_p`, `GATE_SEED=2`), with the kit's cell models and the macro models, started from unknown state. It passes when the case passes and every control output is known from the second reset edge on. Results are in `build/gate/`. |
-| `make porch` | The pre-analysis cases of the top-level testbench (seeds 48 to 58) in the simulator, with their P_Skip, false motion and moving figure shares. Logs are in `build/porch/`. |
+| `make porch` | The pre-analysis cases of the top-level testbench (seeds 48 to 59) in the simulator, with their P_Skip, false motion and moving figure shares. Logs are in `build/porch/`. |
 | `make porch-model` | The same figures on the encoder model at 640x480 (`PORCH_SIZE=176x144` for the size of the porch cases), three noise strengths and every QP, with the motion-map history, failing on a missed target. Results are in `build/porch-model-SIZE/`. |
 | `make hist-model` | The porch and figure on the encoder model at 640x480 under rate control at 2,000 bytes a picture, and a figure that walks in and stands at the door at every QP, failing on a missed target. Results are in `build/hist-model/`. |
 | `make rate` | The rate cases of the top-level testbench (seeds 36 to 39) in the simulator in parallel, with the worst picture error after the illumination step and the error of the total over 60 pictures, failing on a missed target. Logs are in `build/rate/`. |
@@ -98,8 +98,8 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | Area after synthesis, macros included | 101,093 um² | `make synth` |
 | Worst setup slack after synthesis | +14.1 ps (met), and +169 ps in the synthesis estimate of the layout | `make synth` |
 | Total negative slack after synthesis | 0 ps | `make synth` |
-| Cycles per MB over P pictures, 176x144, 150-cycle reads, 10% write backpressure | 444 | `make test-top` (case `throughput`) |
-| The same with a slice cap | 549 | `make test-top` (case `throughput_cap`) |
+| Cycles per MB over P pictures, 176x144, 150-cycle reads, 10% write backpressure, motion map with history on | 465 | `make test-top` (case `throughput`) |
+| The same with a slice cap and the motion map off | 549 | `make test-top` (case `throughput_cap`) |
 | Cycles per MB over an IDR picture with 49% Intra4x4 MBs, same settings | 492 | `make test-top` (case `i4_throughput`) |
 | Static noisy porch at 640x480 on the model with the motion-map history, noise strengths 6, 12 and 18, every QP: lowest P_Skip share, highest false motion, lowest share of a moving figure flagged | 99.7%, 0.03%, 99.1% | `make porch-model` |
 | The same at 176x144 | 97.5%, 0.97%, 95.8% | `make porch-model PORCH_SIZE=176x144` |
