@@ -435,7 +435,7 @@ module tb_top_host
   task automatic fail_map_rows(input tb_job job, input int first, input int count,
                                input logic [1:0] resp = RespSlverr);
     tb_stream_cfg c = cfg[job.stream];
-    int unsigned base = u_out.map_prev_base[job.stream];
+    int unsigned  base = u_out.map_prev_base[job.stream];
     u_mem.add_error(1'b0, base + 32'(first) * c.mmap_stride(),
                     base + 32'(first + count) * c.mmap_stride() - 1, resp, 1'b1);
     job.mmap_read_failed = '{first, count};
@@ -478,6 +478,7 @@ module tb_top_host
     allow(1'b1, c.ring_base, c.ring_size, "ring");
     if (c.mode[ModeMmapEn]) begin
       allow(1'b1, c.mmap_base, c.mmap_stride() * c.mb_rows(), "mmap");
+      allow(1'b0, c.mmap_base, c.mmap_stride() * c.mb_rows(), "mmap");
       for (int unsigned i = 0; i < c.mmap_stride() * c.mb_rows(); i++) begin
         u_mem.write_byte(c.mmap_base + i, u_out.MmapPoison);
         u_out.map_shadow[c.mmap_base+i] = u_out.MmapPoison;
@@ -913,7 +914,8 @@ module tb_top_host
         ref_damaged[s] = state[StateRefDamaged];
         damage_unknown[s] = 1'b0;
       end
-      if (state !== {16'(frame_num[s]), 2'b00, 6'(prev_qp[s]), 4'b0000, skip_next[s],
+      // MMAP_HIST and PREV_STILL are left to the model, which compares the whole of STATE
+      if ((state & ~32'h30) !== {16'(frame_num[s]), 2'b00, 6'(prev_qp[s]), 4'b0000, skip_next[s],
                      ref_damaged[s], 1'(ref_buf[s]), ref_valid[s]})
         fail($sformatf(
              "%s: STATE %08h, expected FRAME_NUM %0d PREV_QP %0d DAMAGED %0d REF_BUF %0d VALID %0d",
