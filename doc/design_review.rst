@@ -239,7 +239,8 @@ Review of the motion-map history
 
 A third review covered the plan's motion map as the per-MB history of a
 stream, the picture step band of rate control and jobs that no longer
-overlap. The cases of the motion-map history are below.
+overlap. It found no fault in running jobs one after another, whose gap
+DR-11 now measures. The other cases are below.
 
 .. list-table::
    :header-rows: 1
@@ -263,6 +264,23 @@ overlap. The cases of the motion-map history are below.
        ten pictures, moving by one pixel a picture, and at least 95% of its
        MBs are flagged in every picture. ``make porch`` and ``make
        porch-model`` at every QP.
+   * - DR-13
+     - Rows stay within 1 of the picture QP. On a static porch at a low QP
+       the light switches on, and the step picture is coded at most 1 QP
+       above, 10 to 30 times its target, which fills the bucket and pushes
+       skip-only pictures into the five-picture window.
+     - High
+     - Rows stay within 1 of the picture QP only while the committed bits
+       lie within 7/8 to 9/8 of the pro-rata budget, and beyond it they move
+       toward an offset that grows with the error, by the row step per row.
+       A reference picture whose MBs were mostly still never lowers the
+       picture QP.
+     - Top case ``rate_porch_light_on`` (``make rate``): a static noisy porch
+       for 20 pictures under the default pre-analysis settings, then the
+       light switching on, with the picture QPs, the step picture's size
+       against the target and the bucket, and any skip-only picture listed.
+       The rate control unit test checks rows beyond the band and mostly
+       still references against the unit's reference (``make test-rc``).
    * - DR-14
      - A picture without history (first P picture, after a geometry change,
        after MMAP_EN is set again, after a map write error) falls back to the
@@ -277,6 +295,20 @@ overlap. The cases of the motion-map history are below.
      - Top cases ``hist_rules`` and ``hist_write_error`` (each rule, with
        STATE.MMAP_HIST and MMAP_PREV read back), ``hist_read_error``, and
        the porch cases with the first P picture counted.
+   * - DR-15
+     - The dead band of the picture step is taken around the effective
+       target, which the bucket lowers. With the effective target at 0.94 of
+       the configured one, a band of 7/8 to 9/8 holds a picture at -17%
+       without moving the QP. A band narrower than one QP step would
+       oscillate.
+     - Medium
+     - The bucket lowers the effective target by at most 1/32, and the dead
+       band is 57/64 to 73/64 of it, which lies within 0.863 to 1.141 of the
+       configured target and is 1.28 wide, more than one QP step.
+     - ``make rate`` and ``make rate-model``, from the fifth picture after
+       the step, with the picture QPs listed. The rate control unit test runs
+       a steady sequence whose size at two neighbouring QPs straddles the
+       band and checks that the QP settles (``make test-rc``).
    * - DR-16
      - Filler and early-close MBs copy the whole old map byte, so the map
        shows the last picture's moving flags and ROI in MBs that were never
