@@ -40,11 +40,11 @@ The block encodes IDR and P pictures end to end. The top-level testbench submits
 - APB4 register file with two stream contexts, every submission check, the 4-entry job queue, the 8-entry completion FIFO and the interrupt (`gv_regs`)
 - Picture sequencer: IDR rules (first picture, period, forced, damaged reference, changed geometry or buffers), reconstruction buffer alternation, slice-cap and I_PCM replays with flush epochs, aborts of queued and running jobs, completion status, and the stream state written only after rate control's report is taken (`gv_seq`)
 - MB issue with the commit interlock and the neighbour store (`gv_issue`, `gv_nbr`)
-- Read DMA with 16 outstanding reads, 4 KB splitting, per-client flush and error capture that drains every beat (`gv_rdma`)
+- Read DMA for the source, the reference window, the ROI mask and the previous motion map, with 16 outstanding reads, 4 KB splitting, per-client flush and error capture that drains every beat (`gv_rdma`)
 - Write DMA that holds each burst's data in one register file RAM before it issues the address, with 16 outstanding bursts and per-client responses (`gv_wdma`)
 - Source buffer with edge repetition for sizes that are not a multiple of 16 (`gv_srcbuf`)
 - Reference window cache with edge replication at read time (`gv_refwin`)
-- Pre-analysis: still and moving decision from the MB's zero-vector SAD and its largest 8x8 quadrant, ROI mask, motion map, wake event, histogram and clamped noise floor, with FLOOR_MAX as the floor of a stream's first P picture and the porch settings as reset values (`gv_pre`)
+- Pre-analysis: still and moving decision from the MB's zero-vector SAD and its largest 8x8 quadrant, against the picture's noise floor and the MB's own background level read from the stream's previous motion map (in place or in another buffer), or a cold threshold without history; ROI mask, motion map with the new levels (fillers and early closes included), wake event, histogram and clamped noise floor, with the porch settings as reset values (`gv_pre`)
 - Integer diamond search with the median predictor and a proved bound (`gv_ime`)
 - Half and quarter-pel refinement on SATD, P_Skip vector, luma and chroma motion compensation (`gv_fme`)
 - Intra16x16, Intra4x4 and chroma cost estimation and the P_Skip, P_L0_16x16, Intra16x16 and Intra4x4 decision (`gv_intra`)
@@ -52,7 +52,7 @@ The block encodes IDR and P pictures end to end. The top-level testbench submits
 - CAVLC MB coder with the level escapes and I_PCM (`gv_cavlc`)
 - Bitstream writer: SPS, PPS and slice headers with cropping, emulation prevention, slice byte cap with replay, I_PCM fallback, early close with skip runs or I16x16 fillers, and the output ring (`gv_bsw`)
 - Deblocking filter with its own edge row and full-width line buffers (`gv_dbf`)
-- Rate control: picture QP stepped from a reference picture against the target and the leaky bucket, row QPs within 1 of it against row budgets shaped by the stream's last picture, the reference held over a scene change, and skip-only requests (`gv_rc`), compared with the model at the top level in the rate cases
+- Rate control: picture QP stepped from a reference picture whenever its size lies outside a dead band inside 15% of the target, never lowered by a mostly still reference, row QPs within 1 of it while the committed bits stay within 7/8 to 9/8 of row budgets shaped by the stream's last picture and moving toward a larger offset beyond, the reference held over a scene change, the leaky bucket and skip-only requests (`gv_rc`), compared with the model at the top level in the rate cases
 - Registered internal reset, one flop per unit, with the ports gated while any unit is in reset
 - A bit-exact C model of the whole encoder (`dv/model`), which takes the bus faults of a job as inputs, used by the top-level testbench to compare every picture through and after a fault
 
