@@ -558,12 +558,13 @@ module tb_top;
     end
     vary_backpressure = 1'b0;
     u_host.close_streams();
+    // the IDR picture without a reference writes no map, which holds other bytes in each pass
     for (int k = 0; k < LatencyPictures; k++) begin
       if (!same_bytes(
               jobs[0][k].stream_bytes, jobs[1][k].stream_bytes
-          ) || !same_bytes(
+          ) || (k > 0 && !same_bytes(
               jobs[0][k].mmap, jobs[1][k].mmap
-          ))
+          )))
         u_host.fail($sformatf(
                     "picture %0d: %0d bytes at 1-cycle reads, %0d bytes at up to 150 cycles; bytes or motion map differ",
                     k,

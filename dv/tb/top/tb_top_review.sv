@@ -273,11 +273,12 @@ module tb_top_review;
       tb_job a = jobs[0][k];
       tb_job b = jobs[1][k];
       if (k > 0) replays += a.model_cap_replays;
+      // the IDR picture without a reference writes no map, which holds other bytes in each pass
       if (!tb_top.same_bytes(
               a.stream_bytes, b.stream_bytes
-          ) || !tb_top.same_bytes(
+          ) || (k > 0 && !tb_top.same_bytes(
               a.mmap, b.mmap
-          ) || a.floor_seen !== b.floor_seen || a.wake != b.wake)
+          )) || a.floor_seen !== b.floor_seen || a.wake != b.wake)
         fail($sformatf(
              "capped picture %0d: %0d and %0d bytes, NOISE_FLOOR %0d and %0d, WAKE %0b and %0b at 1-cycle and long reads; bytes or motion map differ",
              k,
@@ -442,11 +443,12 @@ module tb_top_review;
           $display("tb_top: %s: PREV_QP %0d", a.describe(), a.state_seen[StatePrevQpLsb+:6]);
           stepped += int'(int'(a.state_seen[StatePrevQpLsb+:6]) != a.qp);
         end
+        // the IDR picture without a reference writes no map, which holds other bytes in each run
         if (!tb_top.same_bytes(
                 a.stream_bytes, b.stream_bytes
-            ) || !tb_top.same_bytes(
+            ) || (k > 0 && !tb_top.same_bytes(
                 a.mmap, b.mmap
-            ) || a.pic_type != b.pic_type)
+            )) || a.pic_type != b.pic_type)
           fail($sformatf(
                "%s: %s of %0d bytes interleaved, %s of %0d bytes solo; bytes or motion map differ",
                b.describe(),
