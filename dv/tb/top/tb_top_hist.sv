@@ -271,7 +271,9 @@ module tb_top_hist;
       jumped += int'(level > top);
       if (probe && x == ProbeColumn[s]) begin
         probes[mb_history]++;
-        probes_stepped[mb_history] += int'(mb_history ? level == top : level == LevelMax);
+        // without history a moving probe starts from level 0 and a still one from its SAD
+        probes_stepped[mb_history] += int'(mb_history ?
+            level == top : level == (now[MovingBit] ? 0 : LevelMax));
       end
       if (mb_history && level > top)
         fail($sformatf(
@@ -294,14 +296,15 @@ module tb_top_hist;
              top,
              old
              ));
-      else if (probe && x == ProbeColumn[s] && !mb_history && level != LevelMax)
+      else if (probe && x == ProbeColumn[s] && !mb_history &&
+               level != (now[MovingBit] ? 0 : LevelMax))
         fail($sformatf(
              "%s: probe MB (%0d, %0d) has level %0d without history, expected %0d",
              job.describe(),
              x,
              y,
              level,
-             LevelMax
+             now[MovingBit] ? 0 : LevelMax
              ));
     end
   endfunction
