@@ -178,6 +178,9 @@ module tb_top_hist;
   int probes[2] = '{0, 0};
   int early_old_moving = 0;
   int probes_stepped[2] = '{0, 0};
+  // the IDR picture after a change of size is analysed with its search in bypass, so its
+  // map bytes are 0 and carry no ROI bit
+  bit resized_idr = 1'b0;
 
   function automatic void check_levels(input tb_job job, input bit history, input bit probe,
                                        output int jumped);
@@ -232,7 +235,7 @@ module tb_top_hist;
                ));
         continue;
       end
-      if (now[RoiBit] != in_roi(s, mb))
+      if (now[RoiBit] != (in_roi(s, mb) && !(resized_idr && job.pic_type == PicIdr)))
         fail($sformatf(
              "%s: ROI bit of MB (%0d, %0d) is %0d, the mask holds %0d",
              job.describe(),
@@ -462,7 +465,9 @@ module tb_top_hist;
     cfg = cfg.copy();
     cfg.height = 48;
     start_stream(0, cfg);
+    resized_idr = 1'b1;
     encode(0, scene(64, 48, 1'b0, 10), 1'b0, "IDR picture after the size change", job, 0);
+    resized_idr = 1'b0;
     expect_type(job, PicIdr);
     probe_run(0, 11, 4, "size changed", 1);
 

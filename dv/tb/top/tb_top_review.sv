@@ -388,6 +388,10 @@ module tb_top_review;
       preview_cfg.rc_bucket = 1_000_000;
       main_cfg.rc_ctrl = 32'd1500 << 16 | 32'd100;
       preview_cfg.rc_ctrl = 32'd800 << 16 | 32'd100;
+      // still detection off in the preview, whose faint texture is otherwise mostly
+      // still, and a mostly still reference never lowers the picture QP
+      preview_cfg.pre_gain = preview_cfg.pre_gain & 32'hFF00;
+      preview_cfg.pre_still_offset = 0;
     end
     for (int k = 0; k < StreamPictures; k++) begin
       pictures[0][k] = tb_top.scene(64, 64, k);
@@ -681,7 +685,7 @@ module tb_top_review;
     int cols = cfg.mb_cols();
     int seen = 0;
     cfg.mode = 1 << ModeRcEn;
-    cfg.rc_target = 6000;
+    cfg.rc_target = 12000;
     cfg.rc_bucket = 1_000_000;
     cfg.rc_ctrl = 32'hFFFF << 16 | 32'd100;
     cfg.row_step = 7;
