@@ -302,8 +302,9 @@ module tb_top_porch;
       tb_stream_cfg cfg = tb_top.stream_cfg(stream, Width, Height, PorchRing);
       cfg.mode = 1 << ModeMmapEn;
       product_settings(cfg);
-      tb_top.open_stream(stream, cfg);
       expect_product_settings(stream);
+      tb_top.open_stream(stream, cfg);
+      write_history_settings(stream, cfg);
     end
     tb_top.u_host.enable(1'b1);
     for (int k = 0; k < Pictures; k++) begin
@@ -325,15 +326,26 @@ module tb_top_porch;
     judge(label, rtl);
   endtask
 
-  // the porch cases run with the motion map and the pre-analysis and history settings of reset
+  // The porch cases run with the motion map and the pre-analysis and history settings of reset,
+  // which they read back before the stream is programmed.
   function automatic void product_settings(input tb_stream_cfg cfg);
     cfg.pre_gain = ProductPreGain;
     cfg.pre_motion_offset = ProductMotionOffset;
   endfunction
 
   task automatic expect_product_settings(input int stream);
+    tb_top.u_host.expect_reg(ctx_addr(stream, CtxPreGain), '1, ProductPreGain, "PRE_GAIN at reset");
+    tb_top.u_host.expect_reg(ctx_addr(stream, CtxPreMotionOffset), '1, ProductMotionOffset,
+                             "PRE_MOTION_OFFSET at reset");
     tb_top.u_host.expect_reg(ctx_addr(stream, CtxPreHist), '1, PreHistReset, "PRE_HIST at reset");
     tb_top.u_host.expect_reg(ctx_addr(stream, CtxPreCold), '1, PreColdReset, "PRE_COLD at reset");
+  endtask
+
+  // Written as well, so that the RTL decides with the settings that the model is given even when
+  // its reset values differ, which the read back above reports.
+  task automatic write_history_settings(input int stream, input tb_stream_cfg cfg);
+    tb_top.u_host.reg_write(ctx_addr(stream, CtxPreHist), cfg.pre_hist);
+    tb_top.u_host.reg_write(ctx_addr(stream, CtxPreCold), cfg.pre_cold);
   endtask
 
   // the walking figure on the preview stream with rate control steering it, and the product's
@@ -371,8 +383,9 @@ module tb_top_porch;
     cfg.qp_max = RateQpMax;
     cfg.row_step = RateRowStep;
     product_settings(cfg);
-    tb_top.open_stream(1, cfg);
     expect_product_settings(1);
+    tb_top.open_stream(1, cfg);
+    write_history_settings(1, cfg);
     tb_top.u_host.enable(1'b1);
     for (int k = 0; k < RatePictures; k++) begin
       tb_job job;
@@ -410,6 +423,7 @@ module tb_top_porch;
     cfg.mode = 1 << ModeMmapEn;
     cfg.idr_period = 2;
     tb_top.open_stream(0, cfg);
+    write_history_settings(0, cfg);
     tb_top.u_host.enable(1'b1);
     for (int k = 0; k < PcmPictures; k++) begin
       tb_job job;
@@ -454,6 +468,7 @@ module tb_top_porch;
     cfg.mode = 1 << ModeMmapEn | 1 << ModeRoiEn;
     cfg.wake_threshold = WakeThreshold;
     tb_top.open_stream(0, cfg);
+    write_history_settings(0, cfg);
     for (int y = 0; y < cfg.mb_rows(); y++) begin
       for (int b = 0; b < row_bytes; b++) begin
         byte unsigned mask = '0;
