@@ -685,7 +685,7 @@ module tb_top_review;
     int cols = cfg.mb_cols();
     int seen = 0;
     cfg.mode = 1 << ModeRcEn;
-    cfg.rc_target = 12000;
+    cfg.rc_target = 6000;
     cfg.rc_bucket = 1_000_000;
     cfg.rc_ctrl = 32'hFFFF << 16 | 32'd100;
     cfg.row_step = 7;
