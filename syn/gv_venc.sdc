@@ -8,14 +8,29 @@ set input_delay_min 50
 set output_delay_max 500
 set output_delay_min 50
 
+# Port delays are set against a virtual clock whose source latency stands for
+# the insertion delay of the clock tree, because the peers' registers sit on
+# the same tree. Against the ideal clock at the port, hold repair padded the
+# inputs by the whole insertion delay, and the pads also lengthened the long
+# paths from the same inputs. The value lies between the tree's delay at the
+# slow corner (250 to 300 ps in the larger units) and at the fast corner
+# (about half of it), so that the inputs at the slow corner and the outputs
+# at the fast corner both need few hold buffers.
+set clock_insertion 200
+
 create_clock -name clk -period $clock_period [get_ports $clock_port]
+create_clock -name clk_ports -period $clock_period
+set_clock_latency -source $clock_insertion [get_clocks clk_ports]
+
+# same latency on clk until the tree is built and propagated
+set_clock_latency $clock_insertion [get_clocks clk]
 
 # rst_n stays among the data inputs, because resets are timed as data until
 # the reset tree is buffered after placement
 set clock_index [lsearch [all_inputs] [get_ports $clock_port]]
 set data_inputs [lreplace [all_inputs] $clock_index $clock_index]
 
-set_input_delay -clock clk -max $input_delay_max $data_inputs
-set_input_delay -clock clk -min $input_delay_min $data_inputs
-set_output_delay -clock clk -max $output_delay_max [all_outputs]
-set_output_delay -clock clk -min $output_delay_min [all_outputs]
+set_input_delay -clock clk_ports -max $input_delay_max $data_inputs
+set_input_delay -clock clk_ports -min $input_delay_min $data_inputs
+set_output_delay -clock clk_ports -max $output_delay_max [all_outputs]
+set_output_delay -clock clk_ports -min $output_delay_min [all_outputs]
