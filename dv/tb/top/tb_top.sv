@@ -126,11 +126,13 @@ module tb_top;
       .irq          (irq)
   );
 
-  // most MBs held by S1 to S3 in the source buffer and by the reconstruction
-  // queue, reported by the throughput cases
+  // Most MBs held by S1 to S3 in the source buffer and by the reconstruction
+  // queue, reported by the throughput cases. The synthesized netlist has no
+  // such names, so its run reports 0.
   int unsigned srcbuf_taken_peak = 0;
   int unsigned recq_held_peak = 0;
 
+`ifndef GV_NETLIST
   always @(posedge clk) begin
     if (rst_n) begin
       automatic int unsigned taken = int'(5'(u_dut.u_srcbuf.s1_ptr - u_dut.u_srcbuf.release_ptr));
@@ -141,6 +143,7 @@ module tb_top;
       if (held > recq_held_peak) recq_held_peak = held;
     end
   end
+`endif
 
   // The block registers rst_n before the units take it. A two-state simulator
   // starts that register at a random value, so it is held low up to the first
