@@ -56,21 +56,23 @@ Tests and checks not yet in place
    * - Layout
      - ``make pnr`` lays the design out unit by unit from one configuration
        and constraint file, never whole, and every unit at full size.
-       Seventeen units pass at both corners with every net routed and no
-       router DRC violation (the units of ``PNR_UNITS``). ``gv_regs``,
-       ``gv_rdma``, ``gv_rc``, ``gv_ime`` and ``gv_pre`` were last laid out
-       on earlier RTL and before the configuration's hooks were added. The
-       hooks change nothing in a unit without RAM macros whose pins fit the
-       die edge and whose hold the flow's own repair meets, which those five
-       are by their netlists, but the five have not been run again. Three
-       units do not pass. ``gv_s3`` (one run) routes clean and meets hold,
-       but misses setup at the slow corner by 19.1 ps (total 47.2 ps) on the
-       paths from the ``flush`` input to ``u_ctrl.slice_x``, which carry 29
-       hold buffers. The port's minimum delay of 50 ps is set against the
-       clock at the port, and the tree delays the clock at the unit's
-       registers by about 320 ps, so hold repair pads an input that also
-       starts a long path. A register on ``flush`` where it enters the unit
-       is the likely cure. ``gv_bsw`` ended with 57 router DRC violations and 14
+       Eighteen units pass at both corners with every net routed, no router
+       DRC violation and no short found by extraction (the units of
+       ``PNR_UNITS``, ``gv_s3`` among them), each laid out once on the
+       current RTL and constraints. The constraints set the port delays
+       against a virtual clock with a source latency of 200 ps, which stands
+       for the insertion delay of the clock tree. Against the ideal clock at
+       the port, hold repair had padded the inputs of ``gv_s3`` with about
+       16,800 hold buffers, and its paths from the ``flush`` input missed
+       setup by 19.1 ps. With the virtual clock the unit takes about 2,000
+       hold buffers and meets setup by +317.7 ps, and ``gv_seq`` takes about
+       1,200 instead of 9,500. The outputs of a unit whose
+       tree is short at the fast corner now need hold buffers instead, and
+       200 ps lies between the trees' delays at the two corners, where
+       250 ps left ``gv_seq`` 15.4 ps short of hold at the fast corner. Two
+       units do not pass, and neither was run again on the current RTL or
+       constraints, because their faults lie at the RAM macro pins and not
+       in the timing. ``gv_bsw`` ended with 57 router DRC violations and 14
        shorts found by extraction at its RAM macro pins, which keep it from
        writing parasitics (162 in its first run), and with 138 and 13 after
        a first form of the macro placement rule (two attempts). It has not
@@ -81,14 +83,19 @@ Tests and checks not yet in place
        runs apply the top level's port delays to the ports of each unit, so
        the wires between units are timed only by the synthesis estimate.
    * - Equivalence and gate level
-     - ``make equiv`` proved the routed netlist of each unit that passes the
-       layout equal to its RTL, and that of ``gv_s3`` too, with registers
-       matched by the checker rather than by name, the RAM macros compared
-       at their pins and both designs started from a reset of ``rst_n``.
-       ``gv_regs``, ``gv_rdma``, ``gv_rc``, ``gv_ime`` and ``gv_pre`` were
-       proved on their earlier layouts, before the reset was named. ``make
-       gate`` runs one top-level case (``idr_p``) on the synthesized netlist
-       of the whole design.
+     - ``make equiv`` proved the routed netlist of each of the eighteen
+       units that pass the layout equal to its RTL, with registers matched
+       by the checker rather than by name, the RAM macros compared at their
+       pins and both designs started from a reset of ``rst_n``. ``make
+       gate`` runs the top-level case ``idr_p`` on the synthesized netlist
+       of the whole design from unknown state, and it fails with the same
+       11 errors as the same case on the RTL, line for line. The testbench
+       does not yet expect the STATE bit MMAP_HIST that the RTL with the
+       motion-map history sets, nor that picture's reads of the previous
+       motion map. No control output is unknown after reset in that run.
+       The cases ``regs`` (``make gate GATE_SEED=1``) and ``crop`` (``make
+       gate GATE_SEED=4``, three pictures with cropping) pass on the
+       netlist.
    * - Long cases in Verilator
      - The top-level cases marked ``sim-only`` in the seeds file (the rate
        sequences, the porch cases, ``ring_write_error``, ``vga`` and
@@ -128,7 +135,7 @@ Targets
      - State
    * - 1667 ps on the whole design (``make synth``)
      - Met in synthesis with ideal clocks, which aims at 90% of the period
-       and leaves a synthesis estimate of the layout of +169 ps, by the
+       and leaves a synthesis estimate of the layout of +176 ps, by the
        figures in the README. The whole design has not been laid out (see
        Layout above).
    * - Picture size within 15% of target within five pictures after an

@@ -74,9 +74,9 @@ Every target runs from the repository root and writes only below `build/`.
 | `make formal` | Every SymbiYosys task under `dv/formal/`, in parallel. |
 | `make mutants-equiv` | The eqy proofs that surviving mutants are equivalent to the design (outside CI, minutes each). |
 | `make synth` | The whole design synthesized for ASAP7 at the slow corner and timed at 1667 ps, with the RAM macros as library cells. `SYNTH_TOP=gv_regs` takes one unit. Reports are in `build/synth/TOP/`. It fails on a missing report section or a negative slack. |
-| `make pnr UNIT=gv_regs` | Synthesis of one unit, then the stock OpenROAD flow with the router, from `syn/config.mk` and `syn/gv_venc.sdc`, timed at the slow (WC) and fast (BC) corners by `syn/corners.tcl`. Without `UNIT` it lays out each unit of `PNR_UNITS` in turn (`gv_regs`, `gv_rdma`, `gv_wdma`, `gv_issue`, `gv_rc`, `gv_ime`, `gv_tq`, `gv_dbf`, `gv_pre`, `gv_recq`, `gv_seq`, `gv_srcbuf`, `gv_rowbuf`, `gv_fme`, `gv_intra`, `gv_cavlc`, `gv_nbr`). The design (about 410,000 cells) is laid out unit by unit, never whole, with the same configuration and constraints for every unit. Every unit is laid out at full size, `gv_fme` (about 63,000 cells) and `gv_s3` (about 104,000, `gv_tq` included) too. The configuration's hooks lower the utilization of a unit whose pins need a longer die edge (`syn/floorplan.tcl`), place the RAM macros so that the router's vias stay off their supply straps (`syn/macro_place.tcl`) and repair hold after the clock tree without a cap on hold buffers (`syn/cts.tcl`). The units that are not listed do not yet pass (see `doc/known_issues.rst`). Results are in `build/pnr/UNIT/`, and the run fails on a missing report, an unrouted net, a router DRC violation or a negative setup or hold slack at either corner. |
+| `make pnr UNIT=gv_regs` | Synthesis of one unit, then the stock OpenROAD flow with the router, from `syn/config.mk` and `syn/gv_venc.sdc`, timed at the slow (WC) and fast (BC) corners by `syn/corners.tcl`. Without `UNIT` it lays out each unit of `PNR_UNITS` in turn (`gv_regs`, `gv_rdma`, `gv_wdma`, `gv_issue`, `gv_rc`, `gv_ime`, `gv_tq`, `gv_dbf`, `gv_pre`, `gv_recq`, `gv_seq`, `gv_srcbuf`, `gv_rowbuf`, `gv_fme`, `gv_intra`, `gv_cavlc`, `gv_nbr`, `gv_s3`). The design (about 428,000 cells) is laid out unit by unit, never whole, with the same configuration and constraints for every unit. Every unit is laid out at full size, `gv_fme` (about 63,000 cells after synthesis) and `gv_s3` (about 105,000, `gv_tq` included) too. The constraints set the port delays against a virtual clock whose latency stands for the insertion delay of the clock tree, so that hold repair does not pad the inputs by the whole tree delay. The configuration's hooks lower the utilization of a unit whose pins need a longer die edge (`syn/floorplan.tcl`), place the RAM macros so that the router's vias stay off their supply straps (`syn/macro_place.tcl`) and repair hold after the clock tree without a cap on hold buffers (`syn/cts.tcl`). `gv_bsw` and `gv_refwin` are not listed, because they do not yet pass (see `doc/known_issues.rst`). Results are in `build/pnr/UNIT/`, and the run fails on a missing report, an unrouted net, a router DRC violation or a negative setup or hold slack at either corner. |
 | `make equiv UNIT=gv_regs` | The routed netlist of `make pnr` proved equal to the unit's RTL by the equivalence checker, with the RAM macros compared at their pins. Results are in `build/equiv/UNIT/`. |
-| `make gate` | The top-level testbench on the netlist of `make synth` (case `idr_p`, `GATE_SEED=2`), with the kit's cell models and the macro models, started from unknown state. It passes when the case passes and every control output is known from the second reset edge on. Results are in `build/gate/`. |
+| `make gate` | The top-level testbench on the netlist of `make synth` (case `idr_p`, `GATE_SEED=2`, or the case of another seed of `dv/tb/top/seeds`), with the kit's cell models and the macro models, started from unknown state. It passes when the case passes and every control output is known from the second reset edge on. Results are in `build/gate/`. |
 | `make porch` | The pre-analysis cases of the top-level testbench (seeds 48 to 58) in the simulator, with their P_Skip, false motion and moving figure shares. Logs are in `build/porch/`. |
 | `make porch-model` | The same figures on the encoder model at 640x480 (`PORCH_SIZE=176x144` for the size of the porch cases), three noise strengths and every QP, with the motion-map history, failing on a missed target. Results are in `build/porch-model-SIZE/`. |
 | `make hist-model` | The porch and figure on the encoder model at 640x480 under rate control at 2,000 bytes a picture, and a figure that walks in and stands at the door at every QP, failing on a missed target. Results are in `build/hist-model/`. |
@@ -90,13 +90,13 @@ Mutants are drawn with `scripts/mutant_draw.py --unit UNIT [UNIT ...]`, one row 
 
 ## Results
 
-The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with RVT cells and a 1667 ps clock at the slow corner. Synthesis times with ideal clocks and wires estimated by fan-out, aims at 90% of the period and maps every RAM wrapper over 4,096 bits to the platform's register file and one-port macros (139 macros), whose area it counts. The whole design is laid out unit by unit, never whole (see `doc/known_issues.rst`).
+The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with RVT cells and a 1667 ps clock at the slow corner. Synthesis times with ideal clocks, which reach the registers and the port delays' virtual clock with the same latency, and wires estimated by fan-out, aims at 90% of the period and maps every RAM wrapper over 4,096 bits to the platform's register file and one-port macros (134 macros), whose area it counts. The whole design is laid out unit by unit, never whole (see `doc/known_issues.rst`).
 
 | Result | Value | Measured by |
 |---|---|---|
-| Cells after synthesis | 408,942 (95,931 registers) | `make synth` |
-| Area after synthesis, macros included | 101,093 um² | `make synth` |
-| Worst setup slack after synthesis | +14.1 ps (met), and +169 ps in the synthesis estimate of the layout | `make synth` |
+| Cells after synthesis | 428,013 (100,746 registers) | `make synth` |
+| Area after synthesis, macros included | 104,048 um² | `make synth` |
+| Worst setup slack after synthesis | +12.9 ps (met), and +176 ps in the synthesis estimate of the layout | `make synth` |
 | Total negative slack after synthesis | 0 ps | `make synth` |
 | Cycles per MB over P pictures, 176x144, 150-cycle reads, 10% write backpressure | 444 | `make test-top` (case `throughput`) |
 | The same with a slice cap | 549 | `make test-top` (case `throughput_cap`) |
@@ -109,7 +109,30 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | Line coverage of the RTL | 99.1% | `make coverage` |
 | Branch coverage of the RTL | 98.7% | `make coverage` |
 
-Seventeen units pass the layout at both corners with every net routed and no router DRC violation (`make pnr UNIT=...`), with setup slack of at least +66.3 ps at the slow corner and hold slack of at least +15.1 ps at the fast corner, and the routed netlist of each is proved equal to its RTL (`make equiv UNIT=...`). `gv_regs`, `gv_rdma`, `gv_rc`, `gv_ime` and `gv_pre` were last laid out and proved on earlier RTL and configuration. `gv_s3`, `gv_bsw` and `gv_refwin` do not yet pass, as `doc/known_issues.rst` says. The synthesized netlist of the whole design runs the top-level case `idr_p` from unknown state and leaves reset with every control output known (`make gate`).
+Eighteen units pass the layout at both corners with every net routed, no router DRC violation and no short found by extraction (`make pnr UNIT=...`), and the routed netlist of each is proved equal to its RTL by the equivalence checker (`make equiv UNIT=...`). The table below gives the figures of those runs (the cells and registers after synthesis from their synthesis step), all on the current RTL and constraints. `gv_bsw` and `gv_refwin` do not yet pass, as `doc/known_issues.rst` says.
+
+| Unit | Cells after synthesis | Registers | Standard cells after layout | RAM macros | Standard cell area (um²) | Worst setup slack, slow corner (ps) | Worst hold slack, fast corner (ps) |
+|---|---|---|---|---|---|---|---|
+| `gv_nbr` | 210 | 2 | 3,655 | 8 | 159 | +843.0 | +14.5 |
+| `gv_issue` | 3,172 | 674 | 4,202 | 0 | 477 | +270.0 | +12.5 |
+| `gv_rowbuf` | 2,203 | 534 | 10,063 | 16 | 680 | +623.7 | +15.3 |
+| `gv_rdma` | 8,211 | 2,001 | 10,176 | 0 | 1,287 | +489.1 | +4.5 |
+| `gv_ime` | 8,858 | 2,108 | 11,569 | 0 | 1,503 | +484.8 | +9.4 |
+| `gv_wdma` | 9,306 | 2,535 | 12,377 | 3 | 1,523 | +542.2 | +12.1 |
+| `gv_srcbuf` | 7,246 | 1,298 | 14,732 | 16 | 1,348 | +284.4 | +7.1 |
+| `gv_recq` | 12,158 | 3,251 | 17,284 | 8 | 2,040 | +531.5 | +3.0 |
+| `gv_seq` | 8,372 | 1,452 | 17,495 | 0 | 1,495 | +306.6 | +24.4 |
+| `gv_cavlc` | 16,022 | 4,418 | 20,012 | 4 | 2,705 | +385.0 | +14.9 |
+| `gv_regs` | 25,178 | 6,698 | 30,347 | 0 | 4,091 | +388.5 | +7.1 |
+| `gv_rc` | 27,615 | 7,639 | 31,468 | 0 | 4,436 | +322.8 | +9.2 |
+| `gv_intra` | 29,757 | 7,494 | 34,525 | 0 | 4,790 | +352.6 | +10.3 |
+| `gv_pre` | 33,727 | 8,009 | 38,973 | 0 | 5,254 | +440.5 | +7.4 |
+| `gv_tq` | 45,085 | 10,654 | 52,926 | 8 | 7,365 | +301.2 | +10.4 |
+| `gv_dbf` | 41,610 | 8,971 | 54,873 | 6 | 6,854 | +478.2 | +21.3 |
+| `gv_fme` | 64,053 | 17,161 | 75,276 | 2 | 10,611 | +305.9 | +18.4 |
+| `gv_s3` | 104,766 | 24,208 | 121,714 | 12 | 16,753 | +317.7 | +16.9 |
+
+The synthesized netlist of the whole design passes the top-level cases `regs` and `crop` from unknown state (`make gate GATE_SEED=1` and `make gate GATE_SEED=4`). The default case `idr_p` (`make gate`) fails on the netlist with the same errors as on the RTL, because the testbench does not yet expect the motion-map history, and it shows no control output unknown after reset.
 
 ## Known issues
 
