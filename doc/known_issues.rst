@@ -58,18 +58,18 @@ Tests and checks not yet in place
        and constraint file, never whole, and every unit at full size.
        Eighteen units pass at both corners with every net routed, no router
        DRC violation and no short found by extraction (the units of
-       ``PNR_UNITS``, ``gv_s3`` among them), each laid out once on the
-       current RTL and constraints. The constraints set the port delays
+       ``PNR_UNITS``, ``gv_s3`` among them), laid out on the current RTL
+       and constraints. The constraints set the port delays
        against a virtual clock with a source latency of 200 ps, which stands
        for the insertion delay of the clock tree. Against the ideal clock at
        the port, hold repair had padded the inputs of ``gv_s3`` with about
        16,800 hold buffers, and its paths from the ``flush`` input missed
        setup by 19.1 ps. With the virtual clock the unit takes about 2,000
        hold buffers and meets setup by +317.7 ps, and ``gv_seq`` takes about
-       1,200 instead of 9,500. The outputs of a unit whose
-       tree is short at the fast corner now need hold buffers instead, and
-       200 ps lies between the trees' delays at the two corners, where
-       250 ps left ``gv_seq`` 15.4 ps short of hold at the fast corner. Two
+       1,200 instead of 9,500. The outputs of a unit whose tree is short at
+       the fast corner take hold buffers instead. The latency of 200 ps lies
+       between the trees' delays at the two corners, and 250 ps left
+       ``gv_seq`` 15.4 ps short of hold at the fast corner. Two
        units do not pass, and neither was run again on the current RTL or
        constraints, because their faults lie at the RAM macro pins and not
        in the timing. ``gv_bsw`` ended with 57 router DRC violations and 14
@@ -91,8 +91,7 @@ Tests and checks not yet in place
        of the whole design from unknown state, and it fails with the same
        11 errors as the same case on the RTL, line for line. The testbench
        does not yet expect the STATE bit MMAP_HIST that the RTL with the
-       motion-map history sets, nor that picture's reads of the previous
-       motion map. No control output is unknown after reset in that run.
+       motion-map history sets, nor its reads of the previous motion map. No control output is unknown after reset in that run.
        The cases ``regs`` (``make gate GATE_SEED=1``) and ``crop`` (``make
        gate GATE_SEED=4``, three pictures with cropping) pass on the
        netlist.
