@@ -220,8 +220,13 @@ model (``tb_top_host``) holds the APB bus-functional model, the AXI memory and
 a register-level driver. The driver programs a stream context, writes the
 source picture into memory at the job's source addresses, submits the job,
 checks SUBMIT_STATUS and services the interrupt by popping every completion
-entry. A case is chosen with ``+case=NAME``, or else by the seed modulo 100,
-and the ``seeds`` file lists one seed per case, three for ``backpressure``.
+entry. Sources are placed in 256 KB slots with the chroma plane 128 KB after
+the luma plane. A source whose luma plane is larger than 128 KB (the 640x480
+preview stream of ``porch_rc``) is placed in a 1 MB slot instead, with the
+chroma plane 512 KB after the luma plane, because its chroma plane would
+otherwise overwrite the bottom of its own luma plane in memory. A case is
+chosen with ``+case=NAME``, or else by the seed modulo 100, and the ``seeds``
+file lists one seed per case, three for ``backpressure``.
 Pictures come from the testbench's own seeded generator (gradients, a
 value-noise texture, noise, squares and smooth ramps), or from the NumPy
 content generator in ``dv/tests/cases`` (uniform noise, flare, oriented

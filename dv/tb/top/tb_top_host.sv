@@ -60,6 +60,9 @@ module tb_top_host
   localparam int unsigned SourceBase = 32'h4000_0000;
   localparam int unsigned SourceSlot = 32'h0004_0000;
   localparam int unsigned SourceChroma = 32'h0002_0000;
+  localparam int unsigned WideSourceBase = 32'h4400_0000;
+  localparam int unsigned WideSourceSlot = 32'h0010_0000;
+  localparam int unsigned WideSourceChroma = 32'h0008_0000;
 
   import "DPI-C" function int tb_top_mkdir(input string path);
   import "DPI-C" function int tb_top_open(
@@ -511,6 +514,13 @@ module tb_top_host
     job.label = label;
     job.src_luma = SourceBase + 32'(job.serial % 64) * SourceSlot;
     job.src_chroma = job.src_luma + SourceChroma;
+
+    // a source whose luma plane is larger than the chroma offset would be
+    // partly overwritten by its own chroma, so it goes to a wider slot
+    if (cfg[stream].src_stride * cfg[stream].height > SourceChroma) begin
+      job.src_luma   = WideSourceBase + 32'(job.serial % 8) * WideSourceSlot;
+      job.src_chroma = job.src_luma + WideSourceChroma;
+    end
     return job;
   endfunction
 
