@@ -139,11 +139,6 @@ Failing tests
        and the porch cases also fail their read back of the two registers.
        The throughput figure of the run (465 cycles per MB) is the RTL's
        own.
-   * - Top case ``porch_rc`` (seed 59)
-     - Besides the reset values above, the RTL codes MB 480 (the first MB of
-       MB row 12) of the 640x480 IDR picture under rate control as Intra4x4
-       and the model as Intra16x16, at row QP 31 in both, and the pictures
-       after it differ from then on.
 
 Targets
 -------

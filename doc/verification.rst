@@ -678,9 +678,9 @@ than the model, which takes the reset values of :doc:`interface`, so the
 maps differ from the first P picture on. The porch targets of the RTL with
 the history are therefore not yet measured. In ``porch_rc`` the model meets
 the three targets (99.4% P_Skip, 0.4% false motion, 97.5% of the figure
-over the P pictures), and the RTL's bytes already differ from the model's in
-the IDR picture, at the first MB of MB row 12 (MB 480), which the RTL codes
-as Intra4x4 and the model as Intra16x16 at row QP 31.
+over the P pictures). In the top-level case (seed 59, eight pictures) the
+RTL matches the model in every picture, and both code 100.0% of the still
+MBs as P_Skip with no false motion and flag 100.0% of the figure.
 
 Rate cases
 ~~~~~~~~~~
