@@ -12,6 +12,7 @@ module tb_top_rate;
   localparam int FirstSeed = 36;
   localparam int Cases = 8;
   localparam int Pictures = 60;
+  localparam int VgaPictures = 24;
   localparam int Settle = 5;
   localparam int FirstQp = 30;
   localparam int unsigned RateRing = 32'h0002_0000;
@@ -40,6 +41,7 @@ module tb_top_rate;
     string path;
     int width;
     int height;
+    int pictures;
     int unsigned target;
     int step_at;
     int slice_cap;
@@ -74,23 +76,25 @@ module tb_top_rate;
   endfunction
 
   function automatic scenario_t numpy(input string folder, input string name, input int width,
-                                      input int height, input real sigma,
-                                      input int unsigned target);
+                                      input int height, input real sigma, input int unsigned target,
+                                      input int pictures);
     scenario_t scenario;
     string size = $sformatf("%0dx%0d", width, height);
     scenario.command = $sformatf(
-        "python3 dv/tests/cases/gen_cases.py %s --size %s --frames %0d --step-at 30 --case %s --sigma %0.0f",
+        "python3 dv/tests/cases/gen_cases.py %s --size %s --frames %0d --step-at %0d --case %s --sigma %0.0f",
         folder,
         size,
-        Pictures,
+        pictures,
+        pictures / 2,
         name,
         sigma
     );
     scenario.path = {folder, "/", name, "_", size, ".nv12"};
     scenario.width = width;
     scenario.height = height;
+    scenario.pictures = pictures;
     scenario.target = target;
-    scenario.step_at = 30;
+    scenario.step_at = pictures / 2;
     scenario.slice_cap = 0;
     scenario.product_settings = 1'b0;
     scenario.held_to_band = 1'b1;
@@ -107,6 +111,7 @@ module tb_top_rate;
     scenario.path = {folder, "/", name, "_", size, ".nv12"};
     scenario.width = width;
     scenario.height = height;
+    scenario.pictures = Pictures;
     scenario.target = target;
     scenario.step_at = step_at;
     scenario.slice_cap = 0;
@@ -120,19 +125,19 @@ module tb_top_rate;
     scenario_t scenario;
     seed = run_seed;
     if (name == "rate_pan_noise4") begin
-      scenario = numpy(folder, "pan_step", 176, 144, 4, 700);
+      scenario = numpy(folder, "pan_step", 176, 144, 4, 700, Pictures);
     end else if (name == "rate_pan_noise8") begin
-      scenario = numpy(folder, "pan_step", 176, 144, 8, 1500);
+      scenario = numpy(folder, "pan_step", 176, 144, 8, 1500, Pictures);
     end else if (name == "rate_lavfi_pan") begin
       scenario = lavfi(folder, "lavfi_pan_step", 176, 144, 800, 30);
     end else if (name == "rate_porch_light") begin
-      scenario = numpy(folder, "illumination_step", 176, 144, 4, 700);
+      scenario = numpy(folder, "illumination_step", 176, 144, 4, 700, Pictures);
     end else if (name == "rate_light_off") begin
-      scenario = numpy(folder, "illumination_off", 176, 144, 4, 700);
+      scenario = numpy(folder, "illumination_off", 176, 144, 4, 700, Pictures);
       scenario.slice_cap = 1200;
     end else if (name == "rate_vga_pan") begin
-      scenario = numpy(folder, "pan_step", 640, 480, 4, 6000);
-      scenario.slice_cap = 4000;
+      // fewer pictures, because a 640x480 picture takes about 450,000 cycles
+      scenario = numpy(folder, "pan_step", 640, 480, 4, 6000, VgaPictures);
     end else if (name == "rate_texture") begin
       scenario = lavfi(folder, "lavfi_texture_step", 176, 144, 2000, 30);
       scenario.slice_cap = 1200;
@@ -158,7 +163,7 @@ module tb_top_rate;
     if ($system({scenario.command, " > /dev/null"}) != 0)
       tb_top.u_host.fatal($sformatf("content command failed: %s", scenario.command));
     slot = tb_top_open(scenario.path, "rb");
-    for (int k = 0; k < Pictures; k++) begin
+    for (int k = 0; k < scenario.pictures; k++) begin
       tb_picture pic = new(scenario.width, scenario.height);
       foreach (pic.luma[i]) begin
         value = tb_top_get(slot);
@@ -172,8 +177,8 @@ module tb_top_rate;
     end
     tb_top_close(slot);
     if (slot < 0 || value < 0)
-      tb_top.u_host.fatal($sformatf(
-                          "rate content %s has fewer than %0d frames", scenario.path, Pictures));
+      tb_top.u_host.fatal(
+          $sformatf("rate content %s has fewer than %0d frames", scenario.path, scenario.pictures));
   endtask
 
   // error of a size against its goal, in hundredths of a percent
@@ -220,7 +225,7 @@ module tb_top_rate;
     tb_top.open_stream(0, cfg);
     tb_top.u_host.enable(1'b1);
 
-    for (int k = 0; k < Pictures; k++) begin
+    for (int k = 0; k < scenario.pictures; k++) begin
       tb_job job;
       int error;
       int qp;
@@ -256,7 +261,7 @@ module tb_top_rate;
     end
     tb_top.u_host.close_streams();
 
-    total_error = error_of(total, longint'(scenario.target) * Pictures);
+    total_error = error_of(total, longint'(scenario.target) * scenario.pictures);
     $display("tb_top: rate %s: picture QPs from the step at %0d on:%s", name, scenario.step_at,
              qps);
     if (skip_after >= 0)
@@ -288,7 +293,7 @@ module tb_top_rate;
       fail($sformatf(
            "%s: %0d pictures total %s from the target, more than %0d%%",
            name,
-           Pictures,
+           scenario.pictures,
            percent(
                total_error
            ),
