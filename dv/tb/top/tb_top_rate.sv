@@ -289,7 +289,8 @@ module tb_top_rate;
            scenario.target,
            PictureBand
            ));
-    if (magnitude(total_error) > 100 * TotalBand)
+    // the total of the requirements is taken over 60 pictures
+    if (scenario.pictures == Pictures && magnitude(total_error) > 100 * TotalBand)
       fail($sformatf(
            "%s: %0d pictures total %s from the target, more than %0d%%",
            name,
