@@ -61,11 +61,13 @@ run() {
   # shellcheck disable=SC2086
   "$driver" --input "$out/${file}_$size.nv12" --size $size --qp 30 --cap $cap \
     --rc "$target,$bucket,80,$scene" --qp-limits 10,45,1 $pre $check > "$log" || verdict=missed
-  qps=$(awk -v step=$step '$1 == "pic" && $2 >= step { printf " %d%s", $(NF - 4), $4 == 2 ? "s" : "" }' "$log")
+  # fields of a picture line by name
+  fields='$1 == "pic" { for (i = 3; i < NF; i += 2) f[$i] = $(i + 1) }'
+  qps=$(awk -v step=$step "$fields"' $1 == "pic" && $2 >= step { printf " %d%s", f["qp"], f["type"] == 2 ? "s" : "" }' "$log")
   if [ "$kind" = listed ]; then
-    level=$(awk -v step=$step '$1 == "pic" && $2 == step { print $NF }' "$log")
-    bytes=$(awk -v step=$step '$1 == "pic" && $2 == step { print $8 }' "$log")
-    skips=$(awk -v step=$step '$1 == "pic" && $2 >= step && $4 == 2 { n++ } END { print n + 0 }' "$log")
+    level=$(awk -v step=$step "$fields"' $1 == "pic" && $2 == step { print f["bucket"] }' "$log")
+    bytes=$(awk -v step=$step "$fields"' $1 == "pic" && $2 == step { print f["bytes"] }' "$log")
+    skips=$(awk -v step=$step "$fields"' $1 == "pic" && $2 >= step && f["type"] == 2 { n++ } END { print n + 0 }' "$log")
     [ $((100 * level)) -le $((80 * bucket)) ] && [ "$skips" -eq 0 ] || verdict=missed
     echo "$name $size target $target scene $scene $verdict | step picture $bytes bytes, bucket $level of $bucket, $skips skip-only after it | QPs from the step:$qps"
     return
