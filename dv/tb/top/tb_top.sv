@@ -14,6 +14,9 @@ module tb_top;
   localparam int LatencyPictures = 3;
   localparam int ThroughputPictures = 4;
 
+  // a case with many large pictures raises the bound for itself
+  longint unsigned max_run_cycles = MaxRunCycles;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   int seed = 1;
@@ -269,8 +272,8 @@ module tb_top;
     if (u_host.enabled && !u_host.paused && u_host.pending.size() != 0 &&
         u_host.cycle > u_host.deadline)
       u_host.watchdog_expired();
-    if (u_host.cycle > MaxRunCycles)
-      u_host.fatal($sformatf("run longer than %0d cycles", MaxRunCycles));
+    if (u_host.cycle > max_run_cycles)
+      u_host.fatal($sformatf("run longer than %0d cycles", max_run_cycles));
   end
 
   task automatic reset_block(input int cycles);

@@ -13,6 +13,7 @@ module tb_top_rate;
   localparam int Cases = 8;
   localparam int Pictures = 60;
   localparam int VgaPictures = 24;
+  localparam longint unsigned VgaRunCycles = 20_000_000;
   localparam int Settle = 5;
   localparam int FirstQp = 30;
   localparam int unsigned RateRing = 32'h0002_0000;
@@ -210,6 +211,7 @@ module tb_top_rate;
     int skip_after = -1;
 
     load_content(scenario, pictures);
+    if (scenario.width > 176) tb_top.max_run_cycles = VgaRunCycles;
     cfg.mode = 1 << ModeRcEn;
     cfg.slice_cap = scenario.slice_cap;
     cfg.rc_target = scenario.target;
