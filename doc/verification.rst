@@ -121,9 +121,13 @@ file. A testbench that writes a file fails when it is given no folder.
    * - ``rc``
      - every row QP, readiness cycle and returned state against the C
        reference of the rate rules through DPI, both sides of every picture
-       QP table entry, values aimed at the row table, high mark and scene
-       threshold, early, immediate and missing picture ends, rate control on
-       and off, a reset in mid-picture
+       QP table entry, values aimed at the row offsets (inside and beyond 7/8
+       to 9/8 of the row budget), the row table, high mark and scene
+       threshold, mostly still pictures and still references, rounded mean
+       row offsets beyond 1, two steady sequences whose sizes at two
+       neighbouring QPs lie on both sides of a band edge and whose picture QP
+       must settle inside the dead band, early, immediate and missing picture
+       ends, rate control on and off, a reset in mid-picture
    * - ``pre``
      - still and moving decisions at the threshold boundaries, by the MB and
        by the quadrant SAD at both scales, the histogram
@@ -651,76 +655,159 @@ with 8 to 13 moving MBs outside it only.
 Rate cases
 ~~~~~~~~~~
 
-The cases of ``tb_top_rate`` (seeds 36 to 39) measure the rate use case of
+The cases of ``tb_top_rate`` (seeds 36 to 43) measure the rate use case of
 the requirements in the RTL, and ``make rate`` runs them in parallel in the
-simulator, each in its own folder below ``build/rate``, prints their two
-figures and fails when one misses its target. Each case encodes 60 pictures
-at 176x144 on the main stream with rate control on and no IDR period, so
-only picture 0 is IDR, and the illumination step comes at picture 30. Every
-picture is compared with the model as in every other case. The settings are
-those of the rate figures in the encoder model's document: a first QP of 30,
-a bucket of eight targets, BUCKET_HIGH 80, SCENE_THRESHOLD 2000, QP 10 to 45
-with a row step of 1, and PRE_GAIN.STILL_GAIN and PRE_STILL_OFFSET at 0, so
-that no MB is forced to P_Skip as still. A still MB costs the same at every
-QP, and rate control could not steer the noisy porch otherwise.
+simulator, each in its own folder below ``build/rate``, prints their figures
+and the picture QPs from the step on, and fails when one misses its target.
+Each case encodes 60 pictures on the main stream with rate control on and no
+IDR period, so only picture 0 is IDR. Every picture is compared with the
+model as in every other case, and its slices are checked against the cap.
+The settings are those of the rate figures in the encoder model's document:
+a first QP of 30, a bucket of eight targets, BUCKET_HIGH 80, SCENE_THRESHOLD
+2000 and QP 10 to 45 with a row step of 1. Seeds 36 to 41 set
+PRE_GAIN.STILL_GAIN and PRE_STILL_OFFSET to 0, so that no MB is forced to
+P_Skip as still, because a still MB costs the same at every QP. Seeds 42 and
+43 keep the default pre-analysis settings of the product.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 20 44 28
+   :widths: 6 22 38 12 10 12
 
    * - Seed
      - Case
      - Content (``dv/tests/cases``)
+     - Size
      - Target
+     - Slice cap
    * - 36
      - ``rate_pan_noise4``
      - ``gen_cases.py``, ``pan_step`` with noise 4
-     - 700 bytes
+     - 176x144
+     - 700
+     - none
    * - 37
      - ``rate_pan_noise8``
      - ``gen_cases.py``, ``pan_step`` with noise 8
-     - 1,500 bytes
+     - 176x144
+     - 1,500
+     - none
    * - 38
      - ``rate_lavfi_pan``
      - ``lavfi_cases.sh``, ``lavfi_pan_step``
-     - 800 bytes
+     - 176x144
+     - 800
+     - none
    * - 39
      - ``rate_porch_light``
      - ``gen_cases.py``, ``illumination_step`` (the still porch with noise 4,
        1.5 times brighter from the step on)
-     - 700 bytes
+     - 176x144
+     - 700
+     - none
+   * - 40
+     - ``rate_light_off``
+     - ``gen_cases.py``, ``illumination_off`` (the same porch, 1.5 times
+       brighter before the step)
+     - 176x144
+     - 700
+     - 1,200
+   * - 41
+     - ``rate_vga_pan``
+     - ``gen_cases.py``, ``pan_step`` with noise 4, 24 pictures
+     - 640x480
+     - 6,000
+     - none
+   * - 42
+     - ``rate_texture``
+     - ``lavfi_cases.sh``, ``lavfi_texture_step`` (a texture that moves in
+       every MB under noise 12, brighter from the step on)
+     - 176x144
+     - 2,000
+     - 1,200
+   * - 43
+     - ``rate_porch_light_on``
+     - ``lavfi_cases.sh``, ``lavfi_porch_light_on`` (the still bars under
+       noise 12, brighter from picture 20 on)
+     - 176x144
+     - 700
+     - 1,200
 
-A case prints the worst error of a picture from picture 35 on and the error
-of the total over the 60 pictures, and fails when the first exceeds 15% or
-the second 5% of the target. Skip-only pictures count like any other. A
-case takes about 3.6 million cycles, which the simulator runs in under two
-minutes, so CI runs seeds 37 and 39 in the simulator alone, and ``make
-rate`` runs all four.
+The step comes at picture 30, at picture 20 in ``rate_porch_light_on``, and
+at picture 12 of 24 in ``rate_vga_pan``, because a 640x480 picture takes
+about 450,000 cycles. The requirement's total is taken over 60 pictures, so
+``rate_vga_pan`` prints its total over 24 pictures without a verdict, which
+on the model is +9.0% because the IDR and step pictures weigh more in a
+shorter sequence.
+A case prints every picture's type, QP, size and bucket level, the picture
+QPs from the step on (an ``s`` marks a skip-only picture), the size of the
+step picture against the target and the bucket, any skip-only picture after
+the step, the worst error of a picture from the fifth picture after the step
+on and the error of the total over the 60 pictures. It fails when the worst
+picture exceeds 15% or the total 5% of the target. Skip-only pictures count
+like any other. A static porch codes far below its target by design, so
+``rate_porch_light_on`` is held only to its slice cap and to a step picture
+that leaves the bucket at or below its high mark with no skip-only picture
+after it, and it prints its other figures without a verdict. A 176x144 case
+takes about 3.6 million cycles, which the simulator runs in under two
+minutes, so CI runs them in the simulator alone. ``rate_vga_pan`` takes about
+11 million, more than a CI run is given, so it is not in the seeds file, and
+only ``make rate`` runs it, beside the other seven.
 
-Every picture of the four cases matched the model, and ``make rate`` gave
-the figures below, equal to the model's. Seeds 36 and 38 miss the picture
-band as the model does (see the rate figures in the encoder model's
-document).
+``make rate`` on the merged RTL gave the figures below. In seeds 36 to 39, 42
+and 43 every picture matched the model, and the figures equal the model's.
+In ``rate_light_off`` the RTL codes row 3 of the IDR picture at QP 31 where
+the model gives QP 32, and every later picture differs; the same sequence
+without a slice cap matched the model in all 60 pictures. ``rate_vga_pan``
+was stopped by the bound of 4 million cycles of a run after 6 pictures,
+before that bound was raised for it, and its IDR picture differs from the
+model at MB 480 (Intra4x4 in the RTL, Intra16x16 in the model, at the same
+QP), with and without a slice cap.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 35 35
+   :widths: 24 20 16 40
 
    * - Case
-     - Worst picture from picture 35 on
-     - Total over 60 pictures
+     - Worst picture from the fifth after the step
+     - Total
+     - Picture QPs from the step on
    * - ``rate_pan_noise4``
-     - -16.57% (picture 36)
-     - +0.54%
+     - +17.28% (picture 35)
+     - +2.53%
+     - 28 28 28 28 27 27 28 26 26 27 26 27 27 27 27 27 27 27 27 27 27 27 27 27 27 27 27 27 27 27
    * - ``rate_pan_noise8``
-     - -11.53% (picture 55)
-     - +1.13%
+     - +11.40% (picture 47)
+     - +0.52%
+     - 31 31 29 29 29 29 29 29 29 29 29 29 29 29 29 29 29 29 30 30 30 30 30 30 30 30 30 30 30 30
    * - ``rate_lavfi_pan``
-     - -17.12% (picture 44)
-     - +0.18%
+     - -18.75% (picture 37)
+     - +3.45%
+     - 30 30 32 32 31 31 30 30 30 31 29 29 30 30 29 29 29 29 29 29 29 27 27 27 27 27 27 27 27 27
    * - ``rate_porch_light``
-     - -14.85% (picture 56)
-     - +3.64%
+     - +24.42% (picture 47)
+     - +3.62%
+     - 27 27 29 28 27 27 27 27 27 27 27 27 27 27 27 27 27 27 28 26 28 26 27 27 27 27 27 27 27 28
+   * - ``rate_light_off`` (without the slice cap)
+     - +26.85% (picture 39)
+     - +3.45%
+     - 27 27 28 28 28 28 28 28 28 27 28 27 28 27 27 27 27 27 27 27 27 27 27 27 27 27 27 27 28 28
+   * - ``rate_texture``
+     - -4.00% (picture 35)
+     - +1.41%
+     - 32 32 32 33 33 33 33 33 33 33 33 33 33 33 33 33 33 33 33 33 33 33 33 33 33 33 33 33 33 33
+   * - ``rate_porch_light_on``
+     - (not held)
+     - (not held)
+     - 30 in all 40 pictures
+
+In ``rate_porch_light_on`` the porch codes 11 bytes a picture at the held
+QP of 30, the step picture is 1,647 bytes against a target of 700 and leaves
+the bucket at 947 of 5,600 bytes, and no skip-only picture follows, so the
+case passes. ``rate_pan_noise8`` and ``rate_texture`` pass as well.
+``rate_pan_noise4``, ``rate_lavfi_pan`` and ``rate_porch_light`` miss the
+picture band as the model does (see the rate figures in the encoder model's
+document), and ``rate_porch_light``, which met the band under the earlier
+rules at -14.85%, now misses it. Every total lies within 5%.
 
 Bus fault cases
 ~~~~~~~~~~~~~~~
@@ -1219,7 +1306,7 @@ the case that runs them, and the others are listed in :doc:`known_issues`.
   ``ref_read_error``, with the ring in ``ring_write_error`` and rate control
   in ``fault_rc`` and ``ring_error_rc``.
 - Rate: recovery within five pictures after an illumination step and total
-  size within 5% over 60 pictures, once rate control is built.
+  size within 5% over 60 pictures: seeds 36 to 43 (Rate cases).
 - An abort next to the slice cap.
 
 - An abort next to the slice cap: ``abort_cap``. The ROI mask with the wake
