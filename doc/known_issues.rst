@@ -115,30 +115,34 @@ Tests and checks not yet in place
 Failing tests
 -------------
 
+These runs stay in ``make test`` and are listed in ``dv/known_issues.txt``,
+so they are reported without failing it.
+
 .. list-table::
    :header-rows: 1
    :widths: 35 65
 
    * - Test
      - Reason
-   * - Top case ``hist_rules`` (seed 72)
-     - The IDR picture after a size change is analysed with every SAD 0,
-       and the RTL and the model write its map bytes with the ROI bit clear
-       although ROI_EN is clear. The Interface document (Memory formats)
-       puts every MB inside the ROI when ROI_EN is clear, while the
-       Reference model document lists ROI clear among the consequences of a
-       geometry change. The documents must agree before the case can pass.
-       Every history rule of the case passes.
-   * - Top case ``throughput`` (seed 10) and the porch cases (seeds 48 to
-       59)
-     - The RTL still resets PRE_HIST to 0x0200_C218 and PRE_COLD to
-       0x0800_0030, the values before the history settings were settled,
-       while the Interface document and the model give 0x0300_F118 and
-       0x0400_0030. With the motion map on, the RTL therefore decides with
-       other history settings than the model from the first P picture on,
-       and the porch cases also fail their read back of the two registers.
-       The throughput figure of the run (465 cycles per MB) is the RTL's
-       own.
+   * - Top case ``pcm_skip`` (seed 35)
+     - Under the row rules of rate control the bottom row of the P picture
+       is coded at the QP of the row that holds the last coded MB above it,
+       so no I_PCM MB lies below a skipped MB of another QP. The deblocking
+       of I_PCM with QP 0 after skipped MBs (R-4) is therefore not reached
+       at the top level. Targets of 3,000 and 12,000 bytes were tried and
+       give the same pattern. The bytes, the reconstruction and the decode
+       still equal the model.
+   * - Top cases ``rate_pan_noise4``, ``rate_lavfi_pan``,
+       ``rate_porch_light`` (seeds 36, 38, 39)
+     - The RTL equals the model, and both miss the 15% band after the
+       illumination step at 176x144 (section Targets).
+   * - Top case ``rate_light_off`` (seed 40)
+     - With a slice cap of 1,200 bytes the RTL codes MB row 3 of the IDR
+       picture at QP 31 where the model gives 32, and every later picture
+       differs. Without the cap the RTL equals the model in all 60 pictures
+       and both miss the 15% band after the step. The cause of the
+       difference with the cap is not yet found, so it is a known
+       disagreement between the RTL and the model.
 
 Targets
 -------
@@ -150,30 +154,29 @@ Targets
    * - Target
      - State
    * - 1667 ps on the whole design (``make synth``)
-     - Met in synthesis with ideal clocks, which aims at 90% of the period
-       and leaves a synthesis estimate of the layout of +176 ps, by the
-       figures in the README. The whole design has not been laid out (see
-       Layout above).
+     - Met in synthesis with ideal clocks, which aims at 90% of the period,
+       by the figures in the README. The whole design is laid out unit by
+       unit, and two units do not yet pass (see Layout above).
    * - Picture size within 15% of target within five pictures after an
        illumination step
-     - Met on the model at 640x480 in all 8 runs (four sequences, scene
-       detection on and off, ``make rate-model``). Missed at 176x144 in 3
-       of 8 model runs and in 2 of the 4 RTL runs (``make rate``), after two
-       controllers: the NumPy pan at noise 4 reaches -16.6% and the lavfi
-       pan -17.1%, because the rows of a picture of nine MB rows trim too
-       little and the picture QP stays put inside the dead band of the
-       picture step. The RTL matches the model bit for bit on all four
-       sequences. The measurement runs with still detection off, because
-       with the default pre-analysis settings a static porch codes about 11
-       bytes a P picture at any QP, which no QP brings to a target.
+     - Met on the model at 640x480 in all 8 runs of ``make rate-model``
+       (worst -11.2%). Missed at 176x144 in 4 of 8 model runs and in 4 of
+       the 176x144 RTL sequences of ``make rate`` (+17.3%, -18.8%, +24.4%
+       and, without the slice cap, +26.9%), after three rate controllers
+       (the dead band of 3/4 to 19/16, the plan's first draft of the row
+       rule and the rules now in the Rate control document). The content
+       of these sequences changes size by 1.2 to 1.4 a QP at 176x144, so
+       often no single QP lies within 15% of the target, and the rows of a
+       picture of nine MB rows do not hold every picture inside the band.
+       The measurement runs with still detection off, except for the two
+       sequences with the default pre-analysis settings.
    * - Total size within 5% of target over 60 pictures
-     - Met in all 16 model runs (``make rate-model``) and all 4 RTL runs
-       (``make rate``).
+     - Met in every model run of ``make rate-model`` (within +2.7%) and
+       every 60-picture RTL sequence of ``make rate`` (within +3.7%).
    * - At most 900 cycles per MB on P pictures
      - Met, by the figures in the README (``make test-top``, cases
-       ``throughput`` and ``throughput_cap``). The case ``throughput`` runs
-       with the motion map and its history on and measured 465 cycles per
-       MB, in a run that fails its model comparison (see Failing tests).
+       ``throughput``, with the motion map and its history on, and
+       ``throughput_cap``).
    * - Static noisy porch: at least 97% P_Skip, at most 1% false motion,
        at least 95% of a moving figure flagged
      - Met on the model with the motion-map history at 176x144 and 640x480
@@ -182,13 +185,9 @@ Targets
        smallest margins at 176x144 and QP 51 (97.5% P_Skip, 0.83% false
        motion, 95.8% of the figure). Also met by the porch under rate
        control at 2,000 bytes a picture and by a figure that stands at the
-       door (``make hist-model``). Not yet measured on the RTL with the
-       history: the cases ``porch_noise6_qp51`` and ``porch_noise12_qp51``
-       of ``make porch`` missed the figure target (92.2% and 94.0%) in the
-       RTL without the history and stay listed as failing until the RTL
-       with the history passes them. ``make porch`` on the RTL with the
-       history ran with the RTL's old PRE_HIST and PRE_COLD reset values
-       (see Failing tests), so its figures are not those of the product.
+       door (``make hist-model``). Met in the RTL at 176x144 and QP 0, 28
+       and 51 (``make porch``, figures in the README), where the RTL equals
+       the model in every picture.
 
 Weaknesses
 ----------
