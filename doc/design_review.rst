@@ -206,11 +206,14 @@ Second review of the plan
      - High
      - I_PCM is deblocked with QP 0 (chroma QP derived from it), and QP
        prediction for the next MB keeps the previous value.
-     - Top case ``pcm_skip``: rate control codes the bottom MB row of a P
-       picture at QP 21 while the still rows above keep QP 23 as skipped
-       MBs, and binary noise there is replayed as I_PCM. Bytes and
-       reconstruction equal the model, and ffmpeg's output equals the
-       reconstruction.
+     - Top case ``pcm_skip``: rate control was to code the bottom MB row of
+       a P picture at another QP than the still rows above, which keep the
+       QP of the last coded MB as skipped MBs, with binary noise there
+       replayed as I_PCM. Under the current row rules the bottom row takes
+       the QP of the skipped rows, so the case no longer reaches an I_PCM MB
+       below a skipped MB of another QP and is listed as failing in
+       :doc:`known_issues`. Its bytes and reconstruction equal the model,
+       and ffmpeg's output equals the reconstruction.
    * - R-5
      - An abort arrives when a P slice is within a few bytes of its cap, and
        the final skip run to the end of the picture overruns the cap.
