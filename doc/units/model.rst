@@ -1221,10 +1221,10 @@ on for every run.
    * - ``lavfi_pan_step``
      - 640x480
      - 8,000
-     - -1.08%
-     - -12.2%
-     - -1.87%
-     - -11.2%
+     - -1.37%
+     - -13.4%
+     - -1.59%
+     - -12.3%
    * - ``illumination_step``
      - 640x480
      - 6,000
@@ -1242,10 +1242,10 @@ on for every run.
    * - ``lavfi_texture_step``
      - 640x480
      - 24,000
-     - +0.91%
-     - -2.4%
-     - +0.47%
-     - -2.4%
+     - +0.89%
+     - -2.0%
+     - +0.45%
+     - -2.0%
    * - ``pan_step``, noise 4
      - 176x144
      - 700
@@ -1263,10 +1263,10 @@ on for every run.
    * - ``lavfi_pan_step``
      - 176x144
      - 800
-     - +2.58%
+     - +3.50%
+     - -18.8%
+     - +2.55%
      - -20.2%
-     - +1.63%
-     - -24.6%
    * - ``illumination_step``
      - 176x144
      - 700
@@ -1284,10 +1284,10 @@ on for every run.
    * - ``lavfi_texture_step``
      - 176x144
      - 2,000
-     - +1.41%
-     - -3.5%
-     - -0.24%
-     - -9.6%
+     - +1.35%
+     - -4.2%
+     - -0.48%
+     - -8.8%
 
 At 640x480 every run meets both targets, and so does the moving texture with
 the default settings at 176x144. At 176x144 the total is met in every run,
@@ -1305,9 +1305,9 @@ the 16 runs then measured, by 17% to 20%.
 
 The static porch runs, held only to the slice cap and to the step picture,
 code 11 bytes a picture at the held QP of 30 before the step. The step
-picture is 1,647 bytes against a target of 700 at 176x144, leaving the bucket
-at 947 of 5,600 bytes, and 10,486 bytes against 6,000 at 640x480, leaving it
-at 4,486 of 48,000, and no skip-only picture follows. With scene detection
+picture is 1,616 bytes against a target of 700 at 176x144, leaving the bucket
+at 916 of 5,600 bytes, and 10,035 bytes against 6,000 at 640x480, leaving it
+at 4,035 of 48,000, and no skip-only picture follows. With scene detection
 the step picture is held and the QP stays at 30. Without it the step picture
 becomes the reference, its rows take the QP to 35, and the lit porch, mostly
 still again, keeps QP 35.
