@@ -108,7 +108,7 @@ the size ratio of one QP step, which is about 1.12 for content whose size
 halves every 6 QP, so one QP lands inside it and the QP settles. The step is
 at most 4 either way, and with ``Te`` equal to 0 every raise entry holds, so
 ``d`` is 4. A reference of mostly still MBs never lowers the QP, because
-their size does not depend on it (Scene change).
+their size does not depend on it (Scene change and still pictures).
 
 Row QP
 ~~~~~~
@@ -199,7 +199,7 @@ mantissa and a shift:
      - 25
      - 29
 
-The mantissa is 16 times ``2^(j / 6)``, rounded. The shift ``sh`` places a
+The mantissa is 16 times ``2^((k - 6 * g) / 6)``, rounded. The shift ``sh`` places a
 picture of the target size at 256 to 511 units, so an entry saturates only
 above eight times the target. ``Y`` is kept in 40 bits. A picture that uses
 the table moves each entry a quarter of the way from the old entry to its
