@@ -159,20 +159,28 @@ Targets
        unit, and two units do not yet pass (see Layout above).
    * - Picture size within 15% of target within five pictures after an
        illumination step
-     - Met on the model at 640x480 in all 8 runs of ``make rate-model``
-       (worst -11.2%). Missed at 176x144 in 4 of 8 model runs and in 4 of
-       the 176x144 RTL sequences of ``make rate`` (+17.3%, -18.8%, +24.4%
-       and, without the slice cap, +26.9%), after three rate controllers
+     - Met on the model at 640x480 in all 12 runs of ``make rate-model``
+       (worst -13.4%) and by the moving texture at 176x144. Missed at
+       176x144 in 8 of 12 model runs and in 4 of the 7 176x144 RTL
+       sequences of ``make rate`` (+17.3%, -18.8%, +24.4% and, without the
+       slice cap, +26.9%), after three rate controllers
        (the dead band of 3/4 to 19/16, the plan's first draft of the row
        rule and the rules now in the Rate control document). The content
        of these sequences changes size by 1.2 to 1.4 a QP at 176x144, so
        often no single QP lies within 15% of the target, and the rows of a
        picture of nine MB rows do not hold every picture inside the band.
        The measurement runs with still detection off, except for the two
-       sequences with the default pre-analysis settings.
+       sequences with the default pre-analysis settings. The sequence
+       ``rate_porch_light`` met the band under the earlier rules (-14.85%)
+       and misses it under the current ones. The 640x480 RTL sequence
+       ``rate_vga_pan`` (seed 41, ``make rate`` only) has not been run to
+       its end: its 24 pictures take about 16 million cycles, and its last
+       run, before the testbench gave large sources room of their own in
+       memory, stopped at the cycle bound after 6 pictures.
    * - Total size within 5% of target over 60 pictures
-     - Met in every model run of ``make rate-model`` (within +2.7%) and
-       every 60-picture RTL sequence of ``make rate`` (within +3.7%).
+     - Met in every model run of ``make rate-model`` (within +3.6%) and
+       every 60-picture RTL sequence of ``make rate`` that matches the model
+       (within +3.7%).
    * - At most 900 cycles per MB on P pictures
      - Met, by the figures in the README (``make test-top``, cases
        ``throughput``, with the motion map and its history on, and

@@ -80,7 +80,7 @@ Every target runs from the repository root and writes only below `build/`.
 | `make porch` | The pre-analysis cases of the top-level testbench (seeds 48 to 59) in the simulator, with their P_Skip, false motion and moving figure shares. Logs are in `build/porch/`. |
 | `make porch-model` | The same figures on the encoder model at 640x480 (`PORCH_SIZE=176x144` for the size of the porch cases), three noise strengths and every QP, with the motion-map history, failing on a missed target. Results are in `build/porch-model-SIZE/`. |
 | `make hist-model` | The porch and figure on the encoder model at 640x480 under rate control at 2,000 bytes a picture, and a figure that walks in and stands at the door at every QP, failing on a missed target. Results are in `build/hist-model/`. |
-| `make rate` | The rate cases of the top-level testbench (seeds 36 to 39) in the simulator in parallel, with the worst picture error after the illumination step and the error of the total over 60 pictures, failing on a missed target. Logs are in `build/rate/`. |
+| `make rate` | The rate cases of the top-level testbench (seeds 36 to 43) in the simulator in parallel, with the worst picture error from the fifth picture after the illumination step, the error of the total over 60 pictures and the picture QPs after the step, and for `rate_porch_light_on` the step picture against the target and the bucket and any skip-only picture, failing on a missed target. Logs are in `build/rate/`. |
 | `make rate-model` | The same figures on the encoder model at 176x144 and 640x480, with scene detection on and off. Results are in `build/rate-model/`. |
 | `make format`, `make format-check` | Verible formatting of the SystemVerilog in `rtl/` and `dv/`. |
 
@@ -104,8 +104,8 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | Static noisy porch at 640x480 on the model with the motion-map history, noise strengths 6, 12 and 18, every QP: lowest P_Skip share, highest false motion, lowest share of a moving figure flagged | 99.7%, 0.03%, 99.1% | `make porch-model` |
 | The same at 176x144 | 97.5%, 0.83%, 95.8% | `make porch-model PORCH_SIZE=176x144` |
 | Static noisy porch at 176x144 in the RTL, noise 6, 12 and 18 at QP 0, 28 and 51: lowest P_Skip share, highest false motion, lowest share of the figure flagged | 98.2%, 0.7%, 92.2% (missed at QP 51, noise 6 and 12) | `make porch` |
-| Worst picture after an illumination step and total over 60 pictures, against the target, 176x144 in the RTL, four sequences | -17.1% (missed on two sequences) and within +3.7% | `make rate` |
-| The same on the model at 640x480, eight runs | -14.7% and within +2.8% | `make rate-model` |
+| Worst picture after an illumination step and total over 60 pictures, against the target, 176x144 in the RTL, seven sequences | +24.4% (missed on four sequences) and within +3.7% | `make rate` |
+| The same on the model at 640x480, twelve runs | -13.4% and within +3.1% | `make rate-model` |
 | Line coverage of the RTL | 99.1% | `make coverage` |
 | Branch coverage of the RTL | 98.7% | `make coverage` |
 
