@@ -601,11 +601,10 @@ runs them in the simulator alone.
        every picture printed
 
 Each porch case prints the three figures for the RTL and for the model, and
-the two counts of every P picture. With the RTL of the quadrant motion rule
-(Pre-analysis, section Decision), before the motion-map history, every
-picture of seeds 48 to 58 matched the model, so the two agree, and ``make
-porch`` gave the figures below (the P_Skip and false motion shares over
-1,814 still MBs, the flagged share over 336 figure MBs).
+the two counts of every P picture. With the motion-map history and the
+reset settings of :doc:`interface`, every picture of seeds 48 to 58 matches
+the model, and ``make porch`` gives the figures below (the P_Skip and false
+motion shares over 1,814 still MBs, the flagged share over 336 figure MBs).
 
 .. list-table::
    :header-rows: 1
@@ -618,9 +617,9 @@ porch`` gave the figures below (the P_Skip and false motion shares over
      - Figure flagged
    * - 6
      - 0
-     - 99.9%
+     - 100.0%
      - 0.0%
-     - 99.7%
+     - 100.0%
    * - 6
      - 28
      - 100.0%
@@ -628,60 +627,50 @@ porch`` gave the figures below (the P_Skip and false motion shares over
      - 100.0%
    * - 6
      - 51
-     - 99.7%
-     - 0.2%
-     - 92.2%
+     - 99.5%
+     - 0.3%
+     - 97.9%
    * - 12
      - 0
      - 100.0%
      - 0.0%
-     - 97.6%
+     - 99.7%
    * - 12
      - 28
      - 100.0%
      - 0.0%
-     - 98.8%
+     - 100.0%
    * - 12
      - 51
-     - 98.8%
-     - 0.0%
-     - 94.0%
-   * - 18
-     - 0
-     - 100.0%
+     - 98.7%
      - 0.0%
      - 97.0%
    * - 18
+     - 0
+     - 100.0%
+     - 0.0%
+     - 99.7%
+   * - 18
      - 28
      - 100.0%
      - 0.0%
-     - 97.9%
+     - 100.0%
    * - 18
      - 51
-     - 98.2%
-     - 0.7%
-     - 95.5%
+     - 98.5%
+     - 0.1%
+     - 95.8%
 
-The P_Skip and false motion targets are met in every case, the first P
-picture of each stream included. The figure target is met at QP 0 and 28
-and at strength 18 and QP 51, so seeds 50 and 53 fail and are listed in
-``dv/known_issues.txt``. At QP 51 a quadrant that an edge of the figure
-covers in part changes no more than the coding error of the poor reference
-at the bar edges of the scene, and at 176x144 the figure covers at most 5 by
-7 MBs, so these MBs weigh more than at 640x480, where the model meets every
-target at every QP (Reference model, section Results). In the ROI case the
-figure wakes the block in pictures 6 to 12, with 4 to 12 moving MBs inside
-the region, not in picture 5 with 1, and not in pictures 2 to 4 and 13 to 15
-with 8 to 13 moving MBs outside it only.
+All three targets are met in every case, the first P picture of each stream
+included. Before the history, with the picture threshold alone, the figure
+was flagged in only 92.2% and 94.0% of its MBs at QP 51 and strengths 6 and
+12, because a quadrant that an edge of the figure covers in part changes no
+more than the coding error of the poor reference at the bar edges of the
+scene. Each MB's background level now holds those edges off, so the picture
+threshold can be lower. In the ROI case the figure wakes the block in seven
+pictures, as the model does.
 
-``make porch`` was run again on the RTL with the motion-map history, whose
-PRE_HIST and PRE_COLD still reset to the values before the history settings
-were settled (0x0200_C218 and 0x0800_0030). Every case then fails its read
-back of the two registers, and the RTL decides with other history settings
-than the model, which takes the reset values of :doc:`interface`, so the
-maps differ from the first P picture on. The porch targets of the RTL with
-the history are therefore not yet measured. In ``porch_rc`` the model meets
-the three targets (99.4% P_Skip, 0.4% false motion, 97.5% of the figure
+In ``porch_rc`` the model meets the three targets (99.4% P_Skip, 0.4% false motion, 97.5% of the figure
 over the P pictures). In the top-level case (seed 59, eight pictures) the
 RTL matches the model in every picture, and both code 100.0% of the still
 MBs as P_Skip with no false motion and flag 100.0% of the figure.
