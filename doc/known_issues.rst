@@ -154,9 +154,17 @@ Targets
    * - Target
      - State
    * - 1667 ps on the whole design (``make synth``)
-     - Met in synthesis with ideal clocks, which aims at 90% of the period,
-       by the figures in the README. The whole design is laid out unit by
-       unit, and two units do not yet pass (see Layout above).
+     - Missed in the last run of ``make synth`` on the final RTL, which
+       aims at 90% of the period: the worst path runs inside ``gv_cavlc``
+       (between the registers of its item buffer) at -123.6 ps, with a
+       total of -34,975 ps, while the synthesis estimate of the layout
+       meets the clock by +160 ps. The same target met the clock by +12.9
+       ps on the RTL before the final rate rules, and ``gv_cavlc`` did not
+       change between the two runs, so the result moves by more than a
+       hundred picoseconds from run to run. The unit laid out alone meets
+       the clock by +385.0 ps. The path is not yet pipelined. The whole
+       design is laid out unit by unit, and two units do not yet pass (see
+       Layout above).
    * - Picture size within 15% of target within five pictures after an
        illumination step
      - Met on the model at 640x480 in all 12 runs of ``make rate-model``

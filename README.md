@@ -94,10 +94,10 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 
 | Result | Value | Measured by |
 |---|---|---|
-| Cells after synthesis | 428,013 (100,746 registers) | `make synth` |
-| Area after synthesis, macros included | 104,048 um² | `make synth` |
-| Worst setup slack after synthesis | +12.9 ps (met), and +176 ps in the synthesis estimate of the layout | `make synth` |
-| Total negative slack after synthesis | 0 ps | `make synth` |
+| Cells after synthesis | 433,616 (102,236 registers) | `make synth` |
+| Area after synthesis, macros included | 104,913 um² | `make synth` |
+| Worst setup slack after synthesis | -123.6 ps (missed, in `gv_cavlc`), and +160 ps in the synthesis estimate of the layout | `make synth` |
+| Total negative slack after synthesis | -34,975 ps | `make synth` |
 | Cycles per MB over P pictures, 176x144, 150-cycle reads, 10% write backpressure, motion map with history on | 465 | `make test-top` (case `throughput`) |
 | The same with a slice cap and the motion map off | 549 | `make test-top` (case `throughput_cap`) |
 | Cycles per MB over an IDR picture with 49% Intra4x4 MBs, same settings | 492 | `make test-top` (case `i4_throughput`) |
