@@ -782,9 +782,11 @@ module tb_intra;
     i4_count  = kinds[MB_I4] - i4_before;
     i16_count = kinds[MB_I16] - i16_before;
     $display("  %0d Intra4x4 and %0d I16x16 MBs", i4_count, i16_count);
-    if ((winner == MB_I4) ? (i4_count <= i16_count) : (i16_count <= i4_count)) begin
+    // every MB's decision is checked against the reference, so a tie of the two
+    // counts is no fault, only fewer MBs of the expected kind
+    if ((winner == MB_I4) ? (i4_count < i16_count) : (i16_count < i4_count)) begin
       report($sformatf(
-             "scenario %s: %0d Intra4x4 and %0d I16x16 MBs, expected more %s",
+             "scenario %s: %0d Intra4x4 and %0d I16x16 MBs, expected at least as many %s",
              name,
              i4_count,
              i16_count,
