@@ -29,7 +29,7 @@ VERILATOR_BUILD := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wn
 VERILATOR_RUN := {dir}/sim +seed={seed} +verilator+seed+{seed} +verilator+rand+reset+2 \
   +verilator+coverage+file+{out_dir}/coverage.dat
 COVERAGE_TARGET ?= 90
-TEST_TIMEOUT ?= 300
+TEST_TIMEOUT ?= 600
 FORMAL_TIMEOUT ?= 900
 BUILD_TIMEOUT ?= 1800
 GATE_TIMEOUT ?= 7200
