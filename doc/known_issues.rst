@@ -77,13 +77,12 @@ Tests and checks not yet in place
        by the checker rather than by name, the RAM macros compared at their
        pins and both designs started from a reset of ``rst_n``. ``make
        gate`` runs the top-level case ``idr_p`` on the synthesized netlist
-       of the whole design from unknown state, and it fails with the same
-       11 errors as the same case on the RTL, line for line. The testbench
-       does not yet expect the STATE bit MMAP_HIST that the RTL with the
-       motion-map history sets, nor its reads of the previous motion map. No control output is unknown after reset in that run.
-       The cases ``regs`` (``make gate GATE_SEED=1``) and ``crop`` (``make
-       gate GATE_SEED=4``, three pictures with cropping) pass on the
-       netlist.
+       of the whole design from unknown state, and it passes on the netlist
+       of the final RTL with every control output known after reset. The
+       cases ``regs`` and ``crop`` passed on the netlist of the RTL before
+       the final rate rules and were not run again. The netlist of the
+       final RTL misses the clock in synthesis (section Targets), which a
+       simulation without delays does not see.
    * - Long cases in Verilator
      - The top-level cases marked ``sim-only`` in the seeds file (the rate
        sequences, the porch cases, ``ring_write_error``, ``vga`` and

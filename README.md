@@ -106,8 +106,8 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | Static noisy porch at 176x144 in the RTL with the motion-map history, noise 6, 12 and 18 at QP 0, 28 and 51, the first P picture included: lowest P_Skip share, highest false motion, lowest share of the figure flagged | 98.5%, 0.3%, 95.8% | `make porch` |
 | Worst picture after an illumination step and total over 60 pictures, against the target, 176x144 in the RTL, seven sequences | +24.4% (missed on four sequences) and within +3.7% | `make rate` |
 | The same on the model at 640x480, twelve runs | -13.4% and within +3.1% | `make rate-model` |
-| Line coverage of the RTL | 99.1% | `make coverage` |
-| Branch coverage of the RTL | 98.7% | `make coverage` |
+| Line coverage of the RTL | 99.2% | `make coverage` |
+| Branch coverage of the RTL | 98.6% | `make coverage` |
 
 Eighteen units pass the layout at both corners with every net routed, no router DRC violation and no short found by extraction (`make pnr UNIT=...`), and the routed netlist of each is proved equal to its RTL by the equivalence checker (`make equiv UNIT=...`). The table below gives the figures of those runs (the cells and registers after synthesis from their synthesis step), all on the current RTL and constraints. `gv_bsw` and `gv_refwin` do not yet pass, as `doc/known_issues.rst` says.
 
@@ -132,7 +132,7 @@ Eighteen units pass the layout at both corners with every net routed, no router 
 | `gv_fme` | 64,053 | 17,161 | 75,276 | 2 | 10,611 | +305.9 | +18.4 |
 | `gv_s3` | 104,766 | 24,208 | 121,714 | 12 | 16,753 | +317.7 | +16.9 |
 
-The synthesized netlist of the whole design passes the top-level cases `regs` and `crop` from unknown state (`make gate GATE_SEED=1` and `make gate GATE_SEED=4`). The default case `idr_p` (`make gate`) fails on the netlist with the same errors as on the RTL, because the testbench does not yet expect the motion-map history, and it shows no control output unknown after reset.
+The synthesized netlist of the whole design (`make synth` on the final RTL) passes the top-level case `idr_p` from unknown state and leaves reset with every control output known (`make gate`). On the netlist of the RTL before the final rate rules the cases `regs` and `crop` also passed (`make gate GATE_SEED=1` and `make gate GATE_SEED=4`).
 
 ## Known issues
 
