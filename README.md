@@ -66,7 +66,7 @@ Every target runs from the repository root and writes only below `build/`.
 |---|---|
 | `make ci` | `lint`, `test`, `coverage`, `elab`, `mutants` and `formal` in that order, stopping at the first failure. This is the test command, and `.ci/run` calls it. |
 | `make lint` | Verilator (`-Wall`) and slang on the whole design (`rtl/gv_venc.f`). Waivers are in `lint/`, each with its reason. |
-| `make test` | Every testbench under `dv/tb/` in the simulator on the seeds in its `seeds` file (1 and 2 when there is none), once from random initial state when its `dut` file names the module, and in Verilator with line, branch and cover point coverage on every seed not marked `sim-only` (the two longest top-level cases, with the reason in the seeds file). Logs are in `build/test/`. |
+| `make test` | Every testbench under `dv/tb/` in the simulator on the seeds in its `seeds` file (1 and 2 when there is none), once from random initial state when its `dut` file names the module, and in Verilator with line, branch and cover point coverage on every seed not marked `sim-only` (the longest top-level cases, with the reason in the seeds file). Each simulation is given ten minutes (`TEST_TIMEOUT`). Logs are in `build/test/`. |
 | `make test-NAME` | The runs of one testbench. |
 | `make coverage` | Line and branch coverage of the RTL in the last `make test`, per unit and overall, and the cover points, against 90%. Exclusions are in `dv/coverage_waivers.txt`, each with its reason. Results are in `build/coverage/`. |
 | `make elab` | Synthesis reads every shipped build and refuses latches, combinational loops and undriven or multiply driven nets. |
