@@ -61,12 +61,18 @@ run() {
   fi
 }
 
+running=0
 index=0
 while read -r kind strength what options; do
   index=$((index + 1))
   # shellcheck disable=SC2086
   run "$kind" "$strength" "$what" $options > "$out/result_$index" &
-  while [ "$(jobs -p | wc -l)" -ge "$jobs" ]; do sleep 0.2; done
+  running=$((running + 1))
+  # a batch at a time, because a command substitution does not see the jobs of this shell
+  if [ "$running" -ge "$jobs" ]; then
+    wait
+    running=0
+  fi
 done < "$out/runs"
 wait
 

@@ -44,9 +44,15 @@ for strength in 6 12 18; do
   done
 done > "$out/runs"
 
+running=0
 while read -r strength qp; do
   run "$strength" "$qp" > "$out/result_${strength}_$qp" &
-  while [ "$(jobs -p | wc -l)" -ge "$jobs" ]; do sleep 0.2; done
+  running=$((running + 1))
+  # a batch at a time, because a command substitution does not see the jobs of this shell
+  if [ "$running" -ge "$jobs" ]; then
+    wait
+    running=0
+  fi
 done < "$out/runs"
 wait
 

@@ -77,12 +77,18 @@ run() {
   echo "$name $size target $target scene $scene $verdict | total $total | after the step: $worst | QPs from the step:$qps"
 }
 
+running=0
 index=0
 for scene in 2000 0; do
   while read -r name size file target cap step kind; do
     index=$((index + 1))
     run "$name" "$size" "$file" "$target" "$cap" "$step" "$kind" $scene > "$out/result_$index" &
-    while [ "$(jobs -p | wc -l)" -ge "$jobs" ]; do sleep 0.2; done
+    running=$((running + 1))
+    # a batch at a time, because a command substitution does not see the jobs of this shell
+    if [ "$running" -ge "$jobs" ]; then
+      wait
+      running=0
+    fi
   done < "$out/runs"
 done
 wait
