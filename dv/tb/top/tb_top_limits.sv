@@ -11,6 +11,8 @@ module tb_top_limits;
   localparam int unsigned RejectChroma = 32'h4801_0000;
   localparam int ModelBucketLevel = 12;
   localparam int KindPSkip = 0;
+  localparam int KindPcm = 4;
+  localparam int PredictedQpMin = 16;
   localparam int PreviewInFlight = 2;
   localparam int ContentWidth = 96;
   localparam int ContentHeight = 64;
@@ -38,6 +40,7 @@ module tb_top_limits;
       6: return "rc_cap";
       7: return "rc_skip";
       8: return "rc_scene";
+      9: return "rc_pcm_skip";
       default: return "unknown";
     endcase
   endfunction
@@ -847,6 +850,46 @@ module tb_top_limits;
            ));
   endtask
 
+  // R-4: the costly top row raises the rows below it, whose still MBs are skipped at the QP of the
+  // MB changed at the end of MB row 2. The bottom row, lower, starts with a changed MB coded at its
+  // row QP, and its noisy MBs become I_PCM with that QP as their prediction, so each lies below a
+  // P_Skip MB of another QP. With the P_Skip MB at QP 16 or more, an I_PCM MB deblocked with its row
+  // or predicted QP instead of 0 would filter their edge, which the decoder leaves.
+  // The P_Skip MB is taken above and not on the left, because inside a slice a P_Skip MB on the
+  // left is the I_PCM MB's predecessor, whose QP is always the I_PCM MB's prediction.
+  task automatic run_rc_pcm_skip();
+    tb_stream_cfg cfg = rate_cfg(128, 176, 7000, 1_000_000, 100, 16'hFFFF);
+    tb_job jobs[2];
+    int cols = cfg.mb_cols();
+    int seen = 0;
+    cfg.row_step = 7;
+    tb_top.open_stream(0, cfg);
+    tb_top.u_host.enable(1'b1);
+    encode(0, tb_top.u_host.generated("pcm_skip_coded", 128, 176, 0, seed), 22, 1'b0,
+           "bright still IDR at QP 22", jobs[0]);
+    encode(0, tb_top.u_host.generated("pcm_skip_coded", 128, 176, 1, seed), 22, 1'b0,
+           "P with noise in the top and bottom rows, the bottom row led by a coded MB", jobs[1]);
+    tb_top.u_host.close_streams();
+
+    for (int m = cols; m < jobs[1].mb_kind.size() && m < jobs[1].model_row_qp.size(); m++) begin
+      int above = jobs[1].mb_qp[m-cols];
+      if (jobs[1].mb_kind[m] != KindPcm || jobs[1].mb_kind[m-cols] != KindPSkip) continue;
+      $display(
+          "tb_top: I_PCM MB %0d at row QP %0d and predicted QP %0d below a P_Skip MB at QP %0d", m,
+          jobs[1].model_row_qp[m], jobs[1].mb_qp[m], above);
+      seen += int'(above >= PredictedQpMin && above != jobs[1].model_row_qp[m] &&
+                   above != jobs[1].mb_qp[m]);
+    end
+    $display("TB_METRIC: rc_pcm_skip_mbs=%0d", seen);
+    if (seen == 0)
+      fail($sformatf(
+           "%s: no I_PCM MB below a P_Skip MB at QP %0d or more and other than the I_PCM MB's row and predicted QP (%0d PCM replays in the model)",
+           jobs[1].describe(),
+           PredictedQpMin,
+           jobs[1].model_pcm_replays
+           ));
+  endtask
+
   task automatic run(input string name, input int run_seed);
     seed = run_seed;
     case (name)
@@ -859,6 +902,7 @@ module tb_top_limits;
       "rc_cap": run_rc_cap();
       "rc_skip": run_rc_skip();
       "rc_scene": run_rc_scene();
+      "rc_pcm_skip": run_rc_pcm_skip();
       default: fail($sformatf("no content and parameter limits case named %s", name));
     endcase
   endtask

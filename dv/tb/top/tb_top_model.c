@@ -84,7 +84,7 @@ enum {
 };
 
 /* fields of tb_top_model_mb */
-enum { M_KIND, M_BITS, M_MV_X, M_MV_Y, M_FLAGS, M_SLICE, M_QP };
+enum { M_KIND, M_BITS, M_MV_X, M_MV_Y, M_FLAGS, M_SLICE, M_QP, M_ROW_QP };
 
 static gv_model_stream_t *streams[2];
 static gv_model_out_t result;
@@ -312,6 +312,9 @@ int tb_top_model_mb(int index, int field) {
     case M_FLAGS: return mb->flags;
     case M_SLICE: return mb->slice;
     case M_QP: return mb->qp;
+    case M_ROW_QP:
+      if (!result.row_qp || result.coded_width < 16) return -1;
+      return result.row_qp[index / (result.coded_width / 16)];
     default: return -1;
   }
 }

@@ -25,6 +25,7 @@ module tb_top_out;
   localparam int ModelMbMvY = 3;
   localparam int ModelMbFlags = 4;
   localparam int ModelMbQp = 6;
+  localparam int ModelMbRowQp = 7;
   localparam int ModelCommitReplayCap = 1;
   localparam int ModelCommitReplayPcm = 2;
   localparam int ModelFlagCommitted = 1;
@@ -552,6 +553,7 @@ module tb_top_out;
       job.model_mv_y.push_back(tb_top_model_mb(m, ModelMbMvY));
       job.model_flags.push_back(tb_top_model_mb(m, ModelMbFlags));
       job.model_qp.push_back(tb_top_model_mb(m, ModelMbQp));
+      job.model_row_qp.push_back(tb_top_model_mb(m, ModelMbRowQp));
     end
     for (int n = 0; n < tb_top_model_field(ModelCommitCount); n++) begin
       job.model_cap_replays += int'(tb_top_model_commit(n, 1) == ModelCommitReplayCap);

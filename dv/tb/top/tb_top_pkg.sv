@@ -541,6 +541,7 @@ package tb_top_pkg;
     int model_mv_y[$];
     int model_flags[$];
     int model_qp[$];
+    int model_row_qp[$];
     int model_pcm_replays;
     int model_cap_replays;
 

@@ -21,6 +21,7 @@ CASES = (
     "diagonal_noise",
     "reveal",
     "pcm_skip",
+    "pcm_skip_coded",
 )
 
 
@@ -132,10 +133,12 @@ def reveal(rng, height, width, count):
         yield frame_y, frame_cb, frame_cr
 
 
-def pcm_skip(rng, height, width, count):
+def pcm_skip(rng, height, width, count, coded_first=False):
     """A bright still picture, then binary noise in the top and bottom MB rows and one changed MB
     at the end of MB row 2. The noise is too large for the row QPs of rate control to code within
-    3,200 bits at the bottom, while the still rows above keep the QP of row 2."""
+    3,200 bits at the bottom, while the still rows above keep the QP of row 2. With coded_first the
+    first MB of the bottom row is changed like the MB of row 2 instead of noisy, so that it is
+    coded with the QP of its row and the I_PCM MBs after it take that QP as their prediction."""
     y, x = np.mgrid[0:height, 0:width]
     luma = 246 + 4 * np.sin(x / 9.0) + 2 * np.cos(y / 13.0)
     cb = np.full((height // 2, width // 2), 120.0)
@@ -151,12 +154,17 @@ def pcm_skip(rng, height, width, count):
             frame_cr[rows, :] = 255 * rng.integers(0, 2, frame_cr[rows, :].shape)
         changed = (slice(32, 48), slice(width - 16, width))
         frame_y[changed] = luma[changed] - 40 + 3 * (x[changed] % 5)
+        if coded_first:
+            first = (slice(bottom, bottom + 16), slice(0, 16))
+            frame_y[first] = luma[first] - 40 + 3 * (x[first] % 5)
+            for plane, source in ((frame_cb, cb), (frame_cr, cr)):
+                plane[bottom // 2 : bottom // 2 + 8, :8] = source[bottom // 2 : bottom // 2 + 8, :8]
         yield frame_y, frame_cb, frame_cr
 
 
 def frames_of(case, rng, height, width, count, sigma, step_at):
-    if case == "pcm_skip":
-        yield from pcm_skip(rng, height, width, count)
+    if case in ("pcm_skip", "pcm_skip_coded"):
+        yield from pcm_skip(rng, height, width, count, case == "pcm_skip_coded")
         return
     if case == "reveal":
         yield from reveal(rng, height, width, count)
