@@ -206,14 +206,15 @@ Second review of the plan
      - High
      - I_PCM is deblocked with QP 0 (chroma QP derived from it), and QP
        prediction for the next MB keeps the previous value.
-     - Top case ``pcm_skip``: rate control was to code the bottom MB row of
-       a P picture at another QP than the still rows above, which keep the
-       QP of the last coded MB as skipped MBs, with binary noise there
-       replayed as I_PCM. Under the current row rules the bottom row takes
-       the QP of the skipped rows, so the case no longer reaches an I_PCM MB
-       below a skipped MB of another QP and is listed as failing in
-       :doc:`known_issues`. Its bytes and reconstruction equal the model,
-       and ffmpeg's output equals the reconstruction.
+     - Top case ``rc_pcm_skip``: a P picture under rate control whose
+       still rows keep the QP of the last coded MB as skipped MBs, and whose
+       bottom row, at a lower QP, starts with a coded MB followed by binary
+       noise replayed as I_PCM, so that I_PCM MBs lie below P_Skip MBs of
+       another QP. Its bytes and reconstruction equal the model and
+       ffmpeg's output. Top case ``pcm_skip`` no longer reaches the
+       condition, because every MB of its bottom row is I_PCM and takes the
+       QP of the skipped MBs as its prediction, and it is listed as failing
+       in :doc:`known_issues`.
    * - R-5
      - An abort arrives when a P slice is within a few bytes of its cap, and
        the final skip run to the end of the picture overruns the cap.

@@ -124,13 +124,16 @@ so they are reported without failing it.
    * - Test
      - Reason
    * - Top case ``pcm_skip`` (seed 35)
-     - Under the row rules of rate control the bottom row of the P picture
-       is coded at the QP of the row that holds the last coded MB above it,
-       so no I_PCM MB lies below a skipped MB of another QP. The deblocking
-       of I_PCM with QP 0 after skipped MBs (R-4) is therefore not reached
-       at the top level. Targets of 3,000 and 12,000 bytes were tried and
-       give the same pattern. The bytes, the reconstruction and the decode
-       still equal the model.
+     - The case looks for an I_PCM MB below a skipped MB whose QP differs
+       from the QP that the model reports for the I_PCM MB, which is its
+       predicted QP because an I_PCM MB carries no QP delta. Every MB of the
+       bottom row of the P picture is I_PCM, so each takes the QP of the
+       skipped MBs before it (27) as its prediction, although rate control
+       sets the row to QP 20, and no I_PCM MB meets the condition. Targets
+       of 3,000 and 12,000 bytes were tried and give the same pattern. The
+       condition of R-4 is reached by the top case ``rc_pcm_skip`` (seed
+       89), whose bottom row starts with a coded MB. The bytes, the
+       reconstruction and the decode of ``pcm_skip`` still equal the model.
    * - Top cases ``rate_pan_noise4``, ``rate_lavfi_pan``,
        ``rate_porch_light`` (seeds 36, 38, 39)
      - The RTL equals the model, and both miss the 15% band after the

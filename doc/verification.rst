@@ -533,9 +533,10 @@ of every completion.
        picture with binary noise in MB rows 0 and 10 and one changed MB at
        the end of MB row 2
      - an I_PCM MB from a PCM replay below a P_Skip MB whose QP is 16 or
-       more and differs from the I_PCM MB's row QP, so that deblocking the
-       I_PCM MB with the predicted QP instead of 0 would filter their edge
-       (R-4)
+       more and differs from the QP that the model reports for the I_PCM MB
+       (its predicted QP), so that deblocking the I_PCM MB with the
+       predicted QP instead of 0 would filter their edge (R-4). The case
+       fails and is listed in :doc:`known_issues`
 
 Porch cases
 ~~~~~~~~~~~
@@ -1136,6 +1137,20 @@ every picture and compared with the model's level.
        the threshold than without, prints ``TB_METRIC:
        rc_scene_qp_after_step=N`` and
        ``rc_scene_qp_after_step_without_threshold=N``
+   * - 89
+     - ``rc_pcm_skip``
+     - 128x176 ``pcm_skip_coded`` pictures of the content generator with
+       rate control on (target 7,000 bytes, bucket 1,000,000, row step 7,
+       QP limits 0 and 51) and the motion map on, a bright still IDR picture
+       at QP 22, then a P picture with binary noise in MB rows 0 and 10, one
+       changed MB at the end of MB row 2 and one at the start of MB row 10
+     - an I_PCM MB below a P_Skip MB whose QP is 16 or more and differs from
+       both the row QP that the model gives the I_PCM MB's row and the
+       predicted QP of the I_PCM MB in the stream (R-4), prints
+       ``TB_METRIC: rc_pcm_skip_mbs=N``. Seed 89 gives seven such MBs at QP
+       19 below P_Skip MBs at QP 27, and a copy of the model that deblocks
+       them with QP 19 instead of 0 changes 50 luma samples of the
+       reconstruction
 
 All of these cases run in ``make test-top``. The longest, ``vga``, takes
 2,025,093 cycles and 61 to 90 seconds in the simulator, and ``strip`` takes
