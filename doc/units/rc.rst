@@ -140,6 +140,16 @@ QP and not from the row above, so the rows follow the error without winding
 up. A rule that raised every row by ``Step`` while the bits stayed beyond the
 band was seen to swing the rows by 10 QP and more.
 
+Only committed bits enter ``A(r)``. The bits of an MB that the slice cap
+replays are taken back, and the MB is accounted only when it commits in the
+new slice. The pending skip run and the trailing bits of the slice that the
+cap closes form an event of their own ahead of the replayed MB's event, which
+carries the header of the new slice. When the replayed MB is the first of row
+``r + 1``, the closed slice's trailer and the new header therefore count after
+the end of row ``r``, and when it is the last of row ``r`` both count in
+``A(r)``. An emulation prevention byte counts in the event that completes the
+byte it precedes. The row table takes its row bits from the same events.
+
 Because ``q[r + 1]`` lies within the limits, every row differs from the row
 above it by at most ``Step``. A ``Step`` of 0 keeps every row at ``Q``. A
 skip-only picture codes every row with ``Q``.
