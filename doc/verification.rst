@@ -832,6 +832,20 @@ picture band as the model does (see the rate figures in the encoder model's
 document), and ``rate_porch_light``, which met the band under the earlier
 rules at -14.85%, now misses it. Every total lies within 5%.
 
+Seed 44 (``rate_cap_rows``) measures no target. It codes five pictures of the
+porch with the light switched off from picture 2, at a target of 3,000 bytes
+and a slice cap of 900 with the other settings of the rate cases, so that the
+cap replays the first and the last MB of a row in the IDR picture and in a P
+picture. The trailer of the closed slice and the header of the new one then
+fall on either side of the row end that sets a row QP (Rate control document,
+section Row QP), and the row table of the next picture is taken from a
+picture of several slices. Every picture is compared with the model, and the
+case fails when the model's cap replays no longer include both kinds of MB.
+It takes about 320,000 cycles and runs in the simulator alone, like the other
+rate cases, and ``make rate`` does not run it. In its run the RTL matched the
+model in all five pictures, with replays of MBs 44 and 33 (first of a row)
+and 76 and 32 (last of a row).
+
 Bus fault cases
 ~~~~~~~~~~~~~~~
 

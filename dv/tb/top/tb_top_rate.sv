@@ -8,9 +8,13 @@ module tb_top_rate;
   import "DPI-C" function int tb_top_get(input int slot);
   import "DPI-C" function void tb_top_close(input int slot);
   import "DPI-C" function int tb_top_model_field(input int index);
+  import "DPI-C" function int tb_top_model_commit(
+    input int index,
+    input int field
+  );
 
   localparam int FirstSeed = 36;
-  localparam int Cases = 8;
+  localparam int Cases = 9;
   localparam int Pictures = 60;
   localparam int VgaPictures = 24;
   localparam longint unsigned VgaRunCycles = 20_000_000;
@@ -19,6 +23,14 @@ module tb_top_rate;
   localparam int unsigned RateRing = 32'h0002_0000;
   localparam int unsigned VgaRing = 32'h0010_0000;
   localparam int ModelPicQp = 22;
+  localparam int ModelCommitCount = 21;
+  localparam int ModelCommitReplayCap = 1;
+
+  // a target and cap at which the model replays the first and the last MB of a row, in the IDR
+  // picture and in P pictures
+  localparam int CapRowsPictures = 5;
+  localparam int unsigned CapRowsTarget = 3000;
+  localparam int CapRowsCap = 900;
 
   // targets of the requirements, in percent
   localparam int PictureBand = 15;
@@ -66,6 +78,7 @@ module tb_top_rate;
       5: return "rate_vga_pan";
       6: return "rate_texture";
       7: return "rate_porch_light_on";
+      8: return "rate_cap_rows";
       default: return "unknown";
     endcase
   endfunction
@@ -150,6 +163,11 @@ module tb_top_rate;
       scenario.slice_cap = 1200;
       scenario.product_settings = 1'b1;
       scenario.held_to_band = 1'b0;
+    end else if (name == "rate_cap_rows") begin
+      scenario = numpy(folder, "illumination_off", 176, 144, 4, CapRowsTarget, CapRowsPictures);
+      scenario.slice_cap = CapRowsCap;
+      case_cap_rows(name, scenario);
+      return;
     end else begin
       fail($sformatf("no rate control case named %s", name));
       return;
@@ -196,12 +214,30 @@ module tb_top_rate;
     return value < 0 ? -value : value;
   endfunction
 
-  // the step on the main stream, every picture compared with the model
-  task automatic case_rate(input string name, input scenario_t scenario);
-    tb_picture pictures[$];
+  // rate settings of the main stream
+  function automatic tb_stream_cfg rate_cfg(input scenario_t scenario);
     tb_stream_cfg cfg = tb_top.stream_cfg(
         0, scenario.width, scenario.height, scenario.width > 176 ? VgaRing : RateRing
     );
+    cfg.mode = 1 << ModeRcEn;
+    cfg.slice_cap = scenario.slice_cap;
+    cfg.rc_target = scenario.target;
+    cfg.rc_bucket = BucketTargets * scenario.target;
+    cfg.rc_ctrl = BucketHigh | SceneThreshold << 16;
+    cfg.qp_min = QpMin;
+    cfg.qp_max = QpMax;
+    cfg.row_step = RowStep;
+    if (!scenario.product_settings) begin
+      cfg.pre_gain = PreGain;
+      cfg.pre_still_offset = PreStillOffset;
+    end
+    return cfg;
+  endfunction
+
+  // the step on the main stream, every picture compared with the model
+  task automatic case_rate(input string name, input scenario_t scenario);
+    tb_picture pictures[$];
+    tb_stream_cfg cfg = rate_cfg(scenario);
     longint total = 0;
     int worst = 0;
     int worst_picture = -1;
@@ -212,18 +248,6 @@ module tb_top_rate;
 
     load_content(scenario, pictures);
     if (scenario.width > 176) tb_top.max_run_cycles = VgaRunCycles;
-    cfg.mode = 1 << ModeRcEn;
-    cfg.slice_cap = scenario.slice_cap;
-    cfg.rc_target = scenario.target;
-    cfg.rc_bucket = bucket;
-    cfg.rc_ctrl = BucketHigh | SceneThreshold << 16;
-    cfg.qp_min = QpMin;
-    cfg.qp_max = QpMax;
-    cfg.row_step = RowStep;
-    if (!scenario.product_settings) begin
-      cfg.pre_gain = PreGain;
-      cfg.pre_still_offset = PreStillOffset;
-    end
     tb_top.open_stream(0, cfg);
     tb_top.u_host.enable(1'b1);
 
@@ -301,6 +325,47 @@ module tb_top_rate;
                total_error
            ),
            TotalBand
+           ));
+  endtask
+
+  // Cap replays of the first and the last MB of a row, whose slice trailer and new slice header
+  // fall on either side of the row end that sets a row QP. Every picture is compared with the
+  // model, and the case fails if the model's replays miss either kind of MB.
+  task automatic case_cap_rows(input string name, input scenario_t scenario);
+    tb_picture pictures[$];
+    tb_stream_cfg cfg = rate_cfg(scenario);
+    int cols = scenario.width / 16;
+    int first_mbs = 0;
+    int last_mbs = 0;
+
+    load_content(scenario, pictures);
+    tb_top.open_stream(0, cfg);
+    tb_top.u_host.enable(1'b1);
+    for (int k = 0; k < scenario.pictures; k++) begin
+      tb_job job;
+      string replays = "";
+      tb_top.encode(0, pictures[k], FirstQp, 1'b0, $sformatf("%s picture %0d", name, k), job);
+      for (int n = 0; n < tb_top_model_field(ModelCommitCount); n++) begin
+        int mb = tb_top_model_commit(n, 0);
+        if (tb_top_model_commit(n, 1) != ModelCommitReplayCap) continue;
+        replays = $sformatf("%s %0d", replays, mb);
+        if (mb % cols == 0) first_mbs++;
+        if (mb % cols == cols - 1) last_mbs++;
+      end
+      $display(
+          "tb_top: %s picture %0d type %0d QP %0d: %0d bytes in %0d slices, cap replays at MB%s",
+          name, k, job.pic_type, tb_top_model_field(ModelPicQp), job.bytes, job.slices, replays);
+    end
+    tb_top.u_host.close_streams();
+
+    $display("tb_top: %s: %0d cap replays of the first MB of a row and %0d of the last", name,
+             first_mbs, last_mbs);
+    if (first_mbs == 0 || last_mbs == 0)
+      fail($sformatf(
+           "%s: the model replays %0d first and %0d last MBs of a row, so the case misses its condition",
+           name,
+           first_mbs,
+           last_mbs
            ));
   endtask
 
