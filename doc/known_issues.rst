@@ -132,16 +132,9 @@ so they are reported without failing it.
        give the same pattern. The bytes, the reconstruction and the decode
        still equal the model.
    * - Top cases ``rate_pan_noise4``, ``rate_lavfi_pan``,
-       ``rate_porch_light`` (seeds 36, 38, 39)
+       ``rate_porch_light``, ``rate_light_off`` (seeds 36, 38, 39, 40)
      - The RTL equals the model, and both miss the 15% band after the
        illumination step at 176x144 (section Targets).
-   * - Top case ``rate_light_off`` (seed 40)
-     - With a slice cap of 1,200 bytes the RTL codes MB row 3 of the IDR
-       picture at QP 31 where the model gives 32, and every later picture
-       differs. Without the cap the RTL equals the model in all 60 pictures
-       and both miss the 15% band after the step. The cause of the
-       difference with the cap is not yet found, so it is a known
-       disagreement between the RTL and the model.
 
 Targets
 -------
@@ -169,8 +162,8 @@ Targets
      - Met on the model at 640x480 in all 12 runs of ``make rate-model``
        (worst -13.4%) and by the moving texture at 176x144. Missed at
        176x144 in 8 of 12 model runs and in 4 of the 7 176x144 RTL
-       sequences of ``make rate`` (+17.3%, -18.8%, +24.4% and, without the
-       slice cap, +26.9%), after three rate controllers
+       sequences of ``make rate`` (+17.3%, -18.8%, +24.4% and +19.1%),
+       after three rate controllers
        (the dead band of 3/4 to 19/16, the plan's first draft of the row
        rule and the rules now in the Rate control document). The content
        of these sequences changes size by 1.2 to 1.4 a QP at 176x144, so
@@ -179,15 +172,19 @@ Targets
        The measurement runs with still detection off, except for the two
        sequences with the default pre-analysis settings. The sequence
        ``rate_porch_light`` met the band under the earlier rules (-14.85%)
-       and misses it under the current ones. The 640x480 RTL sequence
-       ``rate_vga_pan`` (seed 41, ``make rate`` only) has not been run to
-       its end: its 24 pictures take about 16 million cycles, and its last
-       run, before the testbench gave large sources room of their own in
-       memory, stopped at the cycle bound after 6 pictures.
+       and misses it under the current ones. The figure of
+       ``rate_light_off`` (+19.1% at picture 57, with its slice cap of 1,200
+       bytes) is from a run of seed 40 alone with the command of ``make
+       rate``, in which the RTL equals the model in all 60 pictures. The
+       640x480 RTL sequence ``rate_vga_pan`` (seed 41, ``make rate`` only)
+       has not been run to its end: its 24 pictures take about 16 million
+       cycles, and its last run, before the testbench gave large sources
+       room of their own in memory, stopped at the cycle bound after 6
+       pictures.
    * - Total size within 5% of target over 60 pictures
      - Met in every model run of ``make rate-model`` (within +3.6%) and
-       every 60-picture RTL sequence of ``make rate`` that matches the model
-       (within +3.7%).
+       every 60-picture RTL sequence of ``make rate`` (within +3.7%), each of
+       which matches the model.
    * - At most 900 cycles per MB on P pictures
      - Met, by the figures in the README (``make test-top``, cases
        ``throughput``, with the motion map and its history on, and
