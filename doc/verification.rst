@@ -842,10 +842,13 @@ cap replays the first and the last MB of a row in the IDR picture and in a P
 picture. The trailer of the closed slice and the header of the new one then
 fall on either side of the row end that sets a row QP (Rate control document,
 section Row QP), and the row table of the next picture is taken from a
-picture of several slices. Every picture is compared with the model, and the
-case fails when the model's cap replays no longer include both kinds of MB.
-It takes about 320,000 cycles and runs in the simulator alone, like the other
-rate cases, and ``make rate`` does not run it. In its run the RTL matched the
+picture of several slices. Reads take 20 to 150 cycles and the memory refuses
+a write address or beat in 30% of cycles, so the replays, row ends and row QP
+requests meet at other cycles than with an ideal memory. Every picture is
+compared with the model, and the case fails when the model's cap replays no
+longer include both kinds of MB. It takes about 350,000 cycles and runs in
+the simulator alone, like the other rate cases, and ``make rate`` does not
+run it. In its run the RTL matched the
 model in all five pictures, with replays of MBs 44 and 33 (first of a row)
 and 76 and 32 (last of a row).
 

@@ -31,6 +31,9 @@ module tb_top_rate;
   localparam int CapRowsPictures = 5;
   localparam int unsigned CapRowsTarget = 3000;
   localparam int CapRowsCap = 900;
+  localparam int CapRowsLatencyMin = 20;
+  localparam int CapRowsLatencyMax = 150;
+  localparam int CapRowsBackpressure = 30;
 
   // targets of the requirements, in percent
   localparam int PictureBand = 15;
@@ -329,7 +332,9 @@ module tb_top_rate;
   endtask
 
   // Cap replays of the first and the last MB of a row, whose slice trailer and new slice header
-  // fall on either side of the row end that sets a row QP. Every picture is compared with the
+  // fall on either side of the row end that sets a row QP. Reads take 20 to 150 cycles and the
+  // memory refuses a write address or beat in 30% of cycles, so that replays, row ends and row QP
+  // requests meet at other cycles than with an ideal memory. Every picture is compared with the
   // model, and the case fails if the model's replays miss either kind of MB.
   task automatic case_cap_rows(input string name, input scenario_t scenario);
     tb_picture pictures[$];
@@ -340,6 +345,8 @@ module tb_top_rate;
 
     load_content(scenario, pictures);
     tb_top.open_stream(0, cfg);
+    tb_top.u_host.u_mem.set_read_latency(CapRowsLatencyMin, CapRowsLatencyMax);
+    tb_top.u_host.u_mem.set_write_backpressure(CapRowsBackpressure);
     tb_top.u_host.enable(1'b1);
     for (int k = 0; k < scenario.pictures; k++) begin
       tb_job job;
