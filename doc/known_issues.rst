@@ -179,11 +179,9 @@ Targets
        ``rate_light_off`` (+19.1% at picture 57, with its slice cap of 1,200
        bytes) is from a run of seed 40 alone with the command of ``make
        rate``, in which the RTL equals the model in all 60 pictures. The
-       640x480 RTL sequence ``rate_vga_pan`` (seed 41, ``make rate`` only)
-       has not been run to its end: its 24 pictures take about 16 million
-       cycles, and its last run, before the testbench gave large sources
-       room of their own in memory, stopped at the cycle bound after 6
-       pictures.
+       640x480 RTL sequence ``rate_vga_pan`` (seed 41, ``make rate`` only,
+       run alone with its command) meets the band at -8.68% and equals the
+       model in all 24 pictures.
    * - Total size within 5% of target over 60 pictures
      - Met in every model run of ``make rate-model`` (within +3.6%) and
        every 60-picture RTL sequence of ``make rate`` (within +3.7%), each of

@@ -774,8 +774,9 @@ that leaves the bucket at or below its high mark with no skip-only picture
 after it, and it prints its other figures without a verdict. A 176x144 case
 takes about 3.6 million cycles, which the simulator runs in under two
 minutes, so CI runs them in the simulator alone. ``rate_vga_pan`` takes about
-11 million, more than a CI run is given, so it is not in the seeds file, and
-only ``make rate`` runs it, beside the other seven.
+16.7 million cycles and half an hour in the simulator, more than a CI run is
+given, so it is not in the seeds file, and only ``make rate`` runs it, beside
+the other seven.
 
 ``make rate`` on the merged RTL gave the figures below, except those of
 ``rate_light_off``, which come from two later runs of seed 40 alone with the
@@ -784,10 +785,11 @@ same command on the same RTL and model. Later runs of seeds 36 to 39, 42 and
 matched the model, and the figures equal the model's. The ``make rate`` run
 had reported a difference in ``rate_light_off`` (MB row 3 of the IDR picture
 at QP 31 in the RTL and 32 in the model), which neither later run showed.
-``rate_vga_pan`` was stopped by the bound of 4 million cycles of a run after
-6 pictures, before that bound was raised for it, and its IDR picture differs
-from the model at MB 480 (Intra4x4 in the RTL, Intra16x16 in the model, at
-the same QP), with and without a slice cap.
+``rate_vga_pan`` was run alone with the command of ``make rate`` on the
+same RTL and model, and every one of its 24 pictures matched the model. An
+earlier run had differed from the model at MB 480 of the IDR picture, because
+its sources overlapped in the testbench's memory before large sources were
+given slots of their own.
 
 .. list-table::
    :header-rows: 1
@@ -817,6 +819,10 @@ the same QP), with and without a slice cap.
      - +19.14% (picture 57)
      - +3.36%
      - 27 27 28 28 28 28 28 28 28 27 28 28 27 27 27 27 27 27 27 27 27 27 27 27 27 27 27 27 28 28
+   * - ``rate_vga_pan`` (640x480, 24 pictures, step at picture 12)
+     - -8.68% (picture 19)
+     - +8.96% (not held over 24 pictures)
+     - 28 28 30 29 28 28 28 28 28 28 27 27
    * - ``rate_texture``
      - -4.00% (picture 35)
      - +1.41%

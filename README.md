@@ -105,6 +105,7 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | The same at 176x144 | 97.5%, 0.83%, 95.8% | `make porch-model PORCH_SIZE=176x144` |
 | Static noisy porch at 176x144 in the RTL with the motion-map history, noise 6, 12 and 18 at QP 0, 28 and 51, the first P picture included: lowest P_Skip share, highest false motion, lowest share of the figure flagged | 98.5%, 0.3%, 95.8% | `make porch` |
 | Worst picture after an illumination step and total over 60 pictures, against the target, 176x144 in the RTL, seven sequences | +24.4% (missed on four sequences) and within +3.7% | `make rate` |
+| The same in the RTL at 640x480 (`rate_vga_pan`, 24 pictures, step at picture 12) | -8.68%, equal to the model in every picture | `make rate` (seed 41, run alone with its command) |
 | The same on the model at 640x480, twelve runs | -13.4% and within +3.1% | `make rate-model` |
 | Line coverage of the RTL | 99.2% | `make coverage` |
 | Branch coverage of the RTL | 98.6% | `make coverage` |
