@@ -37,97 +37,46 @@ module tb_top;
   logic         pslverr;
 
   // AXI
-  logic [  3:0] awid;
-  logic [ 31:0] awaddr;
-  logic [  7:0] awlen;
-  logic [  2:0] awsize;
-  logic [  1:0] awburst;
-  logic         awlock;
-  logic [  3:0] awcache;
-  logic [  2:0] awprot;
-  logic [  3:0] awqos;
-  logic         awvalid;
-  logic         awready;
-  logic [127:0] wdata;
-  logic [ 15:0] wstrb;
-  logic         wlast;
-  logic         wvalid;
-  logic         wready;
-  logic [  3:0] bid;
-  logic [  1:0] bresp;
-  logic         bvalid;
-  logic         bready;
-  logic [  3:0] arid;
-  logic [ 31:0] araddr;
-  logic [  7:0] arlen;
-  logic [  2:0] arsize;
-  logic [  1:0] arburst;
-  logic         arlock;
-  logic [  3:0] arcache;
-  logic [  2:0] arprot;
-  logic [  3:0] arqos;
-  logic         arvalid;
-  logic         arready;
-  logic [  3:0] rid;
-  logic [127:0] rdata;
-  logic [  1:0] rresp;
-  logic         rlast;
-  logic         rvalid;
-  logic         rready;
+  logic [  3:0] m_axi_awid;
+  logic [ 31:0] m_axi_awaddr;
+  logic [  7:0] m_axi_awlen;
+  logic [  2:0] m_axi_awsize;
+  logic [  1:0] m_axi_awburst;
+  logic         m_axi_awlock;
+  logic [  3:0] m_axi_awcache;
+  logic [  2:0] m_axi_awprot;
+  logic [  3:0] m_axi_awqos;
+  logic         m_axi_awvalid;
+  logic         m_axi_awready;
+  logic [127:0] m_axi_wdata;
+  logic [ 15:0] m_axi_wstrb;
+  logic         m_axi_wlast;
+  logic         m_axi_wvalid;
+  logic         m_axi_wready;
+  logic [  3:0] m_axi_bid;
+  logic [  1:0] m_axi_bresp;
+  logic         m_axi_bvalid;
+  logic         m_axi_bready;
+  logic [  3:0] m_axi_arid;
+  logic [ 31:0] m_axi_araddr;
+  logic [  7:0] m_axi_arlen;
+  logic [  2:0] m_axi_arsize;
+  logic [  1:0] m_axi_arburst;
+  logic         m_axi_arlock;
+  logic [  3:0] m_axi_arcache;
+  logic [  2:0] m_axi_arprot;
+  logic [  3:0] m_axi_arqos;
+  logic         m_axi_arvalid;
+  logic         m_axi_arready;
+  logic [  3:0] m_axi_rid;
+  logic [127:0] m_axi_rdata;
+  logic [  1:0] m_axi_rresp;
+  logic         m_axi_rlast;
+  logic         m_axi_rvalid;
+  logic         m_axi_rready;
   logic         irq;
 
-  gv_venc_top u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (pprot),
-      .prdata       (prdata),
-      .pready       (pready),
-      .pslverr      (pslverr),
-      .m_axi_awid   (awid),
-      .m_axi_awaddr (awaddr),
-      .m_axi_awlen  (awlen),
-      .m_axi_awsize (awsize),
-      .m_axi_awburst(awburst),
-      .m_axi_awlock (awlock),
-      .m_axi_awcache(awcache),
-      .m_axi_awprot (awprot),
-      .m_axi_awqos  (awqos),
-      .m_axi_awvalid(awvalid),
-      .m_axi_awready(awready),
-      .m_axi_wdata  (wdata),
-      .m_axi_wstrb  (wstrb),
-      .m_axi_wlast  (wlast),
-      .m_axi_wvalid (wvalid),
-      .m_axi_wready (wready),
-      .m_axi_bid    (bid),
-      .m_axi_bresp  (bresp),
-      .m_axi_bvalid (bvalid),
-      .m_axi_bready (bready),
-      .m_axi_arid   (arid),
-      .m_axi_araddr (araddr),
-      .m_axi_arlen  (arlen),
-      .m_axi_arsize (arsize),
-      .m_axi_arburst(arburst),
-      .m_axi_arlock (arlock),
-      .m_axi_arcache(arcache),
-      .m_axi_arprot (arprot),
-      .m_axi_arqos  (arqos),
-      .m_axi_arvalid(arvalid),
-      .m_axi_arready(arready),
-      .m_axi_rid    (rid),
-      .m_axi_rdata  (rdata),
-      .m_axi_rresp  (rresp),
-      .m_axi_rlast  (rlast),
-      .m_axi_rvalid (rvalid),
-      .m_axi_rready (rready),
-      .irq          (irq)
-  );
+  gv_venc_top u_dut (.*);
 
   // Most MBs held by S1 to S3 in the source buffer and by the reconstruction
   // queue, reported by the throughput cases. The synthesized netlist has no
@@ -161,58 +110,7 @@ module tb_top;
   end
 `endif
 
-  tb_top_host u_host (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (pprot),
-      .prdata       (prdata),
-      .pready       (pready),
-      .pslverr      (pslverr),
-      .m_axi_awid   (awid),
-      .m_axi_awaddr (awaddr),
-      .m_axi_awlen  (awlen),
-      .m_axi_awsize (awsize),
-      .m_axi_awburst(awburst),
-      .m_axi_awlock (awlock),
-      .m_axi_awcache(awcache),
-      .m_axi_awprot (awprot),
-      .m_axi_awqos  (awqos),
-      .m_axi_awvalid(awvalid),
-      .m_axi_awready(awready),
-      .m_axi_wdata  (wdata),
-      .m_axi_wstrb  (wstrb),
-      .m_axi_wlast  (wlast),
-      .m_axi_wvalid (wvalid),
-      .m_axi_wready (wready),
-      .m_axi_bid    (bid),
-      .m_axi_bresp  (bresp),
-      .m_axi_bvalid (bvalid),
-      .m_axi_bready (bready),
-      .m_axi_arid   (arid),
-      .m_axi_araddr (araddr),
-      .m_axi_arlen  (arlen),
-      .m_axi_arsize (arsize),
-      .m_axi_arburst(arburst),
-      .m_axi_arlock (arlock),
-      .m_axi_arcache(arcache),
-      .m_axi_arprot (arprot),
-      .m_axi_arqos  (arqos),
-      .m_axi_arvalid(arvalid),
-      .m_axi_arready(arready),
-      .m_axi_rid    (rid),
-      .m_axi_rdata  (rdata),
-      .m_axi_rresp  (rresp),
-      .m_axi_rlast  (rlast),
-      .m_axi_rvalid (rvalid),
-      .m_axi_rready (rready),
-      .irq          (irq)
-  );
+  tb_top_host u_host (.*);
 
   tb_top_regs u_regs ();
   tb_top_review u_review ();
@@ -232,46 +130,46 @@ module tb_top;
     in_reset <= !rst_n;
     cycles_out_of_reset <= rst_n ? cycles_out_of_reset + 1 : 0;
     if (rst_n && in_reset && !psel) u_host.fail("no APB access in the first cycle after reset");
-    if (!rst_n && (awvalid || wvalid || bready || arvalid || rready || pready)) begin
+    if (!rst_n && (m_axi_awvalid || m_axi_wvalid || m_axi_bready || m_axi_arvalid || m_axi_rready || pready)) begin
       u_host.fail($sformatf(
                   "in reset: AWVALID %0b WVALID %0b BREADY %0b ARVALID %0b RREADY %0b PREADY %0b, expected all 0",
-                  awvalid,
-                  wvalid,
-                  bready,
-                  arvalid,
-                  rready,
+                  m_axi_awvalid,
+                  m_axi_wvalid,
+                  m_axi_bready,
+                  m_axi_arvalid,
+                  m_axi_rready,
                   pready
                   ));
     end
-    if (rst_n && cycles_out_of_reset >= 2 && rready !== 1'b1)
+    if (rst_n && cycles_out_of_reset >= 2 && m_axi_rready !== 1'b1)
       u_host.fail("RREADY low outside reset");
-    if (rst_n && awvalid && (awid != 0 || awsize != 3'd4 || awburst != 2'b01 || awlock ||
-                             awcache != 4'b0011 || awprot != 0 || awqos != 0 || awlen > 15))
+    if (rst_n && m_axi_awvalid && (m_axi_awid != 0 || m_axi_awsize != 3'd4 || m_axi_awburst != 2'b01 || m_axi_awlock ||
+                             m_axi_awcache != 4'b0011 || m_axi_awprot != 0 || m_axi_awqos != 0 || m_axi_awlen > 15))
       u_host.fail($sformatf(
                   "AW at %08h: id %0d len %0d size %0d burst %0d lock %0b cache %0h prot %0d qos %0d",
-                  awaddr,
-                  awid,
-                  awlen,
-                  awsize,
-                  awburst,
-                  awlock,
-                  awcache,
-                  awprot,
-                  awqos
+                  m_axi_awaddr,
+                  m_axi_awid,
+                  m_axi_awlen,
+                  m_axi_awsize,
+                  m_axi_awburst,
+                  m_axi_awlock,
+                  m_axi_awcache,
+                  m_axi_awprot,
+                  m_axi_awqos
                   ));
-    if (rst_n && arvalid && (arid != 0 || arsize != 3'd4 || arburst != 2'b01 || arlock ||
-                             arcache != 4'b0011 || arprot != 0 || arqos != 0 || arlen > 3))
+    if (rst_n && m_axi_arvalid && (m_axi_arid != 0 || m_axi_arsize != 3'd4 || m_axi_arburst != 2'b01 || m_axi_arlock ||
+                             m_axi_arcache != 4'b0011 || m_axi_arprot != 0 || m_axi_arqos != 0 || m_axi_arlen > 3))
       u_host.fail($sformatf(
                   "AR at %08h: id %0d len %0d size %0d burst %0d lock %0b cache %0h prot %0d qos %0d",
-                  araddr,
-                  arid,
-                  arlen,
-                  arsize,
-                  arburst,
-                  arlock,
-                  arcache,
-                  arprot,
-                  arqos
+                  m_axi_araddr,
+                  m_axi_arid,
+                  m_axi_arlen,
+                  m_axi_arsize,
+                  m_axi_arburst,
+                  m_axi_arlock,
+                  m_axi_arcache,
+                  m_axi_arprot,
+                  m_axi_arqos
                   ));
     if (u_host.enabled && !u_host.paused && u_host.pending.size() != 0 &&
         u_host.cycle > u_host.deadline)
