@@ -10,75 +10,33 @@ module tb_fme_cwin (
   import gv_pkg::*;
   import tb_fme_dpi::*;
 
-  int unsigned state = 0;
 
-  // requests wait WinReadLatency - 1 cycles before their data is built
-  localparam int unsigned Stages = WinReadLatency - 1;
-
-  logic line_valid  [Stages];
-  int   line_x      [Stages];
-  int   line_y      [Stages];
-  int   line_mb_x   [Stages];
-  int   line_mb_y   [Stages];
-  logic stage_valid;
-  int   stage_x;
-  int   stage_y;
-  int   stage_mb_x;
-  int   stage_mb_y;
-
-  always_comb begin
-    stage_valid = line_valid[Stages-1];
-    stage_x = line_x[Stages-1];
-    stage_y = line_y[Stages-1];
-    stage_mb_x = line_mb_x[Stages-1];
-    stage_mb_y = line_mb_y[Stages-1];
-  end
-
-  function automatic int unsigned next_rand();
-    if (state == 0) begin
-      state = seed | 32'h1;
-    end
-    state ^= state << 13;
-    state ^= state >> 17;
-    state ^= state << 5;
-    return state;
-  endfunction
+  gv_win_req_delay u_delay (
+      .take (cwin.req_valid && cwin.req_ready),
+      .req_x(int'(cwin.req_x)),
+      .req_y(int'(cwin.req_y)),
+      .*
+  );
 
   always @(posedge clk) begin
     int unsigned noise;
-    cwin.req_ready <= (next_rand() % 100) < ready_percent;
-
-    if (!rst_n) begin
-      for (int index = 0; index < Stages; index++) begin
-        line_valid[index] <= 1'b0;
-      end
-      cwin.rsp_valid <= 1'b0;
-    end else begin
-      line_valid[0] <= cwin.req_valid && cwin.req_ready;
-      line_x[0] <= int'(cwin.req_x);
-      line_y[0] <= int'(cwin.req_y);
-      line_mb_x[0] <= mb_x;
-      line_mb_y[0] <= mb_y;
-      for (int index = 1; index < Stages; index++) begin
-        line_valid[index] <= line_valid[index-1];
-        line_x[index] <= line_x[index-1];
-        line_y[index] <= line_y[index-1];
-        line_mb_x[index] <= line_mb_x[index-1];
-        line_mb_y[index] <= line_mb_y[index-1];
-      end
-      cwin.rsp_valid <= stage_valid;
-    end
+    cwin.req_ready <= (u_delay.next_rand() % 100) < ready_percent;
+    cwin.rsp_valid <= rst_n && u_delay.stage_valid;
 
     // byte 2p is Cb and byte 2p + 1 is Cr of pair p
-    noise = next_rand();
+    noise = u_delay.next_rand();
     for (int row = 0; row < 4; row++) begin
       for (int pair = 0; pair < 8; pair++) begin
-        if (stage_valid) begin
+        if (u_delay.stage_valid) begin
           cwin.rsp_bytes[row][2*pair] <= 8'(gv_fme_model_sample(
-              PlaneCb, 8 * stage_mb_x + stage_x + pair, 8 * stage_mb_y + stage_y + row
+              PlaneCb,
+              8 * u_delay.stage_mb_x + u_delay.stage_x + pair,
+              8 * u_delay.stage_mb_y + u_delay.stage_y + row
           ));
           cwin.rsp_bytes[row][2*pair+1] <= 8'(gv_fme_model_sample(
-              PlaneCr, 8 * stage_mb_x + stage_x + pair, 8 * stage_mb_y + stage_y + row
+              PlaneCr,
+              8 * u_delay.stage_mb_x + u_delay.stage_x + pair,
+              8 * u_delay.stage_mb_y + u_delay.stage_y + row
           ));
         end else begin
           cwin.rsp_bytes[row][2*pair]   <= 8'(noise >> (2 * pair + row));

@@ -10,74 +10,29 @@ module tb_fme_win (
   import gv_pkg::*;
   import tb_fme_dpi::*;
 
-  int unsigned state = 0;
-
-  // requests wait WinReadLatency - 1 cycles before their data is built
-  localparam int unsigned Stages = WinReadLatency - 1;
-
-  logic line_valid  [Stages];
-  int   line_x      [Stages];
-  int   line_y      [Stages];
-  int   line_mb_x   [Stages];
-  int   line_mb_y   [Stages];
-  logic stage_valid;
-  int   stage_x;
-  int   stage_y;
-  int   stage_mb_x;
-  int   stage_mb_y;
-
-  always_comb begin
-    stage_valid = line_valid[Stages-1];
-    stage_x = line_x[Stages-1];
-    stage_y = line_y[Stages-1];
-    stage_mb_x = line_mb_x[Stages-1];
-    stage_mb_y = line_mb_y[Stages-1];
-  end
-
-  function automatic int unsigned next_rand();
-    if (state == 0) begin
-      state = seed | 32'h1;
-    end
-    state ^= state << 13;
-    state ^= state >> 17;
-    state ^= state << 5;
-    return state;
-  endfunction
+  gv_win_req_delay u_delay (
+      .take (win.req_valid && win.req_ready),
+      .req_x(int'(win.req_x)),
+      .req_y(int'(win.req_y)),
+      .*
+  );
 
   // the response is built WinReadLatency - 1 cycles after the handshake and
   // seen one cycle later
   always @(posedge clk) begin
     int unsigned noise;
-    win.req_ready <= (next_rand() % 100) < ready_percent;
+    win.req_ready <= (u_delay.next_rand() % 100) < ready_percent;
+    win.rsp_valid <= rst_n && u_delay.stage_valid;
 
-    if (!rst_n) begin
-      for (int index = 0; index < Stages; index++) begin
-        line_valid[index] <= 1'b0;
-      end
-      win.rsp_valid <= 1'b0;
-    end else begin
-      line_valid[0] <= win.req_valid && win.req_ready;
-      line_x[0] <= int'(win.req_x);
-      line_y[0] <= int'(win.req_y);
-      line_mb_x[0] <= mb_x;
-      line_mb_y[0] <= mb_y;
-      for (int index = 1; index < Stages; index++) begin
-        line_valid[index] <= line_valid[index-1];
-        line_x[index] <= line_x[index-1];
-        line_y[index] <= line_y[index-1];
-        line_mb_x[index] <= line_mb_x[index-1];
-        line_mb_y[index] <= line_mb_y[index-1];
-      end
-      win.rsp_valid <= stage_valid;
-    end
-
-    noise = next_rand();
+    noise = u_delay.next_rand();
     for (int row = 0; row < 4; row++) begin
       for (int column = 0; column < 16; column++) begin
-        if (stage_valid) begin
-          win.rsp_pixels[row][column] <=
-              8'(gv_fme_model_sample(PlaneLuma, 16 * stage_mb_x + stage_x + column,
-                                     16 * stage_mb_y + stage_y + row));
+        if (u_delay.stage_valid) begin
+          win.rsp_pixels[row][column] <= 8'(gv_fme_model_sample(
+              PlaneLuma,
+              16 * u_delay.stage_mb_x + u_delay.stage_x + column,
+              16 * u_delay.stage_mb_y + u_delay.stage_y + row
+          ));
         end else begin
           win.rsp_pixels[row][column] <= 8'(noise >> (2 * column + row));
         end
