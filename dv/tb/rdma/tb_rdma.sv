@@ -103,46 +103,10 @@ module tb_rdma;
       .idle  (idle)
   );
 
-  gv_axi_mem u_mem (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .m_axi_awid   ('0),
-      .m_axi_awaddr ('0),
-      .m_axi_awlen  ('0),
-      .m_axi_awsize ('0),
-      .m_axi_awburst('0),
-      .m_axi_awlock (1'b0),
-      .m_axi_awcache('0),
-      .m_axi_awprot ('0),
-      .m_axi_awqos  ('0),
-      .m_axi_awvalid(1'b0),
-      .m_axi_awready(),
-      .m_axi_wdata  ('0),
-      .m_axi_wstrb  ('0),
-      .m_axi_wlast  (1'b0),
-      .m_axi_wvalid (1'b0),
-      .m_axi_wready (),
-      .m_axi_bid    (),
-      .m_axi_bresp  (),
-      .m_axi_bvalid (),
-      .m_axi_bready (1'b1),
-      .m_axi_arid   (axi.arid),
-      .m_axi_araddr (axi.araddr),
-      .m_axi_arlen  (axi.arlen),
-      .m_axi_arsize (axi.arsize),
-      .m_axi_arburst(axi.arburst),
-      .m_axi_arlock (axi.arlock),
-      .m_axi_arcache(axi.arcache),
-      .m_axi_arprot (axi.arprot),
-      .m_axi_arqos  (axi.arqos),
-      .m_axi_arvalid(axi.arvalid),
-      .m_axi_arready(axi.arready),
-      .m_axi_rid    (axi.rid),
-      .m_axi_rdata  (axi.rdata),
-      .m_axi_rresp  (axi.rresp),
-      .m_axi_rlast  (axi.rlast),
-      .m_axi_rvalid (axi.rvalid),
-      .m_axi_rready (axi.rready)
+  gv_axi_rd_mem u_rd_mem (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .axi  (axi)
   );
 
   function automatic void fail(input string message);
@@ -218,7 +182,7 @@ module tb_rdma;
         for (int k = 0; k < count; k++) begin
           beat_t entry;
           entry.addr = addr + 16 * k;
-          entry.data = u_mem.read_beat_data(entry.addr);
+          entry.data = u_rd_mem.u_mem.read_beat_data(entry.addr);
           entry.burst = burst_seq[c];
           entry.kind = kind;
           entry.last = (row == int'(request.rows) - 1) && (beat + k == int'(request.row_beats) - 1);
@@ -427,7 +391,7 @@ module tb_rdma;
     set_traffic(1'b0);
     run_cycles(2);
     while (waited < DrainLimit &&
-           (pending_beats() != 0 || !idle || u_mem.rd_outstanding != 0 || requests_waiting())) begin
+           (pending_beats() != 0 || !idle || u_rd_mem.u_mem.rd_outstanding != 0 || requests_waiting())) begin
       @(posedge clk);
       waited++;
     end
@@ -437,7 +401,7 @@ module tb_rdma;
            step,
            pending_beats(),
            idle,
-           u_mem.rd_outstanding
+           u_rd_mem.u_mem.rd_outstanding
            ));
     end
   endtask
@@ -470,12 +434,12 @@ module tb_rdma;
     range.persistent = persistent;
     ranges.push_back(range);
     all_ranges.push_back(range);
-    u_mem.add_error(1'b0, lo, hi, resp, persistent);
+    u_rd_mem.u_mem.add_error(1'b0, lo, hi, resp, persistent);
   endtask
 
   task automatic fill_memory();
     for (logic [AddrW-1:0] addr = MemBase; addr < MemBase + MemSize; addr += BeatBytes) begin
-      u_mem.write_beat_data(addr, {$urandom, $urandom, $urandom, $urandom}, '1);
+      u_rd_mem.u_mem.write_beat_data(addr, {$urandom, $urandom, $urandom, $urandom}, '1);
     end
   endtask
 
@@ -518,25 +482,25 @@ module tb_rdma;
     int unsigned beats_after;
     mode = MODE_THROUGHPUT;
     gap_percent = 0;
-    u_mem.set_read_latency(ThroughputLatency, ThroughputLatency);
-    u_mem.set_read_gaps(0);
-    u_mem.set_ar_backpressure(0);
-    u_mem.max_rd_outstanding = 0;
+    u_rd_mem.u_mem.set_read_latency(ThroughputLatency, ThroughputLatency);
+    u_rd_mem.u_mem.set_read_gaps(0);
+    u_rd_mem.u_mem.set_ar_backpressure(0);
+    u_rd_mem.u_mem.max_rd_outstanding = 0;
     set_traffic(1'b1);
     run_cycles(400);
     beats_before = total_beats();
     repeat (measured) begin
       @(negedge clk);
-      sum += u_mem.rd_outstanding;
-      if (u_mem.rd_outstanding < low) low = u_mem.rd_outstanding;
+      sum += u_rd_mem.u_mem.rd_outstanding;
+      if (u_rd_mem.u_mem.rd_outstanding < low) low = u_rd_mem.u_mem.rd_outstanding;
     end
     beats_after = total_beats();
     $display(
         "throughput: read latency %0d, outstanding reads mean %0.2f min %0d max %0d, %0.3f beats per cycle",
-        ThroughputLatency, real'(sum) / measured, low, u_mem.max_rd_outstanding,
+        ThroughputLatency, real'(sum) / measured, low, u_rd_mem.u_mem.max_rd_outstanding,
         real'(beats_after - beats_before) / measured);
-    if (u_mem.max_rd_outstanding != MaxReadsOutstanding) begin
-      fail($sformatf("outstanding reads reached %0d", u_mem.max_rd_outstanding));
+    if (u_rd_mem.u_mem.max_rd_outstanding != MaxReadsOutstanding) begin
+      fail($sformatf("outstanding reads reached %0d", u_rd_mem.u_mem.max_rd_outstanding));
     end
     if (real'(sum) / measured < MaxReadsOutstanding - 1) fail("outstanding reads not sustained");
     drain("throughput");
@@ -544,7 +508,7 @@ module tb_rdma;
   endtask
 
   task automatic error_injection();
-    int unsigned errors_before = u_mem.rd_errors;
+    int unsigned errors_before = u_rd_mem.u_mem.rd_errors;
     int unsigned reports_before = err_reports;
     window_base = MemBase + 32'h8000;
     window_size = 32'h4000;
@@ -552,32 +516,32 @@ module tb_rdma;
     add_error(window_base + 32'h0ff8, window_base + 32'h1008, AXI_RESP_DECERR, 1'b1);
     add_error(window_base + 32'h2044, window_base + 32'h2044, AXI_RESP_SLVERR, 1'b0);
     add_error(window_base + 32'h3010, window_base + 32'h3030, AXI_RESP_DECERR, 1'b0);
-    u_mem.set_read_latency(1, 60);
-    u_mem.set_read_gaps(20);
-    u_mem.set_ar_backpressure(20);
+    u_rd_mem.u_mem.set_read_latency(1, 60);
+    u_rd_mem.u_mem.set_read_gaps(20);
+    u_rd_mem.u_mem.set_ar_backpressure(20);
     set_traffic(1'b1);
     run_cycles(8000);
     drain("error injection");
-    if (u_mem.rd_errors - errors_before != err_reports - reports_before) begin
+    if (u_rd_mem.u_mem.rd_errors - errors_before != err_reports - reports_before) begin
       fail($sformatf(
            "%0d error bursts returned, %0d reported",
-           u_mem.rd_errors - errors_before,
+           u_rd_mem.u_mem.rd_errors - errors_before,
            err_reports - reports_before
            ));
     end
     $display("error injection: %0d error bursts, %0d bad beats delivered",
-             u_mem.rd_errors - errors_before, bad_beats);
-    if (u_mem.rd_errors == errors_before) fail("no error burst was injected");
-    u_mem.clear_errors();
+             u_rd_mem.u_mem.rd_errors - errors_before, bad_beats);
+    if (u_rd_mem.u_mem.rd_errors == errors_before) fail("no error burst was injected");
+    u_rd_mem.u_mem.clear_errors();
     ranges.delete();
     window_base = MemBase;
     window_size = MemSize;
   endtask
 
   task automatic flushes();
-    u_mem.set_read_latency(40, 150);
-    u_mem.set_read_gaps(10);
-    u_mem.set_ar_backpressure(10);
+    u_rd_mem.u_mem.set_read_latency(40, 150);
+    u_rd_mem.u_mem.set_read_gaps(10);
+    u_rd_mem.u_mem.set_ar_backpressure(10);
     set_traffic(1'b1);
     for (int round = 0; round < 2; round++) begin
       for (int c = 0; c < NumRdClients; c++) begin
@@ -590,9 +554,9 @@ module tb_rdma;
   endtask
 
   task automatic resets();
-    u_mem.set_read_latency(10, 150);
-    u_mem.set_read_gaps(10);
-    u_mem.set_ar_backpressure(10);
+    u_rd_mem.u_mem.set_read_latency(10, 150);
+    u_rd_mem.u_mem.set_read_gaps(10);
+    u_rd_mem.u_mem.set_ar_backpressure(10);
     for (int round = 0; round < 3; round++) begin
       set_traffic(1'b1);
       run_cycles($urandom_range(300, 1200));
@@ -615,7 +579,7 @@ module tb_rdma;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    u_mem.set_seed(seed);
+    u_rd_mem.u_mem.set_seed(seed);
     set_traffic(1'b0);
     foreach (flush_cmd[c]) flush_cmd[c] = 1'b0;
     foreach (directed_pending[c]) directed_pending[c] = 1'b0;
@@ -624,16 +588,16 @@ module tb_rdma;
 
     first_access(RD_CLIENT_SRC, 4);
 
-    u_mem.set_read_latency(1, 8);
+    u_rd_mem.u_mem.set_read_latency(1, 8);
     set_traffic(1'b1);
     run_cycles(4000);
     // drain against a subordinate that answers at once, so the progress rule applies
-    u_mem.set_read_latency(1, 1);
+    u_rd_mem.u_mem.set_read_latency(1, 1);
     drain("short latency");
 
-    u_mem.set_read_latency(20, 150);
-    u_mem.set_read_gaps(25);
-    u_mem.set_ar_backpressure(30);
+    u_rd_mem.u_mem.set_read_latency(20, 150);
+    u_rd_mem.u_mem.set_read_gaps(25);
+    u_rd_mem.u_mem.set_ar_backpressure(30);
     gap_percent = 30;
     set_traffic(1'b1);
     run_cycles(10000);

@@ -93,46 +93,10 @@ module tb_refwin;
       .idle  (rdma_idle)
   );
 
-  gv_axi_mem u_mem (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .m_axi_awid   ('0),
-      .m_axi_awaddr ('0),
-      .m_axi_awlen  ('0),
-      .m_axi_awsize ('0),
-      .m_axi_awburst('0),
-      .m_axi_awlock (1'b0),
-      .m_axi_awcache('0),
-      .m_axi_awprot ('0),
-      .m_axi_awqos  ('0),
-      .m_axi_awvalid(1'b0),
-      .m_axi_awready(),
-      .m_axi_wdata  ('0),
-      .m_axi_wstrb  ('0),
-      .m_axi_wlast  (1'b0),
-      .m_axi_wvalid (1'b0),
-      .m_axi_wready (),
-      .m_axi_bid    (),
-      .m_axi_bresp  (),
-      .m_axi_bvalid (),
-      .m_axi_bready (1'b1),
-      .m_axi_arid   (axi.arid),
-      .m_axi_araddr (axi.araddr),
-      .m_axi_arlen  (axi.arlen),
-      .m_axi_arsize (axi.arsize),
-      .m_axi_arburst(axi.arburst),
-      .m_axi_arlock (axi.arlock),
-      .m_axi_arcache(axi.arcache),
-      .m_axi_arprot (axi.arprot),
-      .m_axi_arqos  (axi.arqos),
-      .m_axi_arvalid(axi.arvalid),
-      .m_axi_arready(axi.arready),
-      .m_axi_rid    (axi.rid),
-      .m_axi_rdata  (axi.rdata),
-      .m_axi_rresp  (axi.rresp),
-      .m_axi_rlast  (axi.rlast),
-      .m_axi_rvalid (axi.rvalid),
-      .m_axi_rready (axi.rready)
+  gv_axi_rd_mem u_rd_mem (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .axi  (axi)
   );
 
   // random numbers
@@ -177,14 +141,15 @@ module tb_refwin;
     for (int y = 0; y < height; y++) begin
       for (int beat_x = 0; beat_x < width / 16; beat_x++) begin
         for (int lane = 0; lane < 16; lane++) beat[lane*8+:8] = luma_value(beat_x * 16 + lane, y);
-        u_mem.write_beat_data(pic_base + unsigned'(y * pic_stride + beat_x * 16), beat, '1);
+        u_rd_mem.u_mem.write_beat_data(pic_base + unsigned'(y * pic_stride + beat_x * 16), beat,
+                                       '1);
       end
     end
     for (int y = 0; y < height / 2; y++) begin
       for (int beat_x = 0; beat_x < width / 16; beat_x++) begin
         for (int lane = 0; lane < 16; lane++) beat[lane*8+:8] = chroma_value(beat_x * 16 + lane, y);
-        u_mem.write_beat_data(pic_base + unsigned'((height + y) * pic_stride + beat_x * 16), beat,
-                              '1);
+        u_rd_mem.u_mem.write_beat_data(
+            pic_base + unsigned'((height + y) * pic_stride + beat_x * 16), beat, '1);
       end
     end
   endtask
@@ -617,10 +582,10 @@ module tb_refwin;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng = seed * 32'h9e37_79b9 + 32'h1234_5677;
     if (rng == 0) rng = 1;
-    u_mem.set_seed(seed);
-    u_mem.set_read_latency(1, 150);
-    u_mem.set_read_gaps(10);
-    u_mem.set_ar_backpressure(10);
+    u_rd_mem.u_mem.set_seed(seed);
+    u_rd_mem.u_mem.set_read_latency(1, 150);
+    u_rd_mem.u_mem.set_read_gaps(10);
+    u_rd_mem.u_mem.set_ar_backpressure(10);
     start_pic = '0;
     do_reset(5);
 
@@ -638,15 +603,15 @@ module tb_refwin;
     error_chroma = next_rand() % 2 == 1;
     error_col = rand_range(0, 19);
     error_row = error_chroma ? rand_range(0, 23) : rand_range(0, 47);
-    u_mem.add_error(1'b0,
-                    pic_base + unsigned'(((error_chroma ? 48 : 0) + error_row) * pic_stride +
+    u_rd_mem.u_mem.add_error(1'b0,
+                             pic_base + unsigned'(((error_chroma ? 48 : 0) + error_row) * pic_stride +
                                                error_col * 16),
-                    pic_base + unsigned'(((error_chroma ? 48 : 0) + error_row) * pic_stride +
+                             pic_base + unsigned'(((error_chroma ? 48 : 0) + error_row) * pic_stride +
                                          error_col * 16 + 15),
-                    AXI_RESP_SLVERR, 1'b1);
+                             AXI_RESP_SLVERR, 1'b1);
     start_at(0);
     run_mbs(0, 59);
-    u_mem.clear_errors();
+    u_rd_mem.u_mem.clear_errors();
     error_on = 1'b0;
     if (bad_mbs == 0 || bad_mbs == 60) fail($sformatf("%0d of 60 MBs reported bad", bad_mbs));
     $display("bad beat at %s row %0d column %0d: %0d bad MBs", error_chroma ? "chroma" : "luma",
@@ -708,9 +673,9 @@ module tb_refwin;
 
     // throughput at a fixed read latency
     work_cycles = 0;
-    u_mem.set_read_latency(ThroughputLatency, ThroughputLatency);
-    u_mem.set_read_gaps(0);
-    u_mem.set_ar_backpressure(0);
+    u_rd_mem.u_mem.set_read_latency(ThroughputLatency, ThroughputLatency);
+    u_rd_mem.u_mem.set_read_gaps(0);
+    u_rd_mem.u_mem.set_ar_backpressure(0);
     ready_percent = 100;
     max_lag = 1;
     new_picture(160, 5);

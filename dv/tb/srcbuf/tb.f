@@ -2,6 +2,7 @@
 -f rtl/rdma/rdma.f
 -f rtl/buf/buf.f
 dv/common/gv_axi_mem.sv
+dv/common/gv_axi_rd_mem.sv
 dv/checkers/gv_chk_pkg.sv
 dv/checkers/gv_axi_rd_chk.sv
 dv/checkers/gv_rdma_chk.sv

@@ -104,46 +104,10 @@ module tb_srcbuf;
       .idle  (rdma_idle)
   );
 
-  gv_axi_mem u_mem (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .m_axi_awid   ('0),
-      .m_axi_awaddr ('0),
-      .m_axi_awlen  ('0),
-      .m_axi_awsize ('0),
-      .m_axi_awburst('0),
-      .m_axi_awlock (1'b0),
-      .m_axi_awcache('0),
-      .m_axi_awprot ('0),
-      .m_axi_awqos  ('0),
-      .m_axi_awvalid(1'b0),
-      .m_axi_awready(),
-      .m_axi_wdata  ('0),
-      .m_axi_wstrb  ('0),
-      .m_axi_wlast  (1'b0),
-      .m_axi_wvalid (1'b0),
-      .m_axi_wready (),
-      .m_axi_bid    (),
-      .m_axi_bresp  (),
-      .m_axi_bvalid (),
-      .m_axi_bready (1'b1),
-      .m_axi_arid   (axi.arid),
-      .m_axi_araddr (axi.araddr),
-      .m_axi_arlen  (axi.arlen),
-      .m_axi_arsize (axi.arsize),
-      .m_axi_arburst(axi.arburst),
-      .m_axi_arlock (axi.arlock),
-      .m_axi_arcache(axi.arcache),
-      .m_axi_arprot (axi.arprot),
-      .m_axi_arqos  (axi.arqos),
-      .m_axi_arvalid(axi.arvalid),
-      .m_axi_arready(axi.arready),
-      .m_axi_rid    (axi.rid),
-      .m_axi_rdata  (axi.rdata),
-      .m_axi_rresp  (axi.rresp),
-      .m_axi_rlast  (axi.rlast),
-      .m_axi_rvalid (axi.rvalid),
-      .m_axi_rready (axi.rready)
+  gv_axi_rd_mem u_rd_mem (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .axi  (axi)
   );
 
   function automatic void fail(input string message);
@@ -158,7 +122,7 @@ module tb_srcbuf;
   function automatic logic [7:0] luma_at(input int p, input int x, input int y);
     int cx = (x >= int'(pics[p].width)) ? int'(pics[p].width) - 1 : x;
     int cy = (y >= int'(pics[p].height)) ? int'(pics[p].height) - 1 : y;
-    return u_mem.read_byte(pics[p].luma + cy * pics[p].stride + cx);
+    return u_rd_mem.u_mem.read_byte(pics[p].luma + cy * pics[p].stride + cx);
   endfunction
 
   // byte column xb of the interleaved chroma row yc
@@ -166,7 +130,7 @@ module tb_srcbuf;
     int w = int'(pics[p].width);
     int cx = (xb >= w) ? w - 2 + (xb % 2) : xb;
     int cy = (yc >= int'(pics[p].height) / 2) ? int'(pics[p].height) / 2 - 1 : yc;
-    return u_mem.read_byte(pics[p].chroma + cy * pics[p].stride + cx);
+    return u_rd_mem.u_mem.read_byte(pics[p].chroma + cy * pics[p].stride + cx);
   endfunction
 
   function automatic logic [15:0][7:0] model_row(input mb_t mb, input int row);
@@ -214,7 +178,7 @@ module tb_srcbuf;
 
   task automatic fill_region(input logic [AddrW-1:0] base, input int unsigned bytes);
     for (int unsigned offset = 0; offset < bytes; offset += BeatBytes) begin
-      u_mem.write_beat_data(base + offset, {$urandom, $urandom, $urandom, $urandom}, '1);
+      u_rd_mem.u_mem.write_beat_data(base + offset, {$urandom, $urandom, $urandom, $urandom}, '1);
     end
   endtask
 
@@ -690,7 +654,7 @@ module tb_srcbuf;
     int unsigned waited = 0;
     wait_issued();
     while (waited < 200_000 && (!pipeline_empty() || !src_idle || !rdma_idle ||
-                                u_mem.rd_outstanding != 0)) begin
+                                u_rd_mem.u_mem.rd_outstanding != 0)) begin
       @(posedge clk);
       waited++;
     end
@@ -701,7 +665,7 @@ module tb_srcbuf;
   // a picture with flushes and replays while its MBs are issued
   task automatic run_picture(input int p, input int flushes, input bit overlap);
     if (pics[p].has_error) begin
-      u_mem.add_error(1'b0, pics[p].error_lo, pics[p].error_hi, AXI_RESP_SLVERR, 1'b1);
+      u_rd_mem.u_mem.add_error(1'b0, pics[p].error_lo, pics[p].error_hi, AXI_RESP_SLVERR, 1'b1);
     end
     start(p, 0);
     for (int f = 0; f < flushes; f++) begin
@@ -727,9 +691,9 @@ module tb_srcbuf;
   task automatic throughput();
     int p;
     add_picture(176, 144, 1'b0, p);
-    u_mem.set_read_latency(ThroughputLatency, ThroughputLatency);
-    u_mem.set_read_gaps(0);
-    u_mem.set_ar_backpressure(0);
+    u_rd_mem.u_mem.set_read_latency(ThroughputLatency, ThroughputLatency);
+    u_rd_mem.u_mem.set_read_gaps(0);
+    u_rd_mem.u_mem.set_ar_backpressure(0);
     s1_fixed_work = 400;
     take_percent = 100;
     measure = 1'b1;
@@ -748,7 +712,7 @@ module tb_srcbuf;
     int p;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    u_mem.set_seed(seed);
+    u_rd_mem.u_mem.set_seed(seed);
     s1_want = 1'b0;
     s2_want = 1'b0;
     flush_if.flush = 1'b0;
@@ -771,14 +735,14 @@ module tb_srcbuf;
 
     // picture in the first cycle after reset, at short latency
     add_picture(100, 70, 1'b0, p);
-    u_mem.set_read_latency(1, 8);
+    u_rd_mem.u_mem.set_read_latency(1, 8);
     reset_for(5, p);
     run_picture(p, 0, 1'b0);
 
     // long latency, with gaps, flushes and replays
-    u_mem.set_read_latency(20, 150);
-    u_mem.set_read_gaps(20);
-    u_mem.set_ar_backpressure(20);
+    u_rd_mem.u_mem.set_read_latency(20, 150);
+    u_rd_mem.u_mem.set_read_gaps(20);
+    u_rd_mem.u_mem.set_ar_backpressure(20);
     add_picture(64, 32, 1'b0, p);
     run_picture(p, 2, 1'b0);
     add_picture(100, 70, 1'b0, p);
@@ -800,7 +764,7 @@ module tb_srcbuf;
     // pictures of fewer MBs than S1 to S3 hold, each started once S1 has taken
     // the last MB of the previous one, with a slow S3, so that the next MB for S1
     // often has the address of an MB of the previous picture still held
-    u_mem.set_read_latency(1, 20);
+    u_rd_mem.u_mem.set_read_latency(1, 20);
     s3_work_max = 300;
     for (int i = 0; i < 12; i++) begin
       add_picture(16 * (1 + i % 3), (i % 4 == 3) ? 32 : 16, 1'b0, p);
@@ -808,7 +772,7 @@ module tb_srcbuf;
     end
     drain("small pictures");
     s3_work_max = 30;
-    u_mem.set_read_latency(20, 150);
+    u_rd_mem.u_mem.set_read_latency(20, 150);
     $display("small pictures: S1 waited %0d cycles for the release of an MB of the same address",
              clash_cycles);
     if (clash_cycles == 0) fail("no MB waited for an MB of the same address");
@@ -825,7 +789,7 @@ module tb_srcbuf;
       add_picture(128, 64, 1'b1, p);
       run_picture(p, 1, 1'b0);
     end
-    u_mem.clear_errors();
+    u_rd_mem.u_mem.clear_errors();
 
     // resets in mid-traffic, each followed by a picture in its first cycle
     for (int i = 0; i < 2; i++) begin
