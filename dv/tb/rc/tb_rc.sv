@@ -1,6 +1,7 @@
 module tb_rc;
   import gv_pkg::*;
   import tb_rc_dpi::*;
+  import gv_tb_pkg::*;
 
   localparam int unsigned WatchdogCycles = 4000000;
   localparam int unsigned NumPictures = 300;
@@ -221,27 +222,6 @@ module tb_rc;
     return value;
   endfunction
 
-  function automatic gv_commit_t random_commit();
-    logic [$bits(gv_commit_t)-1:0] raw;
-    raw = '0;
-    for (int i = 0; i < $bits(gv_commit_t); i += 32) raw = (raw << 32) | $urandom;
-    return raw;
-  endfunction
-
-  function automatic gv_stream_state_t random_state();
-    logic [$bits(gv_stream_state_t)-1:0] raw;
-    raw = '0;
-    for (int i = 0; i < $bits(gv_stream_state_t); i += 32) raw = (raw << 32) | $urandom;
-    return raw;
-  endfunction
-
-  function automatic gv_pic_t random_picture();
-    logic [$bits(gv_pic_t)-1:0] raw;
-    raw = '0;
-    for (int i = 0; i < $bits(gv_pic_t); i += 32) raw = (raw << 32) | $urandom;
-    return raw;
-  endfunction
-
   task automatic report(input string text);
     errors++;
     $display("ERROR at cycle %0d: %s", cycle, text);
@@ -289,7 +269,7 @@ module tb_rc;
     int unsigned kind;
     int unsigned mbs;
 
-    raw = random_picture();
+    raw = random_bits#(gv_pic_t)::draw();
     cfg = raw.cfg;
     cfg.rc_enable = chance(85);
     kind = $urandom % 8;
@@ -390,7 +370,7 @@ module tb_rc;
     if (kind == 0) begin
       context_state[stream] = '0;
     end else if (kind == 1) begin
-      context_state[stream] = random_state();
+      context_state[stream] = random_bits#(gv_stream_state_t)::draw();
     end else if (kind == 2) begin
       context_state[stream].scene_change = ~context_state[stream].scene_change;
     end
@@ -409,7 +389,7 @@ module tb_rc;
     end
     state = context_state[stream];
 
-    picture = random_picture();
+    picture = random_bits#(gv_pic_t)::draw();
     picture.stream = stream;
     picture.cfg = stream_cfg[stream];
     picture.mb_cols = MbXW'(stream_cols[stream]);
@@ -619,7 +599,7 @@ module tb_rc;
       ready_cycle_at.delete();
       stale_picture = 1'b0;
       picture_seen  = 1'b0;
-      foreach (context_state[s]) context_state[s] = random_state();
+      foreach (context_state[s]) context_state[s] = random_bits#(gv_stream_state_t)::draw();
       gv_rc_ref_reset();
       return;
     end
@@ -804,11 +784,12 @@ module tb_rc;
     if (setup_pending) begin
       pic_if.pic = picture;
     end else begin
-      pic_if.pic   = random_picture();
+      pic_if.pic   = random_bits#(gv_pic_t)::draw();
       pic_if.ready = chance(50);
     end
     // the wrong stream's state outside the handshake
-    state_in = (pic_if.valid && pic_if.ready) ? context_state[picture.stream] : random_state();
+    state_in = (pic_if.valid && pic_if.ready) ? context_state[picture.stream] :
+        random_bits#(gv_stream_state_t)::draw();
   endtask
 
   // a stage asks for the next row no earlier than one row ahead of the lag,
@@ -930,7 +911,7 @@ module tb_rc;
     acct_if.bytes = 16'($urandom);
     acct_if.bits = 19'($urandom);
     commit_if.valid = 1'b0;
-    commit_if.commit = random_commit();
+    commit_if.commit = random_bits#(gv_commit_t)::draw();
 
     if (model_active && !all_sent && chance(event_percent)) begin
       // closed at once, before the rows have a QP
@@ -1119,7 +1100,7 @@ module tb_rc;
     verbose = $test$plusargs("verbose");
     void'($urandom(seed));
     reset_picture = pick(SettleEnd + 3, NumPictures - 3);
-    foreach (context_state[s]) context_state[s] = random_state();
+    foreach (context_state[s]) context_state[s] = random_bits#(gv_stream_state_t)::draw();
     foreach (lit_pictures[s]) lit_pictures[s] = 0;
     picture = '0;
     pic_if.pic = '0;

@@ -1,5 +1,6 @@
 module tb_seq;
   import gv_pkg::*;
+  import gv_tb_pkg::*;
 
   localparam int unsigned NumJobs = 90;
   localparam int unsigned WatchdogCycles = 3_000_000;
@@ -373,27 +374,6 @@ module tb_seq;
     return {$urandom} & 32'hffff_fff0;
   endfunction
 
-  function automatic gv_stream_state_t random_state();
-    logic [$bits(gv_stream_state_t)-1:0] raw;
-    raw = '0;
-    for (int i = 0; i < $bits(gv_stream_state_t); i += 32) raw = (raw << 32) | $urandom;
-    return raw;
-  endfunction
-
-  function automatic gv_job_t random_job();
-    logic [$bits(gv_job_t)-1:0] raw;
-    raw = '0;
-    for (int i = 0; i < $bits(gv_job_t); i += 32) raw = (raw << 32) | $urandom;
-    return raw;
-  endfunction
-
-  function automatic gv_commit_t random_commit();
-    logic [$bits(gv_commit_t)-1:0] raw;
-    raw = '0;
-    for (int i = 0; i < $bits(gv_commit_t); i += 32) raw = (raw << 32) | $urandom;
-    return raw;
-  endfunction
-
   function automatic gv_bus_err_t random_bus_err();
     logic [63:0] raw;
     raw = {$urandom, $urandom};
@@ -401,11 +381,8 @@ module tb_seq;
   endfunction
 
   function automatic gv_stream_cfg_t random_cfg();
-    logic [$bits(gv_stream_cfg_t)-1:0] raw;
     gv_stream_cfg_t cfg;
-    raw = '0;
-    for (int i = 0; i < $bits(gv_stream_cfg_t); i += 32) raw = (raw << 32) | $urandom;
-    cfg = raw;
+    cfg = random_bits#(gv_stream_cfg_t)::draw();
     cfg.width = DimW'(2 * pick(MinWidth / 2, 160));
     cfg.height = DimW'(2 * pick(MinHeight / 2, 120));
     cfg.recon_stride = StrideW'(16 * pick(20, 200));
@@ -1219,7 +1196,7 @@ module tb_seq;
         4: store[s].ref_damaged = chance(30);
         5: store[s].mmap_hist_valid = chance(50);
         6: store[s].mmap_prev_base = stream_cfg[s].mmap_base + 32'(16 * pick(0, 4));
-        default: store[s] = random_state();
+        default: store[s] = random_bits#(gv_stream_state_t)::draw();
       endcase
       state_if.state[s] = store[s];
     end
@@ -1352,7 +1329,7 @@ module tb_seq;
 
   task automatic drive_writer();
     commit_if.valid  = 1'b0;
-    commit_if.commit = random_commit();
+    commit_if.commit = random_bits#(gv_commit_t)::draw();
     pic_bsw_if.ready = 1'b0;
 
     case (w_state)
@@ -1433,7 +1410,7 @@ module tb_seq;
       end else begin
         r_due   = 1'b0;
         r_valid = 1'b1;
-        r_out   = random_state();
+        r_out   = random_bits#(gv_stream_state_t)::draw();
         if (!r_none) begin
           r_out.prev_qp = w_pic.qp;
           r_out.prev_bytes = $urandom;
@@ -1453,7 +1430,7 @@ module tb_seq;
     end else begin
       rc_state_stream = stream_e'($urandom % NumStreams);
       rc_state_none = chance(50);
-      rc_state_out = random_state();
+      rc_state_out = random_bits#(gv_stream_state_t)::draw();
     end
   endtask
 
@@ -1464,7 +1441,7 @@ module tb_seq;
     pic_dbf_if.ready = (d_state == D_IDLE) && (first_after_reset || chance(40));
 
     pre_state_valid = 1'b0;
-    pre_state_out = random_state();
+    pre_state_out = random_bits#(gv_stream_state_t)::draw();
     pre_pic_wake = chance(50);
     pre_moving_count = MbAddrW'($urandom);
     case (p_state)
@@ -1474,7 +1451,7 @@ module tb_seq;
         end else begin
           // pre-analysis returns its own two fields, and anything in the others
           p_state = P_OUT;
-          p_out = random_state();
+          p_out = random_bits#(gv_stream_state_t)::draw();
           p_out.noise_floor = SadW'($urandom);
           p_out.prev_sad_sum = $urandom;
           p_out_wake = chance(30);
@@ -1595,7 +1572,7 @@ module tb_seq;
   // inputs of every kind, valid or not, during reset
   task automatic drive_in_reset();
     job_if.valid = chance(50);
-    job_if.job = random_job();
+    job_if.job = random_bits#(gv_job_t)::draw();
     ctl_if.enable = chance(50);
     ctl_if.abort = chance(50);
     cpl_if.ready = chance(50);

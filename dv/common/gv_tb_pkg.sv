@@ -1,0 +1,15 @@
+package gv_tb_pkg;
+
+  // every bit of T from $urandom, 32 at a time, the first draw in the top bits
+  class random_bits #(
+      type T = logic [31:0]
+  );
+    static function T draw();
+      logic [$bits(T)-1:0] raw;
+      raw = '0;
+      for (int i = 0; i < $bits(T); i += 32) raw = (raw << 32) | $urandom;
+      return raw;
+    endfunction
+  endclass
+
+endpackage
