@@ -12,4 +12,15 @@ package gv_tb_pkg;
     endfunction
   endclass
 
+  // the verdict line that the test scripts read, then the end of the run
+  function automatic void end_run(input int errors);
+    if (errors == 0) begin
+      $display("TB_RESULT: PASS");
+      $finish;
+    end else begin
+      $display("TB_RESULT: FAIL %0d errors", errors);
+      $fatal(1);
+    end
+  endfunction
+
 endpackage

@@ -664,8 +664,7 @@ module tb_bsw;
     cycle++;
     if (cycle > WatchdogCycles) begin
       $display("ERROR watchdog expired");
-      $display("TB_RESULT: FAIL %0d errors", errors + 1);
-      $fatal(1);
+      gv_tb_pkg::end_run(errors + 1);
     end
   end
 
@@ -1190,13 +1189,7 @@ module tb_bsw;
     $display(
         "closing slice headers %0d in P and %0d in IDR pictures, %0d MBs closed, %0d I16x16 filler decisions in %0d cycles",
         close_headers[0], close_headers[1], filler_mbs, filler_decisions, filler_cycles);
-    if (errors == 0) begin
-      $display("TB_RESULT: PASS");
-      $finish;
-    end else begin
-      $display("TB_RESULT: FAIL %0d errors", errors);
-      $fatal(1);
-    end
+    gv_tb_pkg::end_run(errors);
   end
 
 endmodule

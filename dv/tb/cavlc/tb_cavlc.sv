@@ -601,8 +601,7 @@ module tb_cavlc;
     if (rst_n && cycle - last_progress > StallLimit) begin
       $display("ERROR: no progress for %0d cycles at cycle %0d (%0d MBs sent, %0d checked)",
                StallLimit, cycle, mbs_sent, mbs_checked);
-      $display("TB_RESULT: FAIL %0d errors", errors + 1);
-      $fatal(1);
+      gv_tb_pkg::end_run(errors + 1);
     end
   end
 
@@ -685,13 +684,7 @@ module tb_cavlc;
     gv_cavlc_cov_report();
     if (mbs_checked + mbs_dropped != mbs_sent) fail("not every MB was checked");
     errors += gv_chk_pkg::failures;
-    if (errors == 0) begin
-      $display("TB_RESULT: PASS");
-      $finish;
-    end else begin
-      $display("TB_RESULT: FAIL %0d errors", errors);
-      $fatal(1);
-    end
+    gv_tb_pkg::end_run(errors);
   end
 
 endmodule

@@ -235,8 +235,7 @@ module tb_dbf;
     cycle <= cycle + 1;
     if (cycle > WatchdogCycles) begin
       $display("ERROR: watchdog expired");
-      $display("TB_RESULT: FAIL %0d errors", errors + 1);
-      $fatal(1);
+      gv_tb_pkg::end_run(errors + 1);
     end
   end
 
@@ -902,12 +901,6 @@ module tb_dbf;
     if ($countones(qp_seen) < 40) fail("fewer than 40 QPs covered");
 
     errors += gv_chk_pkg::failures;
-    if (errors == 0) begin
-      $display("TB_RESULT: PASS");
-      $finish;
-    end else begin
-      $display("TB_RESULT: FAIL %0d errors", errors);
-      $fatal(1);
-    end
+    gv_tb_pkg::end_run(errors);
   end
 endmodule

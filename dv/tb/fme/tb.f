@@ -5,6 +5,7 @@ dv/checkers/gv_fifo_chk.sv
 dv/checkers/gv_fifo_bind.sv
 dv/checkers/gv_fme_chk.sv
 dv/checkers/gv_fme_bind.sv
+dv/common/gv_tb_pkg.sv
 dv/tb/fme/tb_fme_dpi.sv
 dv/common/gv_win_req_delay.sv
 dv/tb/fme/tb_fme_win.sv

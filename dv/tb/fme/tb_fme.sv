@@ -662,13 +662,7 @@ module tb_fme;
              taken_after_reset);
     $display("worst cycles per MB: refined %0d, still %0d (bound %0d); %0d results, %0d refined",
              worst_refine, worst_still, FmeCycleBound, results_seen, refined_seen);
-    if (errors == 0) begin
-      $display("TB_RESULT: PASS");
-      $finish;
-    end else begin
-      $display("TB_RESULT: FAIL %0d errors", errors);
-      $fatal(1, "tb_fme failed");
-    end
+    gv_tb_pkg::end_run(errors);
   endtask
 
   initial begin

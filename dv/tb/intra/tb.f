@@ -5,6 +5,7 @@ dv/checkers/gv_fifo_chk.sv
 dv/checkers/gv_fifo_bind.sv
 dv/checkers/gv_intra_chk.sv
 dv/checkers/gv_intra_bind.sv
+dv/common/gv_tb_pkg.sv
 dv/tb/intra/tb_intra_dpi.sv
 dv/tb/intra/tb_intra_src.sv
 dv/tb/intra/tb_intra_row.sv

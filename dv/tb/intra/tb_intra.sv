@@ -817,13 +817,7 @@ module tb_intra;
     if (still_inter == 0) begin
       report("no MB that is not moving was kept inter against a lower intra cost");
     end
-    if (errors == 0) begin
-      $display("TB_RESULT: PASS");
-      $finish;
-    end else begin
-      $display("TB_RESULT: FAIL %0d errors", errors);
-      $fatal(1, "tb_intra failed");
-    end
+    gv_tb_pkg::end_run(errors);
   endtask
 
   initial begin

@@ -7,4 +7,5 @@ dv/checkers/gv_issue_chk.sv
 dv/checkers/gv_issue_bind.sv
 dv/checkers/gv_nbr_chk.sv
 dv/checkers/gv_nbr_bind.sv
+dv/common/gv_tb_pkg.sv
 dv/tb/issue/tb_issue.sv

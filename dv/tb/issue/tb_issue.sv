@@ -279,13 +279,7 @@ module tb_issue;
         interlock_waits, stale_banks);
     $display("tb_issue: %0d S3 reads of a column in the cycle of its commit", same_cycle_reads);
     if (same_cycle_reads == 0) report("no S3 read met a commit of its column");
-    if (errors == 0) begin
-      $display("TB_RESULT: PASS");
-      $finish;
-    end else begin
-      $display("TB_RESULT: FAIL %0d errors", errors);
-      $fatal(1, "tb_issue failed");
-    end
+    gv_tb_pkg::end_run(errors);
   endtask
 
   // model of the rules: search mode and above neighbours

@@ -1162,20 +1162,13 @@ module tb_pre;
       report("map cases not exercised");
     end
     errors += gv_chk_pkg::failures;
-    if (errors == 0) begin
-      $display("TB_RESULT: PASS");
-      $finish;
-    end else begin
-      $display("TB_RESULT: FAIL %0d errors", errors);
-      $fatal(1);
-    end
+    gv_tb_pkg::end_run(errors);
   end
 
   initial begin
     wait (cycle > WatchdogCycles);
     $display("ERROR: watchdog after %0d cycles", cycle);
-    $display("TB_RESULT: FAIL %0d errors", errors + gv_chk_pkg::failures + 1);
-    $fatal(1);
+    gv_tb_pkg::end_run(errors + gv_chk_pkg::failures + 1);
   end
 
 endmodule

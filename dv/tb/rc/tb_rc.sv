@@ -253,13 +253,7 @@ module tb_rc;
       report("a rule was never exercised");
     end
     if (settled_phases != 2) report("a steady phase was not checked");
-    if (errors == 0) begin
-      $display("TB_RESULT: PASS");
-      $finish;
-    end else begin
-      $display("TB_RESULT: FAIL %0d errors", errors);
-      $fatal(1, "tb_rc failed");
-    end
+    gv_tb_pkg::end_run(errors);
   endtask
 
   // stream configuration: limits, target, bucket and thresholds

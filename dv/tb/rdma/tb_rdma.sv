@@ -349,8 +349,7 @@ module tb_rdma;
     cycle <= cycle + 1;
     if (cycle > WatchdogCycles) begin
       $display("ERROR: watchdog expired after %0d cycles", cycle);
-      $display("TB_RESULT: FAIL %0d errors", failures + 1);
-      $fatal(1);
+      gv_tb_pkg::end_run(failures + 1);
     end
     if (pending_beats() != 0 && cycle - last_progress > StallLimit) begin
       fail($sformatf("no read data for %0d cycles", StallLimit));
@@ -616,13 +615,7 @@ module tb_rdma;
       if (client_err_reports[c] == 0) fail($sformatf("client %0d: no error report", c));
     end
     $display("error reports %0d, cycles %0d", err_reports, cycle);
-    if (failures == 0) begin
-      $display("TB_RESULT: PASS");
-      $finish;
-    end else begin
-      $display("TB_RESULT: FAIL %0d errors", failures);
-      $fatal(1);
-    end
+    gv_tb_pkg::end_run(failures);
   end
 
 endmodule

@@ -5,4 +5,5 @@ dv/checkers/gv_recq_chk.sv
 dv/checkers/gv_recq_bind.sv
 dv/checkers/gv_rowbuf_chk.sv
 dv/checkers/gv_rowbuf_bind.sv
+dv/common/gv_tb_pkg.sv
 dv/tb/recq/tb_recq.sv

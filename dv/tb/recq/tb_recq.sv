@@ -669,8 +669,7 @@ module tb_recq;
   always @(posedge clk) begin
     if (cycle > WatchdogCycles) begin
       $display("ERROR: watchdog expired after %0d cycles", cycle);
-      $display("TB_RESULT: FAIL %0d errors", failures + 1);
-      $fatal(1);
+      gv_tb_pkg::end_run(failures + 1);
     end
     if (rst_n && cycle - last_progress > StallLimit) begin
       fail($sformatf("no progress for %0d cycles", StallLimit));
@@ -807,13 +806,7 @@ module tb_recq;
     if (fill_taken == 0) fail("no filler record");
     if (early_commits == 0 || replays == 0) fail("a case was not reached");
     failures += gv_chk_pkg::failures;
-    if (failures == 0) begin
-      $display("TB_RESULT: PASS");
-      $finish;
-    end else begin
-      $display("TB_RESULT: FAIL %0d errors", failures);
-      $fatal(1);
-    end
+    gv_tb_pkg::end_run(failures);
   end
 
 endmodule

@@ -1,6 +1,7 @@
 -f rtl/common/common.f
 -f rtl/rdma/rdma.f
 -f rtl/refwin/refwin.f
+dv/common/gv_tb_pkg.sv
 dv/common/gv_axi_mem.sv
 dv/common/gv_axi_rd_mem.sv
 dv/checkers/gv_axi_rd_chk.sv

@@ -548,13 +548,7 @@ module tb_refwin;
   function automatic void finish();
     $display("%0d blocks compared", checked);
     errors += u_dut.u_refwin_chk.failures;
-    if (errors == 0) begin
-      $display("TB_RESULT: PASS");
-      $finish;
-    end else begin
-      $display("TB_RESULT: FAIL %0d errors", errors);
-      $fatal(1);
-    end
+    gv_tb_pkg::end_run(errors);
   endfunction
 
   task automatic do_reset(input int cycles);

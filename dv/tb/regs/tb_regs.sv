@@ -71,8 +71,7 @@ module tb_regs;
     cycle <= cycle + 1;
     if (cycle > WatchdogCycles) begin
       $display("watchdog: no end after %0d cycles", WatchdogCycles);
-      $display("TB_RESULT: FAIL %0d errors", errors + gv_chk_pkg::failures + 1);
-      $fatal(1);
+      gv_tb_pkg::end_run(errors + gv_chk_pkg::failures + 1);
     end
   end
 
@@ -1390,13 +1389,7 @@ module tb_regs;
         fail($sformatf("no submission ended with status %0d", code));
       end
     end
-    if (errors == 0) begin
-      $display("TB_RESULT: PASS");
-      $finish;
-    end else begin
-      $display("TB_RESULT: FAIL %0d errors", errors);
-      $fatal(1);
-    end
+    gv_tb_pkg::end_run(errors);
   end
 
 endmodule

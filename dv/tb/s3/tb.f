@@ -5,6 +5,7 @@ dv/checkers/gv_tq_chk.sv
 dv/checkers/gv_tq_bind.sv
 dv/checkers/gv_s3_chk.sv
 dv/checkers/gv_s3_bind.sv
+dv/common/gv_tb_pkg.sv
 dv/tb/s3/tb_s3_dpi.sv
 dv/tb/s3/tb_s3.sv
 dv/model/gv_tq_model.c

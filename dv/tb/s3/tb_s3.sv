@@ -1389,13 +1389,7 @@ module tb_s3;
              max_i4_cycles);
     $display("longest other MB from recq_begin to recq_end without stalls: %0d cycles",
              max_other_cycles);
-    if (errors == 0) begin
-      $display("TB_RESULT: PASS");
-      $finish;
-    end else begin
-      $display("TB_RESULT: FAIL %0d errors", errors);
-      $fatal(1, "tb_s3 failed");
-    end
+    gv_tb_pkg::end_run(errors);
   endfunction
 
   initial begin

@@ -232,8 +232,7 @@ module tb_s4;
     if (cycle - last_progress > StallLimit || cycle > CycleLimit) begin
       $display("ERROR: watchdog at cycle %0d (%0d MBs sent, %0d committed)", cycle, mbs_sent,
                mbs_committed);
-      $display("TB_RESULT: FAIL %0d errors", errors + 1);
-      $fatal(1);
+      gv_tb_pkg::end_run(errors + 1);
     end
   end
 
@@ -1143,13 +1142,7 @@ module tb_s4;
         cap_replays, pcm_replays, slices_seen, fillers_seen, bytes_seen, max_nal_bytes, wraps,
         cycle);
     errors += gv_chk_pkg::failures;
-    if (errors == 0) begin
-      $display("TB_RESULT: PASS");
-      $finish;
-    end else begin
-      $display("TB_RESULT: FAIL %0d errors", errors);
-      $fatal(1);
-    end
+    gv_tb_pkg::end_run(errors);
   end
 
 endmodule

@@ -572,13 +572,7 @@ module tb_seq;
     for (int s = 0; s < int'(SC_COUNT); s++) begin
       if (scenario_count[s] == 0) report($sformatf("scenario %0d never completed", s));
     end
-    if (errors == 0) begin
-      $display("TB_RESULT: PASS");
-      $finish;
-    end else begin
-      $display("TB_RESULT: FAIL %0d errors", errors);
-      $fatal(1, "tb_seq failed");
-    end
+    gv_tb_pkg::end_run(errors);
   endtask
 
   // new job at the end of the waiting list

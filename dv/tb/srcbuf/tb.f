@@ -1,6 +1,7 @@
 -f rtl/common/common.f
 -f rtl/rdma/rdma.f
 -f rtl/buf/buf.f
+dv/common/gv_tb_pkg.sv
 dv/common/gv_axi_mem.sv
 dv/common/gv_axi_rd_mem.sv
 dv/checkers/gv_chk_pkg.sv

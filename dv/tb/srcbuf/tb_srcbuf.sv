@@ -615,8 +615,7 @@ module tb_srcbuf;
   always @(posedge clk) begin
     if (cycle > WatchdogCycles) begin
       $display("ERROR: watchdog expired after %0d cycles", cycle);
-      $display("TB_RESULT: FAIL %0d errors", failures + 1);
-      $fatal(1);
+      gv_tb_pkg::end_run(failures + 1);
     end
     if (rst_n && cycle - last_progress > StallLimit) begin
       fail($sformatf("no progress for %0d cycles", StallLimit));
@@ -806,13 +805,7 @@ module tb_srcbuf;
              reads_checked, cycle);
     if (bad_takes == 0) fail("no MB was reported bad");
     failures += gv_chk_pkg::failures;
-    if (failures == 0) begin
-      $display("TB_RESULT: PASS");
-      $finish;
-    end else begin
-      $display("TB_RESULT: FAIL %0d errors", failures);
-      $fatal(1);
-    end
+    gv_tb_pkg::end_run(failures);
   end
 
 endmodule

@@ -1,3 +1,4 @@
+dv/common/gv_tb_pkg.sv
 dv/common/gv_axi_mem.sv
 dv/common/gv_apb_bfm.sv
 dv/tb/top/tb_top_pkg.sv

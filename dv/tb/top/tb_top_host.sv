@@ -228,13 +228,7 @@ module tb_top_host
 `ifndef VERILATOR
     $display("tb_top: completion coverage of this run %0.1f%%", completions.get_coverage());
 `endif
-    if (errors == 0) begin
-      $display("TB_RESULT: PASS");
-      $finish;
-    end else begin
-      $display("TB_RESULT: FAIL %0d errors", errors);
-      $fatal(1);
-    end
+    gv_tb_pkg::end_run(errors);
   endtask
 
   task automatic fatal(input string message);

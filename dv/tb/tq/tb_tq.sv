@@ -512,13 +512,7 @@ module tb_tq;
 
   function automatic void finish_test();
     errors += gv_chk_pkg::failures;
-    if (errors == 0) begin
-      $display("TB_RESULT: PASS");
-      $finish;
-    end else begin
-      $display("TB_RESULT: FAIL %0d errors", errors);
-      $fatal(1, "tb_tq failed");
-    end
+    gv_tb_pkg::end_run(errors);
   endfunction
 
   initial begin

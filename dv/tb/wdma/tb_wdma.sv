@@ -137,8 +137,7 @@ module tb_wdma;
     cycle <= cycle + 1;
     if (cycle > WatchdogCycles) begin
       $display("ERROR: watchdog expired");
-      $display("TB_RESULT: FAIL %0d errors", errors + 1);
-      $fatal(1);
+      gv_tb_pkg::end_run(errors + 1);
     end
     if (rst_n) begin
       if (err.valid != (|bvalid_all && berr_now)) begin
@@ -363,13 +362,7 @@ module tb_wdma;
     compare_memory();
 
     errors += u_recon.errors + u_ring.errors + u_mmap.errors + gv_chk_pkg::failures;
-    if (errors == 0) begin
-      $display("TB_RESULT: PASS");
-      $finish;
-    end else begin
-      $display("TB_RESULT: FAIL %0d errors", errors);
-      $fatal(1);
-    end
+    gv_tb_pkg::end_run(errors);
   end
 
 endmodule
