@@ -154,37 +154,28 @@ module gv_seq_chk
       !rc_state_ready && !ctl_wake)
   else gv_chk_pkg::fail($sformatf("%m"));
 
+  // an offer stays, unchanged, until it is taken
+  property hold(valid, ready, payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
   // handshakes driven by the sequencer
   a_pic_pre_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pic_pre_valid && !pic_pre_ready |=> pic_pre_valid && $stable(
-      pic_pre
-  ) && $stable(
-      pre_state_in
-  ))
+  assert property (hold(pic_pre_valid, pic_pre_ready, {pic_pre, pre_state_in}))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_pic_bsw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pic_bsw_valid && !pic_bsw_ready |=> pic_bsw_valid && $stable(
-      pic_bsw
-  ) && $stable(
-      rc_state_in
-  ))
+  assert property (hold(pic_bsw_valid, pic_bsw_ready, {pic_bsw, rc_state_in}))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_pic_dbf_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pic_dbf_valid && !pic_dbf_ready |=> pic_dbf_valid && $stable(
-      pic_dbf
-  ))
+  assert property (hold(pic_dbf_valid, pic_dbf_ready, pic_dbf))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_cpl_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid && !cpl_ready |=> cpl_valid && $stable(
-      cpl
-  ))
+  assert property (hold(cpl_valid, cpl_ready, cpl))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   // handshakes driven towards the sequencer
@@ -198,34 +189,19 @@ module gv_seq_chk
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_done_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    done_valid && !done_ready |=> done_valid && $stable(
-      done_job_id
-  ) && $stable(
-      done_status
-  ) && $stable(
-      done_bytes
-  ) && $stable(
-      done_committed_mbs
+  assert property (hold(
+      done_valid, done_ready, {done_job_id, done_status, done_bytes, done_committed_mbs}
   ))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_rc_state_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rc_state_valid && !rc_state_ready |=> rc_state_valid && $stable(
-      rc_state_stream
-  ) && $stable(
-      rc_state_none
-  ) && $stable(
-      rc_state_out
+  assert property (hold(
+      rc_state_valid, rc_state_ready, {rc_state_stream, rc_state_none, rc_state_out}
   ))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_pre_state_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pre_state_valid && !pre_state_ready |=> pre_state_valid && $stable(
-      pre_state_out
-  ))
+  assert property (hold(pre_state_valid, pre_state_ready, pre_state_out))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   // one job at a time, one completion per job taken, in order
