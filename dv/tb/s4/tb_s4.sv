@@ -148,54 +148,10 @@ module tb_s4;
   assign mmap_wr.wstrb = '0;
   assign mmap_wr.wlast = 1'b0;
 
-  // memory, read side unused
-  logic                arready;
-  logic [  AxiIdW-1:0] rid;
-  logic [AxiDataW-1:0] rdata;
-  logic [         1:0] rresp;
-  logic                rlast;
-  logic                rvalid;
-
-  gv_axi_mem u_mem (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .m_axi_awid   (axi.awid),
-      .m_axi_awaddr (axi.awaddr),
-      .m_axi_awlen  (axi.awlen),
-      .m_axi_awsize (axi.awsize),
-      .m_axi_awburst(axi.awburst),
-      .m_axi_awlock (axi.awlock),
-      .m_axi_awcache(axi.awcache),
-      .m_axi_awprot (axi.awprot),
-      .m_axi_awqos  (axi.awqos),
-      .m_axi_awvalid(axi.awvalid),
-      .m_axi_awready(axi.awready),
-      .m_axi_wdata  (axi.wdata),
-      .m_axi_wstrb  (axi.wstrb),
-      .m_axi_wlast  (axi.wlast),
-      .m_axi_wvalid (axi.wvalid),
-      .m_axi_wready (axi.wready),
-      .m_axi_bid    (axi.bid),
-      .m_axi_bresp  (axi.bresp),
-      .m_axi_bvalid (axi.bvalid),
-      .m_axi_bready (axi.bready),
-      .m_axi_arid   ('0),
-      .m_axi_araddr ('0),
-      .m_axi_arlen  ('0),
-      .m_axi_arsize ('0),
-      .m_axi_arburst('0),
-      .m_axi_arlock (1'b0),
-      .m_axi_arcache('0),
-      .m_axi_arprot ('0),
-      .m_axi_arqos  ('0),
-      .m_axi_arvalid(1'b0),
-      .m_axi_arready(arready),
-      .m_axi_rid    (rid),
-      .m_axi_rdata  (rdata),
-      .m_axi_rresp  (rresp),
-      .m_axi_rlast  (rlast),
-      .m_axi_rvalid (rvalid),
-      .m_axi_rready (1'b0)
+  gv_axi_wr_mem u_wr_mem (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .axi  (axi)
   );
 
   int seed;
@@ -1003,7 +959,7 @@ module tb_s4;
       bytes = {};
       ptr   = record.start_ptr;
       for (int i = 0; i < length; i++) begin
-        bytes.push_back(u_mem.read_byte(RingBase + ptr[30:0]));
+        bytes.push_back(u_wr_mem.u_mem.read_byte(RingBase + ptr[30:0]));
         next = ptr_next(ptr);
         if (next[31] != ptr[31]) wraps++;
         ptr = next;
@@ -1084,8 +1040,8 @@ module tb_s4;
     last_publish = wr_ptr;
     $display("tb_s4: seed %0d, ring of %0d bytes from offset %0d, stream %s", seed, ring_size,
              start, stream_path);
-    u_mem.set_seed(seed);
-    u_mem.set_write_backpressure(10);
+    u_wr_mem.u_mem.set_seed(seed);
+    u_wr_mem.u_mem.set_write_backpressure(10);
     if (tb_s4_open(stream_path) != 0) fail($sformatf("cannot write %s", stream_path));
 
     repeat (5) @(posedge clk);

@@ -8,5 +8,6 @@ dv/checkers/gv_wdma_chk.sv
 dv/checkers/gv_wdma_bind.sv
 dv/common/gv_tb_pkg.sv
 dv/common/gv_axi_mem.sv
+dv/common/gv_axi_wr_mem.sv
 dv/tb/wdma/tb_wdma_client.sv
 dv/tb/wdma/tb_wdma.sv

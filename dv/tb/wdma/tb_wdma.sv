@@ -70,54 +70,10 @@ module tb_wdma;
       .err_report(err.err)
   );
 
-  // memory, read side unused
-  logic                arready;
-  logic [  AxiIdW-1:0] rid;
-  logic [AxiDataW-1:0] rdata;
-  logic [         1:0] rresp;
-  logic                rlast;
-  logic                rvalid;
-
-  gv_axi_mem u_mem (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .m_axi_awid   (axi.awid),
-      .m_axi_awaddr (axi.awaddr),
-      .m_axi_awlen  (axi.awlen),
-      .m_axi_awsize (axi.awsize),
-      .m_axi_awburst(axi.awburst),
-      .m_axi_awlock (axi.awlock),
-      .m_axi_awcache(axi.awcache),
-      .m_axi_awprot (axi.awprot),
-      .m_axi_awqos  (axi.awqos),
-      .m_axi_awvalid(axi.awvalid),
-      .m_axi_awready(axi.awready),
-      .m_axi_wdata  (axi.wdata),
-      .m_axi_wstrb  (axi.wstrb),
-      .m_axi_wlast  (axi.wlast),
-      .m_axi_wvalid (axi.wvalid),
-      .m_axi_wready (axi.wready),
-      .m_axi_bid    (axi.bid),
-      .m_axi_bresp  (axi.bresp),
-      .m_axi_bvalid (axi.bvalid),
-      .m_axi_bready (axi.bready),
-      .m_axi_arid   ('0),
-      .m_axi_araddr ('0),
-      .m_axi_arlen  ('0),
-      .m_axi_arsize ('0),
-      .m_axi_arburst('0),
-      .m_axi_arlock (1'b0),
-      .m_axi_arcache('0),
-      .m_axi_arprot ('0),
-      .m_axi_arqos  ('0),
-      .m_axi_arvalid(1'b0),
-      .m_axi_arready(arready),
-      .m_axi_rid    (rid),
-      .m_axi_rdata  (rdata),
-      .m_axi_rresp  (rresp),
-      .m_axi_rlast  (rlast),
-      .m_axi_rvalid (rvalid),
-      .m_axi_rready (1'b0)
+  gv_axi_wr_mem u_wr_mem (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .axi  (axi)
   );
 
   function automatic void fail(input string message);
@@ -183,8 +139,8 @@ module tb_wdma;
                            input int unsigned b_max, input int unsigned req_gap,
                            input int unsigned data_gap);
     $display("phase %s", name);
-    u_mem.set_write_backpressure(backpressure);
-    u_mem.set_b_latency(b_min, b_max);
+    u_wr_mem.u_mem.set_write_backpressure(backpressure);
+    u_wr_mem.u_mem.set_b_latency(b_min, b_max);
     u_recon.start(bursts, req_gap, data_gap);
     u_ring.start(bursts, req_gap, data_gap);
     u_mmap.start(bursts, req_gap, data_gap);
@@ -201,15 +157,15 @@ module tb_wdma;
       logic [AddrW-1:0] mmap_addr = MmapBase + AddrW'(page);
       if (u_recon.byte_known(recon_addr)) begin
         checked++;
-        if (u_mem.read_byte(recon_addr) != u_recon.expected_byte(recon_addr)) mismatches++;
+        if (u_wr_mem.u_mem.read_byte(recon_addr) != u_recon.expected_byte(recon_addr)) mismatches++;
       end
       if (u_ring.byte_known(ring_addr)) begin
         checked++;
-        if (u_mem.read_byte(ring_addr) != u_ring.expected_byte(ring_addr)) mismatches++;
+        if (u_wr_mem.u_mem.read_byte(ring_addr) != u_ring.expected_byte(ring_addr)) mismatches++;
       end
       if (u_mmap.byte_known(mmap_addr)) begin
         checked++;
-        if (u_mem.read_byte(mmap_addr) != u_mmap.expected_byte(mmap_addr)) mismatches++;
+        if (u_wr_mem.u_mem.read_byte(mmap_addr) != u_mmap.expected_byte(mmap_addr)) mismatches++;
       end
     end
     $display("memory: %0d bytes checked, %0d mismatches", checked, mismatches);
@@ -223,7 +179,7 @@ module tb_wdma;
     int unsigned waited;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed);
-    u_mem.set_seed(seed);
+    u_wr_mem.u_mem.set_seed(seed);
     $display("seed %0d", seed);
 
     // reset from an arbitrary state
@@ -249,10 +205,10 @@ module tb_wdma;
     u_recon.max_beats = MaxWriteBurstBeats;
     u_ring.max_beats = MaxWriteBurstBeats;
     u_mmap.max_beats = MaxWriteBurstBeats;
-    if (u_mem.max_wr_outstanding != MaxWritesOutstanding) begin
+    if (u_wr_mem.u_mem.max_wr_outstanding != MaxWritesOutstanding) begin
       fail($sformatf(
            "at most %0d writes outstanding, expected %0d",
-           u_mem.max_wr_outstanding,
+           u_wr_mem.u_mem.max_wr_outstanding,
            MaxWritesOutstanding
            ));
     end
@@ -260,8 +216,8 @@ module tb_wdma;
     // the reconstruction client withholds the data of its accepted bursts until the
     // other two clients have had every burst answered
     $display("phase withheld data");
-    u_mem.set_write_backpressure(10);
-    u_mem.set_b_latency(1, 20);
+    u_wr_mem.u_mem.set_write_backpressure(10);
+    u_wr_mem.u_mem.set_b_latency(1, 20);
     u_recon.hold_data = 1'b1;
     u_recon.start(6, 0, 0);
     wait_cycles(20);
@@ -286,8 +242,8 @@ module tb_wdma;
     u_recon.full_burst_percent = 100;
     u_ring.full_burst_percent  = 100;
     u_mmap.full_burst_percent  = 100;
-    u_mem.set_write_backpressure(0);
-    u_mem.set_b_latency(1, 4);
+    u_wr_mem.u_mem.set_write_backpressure(0);
+    u_wr_mem.u_mem.set_b_latency(1, 4);
     u_recon.start(60, 0, 0);
     u_ring.start(60, 0, 0);
     u_mmap.start(60, 0, 0);
@@ -313,17 +269,18 @@ module tb_wdma;
     u_mmap.full_burst_percent  = 30;
 
     // errors, once and persistent, per client
-    u_mem.add_error(1'b1, ReconBase + 32'h1000, ReconBase + 32'h10ff, AXI_RESP_SLVERR, 1'b0);
+    u_wr_mem.u_mem.add_error(1'b1, ReconBase + 32'h1000, ReconBase + 32'h10ff, AXI_RESP_SLVERR,
+                             1'b0);
     u_recon.add_error(ReconBase + 32'h1000, ReconBase + 32'h10ff, AXI_RESP_SLVERR, 1'b0);
     u_recon.directed.push_back(ReconBase + 32'h1000);
     u_recon.directed.push_back(ReconBase + 32'h1000);
-    u_mem.add_error(1'b1, RingBase + 32'h2000, RingBase + 32'h23ff, AXI_RESP_DECERR, 1'b1);
+    u_wr_mem.u_mem.add_error(1'b1, RingBase + 32'h2000, RingBase + 32'h23ff, AXI_RESP_DECERR, 1'b1);
     u_ring.add_error(RingBase + 32'h2000, RingBase + 32'h23ff, AXI_RESP_DECERR, 1'b1);
     u_ring.directed.push_back(RingBase + 32'h2100);
     u_ring.directed.push_back(RingBase + 32'h2200);
-    u_mem.add_error(1'b1, MmapBase + 32'h0040, MmapBase + 32'h007f, AXI_RESP_DECERR, 1'b0);
+    u_wr_mem.u_mem.add_error(1'b1, MmapBase + 32'h0040, MmapBase + 32'h007f, AXI_RESP_DECERR, 1'b0);
     u_mmap.add_error(MmapBase + 32'h0040, MmapBase + 32'h007f, AXI_RESP_DECERR, 1'b0);
-    u_mem.add_error(1'b1, MmapBase + 32'h3000, MmapBase + 32'h31ff, AXI_RESP_SLVERR, 1'b1);
+    u_wr_mem.u_mem.add_error(1'b1, MmapBase + 32'h3000, MmapBase + 32'h31ff, AXI_RESP_SLVERR, 1'b1);
     u_mmap.add_error(MmapBase + 32'h3000, MmapBase + 32'h31ff, AXI_RESP_SLVERR, 1'b1);
     u_mmap.directed.push_back(MmapBase + 32'h0040);
     u_mmap.directed.push_back(MmapBase + 32'h3100);
@@ -336,14 +293,14 @@ module tb_wdma;
     if (u_ring.bus_errors < 2) fail("ring client missed its persistent errors");
     if (u_mmap.bus_errors < 3) fail("motion map client missed its errors");
     if (err_pulses != client_errors) fail("error reports differ from error responses");
-    u_mem.clear_errors();
+    u_wr_mem.u_mem.clear_errors();
     u_recon.clear_errors();
     u_ring.clear_errors();
     u_mmap.clear_errors();
 
     // reset in the middle of traffic
-    u_mem.set_write_backpressure(10);
-    u_mem.set_b_latency(5, 40);
+    u_wr_mem.u_mem.set_write_backpressure(10);
+    u_wr_mem.u_mem.set_b_latency(5, 40);
     u_recon.start(200, 10, 10);
     u_ring.start(200, 10, 10);
     u_mmap.start(200, 10, 10);
