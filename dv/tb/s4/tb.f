@@ -15,6 +15,7 @@ dv/checkers/gv_wdma_bind.sv
 dv/common/gv_tb_pkg.sv
 dv/common/gv_axi_mem.sv
 dv/common/gv_axi_wr_mem.sv
+dv/common/gv_cavlc_syn_pkg.sv
 dv/tb/s4/tb_s4.sv
 dv/model/gv_cavlc_model.c
 dv/tb/s4/tb_s4_io.c

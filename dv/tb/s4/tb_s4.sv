@@ -1,40 +1,17 @@
 module tb_s4;
   import gv_pkg::*;
+  import gv_cavlc_syn_pkg::*;
 
-  localparam int SynSize = 59;
-  localparam int SynKind = 0;
-  localparam int SynSliceI = 1;
-  localparam int SynI16Mode = 2;
-  localparam int SynChromaMode = 3;
-  localparam int SynMvdX = 4;
-  localparam int SynMvdY = 5;
-  localparam int SynCbpLuma = 6;
-  localparam int SynCbpChroma = 7;
-  localparam int SynQpDelta = 8;
-  localparam int SynAboveAvail = 9;
-  localparam int SynLeftAvail = 10;
-  localparam int SynI4Prev = 11;
-  localparam int SynI4Rem = 27;
-  localparam int SynAboveTc = 43;
-  localparam int SynLeftTc = 51;
-  localparam int NbrCb = 4;
-  localparam int NbrCr = 6;
-  localparam int LevelCount = 432;
-  localparam int PcmSamples = 384;
   // I16x16 filler MB: mb_type 3, DC chroma, mb_qp_delta 0, coeff_token of nC 0
   localparam int FillerCode = 8'h27;
   localparam int AbortCols = 40;
   localparam int AbortRows = 24;
-  localparam int TcSize = 16;
   localparam int TcLumaBottom = 0;
   localparam int TcLumaRight = 4;
   localparam int TcCbBottom = 8;
   localparam int TcCbRight = 10;
   localparam int TcCrBottom = 12;
   localparam int TcCrRight = 14;
-  localparam int InfoSize = 4;
-  localparam int InfoAlignPos = 1;
-  localparam int MaxBits = 16384;
   localparam int ClockHalf = 5;
   localparam int StallLimit = 200_000;
   localparam int CycleLimit = 20_000_000;
@@ -43,13 +20,6 @@ module tb_s4;
   localparam int StartCodeBytes = 4;
   localparam logic [AddrW-1:0] RingBase = 32'h0800_0040;
 
-  import "DPI-C" function int gv_cavlc_write(
-    input int syn[SynSize],
-    input int lvl[LevelCount],
-    output int bits[MaxBits],
-    output int tc[TcSize],
-    output int info[InfoSize]
-  );
   import "DPI-C" function int tb_s4_open(input string path);
   import "DPI-C" function void tb_s4_put(input int value);
   import "DPI-C" function void tb_s4_close();
@@ -303,37 +273,6 @@ module tb_s4;
     return syn[SynCbpLuma] != 0 || syn[SynCbpChroma] != 0;
   endfunction
 
-  function automatic gv_mb_syntax_t to_struct(input int syn[SynSize], input gv_mb_rec_t rec);
-    gv_mb_syntax_t value;
-    value = '0;
-    value.rec = rec;
-    value.kind = mb_kind_e'(syn[SynKind]);
-    value.i16_mode = 2'(syn[SynI16Mode]);
-    for (int b = 0; b < 16; b++) begin
-      value.i4_prev_flag[b] = syn[SynI4Prev+b][0];
-      value.i4_rem_mode[b]  = 3'(syn[SynI4Rem+b]);
-    end
-    value.chroma_mode = 2'(syn[SynChromaMode]);
-    value.mvd_x = MvW'(syn[SynMvdX]);
-    value.mvd_y = MvW'(syn[SynMvdY]);
-    value.cbp_luma = 4'(syn[SynCbpLuma]);
-    value.cbp_chroma = 2'(syn[SynCbpChroma]);
-    value.qp_delta = 7'(syn[SynQpDelta]);
-    value.above_avail = syn[SynAboveAvail][0];
-    value.left_avail = syn[SynLeftAvail][0];
-    for (int i = 0; i < 4; i++) begin
-      value.above_tc.luma_bottom[i] = TcW'(syn[SynAboveTc+i]);
-      value.left_tc.luma_right[i]   = TcW'(syn[SynLeftTc+i]);
-    end
-    for (int i = 0; i < 2; i++) begin
-      value.above_tc.cb_bottom[i] = TcW'(syn[SynAboveTc+NbrCb+i]);
-      value.above_tc.cr_bottom[i] = TcW'(syn[SynAboveTc+NbrCr+i]);
-      value.left_tc.cb_right[i]   = TcW'(syn[SynLeftTc+NbrCb+i]);
-      value.left_tc.cr_right[i]   = TcW'(syn[SynLeftTc+NbrCr+i]);
-    end
-    return value;
-  endfunction
-
   // picture state of the sending side
   gv_pic_t pic;
   int cols;
@@ -428,7 +367,7 @@ module tb_s4;
   // hands one MB to the coder and holds its levels until ready
   task automatic present(mb_item item);
     for (int i = 0; i < LevelCount; i++) level_buffer[i] <= LevelW'(item.lvl[i]);
-    syn_if.syn   <= to_struct(item.syn, item.rec);
+    syn_if.syn   <= syntax_fields('0, item.syn, item.rec);
     syn_if.valid <= 1'b1;
     mbs_sent++;
     do @(posedge clk); while (!syn_if.ready);
