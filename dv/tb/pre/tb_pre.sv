@@ -707,6 +707,18 @@ module tb_pre;
     pic.valid = 1'b0;
   endtask
 
+  // the SAD of MB m offered from the next falling edge
+  task automatic offer_sad(input int unsigned m);
+    @(negedge clk);
+    pa_sad_valid = 1'b1;
+    pa_sad = sad[m];
+    pa_quad_sad = quad[m];
+    pa_rec = gv_mb_rec_t'({$urandom, $urandom, $urandom, $urandom});
+    pa_rec.mb_x = MbXW'(m % cols);
+    pa_rec.mb_y = MbYW'(m / cols);
+    if (m / cols > highest_row) highest_row = m / cols;
+  endtask
+
   // Every MB of an analysed picture is decided before it commits, a filler
   // too, as the search does in the encoder.
   task automatic decide(input int unsigned m);
@@ -719,14 +731,7 @@ module tb_pre;
 
     // a flush while the answer is pending drops it
     if (($urandom % 20) == 0) begin
-      @(negedge clk);
-      pa_sad_valid = 1'b1;
-      pa_sad = sad[m];
-      pa_quad_sad = quad[m];
-      pa_rec = gv_mb_rec_t'({$urandom, $urandom, $urandom, $urandom});
-      pa_rec.mb_x = MbXW'(m % cols);
-      pa_rec.mb_y = MbYW'(m / cols);
-      if (m / cols > highest_row) highest_row = m / cols;
+      offer_sad(m);
       @(negedge clk);
       pa_sad_valid = 1'b0;
       repeat (rand_range(0, 5)) @(negedge clk);
@@ -736,15 +741,8 @@ module tb_pre;
       if (pa_ans_valid) report("answer valid in the cycle after a flush");
     end
 
-    @(negedge clk);
-    pa_sad_valid = 1'b1;
-    pa_sad = sad[m];
-    pa_quad_sad = quad[m];
-    pa_rec = gv_mb_rec_t'({$urandom, $urandom, $urandom, $urandom});
-    pa_rec.mb_x = MbXW'(m % cols);
-    pa_rec.mb_y = MbYW'(m / cols);
+    offer_sad(m);
     pulse_cycle = cycle;
-    if (m / cols > highest_row) highest_row = m / cols;
     @(negedge clk);
     pa_sad_valid = 1'b0;
     waited = 0;
