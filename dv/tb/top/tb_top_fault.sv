@@ -59,6 +59,38 @@ module tb_top_fault;
     tb_top.u_host.u_mem.clear_errors();
   endtask
 
+  // the stream opened and its first picture coded without a fault
+  task automatic open_clean(input tb_stream_cfg cfg, input int qp, output tb_job job);
+    tb_top.open_stream(0, cfg);
+    tb_top.u_host.enable(1'b1);
+    encode(tb_top.scene(cfg.width, cfg.height, 0), qp, "picture before the fault", job);
+  endtask
+
+  function automatic tb_job scene_job(input tb_stream_cfg cfg, input int index, input int qp,
+                                      input string label);
+    return tb_top.u_host.new_job(0, tb_top.scene(cfg.width, cfg.height, index), qp, label);
+  endfunction
+
+  function automatic tb_stream_cfg rc_cfg(input int width, input int height,
+                                          input int unsigned ring, input int target);
+    tb_stream_cfg cfg = tb_top.stream_cfg(0, width, height, ring);
+    cfg.mode = 1 << ModeMmapEn | 1 << ModeRcEn;
+    cfg.rc_target = target;
+    cfg.qp_min = 10;
+    cfg.qp_max = 44;
+    cfg.row_step = 2;
+    cfg.rc_bucket = 1_000_000;
+    cfg.rc_ctrl = 32'd1500 << 16 | 32'd100;
+    return cfg;
+  endfunction
+
+  // the ring burst two beats past the write pointer fails
+  task automatic fail_ring_burst(input tb_stream_cfg cfg, input bit persistent,
+                                 output int unsigned target);
+    target = cfg.ring_base + ((tb_top.u_host.ring_ptr[0] & RingOffsetMask) + 32) & ~32'hF;
+    tb_top.u_host.u_mem.add_error(1'b1, target, target + 15, RespSlverr, persistent);
+  endtask
+
   function automatic void expect_type(input tb_job job, input int pic_type);
     if (job.pic_type != pic_type)
       fail($sformatf(
@@ -127,25 +159,15 @@ module tb_top_fault;
   task automatic run_recon_write_error();
     tb_stream_cfg cfg = tb_top.stream_cfg(0, 64, 64, LargeRing);
     tb_job job;
+    string label;
     int unsigned lo;
     int unsigned hi;
     cfg.mode = 1 << ModeMmapEn;
-    tb_top.open_stream(0, cfg);
-    tb_top.u_host.enable(1'b1);
-    encode(tb_top.scene(64, 64, 0), 26, "picture before the fault", job);
+    open_clean(cfg, 26, job);
     for (int plane = 0; plane < 2; plane++) begin
-      job = tb_top.u_host.new_job(
-          0,
-          tb_top.scene(
-              64, 64, 1 + 3 * plane
-          ),
-          26,
-          $sformatf(
-              "P picture with a failed %s write of the reconstruction",
-              pick(
-                  plane, "chroma", "luma"
-              ))
-      );
+      label = $sformatf("P picture with a failed %s write of the reconstruction",
+                        pick(plane, "chroma", "luma"));
+      job = scene_job(cfg, 1 + 3 * plane, 26, label);
       fail_recon_rows(cfg, plane ? 64 + 12 : 28, 4, lo, hi);
       run_faulty(job, StWriteError);
       expect_type(job, PicP);
@@ -163,12 +185,9 @@ module tb_top_fault;
     tb_job job;
     int unsigned lo;
     cfg.mode = 1 << ModeMmapEn;
-    tb_top.open_stream(0, cfg);
-    tb_top.u_host.enable(1'b1);
-    encode(tb_top.scene(64, 64, 0), 26, "picture before the fault", job);
-    job = tb_top.u_host.new_job(0, tb_top.scene(64, 64, 1), 26,
-                                "P picture with a failed motion map write");
-    lo = cfg.mmap_base + cfg.mmap_stride();
+    open_clean(cfg, 26, job);
+    job = scene_job(cfg, 1, 26, "P picture with a failed motion map write");
+    lo  = cfg.mmap_base + cfg.mmap_stride();
     tb_top.u_host.u_mem.add_error(1'b1, lo, lo + 15, RespSlverr, 1'b1);
     run_faulty(job, StWriteError);
     expect_type(job, PicP);
@@ -182,25 +201,14 @@ module tb_top_fault;
   task automatic run_ring_write_error();
     tb_stream_cfg cfg = tb_top.stream_cfg(0, 176, 144, DeepRing);
     tb_job job;
+    string label;
     int unsigned target;
     cfg.mode = 1 << ModeMmapEn;
-    tb_top.open_stream(0, cfg);
-    tb_top.u_host.enable(1'b1);
-    encode(tb_top.scene(176, 144, 0), 20, "picture before the fault", job);
+    open_clean(cfg, 20, job);
     for (int twice = 0; twice < 2; twice++) begin
-      job = tb_top.u_host.new_job(
-          0,
-          tb_top.scene(
-              176, 144, 1 + 3 * twice
-          ),
-          20,
-          pick(
-              twice,
-              "P picture whose ring burst fails twice",
-              "P picture whose ring burst fails once")
-      );
-      target = cfg.ring_base + ((tb_top.u_host.ring_ptr[0] & RingOffsetMask) + 32) & ~32'hF;
-      tb_top.u_host.u_mem.add_error(1'b1, target, target + 15, RespSlverr, twice[0]);
+      label = $sformatf("P picture whose ring burst fails %s", pick(twice, "twice", "once"));
+      job   = scene_job(cfg, 1 + 3 * twice, 20, label);
+      fail_ring_burst(cfg, twice[0], target);
       run_faulty(job, twice ? StRingError : StOk);
       expect_type(job, PicP);
       check_capture(job, 1'b1, WriteRing, target, target + 15);
@@ -217,21 +225,13 @@ module tb_top_fault;
   task automatic run_ref_read_error();
     tb_stream_cfg cfg = tb_top.stream_cfg(0, 64, 128, LargeRing);
     tb_job job;
+    string label;
     int unsigned lo;
     cfg.mode = 1 << ModeMmapEn;
-    tb_top.open_stream(0, cfg);
-    tb_top.u_host.enable(1'b1);
-    encode(tb_top.scene(64, 128, 0), 26, "picture before the fault", job);
+    open_clean(cfg, 26, job);
     for (int plane = 0; plane < 2; plane++) begin
-      job = tb_top.u_host.new_job(
-          0,
-          tb_top.scene(
-              64, 128, 1 + 3 * plane
-          ),
-          26,
-          $sformatf(
-              "P picture with failed reference %s reads", pick(plane, "chroma", "luma"))
-      );
+      label = $sformatf("P picture with failed reference %s reads", pick(plane, "chroma", "luma"));
+      job = scene_job(cfg, 1 + 3 * plane, 26, label);
       lo = cfg.recon_base[tb_top.u_host.ref_buf[0]] + (plane ? cfg.recon_stride * 128 : 0) +
           (plane ? 60 : 120) * cfg.recon_stride;
       tb_top.u_host.fail_rows(job, ReadReference, plane, plane ? 60 : 120, plane ? 1 : 2);
@@ -252,8 +252,7 @@ module tb_top_fault;
     cfg.mode = 1 << ModeMmapEn;
     tb_top.open_stream(0, cfg);
     tb_top.u_host.enable(1'b1);
-    job = tb_top.u_host.new_job(0, tb_top.scene(64, 96, 0), 26,
-                                "IDR picture with failed source reads");
+    job = scene_job(cfg, 0, 26, "IDR picture with failed source reads");
     tb_top.u_host.fail_rows(job, ReadSource, 0, 20, 4);
     tb_top.u_host.fail_rows(job, ReadSource, 1, 40, 2);
     run_faulty(job, StReadError);
@@ -262,8 +261,7 @@ module tb_top_fault;
     check_capture(job, 1'b0, ReadSource, job.src_luma, job.src_chroma + 42 * cfg.src_stride);
     recover(cfg, 1, 26, PicP);
 
-    job = tb_top.u_host.new_job(0, tb_top.scene(64, 96, 3), 26,
-                                "forced IDR picture with failed reference reads");
+    job = scene_job(cfg, 3, 26, "forced IDR picture with failed reference reads");
     job.force_idr = 1'b1;
     tb_top.u_host.fail_rows(job, ReadReference, 0, 90, 2);
     run_faulty(job, StReadError);
@@ -424,14 +422,7 @@ module tb_top_fault;
     cfg.src_stride = 144;
     tb_top.open_stream(0, cfg);
     tb_top.u_host.enable(1'b1);
-    job = tb_top.u_host.new_job(
-        0,
-        tb_top.scene(
-            100, 70, 0
-        ),
-        28,
-        "IDR picture with failures only where the source is not read"
-    );
+    job = scene_job(cfg, 0, 28, "IDR picture with failures only where the source is not read");
     for (int row = 0; row < 70 + 35; row++) begin
       lo = (row < 70 ? job.src_luma + row * cfg.src_stride :
                        job.src_chroma + (row - 70) * cfg.src_stride) + 112;
@@ -444,8 +435,7 @@ module tb_top_fault;
     if (info != 0)
       fail($sformatf("%s: BUS_ERR_INFO %08h, expected no error", job.describe(), info));
 
-    job = tb_top.u_host.new_job(0, tb_top.scene(100, 70, 1), 28,
-                                "P picture with a DECERR on the last source chroma row");
+    job = scene_job(cfg, 1, 28, "P picture with a DECERR on the last source chroma row");
     tb_top.u_host.fail_rows(job, ReadSource, 1, 34, 1, RespDecerr);
     run_faulty(job, StReadError);
     expect_type(job, PicP);
@@ -464,11 +454,8 @@ module tb_top_fault;
     tb_stream_cfg cfg = tb_top.stream_cfg(0, 64, 128, LargeRing);
     tb_rng rng = new(seed);
     tb_job job;
-    tb_top.open_stream(0, cfg);
-    tb_top.u_host.enable(1'b1);
-    encode(tb_top.scene(64, 128, 0), 26, "picture before the fault", job);
-    job = tb_top.u_host.new_job(0, tb_top.scene(64, 128, 1), 26,
-                                "P picture with failed reads, aborted");
+    open_clean(cfg, 26, job);
+    job = scene_job(cfg, 1, 26, "P picture with failed reads, aborted");
     tb_top.u_host.fail_rows(job, ReadSource, 0, 16, 16);
     tb_top.u_host.fail_rows(job, ReadReference, 0, 120, 2);
     tb_top.u_host.submit(job);
@@ -511,24 +498,15 @@ module tb_top_fault;
   // rate control through a ring burst that fails twice in mid-picture, which leaves the bucket
   // and the scene flag as they were
   task automatic run_ring_error_rc();
-    tb_stream_cfg cfg = tb_top.stream_cfg(0, 176, 144, DeepRing);
+    tb_stream_cfg cfg = rc_cfg(176, 144, DeepRing, 900);
     tb_job job;
     int unsigned target;
-    cfg.mode = 1 << ModeMmapEn | 1 << ModeRcEn;
-    cfg.rc_target = 900;
-    cfg.qp_min = 10;
-    cfg.qp_max = 44;
-    cfg.row_step = 2;
-    cfg.rc_bucket = 1_000_000;
-    cfg.rc_ctrl = 32'd1500 << 16 | 32'd100;
     tb_top.open_stream(0, cfg);
     tb_top.u_host.enable(1'b1);
     for (int k = 0; k < 5; k++) begin
-      job = tb_top.u_host.new_job(0, tb_top.scene(176, 144, k), 24,
-                                  $sformatf("rate control picture %0d", k));
+      job = scene_job(cfg, k, 24, $sformatf("rate control picture %0d", k));
       if (k == 2) begin
-        target = cfg.ring_base + ((tb_top.u_host.ring_ptr[0] & RingOffsetMask) + 32) & ~32'hF;
-        tb_top.u_host.u_mem.add_error(1'b1, target, target + 15, RespSlverr, 1'b1);
+        fail_ring_burst(cfg, 1'b1, target);
         run_faulty(job, StRingError);
         check_capture(job, 1'b1, WriteRing, target, target + 15);
       end else begin
@@ -544,24 +522,16 @@ module tb_top_fault;
   // rate control steps the QP through a failed reference read, a failed reconstruction write and
   // a failed source read
   task automatic run_fault_rc();
-    tb_stream_cfg cfg = tb_top.stream_cfg(0, 64, 64, LargeRing);
+    tb_stream_cfg cfg = rc_cfg(64, 64, LargeRing, 400);
     tb_job job;
     int unsigned lo;
     int unsigned hi;
     int qp_low = 51;
     int qp_high = 0;
-    cfg.mode = 1 << ModeMmapEn | 1 << ModeRcEn;
-    cfg.rc_target = 400;
-    cfg.qp_min = 10;
-    cfg.qp_max = 44;
-    cfg.row_step = 2;
-    cfg.rc_bucket = 1_000_000;
-    cfg.rc_ctrl = 32'd1500 << 16 | 32'd100;
     tb_top.open_stream(0, cfg);
     tb_top.u_host.enable(1'b1);
     for (int k = 0; k < RatePictures; k++) begin
-      job = tb_top.u_host.new_job(0, tb_top.scene(64, 64, k), 30,
-                                  $sformatf("rate control picture %0d", k));
+      job = scene_job(cfg, k, 30, $sformatf("rate control picture %0d", k));
       case (k)
         3: begin
           tb_top.u_host.fail_rows(job, ReadReference, 0, 40, 2);
