@@ -111,33 +111,44 @@ module tb_top_limits;
              pcm);
   endfunction
 
-  // all-zero, flare and saturated pictures at QP 0 and 51, then an ordinary picture after them
-  task automatic run_zero();
-    tb_stream_cfg cfg = tb_top.stream_cfg(0, ContentWidth, ContentHeight, LargeRing);
-    tb_job jobs[$];
+  task automatic encode_content(input tb_picture pic, input int qp, input bit force_idr,
+                                input string label, input int pic_type, ref tb_job jobs[$]);
     tb_job job;
-    cfg.mode = 1 << ModeMmapEn;
-    tb_top.open_stream(0, cfg);
-    tb_top.u_host.enable(1'b1);
-    for (int k = 0; k < 4; k++) begin
-      int qp = (k < 2) ? 0 : 51;
-      encode(0, flat_picture(ContentWidth, ContentHeight, 0), qp, k == 2, $sformatf(
-             "all-zero %s at QP %0d", pick(k % 2 == 0, "IDR", "P"), qp), job);
-      expect_type(job, (k % 2 == 0) ? PicIdr : PicP);
-      jobs.push_back(job);
-    end
-    encode(0, tb_top.scene(ContentWidth, ContentHeight, 1), 26, 1'b0, "textured picture after",
+    encode(0, pic, qp, force_idr, label, job);
+    expect_type(job, pic_type);
+    jobs.push_back(job);
+  endtask
+
+  // an ordinary picture after the content, then the levels of the case
+  task automatic close_content(input tb_job jobs[$], input int index);
+    tb_job job;
+    encode(0, tb_top.scene(ContentWidth, ContentHeight, index), 26, 1'b0, "textured picture after",
            job);
     expect_type(job, PicP);
     tb_top.u_host.close_streams();
     report_levels(jobs);
   endtask
 
+  // all-zero, flare and saturated pictures at QP 0 and 51, then an ordinary picture after them
+  task automatic run_zero();
+    tb_stream_cfg cfg = tb_top.stream_cfg(0, ContentWidth, ContentHeight, LargeRing);
+    tb_job jobs[$];
+    cfg.mode = 1 << ModeMmapEn;
+    tb_top.open_stream(0, cfg);
+    tb_top.u_host.enable(1'b1);
+    for (int k = 0; k < 4; k++) begin
+      int qp = (k < 2) ? 0 : 51;
+      encode_content(flat_picture(ContentWidth, ContentHeight, 0), qp, k == 2, $sformatf(
+                     "all-zero %s at QP %0d", pick(k % 2 == 0, "IDR", "P"), qp),
+                     (k % 2 == 0) ? PicIdr : PicP, jobs);
+    end
+    close_content(jobs, 1);
+  endtask
+
   task automatic run_flare();
     tb_stream_cfg cfg = tb_top.stream_cfg(0, ContentWidth, ContentHeight, LargeRing);
     tb_rng rng = new(seed);
     tb_job jobs[$];
-    tb_job job;
     cfg.mode = 1 << ModeMmapEn;
     tb_top.open_stream(0, cfg);
     tb_top.u_host.enable(1'b1);
@@ -145,23 +156,13 @@ module tb_top_limits;
       int qp = pass ? 51 : 0;
       tb_picture pic = flare_picture(ContentWidth, ContentHeight, 58, 22, 14, rng);
       $display("tb_top: flare picture with %0d%% of luma at 255", saturated_share(pic));
-      encode(0, pic, qp, pass == 1, $sformatf("flare IDR at QP %0d", qp), job);
-      expect_type(job, PicIdr);
-      jobs.push_back(job);
-      encode(0, flare_picture(ContentWidth, ContentHeight, 52, 26, 22, rng), qp, 1'b0, $sformatf(
-             "grown flare P at QP %0d", qp), job);
-      expect_type(job, PicP);
-      jobs.push_back(job);
-      encode(0, flat_picture(ContentWidth, ContentHeight, 255), qp, 1'b0, $sformatf(
-             "saturated P at QP %0d", qp), job);
-      expect_type(job, PicP);
-      jobs.push_back(job);
+      encode_content(pic, qp, pass == 1, $sformatf("flare IDR at QP %0d", qp), PicIdr, jobs);
+      encode_content(flare_picture(ContentWidth, ContentHeight, 52, 26, 22, rng), qp, 1'b0,
+                     $sformatf("grown flare P at QP %0d", qp), PicP, jobs);
+      encode_content(flat_picture(ContentWidth, ContentHeight, 255), qp, 1'b0, $sformatf(
+                     "saturated P at QP %0d", qp), PicP, jobs);
     end
-    encode(0, tb_top.scene(ContentWidth, ContentHeight, 1), 26, 1'b0, "textured picture after",
-           job);
-    expect_type(job, PicP);
-    tb_top.u_host.close_streams();
-    report_levels(jobs);
+    close_content(jobs, 1);
   endtask
 
   // P pictures that swing between 0 and 255, under a slice cap
@@ -169,7 +170,6 @@ module tb_top_limits;
     tb_stream_cfg cfg = tb_top.stream_cfg(0, ContentWidth, ContentHeight, LargeRing);
     tb_rng rng = new(seed);
     tb_job jobs[$];
-    tb_job job;
     int qps[6] = '{0, 0, 0, 51, 51, 0};
     int values[6] = '{0, 255, 0, 255, 0, -1};
     cfg.slice_cap = 1000;
@@ -181,17 +181,12 @@ module tb_top_limits;
       ) : flat_picture(
           ContentWidth, ContentHeight, values[k]
       );
-      encode(0, pic, qps[k], 1'b0, $sformatf(
-             "%s at QP %0d", pick(values[k] < 0, "flare", $sformatf("flat %0d", values[k])), qps[k]
-             ), job);
-      expect_type(job, k ? PicP : PicIdr);
-      jobs.push_back(job);
+      encode_content(
+          pic, qps[k], 1'b0, $sformatf(
+          "%s at QP %0d", pick(values[k] < 0, "flare", $sformatf("flat %0d", values[k])), qps[k]),
+          k ? PicP : PicIdr, jobs);
     end
-    encode(0, tb_top.scene(ContentWidth, ContentHeight, 2), 26, 1'b0, "textured picture after",
-           job);
-    expect_type(job, PicP);
-    tb_top.u_host.close_streams();
-    report_levels(jobs);
+    close_content(jobs, 2);
   endtask
 
   // large pictures, with their sources outside the testbench's usual slots
