@@ -91,20 +91,6 @@ module tb_top_fault;
     tb_top.u_host.u_mem.add_error(1'b1, target, target + 15, RespSlverr, persistent);
   endtask
 
-  function automatic void expect_type(input tb_job job, input int pic_type);
-    if (job.pic_type != pic_type)
-      fail($sformatf(
-           "%s: %s, expected %s",
-           job.describe(),
-           pic_type_name(
-               job.pic_type
-           ),
-           pic_type_name(
-               pic_type
-           )
-           ));
-  endfunction
-
   function automatic void expect_fillers(input tb_job job, input int fillers);
     if (job.fillers != fillers)
       fail($sformatf("%s: CPL_FILLERS %0d, expected %0d", job.describe(), job.fillers, fillers));
@@ -149,10 +135,10 @@ module tb_top_fault;
                          input int fault_type);
     tb_job job;
     encode(tb_top.scene(cfg.width, cfg.height, first), qp, "picture after the fault", job);
-    expect_type(job, fault_type);
+    tb_top.u_host.expect_pic_type(job, fault_type);
     encode(tb_top.scene(cfg.width, cfg.height, first + 1), qp, "second picture after the fault",
            job);
-    expect_type(job, PicP);
+    tb_top.u_host.expect_pic_type(job, PicP);
   endtask
 
   // reconstruction writes fail in the middle of a P picture, luma and then chroma
@@ -170,7 +156,7 @@ module tb_top_fault;
       job = scene_job(cfg, 1 + 3 * plane, 26, label);
       fail_recon_rows(cfg, plane ? 64 + 12 : 28, 4, lo, hi);
       run_faulty(job, StWriteError);
-      expect_type(job, PicP);
+      tb_top.u_host.expect_pic_type(job, PicP);
       check_capture(job, 1'b1, WriteRecon, lo, hi);
       if (!job.recon_write_failed)
         fail($sformatf("%s: no reconstruction burst failed", job.describe()));
@@ -190,7 +176,7 @@ module tb_top_fault;
     lo  = cfg.mmap_base + cfg.mmap_stride();
     tb_top.u_host.u_mem.add_error(1'b1, lo, lo + 15, RespSlverr, 1'b1);
     run_faulty(job, StWriteError);
-    expect_type(job, PicP);
+    tb_top.u_host.expect_pic_type(job, PicP);
     check_capture(job, 1'b1, WriteMmap, lo, lo + 15);
     if (!job.mmap_write_failed) fail($sformatf("%s: no motion map burst failed", job.describe()));
     recover(cfg, 2, 26, PicIdr);
@@ -210,7 +196,7 @@ module tb_top_fault;
       job   = scene_job(cfg, 1 + 3 * twice, 20, label);
       fail_ring_burst(cfg, twice[0], target);
       run_faulty(job, twice ? StRingError : StOk);
-      expect_type(job, PicP);
+      tb_top.u_host.expect_pic_type(job, PicP);
       check_capture(job, 1'b1, WriteRing, target, target + 15);
       if (twice && job.mbs >= cfg.mb_cols() * cfg.mb_rows())
         fail($sformatf(
@@ -236,7 +222,7 @@ module tb_top_fault;
           (plane ? 60 : 120) * cfg.recon_stride;
       tb_top.u_host.fail_rows(job, ReadReference, plane, plane ? 60 : 120, plane ? 1 : 2);
       run_faulty(job, StReadError);
-      expect_type(job, PicP);
+      tb_top.u_host.expect_pic_type(job, PicP);
       expect_fillers(job, 3 * cfg.mb_cols());
       check_capture(job, 1'b0, ReadReference, lo, lo + (plane ? 1 : 2) * cfg.recon_stride - 1);
       recover(cfg, 2 + 3 * plane, 26, PicIdr);
@@ -256,7 +242,7 @@ module tb_top_fault;
     tb_top.u_host.fail_rows(job, ReadSource, 0, 20, 4);
     tb_top.u_host.fail_rows(job, ReadSource, 1, 40, 2);
     run_faulty(job, StReadError);
-    expect_type(job, PicIdr);
+    tb_top.u_host.expect_pic_type(job, PicIdr);
     expect_fillers(job, 2 * cfg.mb_cols());
     check_capture(job, 1'b0, ReadSource, job.src_luma, job.src_chroma + 42 * cfg.src_stride);
     recover(cfg, 1, 26, PicP);
@@ -265,7 +251,7 @@ module tb_top_fault;
     job.force_idr = 1'b1;
     tb_top.u_host.fail_rows(job, ReadReference, 0, 90, 2);
     run_faulty(job, StReadError);
-    expect_type(job, PicIdr);
+    tb_top.u_host.expect_pic_type(job, PicIdr);
     expect_fillers(job, 3 * cfg.mb_cols());
     check_capture(job, 1'b0, ReadReference, 0, '1);
     recover(cfg, 4, 26, PicP);
@@ -399,7 +385,7 @@ module tb_top_fault;
              ));
     end
     tb_top.encode(0, cap_still, 30, 1'b0, "picture after the aborts", job);
-    expect_type(job, PicIdr);
+    tb_top.u_host.expect_pic_type(job, PicIdr);
     tb_top.u_host.close_streams();
   endtask
 
@@ -438,7 +424,7 @@ module tb_top_fault;
     job = scene_job(cfg, 1, 28, "P picture with a DECERR on the last source chroma row");
     tb_top.u_host.fail_rows(job, ReadSource, 1, 34, 1, RespDecerr);
     run_faulty(job, StReadError);
-    expect_type(job, PicP);
+    tb_top.u_host.expect_pic_type(job, PicP);
     expect_fillers(job, cfg.mb_cols());
     tb_top.u_host.reg_read(RegBusErrInfo, info);
     if (info !== (32'h8000_0000 | 32'(ReadSource) << BusErrClientLsb | 32'(RespDecerr)))
@@ -513,7 +499,7 @@ module tb_top_fault;
         tb_top.u_host.submit(job);
         tb_top.u_host.wait_job(job);
       end
-      if (k == 3) expect_type(job, PicIdr);
+      if (k == 3) tb_top.u_host.expect_pic_type(job, PicIdr);
       check_bucket(job);
     end
     tb_top.u_host.close_streams();
@@ -552,7 +538,7 @@ module tb_top_fault;
       endcase
       if (k inside {3, 6, 8}) tb_top.u_host.reg_write(RegIrqStatus, 32'(1) << IrqBusError);
       check_bucket(job);
-      if (k inside {4, 7}) expect_type(job, PicIdr);
+      if (k inside {4, 7}) tb_top.u_host.expect_pic_type(job, PicIdr);
       qp_low  = job.state_seen[StatePrevQpLsb+:6] < qp_low ? job.state_seen[StatePrevQpLsb+:6] : qp_low;
       qp_high = job.state_seen[StatePrevQpLsb+:6] > qp_high ? job.state_seen[StatePrevQpLsb+:6] : qp_high;
     end

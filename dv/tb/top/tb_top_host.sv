@@ -220,6 +220,20 @@ module tb_top_host
     if (errors <= MaxMessages) $display("ERROR: %s: %s", case_name, message);
   endfunction
 
+  function automatic void expect_pic_type(input tb_job job, input int pic_type);
+    if (job.pic_type != pic_type)
+      fail($sformatf(
+           "%s: PIC_TYPE %s, expected %s",
+           job.describe(),
+           pic_type_name(
+               job.pic_type
+           ),
+           pic_type_name(
+               pic_type
+           )
+           ));
+  endfunction
+
   task automatic finish_run();
     errors += int'(gv_chk_pkg::failures) + int'(u_apb.timeouts);
     errors += u_out.summary();

@@ -52,20 +52,6 @@ module tb_top_limits;
     tb_top.encode(stream, pic, qp, force_idr, label, job);
   endtask
 
-  function automatic void expect_type(input tb_job job, input int pic_type);
-    if (job.pic_type != pic_type)
-      fail($sformatf(
-           "%s: PIC_TYPE %s, expected %s",
-           job.describe(),
-           pic_type_name(
-               job.pic_type
-           ),
-           pic_type_name(
-               pic_type
-           )
-           ));
-  endfunction
-
   // content
 
   function automatic tb_picture flat_picture(input int width, input int height, input int value);
@@ -115,7 +101,7 @@ module tb_top_limits;
                                 input string label, input int pic_type, ref tb_job jobs[$]);
     tb_job job;
     encode(0, pic, qp, force_idr, label, job);
-    expect_type(job, pic_type);
+    tb_top.u_host.expect_pic_type(job, pic_type);
     jobs.push_back(job);
   endtask
 
@@ -124,7 +110,7 @@ module tb_top_limits;
     tb_job job;
     encode(0, tb_top.scene(ContentWidth, ContentHeight, index), 26, 1'b0, "textured picture after",
            job);
-    expect_type(job, PicP);
+    tb_top.u_host.expect_pic_type(job, PicP);
     tb_top.u_host.close_streams();
     report_levels(jobs);
   endtask
@@ -217,7 +203,7 @@ module tb_top_limits;
       tb_picture pic = tb_top.scene(width, height, k);
       pic.add_noise(rng, 2);
       encode_big(stream, pic, 28, $sformatf("%s picture %0d", cfg.geometry(), k), job);
-      expect_type(job, k ? PicP : PicIdr);
+      tb_top.u_host.expect_pic_type(job, k ? PicP : PicIdr);
     end
     $display("TB_METRIC: %s_cycles=%0d", cfg.geometry(), tb_top.u_host.cycle - first_cycle);
     tb_top.u_host.close_streams();
@@ -605,14 +591,14 @@ module tb_top_limits;
 
     // the next main pictures are P pictures, the second at the QP limits
     encode(0, tb_top.scene(64, 32, 1), 26, 1'b0, "main picture after the rejections", job);
-    expect_type(job, PicP);
+    tb_top.u_host.expect_pic_type(job, PicP);
     main.qp_min  = 51;
     main.qp_max  = 51;
     main.rc_ctrl = 100;
     tb_top.u_host.program_stream(0, main);
     encode(0, tb_top.scene(64, 32, 2), 51, 1'b0,
            "main picture at QP 51, QP_MIN 51, BUCKET_HIGH 100", job);
-    expect_type(job, PicP);
+    tb_top.u_host.expect_pic_type(job, PicP);
     tb_top.u_host.drain();
     foreach (others[k])
       if (others[k].status != StOk || !others[k].modelled)
@@ -805,7 +791,7 @@ module tb_top_limits;
         );
         encode(0, pic, 30, 1'b0, $sformatf(
                "pass %0d picture %0d%s", pass, k, pick(k == StepAt, ", the step", "")), job);
-        expect_type(job, k ? PicP : PicIdr);
+        tb_top.u_host.expect_pic_type(job, k ? PicP : PicIdr);
         check_bucket(job, level);
         qps[pass][k]   = picture_qp(job);
         sizes[pass][k] = job.bytes;
