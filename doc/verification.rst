@@ -25,6 +25,20 @@ Testbench components
      - AXI4 subordinate with sparse storage, random read latency and gaps,
        AW, W and AR backpressure, B latency, error injection on an address
        range (once or persistent) and reset
+   * - ``gv_axi_rd_mem``, ``gv_axi_wr_mem``
+     - ``gv_axi_mem`` behind one AXI4 read or write interface, with the other
+       channels tied off, for the unit testbenches that use one direction
+   * - ``gv_win_req_delay``
+     - delay line of the reference window models of the search testbenches,
+       which hands a request to its response stage one cycle less than
+       ``WinReadLatency`` after the handshake and holds the random state of
+       the model
+   * - ``gv_tb_pkg``
+     - the ``TB_RESULT`` line and the end of a run, and random values of a
+       packed type drawn 32 bits at a time
+   * - ``gv_cavlc_syn_pkg``
+     - layout of the syntax, level and bit arrays of the C CAVLC writer, its
+       DPI-C import and their conversion to the syntax structure
    * - Bound checkers
      - concurrent assertions on every handshake, FIFO and invariant of a
        unit, and the APB4 and AXI4 rules at the ports (``dv/checkers``)
