@@ -1,5 +1,18 @@
 package gv_tb_pkg;
 
+  function automatic int unsigned pick(input int unsigned low, input int unsigned high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  // a signed range, such as that of a vector component
+  function automatic int urange(input int low, input int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  function automatic logic chance(input int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
   // every bit of T from $urandom, 32 at a time, the first draw in the top bits
   class random_bits #(
       type T = logic [31:0]

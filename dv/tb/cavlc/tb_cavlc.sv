@@ -1,5 +1,6 @@
 module tb_cavlc;
   import gv_pkg::*;
+  import gv_tb_pkg::*;
   import gv_cavlc_syn_pkg::*;
 
   localparam int InfoNbits = 0;
@@ -80,14 +81,6 @@ module tb_cavlc;
     clk = 1'b0;
     forever #ClockHalf clk = ~clk;
   end
-
-  function automatic int urange(int low, int high);
-    return low + int'($urandom % (high - low + 1));
-  endfunction
-
-  function automatic bit chance(int percent);
-    return int'($urandom % 100) < percent;
-  endfunction
 
   function automatic void fail(string message);
     errors++;

@@ -1,5 +1,6 @@
 module tb_issue;
   import gv_pkg::*;
+  import gv_tb_pkg::*;
   import gv_ime_pkg::*;
   import gv_fme_pkg::*;
 
@@ -251,14 +252,6 @@ module tb_issue;
   logic request_seen = 1'b0;
   int unsigned end_wait = 0;
   int unsigned request_run = 0;
-
-  function automatic int unsigned pick(input int unsigned low, input int unsigned high);
-    return low + ($urandom % (high - low + 1));
-  endfunction
-
-  function automatic logic chance(input int unsigned percent);
-    return ($urandom % 100) < percent;
-  endfunction
 
   function automatic logic [31:0] random_word();
     return $urandom;

@@ -183,14 +183,6 @@ module tb_rc;
   int unsigned reset_hold = InitResetCycles;
   logic reset_done = 1'b0;
 
-  function automatic int unsigned pick(input int unsigned low, input int unsigned high);
-    return low + ($urandom % (high - low + 1));
-  endfunction
-
-  function automatic logic chance(input int unsigned percent);
-    return ($urandom % 100) < percent;
-  endfunction
-
   // effective target of a stream state, as the unit document defines it
   function automatic longint unsigned target_of(input gv_stream_cfg_t cfg,
                                                 input gv_stream_state_t state);

@@ -1,5 +1,6 @@
 module tb_s4;
   import gv_pkg::*;
+  import gv_tb_pkg::*;
   import gv_cavlc_syn_pkg::*;
 
   // I16x16 filler MB: mb_type 3, DC chroma, mb_qp_delta 0, coeff_token of nC 0
@@ -161,14 +162,6 @@ module tb_s4;
       gv_tb_pkg::end_run(errors + 1);
     end
   end
-
-  function automatic int urange(int low, int high);
-    return low + int'($urandom % (high - low + 1));
-  endfunction
-
-  function automatic bit chance(int percent);
-    return int'($urandom % 100) < percent;
-  endfunction
 
   function automatic void fail(string message);
     errors++;

@@ -362,14 +362,6 @@ module tb_seq;
   int unsigned                    hist_overlap = 0;
   int unsigned                    map_read_errors = 0;
 
-  function automatic int unsigned pick(input int unsigned low, input int unsigned high);
-    return low + ($urandom % (high - low + 1));
-  endfunction
-
-  function automatic logic chance(input int unsigned percent);
-    return ($urandom % 100) < percent;
-  endfunction
-
   function automatic logic [31:0] aligned_address();
     return {$urandom} & 32'hffff_fff0;
   endfunction
