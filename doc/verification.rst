@@ -34,8 +34,9 @@ Testbench components
        ``WinReadLatency`` after the handshake and holds the random state of
        the model
    * - ``gv_tb_pkg``
-     - the ``TB_RESULT`` line and the end of a run, and random values of a
-       packed type drawn 32 bits at a time
+     - the ``TB_RESULT`` line and the end of a run, random values of a
+       packed type drawn 32 bits at a time, and the random range and chance
+       helpers of the unit testbenches
    * - ``gv_cavlc_syn_pkg``
      - layout of the syntax, level and bit arrays of the C CAVLC writer, its
        DPI-C import and their conversion to the syntax structure
