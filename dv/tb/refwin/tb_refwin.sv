@@ -272,6 +272,19 @@ module tb_refwin;
   bit s1_adv_hs;
   bit s2_adv_hs;
 
+  function automatic expect_t expectation(input bit bad, input int mb_x, input int mb_y,
+                                          input int x, input int y, input bit chroma);
+    expect_t entry;
+    entry.due = cycle + Latency;
+    entry.bad = bad;
+    entry.mb_x = mb_x;
+    entry.mb_y = mb_y;
+    entry.x = x;
+    entry.y = y;
+    entry.bytes = chroma ? chroma_block(mb_x, mb_y, x, y) : luma_block(mb_x, mb_y, x, y);
+    return entry;
+  endfunction
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     s1_hs = rst_n && s1_req_valid && s1_win.req_ready;
@@ -279,39 +292,9 @@ module tb_refwin;
     c_hs = rst_n && c_req_valid && s2_cwin.req_ready;
     s1_adv_hs = rst_n && s1_adv_valid && s1_adv_ready;
     s2_adv_hs = rst_n && s2_adv_valid && s2_adv_ready;
-    if (s1_hs) begin
-      expect_t entry;
-      entry.due = cycle + Latency;
-      entry.bad = s1_is_bad;
-      entry.mb_x = s1_x;
-      entry.mb_y = s1_y;
-      entry.x = s1_req_x;
-      entry.y = s1_req_y;
-      entry.bytes = luma_block(s1_x, s1_y, s1_req_x, s1_req_y);
-      s1_expect.push_back(entry);
-    end
-    if (s2_hs) begin
-      expect_t entry;
-      entry.due = cycle + Latency;
-      entry.bad = s2_is_bad;
-      entry.mb_x = s2_x;
-      entry.mb_y = s2_y;
-      entry.x = s2_req_x;
-      entry.y = s2_req_y;
-      entry.bytes = luma_block(s2_x, s2_y, s2_req_x, s2_req_y);
-      s2_expect.push_back(entry);
-    end
-    if (c_hs) begin
-      expect_t entry;
-      entry.due = cycle + Latency;
-      entry.bad = s2_is_bad;
-      entry.mb_x = s2_x;
-      entry.mb_y = s2_y;
-      entry.x = c_req_x;
-      entry.y = c_req_y;
-      entry.bytes = chroma_block(s2_x, s2_y, c_req_x, c_req_y);
-      c_expect.push_back(entry);
-    end
+    if (s1_hs) s1_expect.push_back(expectation(s1_is_bad, s1_x, s1_y, s1_req_x, s1_req_y, 1'b0));
+    if (s2_hs) s2_expect.push_back(expectation(s2_is_bad, s2_x, s2_y, s2_req_x, s2_req_y, 1'b0));
+    if (c_hs) c_expect.push_back(expectation(s2_is_bad, s2_x, s2_y, c_req_x, c_req_y, 1'b1));
     if (rst_n) begin
       check_response("S1 luma", s1_win.rsp_valid, s1_win.rsp_pixels, s1_expect);
       check_response("S2 luma", s2_win.rsp_valid, s2_win.rsp_pixels, s2_expect);
