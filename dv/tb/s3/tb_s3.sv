@@ -310,20 +310,14 @@ module tb_s3;
 
   // model
 
-  function automatic int pick_i16_mode(input bit avail_a, input bit avail_b, input bit avail_d);
+  // Intra16x16 numbers vertical 0 and DC 2, and chroma the other way round. Both use 1 for
+  // horizontal and 3 for plane.
+  function automatic int pick_mode(input int dc, input int vertical, input bit avail_a,
+                                   input bit avail_b, input bit avail_d);
     int mode;
     do begin
       mode = $urandom_range(3, 0);
-    end while (!((mode == 2) || (mode == 0 && avail_b) || (mode == 1 && avail_a) ||
-                 (mode == 3 && avail_a && avail_b && avail_d)));
-    return mode;
-  endfunction
-
-  function automatic int pick_chroma_mode(input bit avail_a, input bit avail_b, input bit avail_d);
-    int mode;
-    do begin
-      mode = $urandom_range(3, 0);
-    end while (!((mode == 0) || (mode == 2 && avail_b) || (mode == 1 && avail_a) ||
+    end while (!((mode == dc) || (mode == vertical && avail_b) || (mode == 1 && avail_a) ||
                  (mode == 3 && avail_a && avail_b && avail_d)));
     return mode;
   endfunction
@@ -445,8 +439,8 @@ module tb_s3;
       end
     end
     dec.c_avail = avail_c;
-    dec.i16_mode = 2'(pick_i16_mode(avail_a, avail_b, avail_d));
-    dec.chroma_mode = 2'(pick_chroma_mode(avail_a, avail_b, avail_d));
+    dec.i16_mode = 2'(pick_mode(2, 0, avail_a, avail_b, avail_d));
+    dec.chroma_mode = 2'(pick_mode(0, 2, avail_a, avail_b, avail_d));
     dec.pred_valid = (cfg.kind != PIC_IDR);
     dec.mv_x = random_mv(247);
     dec.mv_y = random_mv(151);
