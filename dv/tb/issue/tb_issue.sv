@@ -1,5 +1,6 @@
 module tb_issue;
   import gv_pkg::*;
+  import gv_tb_pkg::*;
   import gv_ime_pkg::*;
   import gv_fme_pkg::*;
 
@@ -252,14 +253,6 @@ module tb_issue;
   int unsigned end_wait = 0;
   int unsigned request_run = 0;
 
-  function automatic int unsigned pick(input int unsigned low, input int unsigned high);
-    return low + ($urandom % (high - low + 1));
-  endfunction
-
-  function automatic logic chance(input int unsigned percent);
-    return ($urandom % 100) < percent;
-  endfunction
-
   function automatic logic [31:0] random_word();
     return $urandom;
   endfunction
@@ -279,13 +272,7 @@ module tb_issue;
         interlock_waits, stale_banks);
     $display("tb_issue: %0d S3 reads of a column in the cycle of its commit", same_cycle_reads);
     if (same_cycle_reads == 0) report("no S3 read met a commit of its column");
-    if (errors == 0) begin
-      $display("TB_RESULT: PASS");
-      $finish;
-    end else begin
-      $display("TB_RESULT: FAIL %0d errors", errors);
-      $fatal(1, "tb_issue failed");
-    end
+    gv_tb_pkg::end_run(errors);
   endtask
 
   // model of the rules: search mode and above neighbours

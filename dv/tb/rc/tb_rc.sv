@@ -1,6 +1,7 @@
 module tb_rc;
   import gv_pkg::*;
   import tb_rc_dpi::*;
+  import gv_tb_pkg::*;
 
   localparam int unsigned WatchdogCycles = 4000000;
   localparam int unsigned NumPictures = 300;
@@ -182,14 +183,6 @@ module tb_rc;
   int unsigned reset_hold = InitResetCycles;
   logic reset_done = 1'b0;
 
-  function automatic int unsigned pick(input int unsigned low, input int unsigned high);
-    return low + ($urandom % (high - low + 1));
-  endfunction
-
-  function automatic logic chance(input int unsigned percent);
-    return ($urandom % 100) < percent;
-  endfunction
-
   // effective target of a stream state, as the unit document defines it
   function automatic longint unsigned target_of(input gv_stream_cfg_t cfg,
                                                 input gv_stream_state_t state);
@@ -219,27 +212,6 @@ module tb_rc;
     value = (factor * base + divisor - 1) / divisor;
     if (value > 0 && chance(50)) value--;
     return value;
-  endfunction
-
-  function automatic gv_commit_t random_commit();
-    logic [$bits(gv_commit_t)-1:0] raw;
-    raw = '0;
-    for (int i = 0; i < $bits(gv_commit_t); i += 32) raw = (raw << 32) | $urandom;
-    return raw;
-  endfunction
-
-  function automatic gv_stream_state_t random_state();
-    logic [$bits(gv_stream_state_t)-1:0] raw;
-    raw = '0;
-    for (int i = 0; i < $bits(gv_stream_state_t); i += 32) raw = (raw << 32) | $urandom;
-    return raw;
-  endfunction
-
-  function automatic gv_pic_t random_picture();
-    logic [$bits(gv_pic_t)-1:0] raw;
-    raw = '0;
-    for (int i = 0; i < $bits(gv_pic_t); i += 32) raw = (raw << 32) | $urandom;
-    return raw;
   endfunction
 
   task automatic report(input string text);
@@ -273,13 +245,7 @@ module tb_rc;
       report("a rule was never exercised");
     end
     if (settled_phases != 2) report("a steady phase was not checked");
-    if (errors == 0) begin
-      $display("TB_RESULT: PASS");
-      $finish;
-    end else begin
-      $display("TB_RESULT: FAIL %0d errors", errors);
-      $fatal(1, "tb_rc failed");
-    end
+    gv_tb_pkg::end_run(errors);
   endtask
 
   // stream configuration: limits, target, bucket and thresholds
@@ -289,7 +255,7 @@ module tb_rc;
     int unsigned kind;
     int unsigned mbs;
 
-    raw = random_picture();
+    raw = random_bits#(gv_pic_t)::draw();
     cfg = raw.cfg;
     cfg.rc_enable = chance(85);
     kind = $urandom % 8;
@@ -390,7 +356,7 @@ module tb_rc;
     if (kind == 0) begin
       context_state[stream] = '0;
     end else if (kind == 1) begin
-      context_state[stream] = random_state();
+      context_state[stream] = random_bits#(gv_stream_state_t)::draw();
     end else if (kind == 2) begin
       context_state[stream].scene_change = ~context_state[stream].scene_change;
     end
@@ -409,7 +375,7 @@ module tb_rc;
     end
     state = context_state[stream];
 
-    picture = random_picture();
+    picture = random_bits#(gv_pic_t)::draw();
     picture.stream = stream;
     picture.cfg = stream_cfg[stream];
     picture.mb_cols = MbXW'(stream_cols[stream]);
@@ -619,7 +585,7 @@ module tb_rc;
       ready_cycle_at.delete();
       stale_picture = 1'b0;
       picture_seen  = 1'b0;
-      foreach (context_state[s]) context_state[s] = random_state();
+      foreach (context_state[s]) context_state[s] = random_bits#(gv_stream_state_t)::draw();
       gv_rc_ref_reset();
       return;
     end
@@ -804,11 +770,12 @@ module tb_rc;
     if (setup_pending) begin
       pic_if.pic = picture;
     end else begin
-      pic_if.pic   = random_picture();
+      pic_if.pic   = random_bits#(gv_pic_t)::draw();
       pic_if.ready = chance(50);
     end
     // the wrong stream's state outside the handshake
-    state_in = (pic_if.valid && pic_if.ready) ? context_state[picture.stream] : random_state();
+    state_in = (pic_if.valid && pic_if.ready) ? context_state[picture.stream] :
+        random_bits#(gv_stream_state_t)::draw();
   endtask
 
   // a stage asks for the next row no earlier than one row ahead of the lag,
@@ -930,7 +897,7 @@ module tb_rc;
     acct_if.bytes = 16'($urandom);
     acct_if.bits = 19'($urandom);
     commit_if.valid = 1'b0;
-    commit_if.commit = random_commit();
+    commit_if.commit = random_bits#(gv_commit_t)::draw();
 
     if (model_active && !all_sent && chance(event_percent)) begin
       // closed at once, before the rows have a QP
@@ -1119,7 +1086,7 @@ module tb_rc;
     verbose = $test$plusargs("verbose");
     void'($urandom(seed));
     reset_picture = pick(SettleEnd + 3, NumPictures - 3);
-    foreach (context_state[s]) context_state[s] = random_state();
+    foreach (context_state[s]) context_state[s] = random_bits#(gv_stream_state_t)::draw();
     foreach (lit_pictures[s]) lit_pictures[s] = 0;
     picture = '0;
     pic_if.pic = '0;

@@ -93,46 +93,10 @@ module tb_refwin;
       .idle  (rdma_idle)
   );
 
-  gv_axi_mem u_mem (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .m_axi_awid   ('0),
-      .m_axi_awaddr ('0),
-      .m_axi_awlen  ('0),
-      .m_axi_awsize ('0),
-      .m_axi_awburst('0),
-      .m_axi_awlock (1'b0),
-      .m_axi_awcache('0),
-      .m_axi_awprot ('0),
-      .m_axi_awqos  ('0),
-      .m_axi_awvalid(1'b0),
-      .m_axi_awready(),
-      .m_axi_wdata  ('0),
-      .m_axi_wstrb  ('0),
-      .m_axi_wlast  (1'b0),
-      .m_axi_wvalid (1'b0),
-      .m_axi_wready (),
-      .m_axi_bid    (),
-      .m_axi_bresp  (),
-      .m_axi_bvalid (),
-      .m_axi_bready (1'b1),
-      .m_axi_arid   (axi.arid),
-      .m_axi_araddr (axi.araddr),
-      .m_axi_arlen  (axi.arlen),
-      .m_axi_arsize (axi.arsize),
-      .m_axi_arburst(axi.arburst),
-      .m_axi_arlock (axi.arlock),
-      .m_axi_arcache(axi.arcache),
-      .m_axi_arprot (axi.arprot),
-      .m_axi_arqos  (axi.arqos),
-      .m_axi_arvalid(axi.arvalid),
-      .m_axi_arready(axi.arready),
-      .m_axi_rid    (axi.rid),
-      .m_axi_rdata  (axi.rdata),
-      .m_axi_rresp  (axi.rresp),
-      .m_axi_rlast  (axi.rlast),
-      .m_axi_rvalid (axi.rvalid),
-      .m_axi_rready (axi.rready)
+  gv_axi_rd_mem u_rd_mem (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .axi  (axi)
   );
 
   // random numbers
@@ -177,14 +141,15 @@ module tb_refwin;
     for (int y = 0; y < height; y++) begin
       for (int beat_x = 0; beat_x < width / 16; beat_x++) begin
         for (int lane = 0; lane < 16; lane++) beat[lane*8+:8] = luma_value(beat_x * 16 + lane, y);
-        u_mem.write_beat_data(pic_base + unsigned'(y * pic_stride + beat_x * 16), beat, '1);
+        u_rd_mem.u_mem.write_beat_data(pic_base + unsigned'(y * pic_stride + beat_x * 16), beat,
+                                       '1);
       end
     end
     for (int y = 0; y < height / 2; y++) begin
       for (int beat_x = 0; beat_x < width / 16; beat_x++) begin
         for (int lane = 0; lane < 16; lane++) beat[lane*8+:8] = chroma_value(beat_x * 16 + lane, y);
-        u_mem.write_beat_data(pic_base + unsigned'((height + y) * pic_stride + beat_x * 16), beat,
-                              '1);
+        u_rd_mem.u_mem.write_beat_data(
+            pic_base + unsigned'((height + y) * pic_stride + beat_x * 16), beat, '1);
       end
     end
   endtask
@@ -307,6 +272,19 @@ module tb_refwin;
   bit s1_adv_hs;
   bit s2_adv_hs;
 
+  function automatic expect_t expectation(input bit bad, input int mb_x, input int mb_y,
+                                          input int x, input int y, input bit chroma);
+    expect_t entry;
+    entry.due = cycle + Latency;
+    entry.bad = bad;
+    entry.mb_x = mb_x;
+    entry.mb_y = mb_y;
+    entry.x = x;
+    entry.y = y;
+    entry.bytes = chroma ? chroma_block(mb_x, mb_y, x, y) : luma_block(mb_x, mb_y, x, y);
+    return entry;
+  endfunction
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     s1_hs = rst_n && s1_req_valid && s1_win.req_ready;
@@ -314,39 +292,9 @@ module tb_refwin;
     c_hs = rst_n && c_req_valid && s2_cwin.req_ready;
     s1_adv_hs = rst_n && s1_adv_valid && s1_adv_ready;
     s2_adv_hs = rst_n && s2_adv_valid && s2_adv_ready;
-    if (s1_hs) begin
-      expect_t entry;
-      entry.due = cycle + Latency;
-      entry.bad = s1_is_bad;
-      entry.mb_x = s1_x;
-      entry.mb_y = s1_y;
-      entry.x = s1_req_x;
-      entry.y = s1_req_y;
-      entry.bytes = luma_block(s1_x, s1_y, s1_req_x, s1_req_y);
-      s1_expect.push_back(entry);
-    end
-    if (s2_hs) begin
-      expect_t entry;
-      entry.due = cycle + Latency;
-      entry.bad = s2_is_bad;
-      entry.mb_x = s2_x;
-      entry.mb_y = s2_y;
-      entry.x = s2_req_x;
-      entry.y = s2_req_y;
-      entry.bytes = luma_block(s2_x, s2_y, s2_req_x, s2_req_y);
-      s2_expect.push_back(entry);
-    end
-    if (c_hs) begin
-      expect_t entry;
-      entry.due = cycle + Latency;
-      entry.bad = s2_is_bad;
-      entry.mb_x = s2_x;
-      entry.mb_y = s2_y;
-      entry.x = c_req_x;
-      entry.y = c_req_y;
-      entry.bytes = chroma_block(s2_x, s2_y, c_req_x, c_req_y);
-      c_expect.push_back(entry);
-    end
+    if (s1_hs) s1_expect.push_back(expectation(s1_is_bad, s1_x, s1_y, s1_req_x, s1_req_y, 1'b0));
+    if (s2_hs) s2_expect.push_back(expectation(s2_is_bad, s2_x, s2_y, s2_req_x, s2_req_y, 1'b0));
+    if (c_hs) c_expect.push_back(expectation(s2_is_bad, s2_x, s2_y, c_req_x, c_req_y, 1'b1));
     if (rst_n) begin
       check_response("S1 luma", s1_win.rsp_valid, s1_win.rsp_pixels, s1_expect);
       check_response("S2 luma", s2_win.rsp_valid, s2_win.rsp_pixels, s2_expect);
@@ -583,13 +531,7 @@ module tb_refwin;
   function automatic void finish();
     $display("%0d blocks compared", checked);
     errors += u_dut.u_refwin_chk.failures;
-    if (errors == 0) begin
-      $display("TB_RESULT: PASS");
-      $finish;
-    end else begin
-      $display("TB_RESULT: FAIL %0d errors", errors);
-      $fatal(1);
-    end
+    gv_tb_pkg::end_run(errors);
   endfunction
 
   task automatic do_reset(input int cycles);
@@ -617,10 +559,10 @@ module tb_refwin;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng = seed * 32'h9e37_79b9 + 32'h1234_5677;
     if (rng == 0) rng = 1;
-    u_mem.set_seed(seed);
-    u_mem.set_read_latency(1, 150);
-    u_mem.set_read_gaps(10);
-    u_mem.set_ar_backpressure(10);
+    u_rd_mem.u_mem.set_seed(seed);
+    u_rd_mem.u_mem.set_read_latency(1, 150);
+    u_rd_mem.u_mem.set_read_gaps(10);
+    u_rd_mem.u_mem.set_ar_backpressure(10);
     start_pic = '0;
     do_reset(5);
 
@@ -638,15 +580,15 @@ module tb_refwin;
     error_chroma = next_rand() % 2 == 1;
     error_col = rand_range(0, 19);
     error_row = error_chroma ? rand_range(0, 23) : rand_range(0, 47);
-    u_mem.add_error(1'b0,
-                    pic_base + unsigned'(((error_chroma ? 48 : 0) + error_row) * pic_stride +
+    u_rd_mem.u_mem.add_error(1'b0,
+                             pic_base + unsigned'(((error_chroma ? 48 : 0) + error_row) * pic_stride +
                                                error_col * 16),
-                    pic_base + unsigned'(((error_chroma ? 48 : 0) + error_row) * pic_stride +
+                             pic_base + unsigned'(((error_chroma ? 48 : 0) + error_row) * pic_stride +
                                          error_col * 16 + 15),
-                    AXI_RESP_SLVERR, 1'b1);
+                             AXI_RESP_SLVERR, 1'b1);
     start_at(0);
     run_mbs(0, 59);
-    u_mem.clear_errors();
+    u_rd_mem.u_mem.clear_errors();
     error_on = 1'b0;
     if (bad_mbs == 0 || bad_mbs == 60) fail($sformatf("%0d of 60 MBs reported bad", bad_mbs));
     $display("bad beat at %s row %0d column %0d: %0d bad MBs", error_chroma ? "chroma" : "luma",
@@ -708,9 +650,9 @@ module tb_refwin;
 
     // throughput at a fixed read latency
     work_cycles = 0;
-    u_mem.set_read_latency(ThroughputLatency, ThroughputLatency);
-    u_mem.set_read_gaps(0);
-    u_mem.set_ar_backpressure(0);
+    u_rd_mem.u_mem.set_read_latency(ThroughputLatency, ThroughputLatency);
+    u_rd_mem.u_mem.set_read_gaps(0);
+    u_rd_mem.u_mem.set_ar_backpressure(0);
     ready_percent = 100;
     max_lag = 1;
     new_picture(160, 5);

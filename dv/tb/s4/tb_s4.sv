@@ -1,40 +1,18 @@
 module tb_s4;
   import gv_pkg::*;
+  import gv_tb_pkg::*;
+  import gv_cavlc_syn_pkg::*;
 
-  localparam int SynSize = 59;
-  localparam int SynKind = 0;
-  localparam int SynSliceI = 1;
-  localparam int SynI16Mode = 2;
-  localparam int SynChromaMode = 3;
-  localparam int SynMvdX = 4;
-  localparam int SynMvdY = 5;
-  localparam int SynCbpLuma = 6;
-  localparam int SynCbpChroma = 7;
-  localparam int SynQpDelta = 8;
-  localparam int SynAboveAvail = 9;
-  localparam int SynLeftAvail = 10;
-  localparam int SynI4Prev = 11;
-  localparam int SynI4Rem = 27;
-  localparam int SynAboveTc = 43;
-  localparam int SynLeftTc = 51;
-  localparam int NbrCb = 4;
-  localparam int NbrCr = 6;
-  localparam int LevelCount = 432;
-  localparam int PcmSamples = 384;
   // I16x16 filler MB: mb_type 3, DC chroma, mb_qp_delta 0, coeff_token of nC 0
   localparam int FillerCode = 8'h27;
   localparam int AbortCols = 40;
   localparam int AbortRows = 24;
-  localparam int TcSize = 16;
   localparam int TcLumaBottom = 0;
   localparam int TcLumaRight = 4;
   localparam int TcCbBottom = 8;
   localparam int TcCbRight = 10;
   localparam int TcCrBottom = 12;
   localparam int TcCrRight = 14;
-  localparam int InfoSize = 4;
-  localparam int InfoAlignPos = 1;
-  localparam int MaxBits = 16384;
   localparam int ClockHalf = 5;
   localparam int StallLimit = 200_000;
   localparam int CycleLimit = 20_000_000;
@@ -43,13 +21,6 @@ module tb_s4;
   localparam int StartCodeBytes = 4;
   localparam logic [AddrW-1:0] RingBase = 32'h0800_0040;
 
-  import "DPI-C" function int gv_cavlc_write(
-    input int syn[SynSize],
-    input int lvl[LevelCount],
-    output int bits[MaxBits],
-    output int tc[TcSize],
-    output int info[InfoSize]
-  );
   import "DPI-C" function int tb_s4_open(input string path);
   import "DPI-C" function void tb_s4_put(input int value);
   import "DPI-C" function void tb_s4_close();
@@ -148,54 +119,10 @@ module tb_s4;
   assign mmap_wr.wstrb = '0;
   assign mmap_wr.wlast = 1'b0;
 
-  // memory, read side unused
-  logic                arready;
-  logic [  AxiIdW-1:0] rid;
-  logic [AxiDataW-1:0] rdata;
-  logic [         1:0] rresp;
-  logic                rlast;
-  logic                rvalid;
-
-  gv_axi_mem u_mem (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .m_axi_awid   (axi.awid),
-      .m_axi_awaddr (axi.awaddr),
-      .m_axi_awlen  (axi.awlen),
-      .m_axi_awsize (axi.awsize),
-      .m_axi_awburst(axi.awburst),
-      .m_axi_awlock (axi.awlock),
-      .m_axi_awcache(axi.awcache),
-      .m_axi_awprot (axi.awprot),
-      .m_axi_awqos  (axi.awqos),
-      .m_axi_awvalid(axi.awvalid),
-      .m_axi_awready(axi.awready),
-      .m_axi_wdata  (axi.wdata),
-      .m_axi_wstrb  (axi.wstrb),
-      .m_axi_wlast  (axi.wlast),
-      .m_axi_wvalid (axi.wvalid),
-      .m_axi_wready (axi.wready),
-      .m_axi_bid    (axi.bid),
-      .m_axi_bresp  (axi.bresp),
-      .m_axi_bvalid (axi.bvalid),
-      .m_axi_bready (axi.bready),
-      .m_axi_arid   ('0),
-      .m_axi_araddr ('0),
-      .m_axi_arlen  ('0),
-      .m_axi_arsize ('0),
-      .m_axi_arburst('0),
-      .m_axi_arlock (1'b0),
-      .m_axi_arcache('0),
-      .m_axi_arprot ('0),
-      .m_axi_arqos  ('0),
-      .m_axi_arvalid(1'b0),
-      .m_axi_arready(arready),
-      .m_axi_rid    (rid),
-      .m_axi_rdata  (rdata),
-      .m_axi_rresp  (rresp),
-      .m_axi_rlast  (rlast),
-      .m_axi_rvalid (rvalid),
-      .m_axi_rready (1'b0)
+  gv_axi_wr_mem u_wr_mem (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .axi  (axi)
   );
 
   int seed;
@@ -232,18 +159,9 @@ module tb_s4;
     if (cycle - last_progress > StallLimit || cycle > CycleLimit) begin
       $display("ERROR: watchdog at cycle %0d (%0d MBs sent, %0d committed)", cycle, mbs_sent,
                mbs_committed);
-      $display("TB_RESULT: FAIL %0d errors", errors + 1);
-      $fatal(1);
+      gv_tb_pkg::end_run(errors + 1);
     end
   end
-
-  function automatic int urange(int low, int high);
-    return low + int'($urandom % (high - low + 1));
-  endfunction
-
-  function automatic bit chance(int percent);
-    return int'($urandom % 100) < percent;
-  endfunction
 
   function automatic void fail(string message);
     errors++;
@@ -348,37 +266,6 @@ module tb_s4;
     return syn[SynCbpLuma] != 0 || syn[SynCbpChroma] != 0;
   endfunction
 
-  function automatic gv_mb_syntax_t to_struct(input int syn[SynSize], input gv_mb_rec_t rec);
-    gv_mb_syntax_t value;
-    value = '0;
-    value.rec = rec;
-    value.kind = mb_kind_e'(syn[SynKind]);
-    value.i16_mode = 2'(syn[SynI16Mode]);
-    for (int b = 0; b < 16; b++) begin
-      value.i4_prev_flag[b] = syn[SynI4Prev+b][0];
-      value.i4_rem_mode[b]  = 3'(syn[SynI4Rem+b]);
-    end
-    value.chroma_mode = 2'(syn[SynChromaMode]);
-    value.mvd_x = MvW'(syn[SynMvdX]);
-    value.mvd_y = MvW'(syn[SynMvdY]);
-    value.cbp_luma = 4'(syn[SynCbpLuma]);
-    value.cbp_chroma = 2'(syn[SynCbpChroma]);
-    value.qp_delta = 7'(syn[SynQpDelta]);
-    value.above_avail = syn[SynAboveAvail][0];
-    value.left_avail = syn[SynLeftAvail][0];
-    for (int i = 0; i < 4; i++) begin
-      value.above_tc.luma_bottom[i] = TcW'(syn[SynAboveTc+i]);
-      value.left_tc.luma_right[i]   = TcW'(syn[SynLeftTc+i]);
-    end
-    for (int i = 0; i < 2; i++) begin
-      value.above_tc.cb_bottom[i] = TcW'(syn[SynAboveTc+NbrCb+i]);
-      value.above_tc.cr_bottom[i] = TcW'(syn[SynAboveTc+NbrCr+i]);
-      value.left_tc.cb_right[i]   = TcW'(syn[SynLeftTc+NbrCb+i]);
-      value.left_tc.cr_right[i]   = TcW'(syn[SynLeftTc+NbrCr+i]);
-    end
-    return value;
-  endfunction
-
   // picture state of the sending side
   gv_pic_t pic;
   int cols;
@@ -473,7 +360,7 @@ module tb_s4;
   // hands one MB to the coder and holds its levels until ready
   task automatic present(mb_item item);
     for (int i = 0; i < LevelCount; i++) level_buffer[i] <= LevelW'(item.lvl[i]);
-    syn_if.syn   <= to_struct(item.syn, item.rec);
+    syn_if.syn   <= syntax_fields('0, item.syn, item.rec);
     syn_if.valid <= 1'b1;
     mbs_sent++;
     do @(posedge clk); while (!syn_if.ready);
@@ -1004,7 +891,7 @@ module tb_s4;
       bytes = {};
       ptr   = record.start_ptr;
       for (int i = 0; i < length; i++) begin
-        bytes.push_back(u_mem.read_byte(RingBase + ptr[30:0]));
+        bytes.push_back(u_wr_mem.u_mem.read_byte(RingBase + ptr[30:0]));
         next = ptr_next(ptr);
         if (next[31] != ptr[31]) wraps++;
         ptr = next;
@@ -1085,8 +972,8 @@ module tb_s4;
     last_publish = wr_ptr;
     $display("tb_s4: seed %0d, ring of %0d bytes from offset %0d, stream %s", seed, ring_size,
              start, stream_path);
-    u_mem.set_seed(seed);
-    u_mem.set_write_backpressure(10);
+    u_wr_mem.u_mem.set_seed(seed);
+    u_wr_mem.u_mem.set_write_backpressure(10);
     if (tb_s4_open(stream_path) != 0) fail($sformatf("cannot write %s", stream_path));
 
     repeat (5) @(posedge clk);
@@ -1143,13 +1030,7 @@ module tb_s4;
         cap_replays, pcm_replays, slices_seen, fillers_seen, bytes_seen, max_nal_bytes, wraps,
         cycle);
     errors += gv_chk_pkg::failures;
-    if (errors == 0) begin
-      $display("TB_RESULT: PASS");
-      $finish;
-    end else begin
-      $display("TB_RESULT: FAIL %0d errors", errors);
-      $fatal(1);
-    end
+    gv_tb_pkg::end_run(errors);
   end
 
 endmodule
