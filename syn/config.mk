@@ -16,6 +16,8 @@ export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 10 10
 export POST_MACRO_PLACE_TCL = $(GV_ROOT)/syn/macro_place.tcl
+# metal 5 blocked inside the macro pin edges once the supply grid is drawn
+export PRE_GLOBAL_ROUTE_TCL = $(GV_ROOT)/syn/macro_pins.tcl
 # macros are not drawn to the die edge, where they trapped the pins on metal 4
 export RTLMP_BOUNDARY_WT = 0
 export GDS_ALLOW_EMPTY = fake.*
