@@ -55,7 +55,7 @@ SYNTH_TOP ?= gv_venc_top
 SYNTH_JOBS ?= 3
 PNR_CORES ?= 3
 PNR_UNITS ?= gv_regs gv_rdma gv_wdma gv_issue gv_rc gv_ime gv_tq gv_dbf gv_pre gv_recq gv_seq gv_srcbuf gv_rowbuf \
-  gv_fme gv_intra gv_cavlc gv_nbr gv_s3
+  gv_fme gv_intra gv_cavlc gv_nbr gv_s3 gv_bsw gv_refwin
 
 SV_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 

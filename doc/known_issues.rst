@@ -45,8 +45,8 @@ Tests and checks not yet in place
    * - Layout
      - ``make pnr`` lays the design out unit by unit from one configuration
        and constraint file, never whole, and every unit at full size.
-       Eighteen units pass at both corners with every net routed, no router
-       DRC violation and no short found by extraction (the units of
+       All twenty units pass at both corners with every net routed, no
+       router DRC violation and no short found by extraction (the units of
        ``PNR_UNITS``, ``gv_s3`` among them), laid out on the current RTL
        and constraints. The constraints set the port delays
        against a virtual clock with a source latency of 200 ps, which stands
@@ -54,28 +54,35 @@ Tests and checks not yet in place
        the port, hold repair had padded the inputs of ``gv_s3`` with about
        16,800 hold buffers, and its paths from the ``flush`` input missed
        setup by 19.1 ps. With the virtual clock the unit takes about 2,000
-       hold buffers and meets setup by +317.7 ps, and ``gv_seq`` takes about
+       hold buffers and meets setup by +316.6 ps, and ``gv_seq`` takes about
        1,200 instead of 9,500. The outputs of a unit whose tree is short at
        the fast corner take hold buffers instead. The latency of 200 ps lies
        between the trees' delays at the two corners, and 250 ps left
-       ``gv_seq`` 15.4 ps short of hold at the fast corner. Two
-       units do not pass, and neither was run again on the current RTL or
-       constraints, because their faults lie at the RAM macro pins and not
-       in the timing. ``gv_bsw`` ended with 57 router DRC violations and 14
-       shorts found by extraction at its RAM macro pins, which keep it from
-       writing parasitics (162 in its first run), and with 138 and 13 after
-       a first form of the macro placement rule (two attempts). It has not
-       been run with the final rule. ``gv_refwin`` ended with 312 router
-       DRC violations and 81 shorts with the final rule (2,722 violations
-       at best before), nearly all at one of its 48 macros, whose pins the
-       router reached over the macro through the next track in. The unit
-       runs apply the top level's port delays to the ports of each unit, so
-       the wires between units are timed only by the synthesis estimate.
+       ``gv_seq`` 15.4 ps short of hold at the fast corner. ``gv_bsw``
+       and ``gv_refwin`` failed at their RAM macro pins in earlier runs.
+       ``gv_bsw`` ended with 57 router DRC violations and 14 shorts found
+       by extraction before the macro placement rule (162 in its first
+       run), and with 138 and 13 after a first form of the rule. It passed
+       with the final rule, which mirrors the macros whose pins face right.
+       ``gv_refwin`` ended with 312 violations and 81 shorts with that rule
+       (2,722 violations at best before), nearly all at one of its 48
+       macros. A metal 5 supply stripe ran 84 nm outside the pin edge of
+       that macro, too close for a wire on the track outside, so the
+       router reached the pins from the first track inside, and its via
+       pads came within the end-of-line rule of the macro's supply straps.
+       The unit passed once metal 5 was blocked over a strip of 0.2 um
+       inside the pin edge of every macro before global routing
+       (``syn/macro_pins.tcl``). Every unit with RAM macros was laid out
+       again with the strips and passes, ``gv_bsw`` among them. The units
+       without macros were not run again, as the strips do not touch them.
+       The unit runs apply the top level's port delays to the ports of
+       each unit, so the wires between units are timed only by the
+       synthesis estimate.
    * - Equivalence and gate level
-     - ``make equiv`` proved the routed netlist of each of the eighteen
-       units that pass the layout equal to its RTL, with registers matched
-       by the checker rather than by name, the RAM macros compared at their
-       pins and both designs started from a reset of ``rst_n``. ``make
+     - ``make equiv`` proved the routed netlist of each of the twenty
+       units equal to its RTL, with registers matched by the checker rather
+       than by name, the RAM macros compared at their pins and both designs
+       started from a reset of ``rst_n``. ``make
        gate`` runs the top-level case ``idr_p`` on the synthesized netlist
        of the whole design from unknown state, and it passes on the netlist
        of the final RTL with every control output known after reset. The
@@ -162,8 +169,8 @@ Targets
        change between the two runs, so the result moves by more than a
        hundred picoseconds from run to run. The unit laid out alone meets
        the clock by +385.0 ps. The path is not yet pipelined. The whole
-       design is laid out unit by unit, and two units do not yet pass (see
-       Layout above).
+       design is laid out unit by unit, and every unit passes (see Layout
+       above).
    * - Picture size within 15% of target within five pictures after an
        illumination step
      - Met on the model at 640x480 in all 12 runs of ``make rate-model``

@@ -74,7 +74,7 @@ Every target runs from the repository root and writes only below `build/`.
 | `make formal` | Every SymbiYosys task under `dv/formal/`, in parallel. |
 | `make mutants-equiv` | The eqy proofs that surviving mutants are equivalent to the design (outside CI, minutes each). |
 | `make synth` | The whole design synthesized for ASAP7 at the slow corner and timed at 1667 ps, with the RAM macros as library cells. `SYNTH_TOP=gv_regs` takes one unit. Reports are in `build/synth/TOP/`. It fails on a missing report section or a negative slack. |
-| `make pnr UNIT=gv_regs` | Synthesis of one unit, then the stock OpenROAD flow with the router, from `syn/config.mk` and `syn/gv_venc.sdc`, timed at the slow (WC) and fast (BC) corners by `syn/corners.tcl`. Without `UNIT` it lays out each unit of `PNR_UNITS` in turn (`gv_regs`, `gv_rdma`, `gv_wdma`, `gv_issue`, `gv_rc`, `gv_ime`, `gv_tq`, `gv_dbf`, `gv_pre`, `gv_recq`, `gv_seq`, `gv_srcbuf`, `gv_rowbuf`, `gv_fme`, `gv_intra`, `gv_cavlc`, `gv_nbr`, `gv_s3`). The design (about 428,000 cells) is laid out unit by unit, never whole, with the same configuration and constraints for every unit. Every unit is laid out at full size, `gv_fme` (about 63,000 cells after synthesis) and `gv_s3` (about 105,000, `gv_tq` included) too. The constraints set the port delays against a virtual clock whose latency stands for the insertion delay of the clock tree, so that hold repair does not pad the inputs by the whole tree delay. The configuration's hooks lower the utilization of a unit whose pins need a longer die edge (`syn/floorplan.tcl`), place the RAM macros so that the router's vias stay off their supply straps (`syn/macro_place.tcl`) and repair hold after the clock tree without a cap on hold buffers (`syn/cts.tcl`). `gv_bsw` and `gv_refwin` are not listed, because they do not yet pass (see `doc/known_issues.rst`). Results are in `build/pnr/UNIT/`, and the run fails on a missing report, an unrouted net, a router DRC violation or a negative setup or hold slack at either corner. |
+| `make pnr UNIT=gv_regs` | Synthesis of one unit, then the stock OpenROAD flow with the router, from `syn/config.mk` and `syn/gv_venc.sdc`, timed at the slow (WC) and fast (BC) corners by `syn/corners.tcl`. Without `UNIT` it lays out each unit of `PNR_UNITS` in turn (`gv_regs`, `gv_rdma`, `gv_wdma`, `gv_issue`, `gv_rc`, `gv_ime`, `gv_tq`, `gv_dbf`, `gv_pre`, `gv_recq`, `gv_seq`, `gv_srcbuf`, `gv_rowbuf`, `gv_fme`, `gv_intra`, `gv_cavlc`, `gv_nbr`, `gv_s3`, `gv_bsw`, `gv_refwin`). The design (about 428,000 cells) is laid out unit by unit, never whole, with the same configuration and constraints for every unit. Every unit is laid out at full size, `gv_fme` (about 63,000 cells after synthesis) and `gv_s3` (about 105,000, `gv_tq` included) too. The constraints set the port delays against a virtual clock whose latency stands for the insertion delay of the clock tree, so that hold repair does not pad the inputs by the whole tree delay. The configuration's hooks lower the utilization of a unit whose pins need a longer die edge (`syn/floorplan.tcl`), place the RAM macros so that the router's vias stay off their supply straps (`syn/macro_place.tcl`), block metal 5 over a strip inside the pin edge of each macro before routing (`syn/macro_pins.tcl`) and repair hold after the clock tree without a cap on hold buffers (`syn/cts.tcl`). Results are in `build/pnr/UNIT/`, and the run fails on a missing report, an unrouted net, a router DRC violation or a negative setup or hold slack at either corner. |
 | `make equiv UNIT=gv_regs` | The routed netlist of `make pnr` proved equal to the unit's RTL by the equivalence checker, with the RAM macros compared at their pins. Results are in `build/equiv/UNIT/`. |
 | `make gate` | The top-level testbench on the netlist of `make synth` (case `idr_p`, `GATE_SEED=2`, or the case of another seed of `dv/tb/top/seeds`), with the kit's cell models and the macro models, started from unknown state. It passes when the case passes and every control output is known from the second reset edge on. Results are in `build/gate/`. |
 | `make porch` | The pre-analysis cases of the top-level testbench (seeds 48 to 59) in the simulator, with their P_Skip, false motion and moving figure shares. Logs are in `build/porch/`. |
@@ -109,28 +109,30 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | Line coverage of the RTL | 99.2% | `make coverage` |
 | Branch coverage of the RTL | 98.6% | `make coverage` |
 
-Eighteen units pass the layout at both corners with every net routed, no router DRC violation and no short found by extraction (`make pnr UNIT=...`), and the routed netlist of each is proved equal to its RTL by the equivalence checker (`make equiv UNIT=...`). The table below gives the figures of those runs (the cells and registers after synthesis from their synthesis step), all on the current RTL and constraints. `gv_bsw` and `gv_refwin` do not yet pass, as `doc/known_issues.rst` says.
+Every unit passes the layout at both corners with every net routed, no router DRC violation and no short found by extraction (`make pnr UNIT=...`), and the routed netlist of each is proved equal to its RTL by the equivalence checker (`make equiv UNIT=...`). The table below gives the figures of those runs (the cells and registers after synthesis from their synthesis step), all on the current RTL and constraints. Every unit with RAM macros was laid out with the metal 5 strips of `syn/macro_pins.tcl`. The rows of the units without macros come from runs before that hook was added, and they were not run again, because the hook adds nothing to a unit without macros.
 
 | Unit | Cells after synthesis | Registers | Standard cells after layout | RAM macros | Standard cell area (um²) | Worst setup slack, slow corner (ps) | Worst hold slack, fast corner (ps) |
 |---|---|---|---|---|---|---|---|
-| `gv_nbr` | 210 | 2 | 3,655 | 8 | 159 | +843.0 | +14.5 |
+| `gv_nbr` | 210 | 2 | 3,658 | 8 | 159 | +842.0 | +14.7 |
 | `gv_issue` | 3,172 | 674 | 4,202 | 0 | 477 | +270.0 | +12.5 |
-| `gv_rowbuf` | 2,203 | 534 | 10,063 | 16 | 680 | +623.7 | +15.3 |
+| `gv_rowbuf` | 2,203 | 534 | 10,070 | 16 | 680 | +624.6 | +14.7 |
 | `gv_rdma` | 8,211 | 2,001 | 10,176 | 0 | 1,287 | +489.1 | +4.5 |
 | `gv_ime` | 8,858 | 2,108 | 11,569 | 0 | 1,503 | +484.8 | +9.4 |
-| `gv_wdma` | 9,306 | 2,535 | 12,377 | 3 | 1,523 | +542.2 | +12.1 |
-| `gv_srcbuf` | 7,246 | 1,298 | 14,732 | 16 | 1,348 | +284.4 | +7.1 |
-| `gv_recq` | 12,158 | 3,251 | 17,284 | 8 | 2,040 | +531.5 | +3.0 |
+| `gv_wdma` | 9,306 | 2,535 | 12,378 | 3 | 1,523 | +542.3 | +12.2 |
+| `gv_srcbuf` | 7,246 | 1,298 | 14,731 | 16 | 1,348 | +284.7 | +6.9 |
+| `gv_recq` | 12,158 | 3,251 | 17,279 | 8 | 2,040 | +531.4 | +2.9 |
+| `gv_bsw` | 10,669 | 2,288 | 17,462 | 11 | 1,781 | +206.7 | +6.3 |
 | `gv_seq` | 8,400 | 1,452 | 18,746 | 0 | 1,596 | +292.5 | +35.0 |
-| `gv_cavlc` | 16,022 | 4,418 | 20,012 | 4 | 2,705 | +385.0 | +14.9 |
+| `gv_cavlc` | 16,022 | 4,418 | 20,011 | 4 | 2,705 | +385.0 | +14.9 |
 | `gv_regs` | 25,027 | 6,698 | 30,259 | 0 | 4,081 | +409.2 | +9.9 |
 | `gv_rc` | 32,854 | 9,124 | 37,281 | 0 | 5,316 | +323.6 | +8.5 |
 | `gv_intra` | 29,757 | 7,494 | 34,525 | 0 | 4,790 | +352.6 | +10.3 |
 | `gv_pre` | 33,781 | 8,009 | 39,180 | 0 | 5,270 | +392.6 | +4.4 |
-| `gv_tq` | 45,085 | 10,654 | 52,926 | 8 | 7,365 | +301.2 | +10.4 |
-| `gv_dbf` | 41,610 | 8,971 | 54,873 | 6 | 6,854 | +478.2 | +21.3 |
-| `gv_fme` | 64,053 | 17,161 | 75,276 | 2 | 10,611 | +305.9 | +18.4 |
-| `gv_s3` | 104,766 | 24,208 | 121,714 | 12 | 16,753 | +317.7 | +16.9 |
+| `gv_tq` | 45,085 | 10,654 | 52,926 | 8 | 7,365 | +300.7 | +10.4 |
+| `gv_dbf` | 41,610 | 8,971 | 54,879 | 6 | 6,855 | +479.0 | +21.7 |
+| `gv_refwin` | 29,417 | 2,383 | 55,520 | 48 | 5,267 | +278.1 | +21.1 |
+| `gv_fme` | 64,053 | 17,161 | 75,295 | 2 | 10,612 | +305.8 | +19.0 |
+| `gv_s3` | 104,766 | 24,208 | 121,702 | 12 | 16,750 | +316.6 | +16.3 |
 
 The synthesized netlist of the whole design (`make synth` on the final RTL) passes the top-level case `idr_p` from unknown state and leaves reset with every control output known (`make gate`). On the netlist of the RTL before the final rate rules the cases `regs` and `crop` also passed (`make gate GATE_SEED=1` and `make gate GATE_SEED=4`).
 
