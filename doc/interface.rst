@@ -904,12 +904,18 @@ The encoder reads the map that the stream's last picture wrote, at the base
 that picture used (MMAP_PREV), so a stream can update one map in place or
 alternate between buffers.
 
+A picture is analysed by pre-analysis when it is a P picture, or an IDR
+picture whose stream has a valid reference of the same geometry (WIDTH,
+HEIGHT, RECON_STRIDE, RECON_BASE0 and RECON_BASE1 equal to those stored with
+the reference), which is exactly an IDR picture whose reference window is
+read. A skip-only picture is not analysed. An analysed picture has the size
+of the stream's reference, so the map that it takes as history has the job's
+size.
+
 A picture has history when all of these hold at its start:
 
-* it is analysed by pre-analysis (a P picture, or an IDR picture whose
-  stream has a valid reference) and MMAP_EN is set,
-* STATE.MMAP_HIST is set,
-* the job's WIDTH and HEIGHT equal those of the stream's reference, and
+* it is analysed by pre-analysis and MMAP_EN is set,
+* STATE.MMAP_HIST is set, and
 * MMAP_BASE equals MMAP_PREV, or the two maps (each ``mb_rows`` rows of the
   row pitch) do not overlap.
 
@@ -919,7 +925,7 @@ otherwise, and MMAP_PREV takes the job's MMAP_BASE. A skip-only picture
 leaves both unchanged, because it changes neither the reference nor the map,
 and so does a job completed with RING_NO_ROOM or aborted in the queue, which
 writes no map. RESET_STATE clears MMAP_HIST. Note that an IDR picture
-without a reference and a picture with MMAP_EN clear therefore leave no
+that is not analysed and a picture with MMAP_EN clear therefore leave no
 history.
 
 In a picture with history, the map row of MB row r is read once, before the
@@ -968,10 +974,9 @@ MB's ROI bit of this picture, and bit 2 set for an MB coded as P_Skip (every
 MB of an early close in a P picture). The map of a picture that was analysed
 and had MMAP_EN set is therefore complete, however the picture ended.
 
-An IDR picture whose stream has a valid reference of another size is
-analysed, but its search does not read the reference, so every MB has a
-zero-vector SAD of 0 and is neither still nor moving, and its map byte is 0
-(level 0, and bit 1 clear also when ROI_EN is clear).
+An IDR picture whose stream has a valid reference of another geometry is
+not analysed and writes no map, like an IDR picture of a stream without a
+reference.
 
 When the map is updated in place, every MB's byte is read before the
 encoder writes its new value. A read error on the map costs the MB rows it
@@ -984,9 +989,11 @@ Encoding rules
 These rules fix results that a test compares with the reference model.
 
 * The noise floor is the programmed percentile of the previous picture's
-  zero-vector SAD histogram, clamped to FLOOR_MAX. An IDR picture of a stream
-  without a valid reference (after reset or RESET_STATE) sets it to FLOOR_MAX,
-  so the first P picture of the stream takes its thresholds from FLOOR_MAX.
+  zero-vector SAD histogram, clamped to FLOOR_MAX. An IDR picture that is not
+  analysed (its stream has no valid reference, after reset or RESET_STATE, or
+  a reference of another geometry) sets it to FLOOR_MAX, so the first P
+  picture compared with a reference of its geometry takes its thresholds from
+  FLOOR_MAX.
 * Pre-analysis flags an MB as moving from its zero-vector SAD and from its
   largest 8x8 quadrant SAD, with a lower margin next to a moving MB on its
   left, and a moving MB is never still (Pre-analysis, section Decision).

@@ -224,8 +224,7 @@ Weaknesses
        47 to 51) have 1.2% to 5.4% false motion in MBs that the figure has
        left, the first P picture flags as little as 80.0% of the figure, and
        a whole run as little as 93.0%. At 640x480 the same content meets
-       every target. An IDR picture after a change of geometry is analysed
-       with the search in bypass, so it leaves a map of level 0 as history.
+       every target.
    * - ``gv_s3``
      - The availability of neighbours is worked out from the last MB that
        started a slice, so every slice's first MB must pass S3 before the

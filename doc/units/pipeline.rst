@@ -40,6 +40,10 @@ A job of stream ``s`` is set up from the job's parameters and the state of
        that is not ``ref_buf``
    * - ``ref_base``
      - ``recon_base0`` or ``recon_base1`` as named by ``ref_buf``
+   * - ``analysed``
+     - set for a ``PIC_P`` picture, and for a ``PIC_IDR`` picture whose
+       stream has a valid reference of the same geometry (interface document,
+       section Motion-map history)
    * - ``mmap_hist``
      - set when the picture has motion-map history (interface document,
        section Motion-map history)

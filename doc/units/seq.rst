@@ -153,20 +153,26 @@ buffer chosen is kept for the write-back and the completion.
 the same geometry (width, height, ``recon_stride`` and both buffer addresses
 equal to those stored with the reference).
 
-``mmap_hist`` follows the four conditions of section Motion-map history of
-the interface document. The picture is analysed when it is ``PIC_P``, or
-``PIC_IDR`` with ``ref_valid`` set in the captured state, and ``cfg`` has
-``mmap_enable`` set. The state has ``mmap_hist_valid`` set. The width and
-height equal ``ref_width`` and ``ref_height``. ``cfg.mmap_base`` equals the
-state's ``mmap_prev_base``, or the two maps, each ``mb_rows`` rows of
-``mb_cols`` rounded up to 16 bytes, do not overlap when their ends are
-compared as 33-bit sums. The first setup cycle registers the map size, the
-product of ``mb_rows`` and the number of 16-byte units in a row, together
-with the base and size comparisons. The second cycle compares the ends and
-registers ``mmap_hist`` with the picture type, so the flag is valid with the
-first ``valid`` of the picture ports and held, like the rest of the record,
-until the next job's setup. ``mmap_prev_base`` is the state's
-``mmap_prev_base``.
+``analysed`` is set for a ``PIC_P`` picture and for a ``PIC_IDR`` picture
+with ``run_window`` set. It is the only definition of an analysed picture in
+the design. Pre-analysis and rate control take it from the record, and the
+integer search of such an IDR picture runs in ``IME_ZERO_ONLY``, so no unit
+can count a picture whose SADs were not measured. Both flags are registered
+in the second setup cycle.
+
+``mmap_hist`` follows the three conditions of section Motion-map history of
+the interface document. The picture is analysed and ``cfg`` has
+``mmap_enable`` set. The state has ``mmap_hist_valid`` set.
+``cfg.mmap_base`` equals the state's ``mmap_prev_base``, or the two maps,
+each ``mb_rows`` rows of ``mb_cols`` rounded up to 16 bytes, do not overlap
+when their ends are compared as 33-bit sums. An analysed picture has the
+reference's width and height, so the sizes are not compared. The first setup
+cycle registers the map size, the product of ``mb_rows`` and the number of
+16-byte units in a row, together with the base comparison. The second cycle
+compares the ends and registers ``mmap_hist`` with the picture type, so the
+flag is valid with the first ``valid`` of the picture ports and held, like
+the rest of the record, until the next job's setup. ``mmap_prev_base`` is the
+state's ``mmap_prev_base``.
 
 Running a picture
 -----------------
@@ -276,9 +282,9 @@ replaced.
        ring error in mid-picture), ``prev_qp`` is the job's QP,
        ``prev_bytes`` is ``done.bytes`` and the other four are unchanged
    * - ``mmap_hist_valid``
-     - Set when the picture was analysed (as for ``mmap_hist``), ``cfg`` has
-       ``mmap_enable`` set and no write error of the motion map client
-       (``WR_CLIENT_MMAP``) was reported while the job was held. Unchanged
+     - Set when the picture was analysed (``analysed`` of the record),
+       ``cfg`` has ``mmap_enable`` set and no write error of the motion map
+       client (``WR_CLIENT_MMAP``) was reported while the job was held. Unchanged
        after a ``PIC_P_SKIP`` picture
    * - ``mmap_prev_base``
      - ``cfg.mmap_base``, unchanged after a ``PIC_P_SKIP`` picture
@@ -339,8 +345,8 @@ Synthesis
 
 Synthesis of the unit alone for ASAP7 (RVT cells) at the slow corner and a
 1,667 ps clock, with 500 ps input and output delays on every port, gives
-8,400 cells, 1,452 of them registers, an area of 1,008 um\ :sup:`2` and a worst
-setup slack of 117 ps (``make synth SYNTH_TOP=gv_seq``). The worst paths end
+8,392 cells, 1,451 of them registers, an area of 1,008 um\ :sup:`2` and a worst
+setup slack of 104 ps (``make synth SYNTH_TOP=gv_seq``). The worst paths end
 at the motion map size, whose rounding adders feed the multiplier in the
 first setup cycle. The picture record
 and the state written back are not registered again. They are formed from
@@ -402,7 +408,9 @@ The bound checker ``gv_seq_chk`` holds these properties.
        keeps ``mmap_hist_valid`` and ``mmap_prev_base``, and one written
        after any other picture has the job's ``mmap_base`` and sets
        ``mmap_hist_valid`` only for an analysed picture with
-       ``mmap_enable`` (``a_state_history``)
+       ``mmap_enable`` (``a_state_history``). ``analysed`` is set exactly
+       for ``PIC_P`` and for ``PIC_IDR`` with ``run_window``
+       (``a_pic_analysed``)
    * - Run start
      - The first ``run_start`` follows all three setup handshakes at MB 0
        with ``run_first_in_slice``, a later one follows a flush in the
@@ -438,8 +446,9 @@ the largest size. Before most jobs the testbench sets the stream's previous
 map base to the job's own, to a base one map size away on either side, to one
 16 bytes closer (overlapping), or to a random one, with the reference
 geometry of the job. Each seed must see history taken at the same base and
-at a separate one, history refused for overlapping maps, and a skip-only
-picture whose stream had ``mmap_hist_valid`` set.
+at a separate one, history refused for overlapping maps, a skip-only
+picture whose stream had ``mmap_hist_valid`` set, and an IDR picture whose
+stream had ``mmap_hist_valid`` set and a reference of another geometry.
 
 .. list-table::
    :header-rows: 1

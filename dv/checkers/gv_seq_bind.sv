@@ -26,6 +26,7 @@ bind gv_seq gv_seq_chk u_seq_chk (
     .run_mb_addr       (run_mb_addr),
     .run_first_in_slice(run_first_in_slice),
     .run_force_pcm     (run_force_pcm),
+    .run_window        (run_window),
     .run_stop          (run_stop),
     .flush             (flush.flush),
     .epoch             (flush.epoch),

@@ -28,6 +28,7 @@ module gv_seq_chk
     input logic             [MbAddrW-1:0] run_mb_addr,
     input logic                           run_first_in_slice,
     input logic                           run_force_pcm,
+    input logic                           run_window,
     input logic                           run_stop,
     input logic                           flush,
     input logic             [ EpochW-1:0] epoch,
@@ -275,6 +276,13 @@ module gv_seq_chk
       pic_pre.mmap_prev_base == pre_state_in.mmap_prev_base)
   else gv_chk_pkg::fail($sformatf("%m"));
 
+  // an IDR picture is analysed exactly when its window runs
+  a_pic_analysed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pic_pre_valid |-> pic_pre.analysed ==
+      ((pic_pre.pic_type == PIC_P) || (pic_pre.pic_type == PIC_IDR && run_window)))
+  else gv_chk_pkg::fail($sformatf("%m"));
+
   // the history written back, kept as it was by a skip-only picture
   a_state_history :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -282,7 +290,7 @@ module gv_seq_chk
       (state_wr_state.mmap_hist_valid == pre_state_in.mmap_hist_valid &&
         state_wr_state.mmap_prev_base == pre_state_in.mmap_prev_base) :
       (state_wr_state.mmap_prev_base == run_pic.cfg.mmap_base && (!state_wr_state.mmap_hist_valid ||
-        (run_pic.cfg.mmap_enable && (run_pic.pic_type == PIC_P || pre_state_in.ref_valid)))))
+        (run_pic.cfg.mmap_enable && run_pic.analysed))))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   // run starts: MB 0 after every port took the picture, then only after a flush

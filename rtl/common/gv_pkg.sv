@@ -240,6 +240,8 @@ package gv_pkg;
     logic [AddrW-1:0]     ref_base;
     logic [AddrW-1:0]     recon_base;
     logic [StrideW-1:0]   recon_stride;
+    // P, or IDR whose reference window runs, decided by the sequencer alone
+    logic                 analysed;
     logic                 mmap_hist;
     logic [AddrW-1:0]     mmap_prev_base;
     gv_stream_cfg_t       cfg;

@@ -100,12 +100,12 @@ module gv_seq
   logic                             same_geometry_q;
   logic                             period_due_q;
   logic             [FrameNumW-1:0] next_frame_num_q;
-  logic                             hist_size_q;
   logic                             map_same_base_q;
   logic             [MapUnitsW-1:0] map_units_q;
   logic             [      AddrW:0] map_bytes;
   logic             [MapGroupW-1:0] map_groups;
   logic             [ MapRowsW-1:0] map_rows;
+  logic                             window;
   logic                             analysed;
   logic                             analysed_q;
   logic                             map_apart;
@@ -444,8 +444,6 @@ module gv_seq
       period_due_q <= (job_q.cfg.idr_period != '0) &&
           ({1'b0, stream_q.pics_since_idr} + 17'd1 >= {1'b0, job_q.cfg.idr_period});
       next_frame_num_q <= stream_q.frame_num + 1'b1;
-      hist_size_q <= (job_q.cfg.width == stream_q.ref_width) &&
-          (job_q.cfg.height == stream_q.ref_height);
       map_same_base_q <= (job_q.cfg.mmap_base == stream_q.mmap_prev_base);
       map_units_q <= MapUnitsW'(map_groups) * MapUnitsW'(map_rows);
     end
@@ -456,10 +454,12 @@ module gv_seq
       !same_geometry_q;
   assign recon_buf = stream_q.ref_valid && !stream_q.ref_buf;
 
-  // pre-analysis runs on P pictures and on IDR pictures of a stream with a reference
-  assign analysed = idr ? stream_q.ref_valid : !stream_q.skip_next;
+  // An IDR picture is analysed only when its window runs, because the search
+  // reads no reference otherwise and every SAD would be 0.
+  assign window = !idr || (stream_q.ref_valid && same_geometry_q);
+  assign analysed = window && (idr || !stream_q.skip_next);
 
-  // both maps have the job's size, because history needs the reference's geometry
+  // an analysed picture has the reference's geometry, so both maps have the job's size
   assign map_bytes = (AddrW + 1)'({map_units_q, 4'b0000});
   assign map_apart = ({1'b0, job_q.cfg.mmap_base} + map_bytes <= {1'b0, stream_q.mmap_prev_base}) ||
       ({1'b0, stream_q.mmap_prev_base} + map_bytes <= {1'b0, job_q.cfg.mmap_base});
@@ -468,11 +468,11 @@ module gv_seq
     if (state_q == SEQ_BUILD) begin
       idr_q <= idr;
       recon_buf_q <= recon_buf;
-      window_q <= !idr || (stream_q.ref_valid && same_geometry_q);
+      window_q <= window;
       total_mbs_q <= MbAddrW'(CountW'(mb_cols_q) * CountW'(mb_rows_q));
       frame_num_q <= idr ? '0 : next_frame_num_q;
       analysed_q <= analysed;
-      mmap_hist_q <= analysed && job_q.cfg.mmap_enable && stream_q.mmap_hist_valid && hist_size_q &&
+      mmap_hist_q <= analysed && job_q.cfg.mmap_enable && stream_q.mmap_hist_valid &&
           (map_same_base_q || map_apart);
       if (idr) begin
         pic_type_q <= PIC_IDR;
@@ -504,6 +504,7 @@ module gv_seq
     pic.ref_base = stream_q.ref_buf ? job_q.cfg.recon_base1 : job_q.cfg.recon_base0;
     pic.recon_base = recon_buf_q ? job_q.cfg.recon_base1 : job_q.cfg.recon_base0;
     pic.recon_stride = job_q.cfg.recon_stride;
+    pic.analysed = analysed_q;
     pic.mmap_hist = mmap_hist_q;
     pic.mmap_prev_base = stream_q.mmap_prev_base;
     pic.cfg = job_q.cfg;

@@ -360,6 +360,8 @@ module tb_seq;
   int unsigned                    hist_apart = 0;
   int unsigned                    hist_overlap = 0;
   int unsigned                    map_read_errors = 0;
+  int unsigned                    idr_not_analysed = 0;
+  int unsigned                    idr_history_dropped = 0;
 
   function automatic int unsigned pick(input int unsigned low, input int unsigned high);
     return low + ($urandom % (high - low + 1));
@@ -448,7 +450,7 @@ module tb_seq;
     buffer = st.ref_valid ? !st.ref_buf : 1'b0;
     window = !idr || (st.ref_valid && same);
     total = cols * rows;
-    analysed = idr ? st.ref_valid : !st.skip_next;
+    analysed = idr ? (st.ref_valid && same) : !st.skip_next;
     size = map_size(job.cfg);
     hist_base = job.cfg.mmap_base == st.mmap_prev_base ||
         longint'(job.cfg.mmap_base) + size <= longint'(st.mmap_prev_base) ||
@@ -472,8 +474,8 @@ module tb_seq;
     pic.ref_base = st.ref_buf ? job.cfg.recon_base1 : job.cfg.recon_base0;
     pic.recon_base = buffer ? job.cfg.recon_base1 : job.cfg.recon_base0;
     pic.recon_stride = job.cfg.recon_stride;
-    pic.mmap_hist = analysed && job.cfg.mmap_enable && st.mmap_hist_valid &&
-        job.cfg.width == st.ref_width && job.cfg.height == st.ref_height && hist_base;
+    pic.analysed = analysed;
+    pic.mmap_hist = analysed && job.cfg.mmap_enable && st.mmap_hist_valid && hist_base;
     pic.mmap_prev_base = st.mmap_prev_base;
     pic.cfg = job.cfg;
   endtask
@@ -550,10 +552,11 @@ module tb_seq;
 
   // which rule of the map base decided a picture that meets the other conditions
   task automatic count_history();
-    if (!h_analysed || !hj.job.cfg.mmap_enable || !h_state.mmap_hist_valid ||
-        hj.job.cfg.width != h_state.ref_width || hj.job.cfg.height != h_state.ref_height) begin
-      return;
+    if (h_idr && h_state.ref_valid && !h_window) begin
+      idr_not_analysed++;
+      if (hj.job.cfg.mmap_enable && h_state.mmap_hist_valid) idr_history_dropped++;
     end
+    if (!h_analysed || !hj.job.cfg.mmap_enable || !h_state.mmap_hist_valid) return;
     if (hj.job.cfg.mmap_base == h_state.mmap_prev_base) hist_same_base++;
     else if (h_pic.mmap_hist) hist_apart++;
     else hist_overlap++;
@@ -580,8 +583,13 @@ module tb_seq;
     $display("tb_seq: refused for overlapping maps %0d times, %0d motion map read errors",
              hist_overlap, map_read_errors);
     $display("tb_seq: %0d skip-only pictures kept a valid map history", skip_history_kept);
+    $display("tb_seq: %0d IDR pictures with a reference of another geometry, %0d %s",
+             idr_not_analysed, idr_history_dropped, "of them after a valid map history");
     if (ref_errors_p == 0) report("no window read error in a P picture");
     if (skip_history_kept == 0) report("no skip-only picture kept a valid map history");
+    if (idr_history_dropped == 0) begin
+      report("no IDR picture with a reference of another geometry after a valid map history");
+    end
     if (hist_same_base == 0 || hist_apart == 0 || hist_overlap == 0) begin
       report("a rule of the map base was never exercised");
     end
