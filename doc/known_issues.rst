@@ -275,9 +275,7 @@ Weaknesses
        the SAD at the searched vector in the histogram. The first P picture
        of a stream takes its thresholds from FLOOR_MAX, so an MB of that
        picture is still below twice FLOOR_MAX plus the still offset (4,352
-       with the defaults). An IDR picture after a change of geometry is
-       analysed although the integer search runs in bypass, so its MBs enter
-       the histogram with a SAD of 0 and the next noise floor starts low.
+       with the defaults).
    * - ``gv_bsw``
      - An IDR picture closed early near its start takes about 14 cycles per
        filler MB, about 270,000 cycles at 2560x1920. The 1024 x 8 staging

@@ -12,10 +12,11 @@ waits for it. Everything else is counted when the MB commits, from the values
 carried in the MB record, so an MB that is replayed after a slice cap or an
 I_PCM fallback is counted once.
 
-A picture is analysed when it is a P picture (``PIC_P``), or an IDR picture
-(``PIC_IDR``) whose stream state has ``ref_valid`` set when the picture is set
-up. In any other picture the unit answers no decision request, counts nothing
-and writes no motion map.
+A picture is analysed when ``pic.analysed`` is set. The sequencer sets it for
+a P picture (``PIC_P``) and for an IDR picture (``PIC_IDR``) whose reference
+window runs (interface document, section Motion-map history). In any other
+picture the unit answers no decision request, counts nothing and writes no
+motion map.
 
 Ports
 -----
@@ -36,7 +37,7 @@ Ports
    * - ``pic``
      - ``gv_pic_if.dst``
      - picture setup, ``gv_pic_t`` with the stream configuration,
-       ``mmap_hist`` and ``mmap_prev_base``
+       ``analysed``, ``mmap_hist`` and ``mmap_prev_base``
    * - ``state_in``
      - input ``gv_stream_state_t``
      - state of the picture's stream, sampled with the ``pic`` handshake
@@ -141,7 +142,7 @@ the beat queue.
 ``state_out`` equals the captured ``state_in`` except for ``noise_floor`` and
 ``prev_sad_sum``, and the sequencer writes back these two fields. In a picture
 that is not analysed both fields are returned unchanged, except for the floor
-of an IDR picture without a valid reference (section Noise floor). The history
+of an IDR picture (section Noise floor). The history
 fields of the stream state (``mmap_hist_valid``, ``mmap_prev_base``) are
 returned as captured and are kept by the sequencer.
 
@@ -386,12 +387,13 @@ every analysed picture. The clamp to ``floor_max`` keeps an illumination step
 from raising the floor so far that every MB of the following pictures is
 still.
 
-An IDR picture whose captured state has ``ref_valid`` clear is not analysed,
-and it returns ``floor_max`` as ``noise_floor``. The first P picture of a
-stream, after reset or ``RESET_STATE``, therefore takes both thresholds from
-``floor_max``. No picture of the stream has been compared with a reference
-yet, and a floor of 0 would flag every MB of that picture as moving. The
-floor measured in that P picture is used from the second P picture on.
+An IDR picture that is not analysed returns ``floor_max`` as ``noise_floor``.
+Its stream has no valid reference (after reset or ``RESET_STATE``) or a
+reference of another geometry, so the P picture after it is the first that
+is compared with a reference of its geometry, and that picture takes both
+thresholds from ``floor_max``. A floor of 0 would flag every MB of it as
+moving. The floor measured in that P picture is used from the next P
+picture on.
 
 Storage
 -------
@@ -431,16 +433,17 @@ clocks and fan-out wire loads, before any buffer is inserted.
    * - Measure
      - Result
    * - cells
-     - 33,845
+     - 33,741
    * - registers
      - 8,009
    * - area
-     - 4,894 um\ :sup:`2`
+     - 4,904 um\ :sup:`2`
    * - worst setup slack
-     - +148 ps
+     - +143 ps
 
-The worst path multiplies the committed MB count by the upper half of the
-floor percentile for the floor target. Each threshold product is formed from four 8 by 4 bit partial
+The worst path adds the offset of ROI row 1 to the registered ROI base, and
+the next ones multiply the committed MB count by a half of the floor
+percentile for the floor target. Each threshold product is formed from four 8 by 4 bit partial
 products of the floor and gain halves in one cycle, summed per floor half in
 the next and summed whole in the third, because the picture setup register
 that feeds them has a high fan-out. The level threshold of the MB is taken
@@ -516,7 +519,7 @@ Verification
    * - moving not still
      - no answer has both ``pa_still`` and ``pa_moving`` set
    * - first floor
-     - an IDR picture without ``ref_valid`` returns ``floor_max`` as its
+     - an IDR picture that is not analysed returns ``floor_max`` as its
        floor
    * - ROI buffers
      - every ROI request and data beat carries a tag below 3, the number of
@@ -528,9 +531,11 @@ this document. It covers decisions on random SADs and on SADs equal to a
 threshold, quadrant SADs next to the threshold at both scales, gains of 0 and
 255, floors over random pictures with several percentiles and the clamp in
 two consecutive illumination steps, floors after pictures whose counted MBs
-were all still, the floor of IDR pictures without a reference, ROI masks with
-a bad read, motion maps byte for byte at widths of 4 and 160 MBs, replays and
-early closes, wake at the threshold, and a reset in mid-picture. For the
+were all still, the floor of IDR pictures without a reference and of IDR
+pictures after a change of geometry (with commits of random SADs that must not
+be counted), ROI masks with a bad read, motion maps byte for byte at widths of
+4 and 160 MBs, replays and early closes, wake at the threshold, and a reset in
+mid-picture. For the
 history it covers pictures without history, maps updated in place, history
 in a buffer of its own, chains of pictures that read the map the previous
 picture wrote (in place and alternating), map rows read with an error in one

@@ -212,10 +212,10 @@ module gv_pre_chk
   assert property (@(posedge clk) disable iff (!rst_n) pa_ans_valid |-> !(pa_flags[2] && pa_flags[1]))
   else gv_chk_pkg::fail($sformatf("%m"));
 
-  // the first P picture of a stream starts from floor_max
+  // an IDR picture that was not analysed leaves floor_max for the P picture after it
   a_first_floor :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_out_valid && (pic_q.pic_type == PIC_IDR) && !state_out.ref_valid |->
+      state_out_valid && (pic_q.pic_type == PIC_IDR) && !pic_q.analysed |->
       state_out.noise_floor == pic_q.cfg.floor_max)
   else gv_chk_pkg::fail($sformatf("%m"));
 

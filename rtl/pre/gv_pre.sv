@@ -47,7 +47,6 @@ module gv_pre
   gv_pic_t                                             pic_q;
   // verilator lint_on UNUSEDSIGNAL
   gv_stream_state_t                                    state_q;
-  logic                                                analysed_in;
   logic                                                analysed_q;
   logic                                                history_q;
   logic                                                pic_p_q;
@@ -170,10 +169,8 @@ module gv_pre
   logic [       SadW-1:0] new_floor;
 
   assign pic.ready = rst_n && (phase_q == PH_IDLE);
-  assign analysed_in = (pic.pic.pic_type == PIC_P) ||
-      ((pic.pic.pic_type == PIC_IDR) && state_in.ref_valid);
-  assign pic_fire = pic.valid && pic.ready;
-  assign out_fire = state_out_valid && state_out_ready;
+  assign pic_fire  = pic.valid && pic.ready;
+  assign out_fire  = state_out_valid && state_out_ready;
 
   // picture phases
   always_ff @(posedge clk) begin
@@ -247,12 +244,13 @@ module gv_pre
     end else if (pic_fire) begin
       pic_q <= pic.pic;
       state_q <= state_in;
-      analysed_q <= analysed_in;
-      history_q <= analysed_in && pic.pic.mmap_hist && pic.pic.cfg.mmap_enable;
+      analysed_q <= pic.pic.analysed;
+      history_q <= pic.pic.analysed && pic.pic.mmap_hist && pic.pic.cfg.mmap_enable;
       pic_p_q <= (pic.pic.pic_type == PIC_P);
-      // the first P picture of a stream has no measured floor and starts from
-      // floor_max, because a floor of 0 would flag every MB as moving
-      if ((pic.pic.pic_type == PIC_IDR) && !state_in.ref_valid) begin
+      // The P picture after an IDR picture that was not analysed is the first
+      // compared with a reference of its geometry, so it starts from floor_max.
+      // A floor of 0 would flag every MB as moving.
+      if ((pic.pic.pic_type == PIC_IDR) && !pic.pic.analysed) begin
         state_q.noise_floor <= pic.pic.cfg.floor_max;
       end
     end else if (phase_q == PH_SCAN && scan_done_q) begin

@@ -102,6 +102,7 @@ module tb_pre;
   gv_pic_t cur;
   gv_stream_state_t cur_state;
   logic analysed;
+  logic resized;
   logic pic_hist;
   int unsigned cols;
   int unsigned rows;
@@ -373,6 +374,7 @@ module tb_pre;
   int unsigned clamps = 0;
   int unsigned frozen_floors = 0;
   int unsigned first_floors = 0;
+  int unsigned resized_floors = 0;
   int unsigned all_still_floors = 0;
   int unsigned wakes_expected = 0;
   longint unsigned end_cycle = 0;
@@ -532,7 +534,7 @@ module tb_pre;
     cur = '0;
     cur.stream = stream;
     cur.job_id = JobIdW'(index);
-    chained = last_map_valid && ($urandom % 3 == 0) && !step;
+    chained = last_map_valid && ($urandom % 3 == 0) && !step && (index % 9 != 2);
     if (chained) begin
       cols = last_cols;
       rows = last_rows;
@@ -554,11 +556,16 @@ module tb_pre;
       1: cur.pic_type = PIC_P_SKIP;
       default: cur.pic_type = PIC_P;
     endcase
-    if (index % 9 == 7) cur.pic_type = PIC_IDR;
+    if (index % 9 == 7 || index % 9 == 2) cur.pic_type = PIC_IDR;
     if (step || chained) cur.pic_type = PIC_P;
     cur_state = stream_state[stream];
     cur_state.ref_valid = ($urandom % 5) != 0 || cur.pic_type == PIC_P;
     if (index % 9 == 7) cur_state.ref_valid = 1'b0;
+
+    // an IDR picture after a change of geometry keeps a valid reference that
+    // its window does not read, so the sequencer marks it not analysed
+    resized = (cur.pic_type == PIC_IDR) && cur_state.ref_valid &&
+        ((index % 9 == 2) || ($urandom % 3 == 0));
     cur_state.frame_num = FrameNumW'($urandom);
     cur_state.bucket_level = $urandom;
     if (index < 2) cur_state.noise_floor = SadW'(rand_range(0, 800));
@@ -590,7 +597,8 @@ module tb_pre;
     cur.cfg.cold_gain = (index % 4 == 2) ? 8'd0 : 8'($urandom);
     cur.cfg.cold_offset = SadW'(rand_range(0, 4000));
 
-    analysed = (cur.pic_type == PIC_P) || (cur.pic_type == PIC_IDR && cur_state.ref_valid);
+    analysed = (cur.pic_type == PIC_P) || (cur.pic_type == PIC_IDR && cur_state.ref_valid && !resized);
+    cur.analysed = analysed;
 
     // history: none, the last map (in place or alternating), or a crafted map
     // in place or in a buffer of its own
@@ -1023,9 +1031,10 @@ module tb_pre;
     if (analysed) begin
       expected.noise_floor  = model_floor();
       expected.prev_sad_sum = 32'(sad_sum);
-    end else if (cur.pic_type == PIC_IDR && !cur_state.ref_valid) begin
+    end else if (cur.pic_type == PIC_IDR) begin
       expected.noise_floor = cur.cfg.floor_max;
-      first_floors++;
+      if (resized) resized_floors++;
+      else first_floors++;
     end
     if (state_out != expected) begin
       report($sformatf(
@@ -1141,6 +1150,7 @@ module tb_pre;
              wakes_expected);
     $display("tb_pre: %0d floors after pictures of still MBs only, %0d from floor_max",
              all_still_floors, first_floors);
+    $display("tb_pre: %0d IDR pictures with a reference of another geometry", resized_floors);
     $display("tb_pre: %0d MBs moving by their quadrant only, %0d decided at the full scale",
              quad_moving, quad_full_scale);
     $display("tb_pre: history in place %0d, separate %0d, chained %0d, cold pictures %0d",
@@ -1152,6 +1162,7 @@ module tb_pre;
     $display("tb_pre: %0d levels of moving MBs without history set to 0", level_cold_zero);
     $display("tb_pre: %0d filler bytes, %0d walks of %0d bytes", filler_bytes, walks, walk_bytes);
     if (first_floors == 0) report("no IDR picture without a reference");
+    if (resized_floors == 0) report("no IDR picture after a change of geometry");
     if (quad_moving == 0 || quad_full_scale == 0) report("quadrant rule not exercised");
     if (pics_in_place == 0 || pics_separate == 0 || pics_chained == 0 || pics_cold == 0)
       report("history cases not exercised");
