@@ -250,9 +250,10 @@ its statistics: every commit of kind ``COMMIT_OK`` with ``rec.filler`` clear
 and ``rec.stream`` equal to the picture's stream, between the setup handshake
 and the ``pic_end`` event (a commit in the cycle of that event included),
 adds ``rec.zero_sad`` to the 32-bit ``Z`` and 1 to ``Nz``, and 1 to ``Ns``
-when ``rec.still`` is set. Only an analysed picture counts, which is a P
-picture or an IDR picture with ``s.ref_valid`` set. ``s.prev_sad_sum`` holds
-the sum of the last analysed picture, written by pre-analysis.
+when ``rec.still`` is set. Only an analysed picture counts, one whose setup
+has ``pic.analysed`` set by the sequencer (interface document, section
+Motion-map history). ``s.prev_sad_sum`` holds the sum of the last analysed
+picture, written by pre-analysis.
 
 .. code-block:: none
 
@@ -649,4 +650,9 @@ still references that hold back a step and a mean row offset. Requests for a row
 to two rows ahead of the lag where the picture completes, and are repeated
 for rows that have not ended. The other stream's events and commits, replay
 and filler commits and a reset in mid-picture, which clears both tables,
-are mixed in.
+are mixed in. Half of the IDR pictures of a stream with a valid reference
+are set up as not analysed, as after a change of geometry. The reference
+counts every such picture as analysed, so the testbench gives it a SAD sum
+of 0 and none of the picture's commits, which clears its scene and still
+flags exactly as the rules do for a picture that is not analysed. A seed
+must see at least one of them.

@@ -55,8 +55,7 @@ module gv_rc
       bucket_high <= pic_in.pic.cfg.rc_bucket_high;
       scene_threshold <= pic_in.pic.cfg.scene_threshold;
       start_state <= state_in;
-      analysed <= (pic_in.pic.pic_type == PIC_P) ||
-          (pic_in.pic.pic_type == PIC_IDR && state_in.ref_valid);
+      analysed <= pic_in.pic.analysed;
       after_idr <= state_in.pics_since_idr == '0;
     end
   end

@@ -105,6 +105,7 @@ module tb_rc;
   longint unsigned bits_sent = 0;
   int unsigned aimed = 0;
   logic analysed = 1'b0;
+  logic resized = 1'b0;
   logic stale_picture = 1'b0;
   logic picture_seen = 1'b0;
 
@@ -154,6 +155,7 @@ module tb_rc;
   int unsigned shaped_pictures = 0;
   int unsigned skip_pictures = 0;
   int unsigned idr_pictures = 0;
+  int unsigned resized_pictures = 0;
   int unsigned early_pictures = 0;
   int unsigned scene_reports = 0;
   int unsigned skip_reports = 0;
@@ -254,6 +256,7 @@ module tb_rc;
     $display(
         "tb_rc: %0d IDR, %0d closed early, %0d scene changes, %0d skip requests, %0d row QP changes",
         idr_pictures, early_pictures, scene_reports, skip_reports, row_changes);
+    $display("tb_rc: %0d IDR pictures with a reference of another geometry", resized_pictures);
     $display(
         "tb_rc: %0d row requests (%0d wait cycles, %0d repeated, %0d early), %0d foreign events",
         requests, request_waits, repeats, early_requests, foreign_events);
@@ -269,7 +272,7 @@ module tb_rc;
     if (rc_pictures == 0 || skip_pictures == 0 || early_pictures == 0 || scene_reports == 0 ||
         row_changes == 0 || none_reports == 0 || held_reports == 0 || shaped_pictures == 0 ||
         rows_beyond_up == 0 || rows_beyond_down == 0 || still_references == 0 ||
-        held_steps == 0 || wide_means == 0 || held_means == 0) begin
+        held_steps == 0 || wide_means == 0 || held_means == 0 || resized_pictures == 0) begin
       report("a rule was never exercised");
     end
     if (settled_phases != 2) report("a steady phase was not checked");
@@ -421,6 +424,10 @@ module tb_rc;
     end else begin
       picture.pic_type = PIC_P;
     end
+    // an IDR picture after a change of geometry keeps a valid reference that
+    // its window does not read, so the sequencer marks it not analysed
+    picture.analysed = picture.pic_type == PIC_P;
+    if (picture.pic_type == PIC_IDR && state.ref_valid) picture.analysed = !chance(50);
     picture.qp = QpW'(pick(0, QpLimit));
 
     // illumination steps and scene cuts
@@ -526,12 +533,17 @@ module tb_rc;
     gv_rc_ref_config(int'(cfg.rc_enable), int'(cfg.rc_target), int'(cfg.rc_bucket_size),
                      int'(cfg.rc_bucket_high), int'(cfg.scene_threshold), int'(cfg.qp_min),
                      int'(cfg.qp_max), int'(cfg.qp_row_step));
+    // The reference counts every IDR picture with a valid reference as
+    // analysed. A picture that the sequencer marked otherwise is given a SAD sum
+    // of 0 and none of its commits, which leaves its scene and still flags clear
+    // exactly as for a picture that is not analysed.
+    analysed = picture.analysed;
+    resized  = picture.pic_type == PIC_IDR && s.ref_valid && !analysed;
     gv_rc_ref_state(int'(s.ref_valid), int'(s.pics_since_idr), int'(s.prev_qp), int'(s.prev_bytes),
-                    int'(s.prev_sad_sum), int'(s.bucket_level), int'(s.scene_change),
+                    resized ? 0 : int'(s.prev_sad_sum), int'(s.bucket_level), int'(s.scene_change),
                     int'(s.prev_still));
     model_qp = gv_rc_ref_start(int'(picture.pic_type), int'(picture.qp), int'(picture.stream),
                                int'(picture.mb_rows));
-    analysed = picture.pic_type == PIC_P || (picture.pic_type == PIC_IDR && s.ref_valid);
     counted_sad_sum = 0;
     counted_mbs = 0;
     bits_sent = 0;
@@ -544,6 +556,7 @@ module tb_rc;
     if (gv_rc_ref_shaped() != 0) shaped_pictures++;
     if (picture.pic_type == PIC_P_SKIP) skip_pictures++;
     if (picture.pic_type == PIC_IDR) idr_pictures++;
+    if (resized) resized_pictures++;
     if (picture_end == END_EARLY || picture_end == END_AT_ONCE) early_pictures++;
   endtask
 
@@ -648,7 +661,7 @@ module tb_rc;
       over_due = picture_end == END_NONE;
       over_wait = pick(0, MaxOverWait);
     end else if (model_active) begin
-      if (commit_if.valid) begin
+      if (commit_if.valid && !resized) begin
         gv_rc_ref_commit(int'(commit_if.commit.kind), int'(commit_if.commit.rec.filler),
                          int'(commit_if.commit.rec.stream), int'(commit_if.commit.rec.zero_sad),
                          int'(commit_if.commit.rec.still));
