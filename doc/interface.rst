@@ -510,7 +510,8 @@ RESET_STATE leaves them unchanged.
      - the floor is the median MB SAD of the previous picture
    * - PRE_FLOOR.FLOOR_MAX
      - 2048
-     - also the floor of the first P picture of a stream
+     - also the floor of the P picture after an IDR picture that is not
+       analysed, such as the first P picture of a stream
    * - PRE_HIST.LEVEL_GAIN
      - 0x18
      - moving only above 1.5 times the MB's background level plus the offset
