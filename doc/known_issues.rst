@@ -142,6 +142,15 @@ so they are reported without failing it.
        and both miss the 15% band after the step. The cause of the
        difference with the cap is not yet found, so it is a known
        disagreement between the RTL and the model.
+   * - Top cases ``geometry`` and ``hist_rules`` (seeds 16, 72)
+     - The RTL no longer analyses an IDR picture whose stream has a valid
+       reference of another geometry (interface document, section
+       Motion-map history), while the C model and the expectations of
+       ``hist_rules`` still do. At that picture the RTL returns FLOOR_MAX as
+       NOISE_FLOOR, writes no motion map and clears STATE.MMAP_HIST, and the
+       P picture after it is decided against FLOOR_MAX, so its bytes and
+       reconstruction differ from the model's. Both cases are expected to
+       pass once the model and the case follow the rule.
 
 Targets
 -------
