@@ -17,7 +17,6 @@ module tb_top_hist;
   localparam int KindPSkip = 0;
   localparam int ModelFlagCommitted = 1;
   localparam int ModelFlagHistory = 64;
-  localparam int MaxBurstBytes = 256;
   localparam int Qp = 28;
   localparam int CapPictures = 7;
   localparam int StreamRounds = 7;
@@ -172,16 +171,20 @@ module tb_top_hist;
     return mb < roi_mask[stream].size() && roi_mask[stream][mb];
   endfunction
 
-  // Every byte of the map against the level rules, which need no model. With history the level
-  // rises by at most LEVEL_STEP, and a probe MB rises by that much unless the search explains
-  // it, while a probe MB without history takes its own SAD level, which the noise holds at the top.
+  // probe MBs without and with history, those that rose by LEVEL_STEP, and the MBs of the last
+  // early close that were moving in the old map
   int probes[2] = '{0, 0};
-  int early_old_moving = 0;
   int probes_stepped[2] = '{0, 0};
+  int early_old_moving = 0;
+
   // the IDR picture after a change of size is analysed with its search in bypass, so its
   // map bytes are 0 and carry no ROI bit
   bit resized_idr = 1'b0;
 
+  // Every byte of the map against the level rules, which need no model. With history the level
+  // rises by at most LEVEL_STEP, and a probe MB rises by that much unless the search explains
+  // it. Without history a moving probe MB starts from level 0, and a still one takes its own SAD
+  // level, which the noise holds at the top.
   function automatic void check_levels(input tb_job job, input bit history, input bit probe,
                                        output int jumped);
     tb_stream_cfg c = job.cfg;
@@ -330,7 +333,7 @@ module tb_top_hist;
                expect_history[0], "with", "without"
            ),
            pick(
-               history, "", "none"
+               history, "history", "none"
            )
            ));
     early_old_moving = 0;
