@@ -515,7 +515,10 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
   pic.pic_type =
       pic.idr ? GV_MODEL_PIC_IDR : (st->skip_next ? GV_MODEL_PIC_P_SKIP : GV_MODEL_PIC_P);
   pic.zero_only = pic.idr && geometry_same;
-  pic.analysed = pic.pic_type == GV_MODEL_PIC_P || (pic.idr && st->ref_valid);
+
+  /* an IDR picture is analysed only when its window runs on a reference of the same geometry,
+     because after a change its search is in bypass and every SAD would read 0 */
+  pic.analysed = pic.pic_type == GV_MODEL_PIC_P || pic.zero_only;
   pic.still_threshold =
       (int)(((long long)st->noise_floor * prm->still_gain) >> 4) + prm->still_offset;
   pic.motion_threshold =
@@ -685,9 +688,9 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
   }
   if (pic.analysed) update_floor(st, &pic);
 
-  /* the first P picture after a stream start takes FLOOR_MAX, because there is no picture yet
-     to measure the noise on */
-  if (pic.idr && !st->ref_valid) st->noise_floor = (uint32_t)prm->floor_max;
+  /* the first P picture on a new reference takes FLOOR_MAX, because no picture of this geometry
+     has been compared with a reference yet */
+  if (pic.idr && !pic.analysed) st->noise_floor = (uint32_t)prm->floor_max;
 
   /* status after the writer's own, and the damaged reference */
   int write_error = job->recon_write_error || (prm->mmap_enable && job->mmap_write_error);

@@ -558,6 +558,76 @@ static int hist_expect(const char *what, int seen, int expected) {
   return 1;
 }
 
+static int count_flags(const gv_model_out_t *out, int flag) {
+  int count = 0;
+  for (int m = 0; m < out->mb_count; m++) count += (out->mbs[m].flags & flag) != 0;
+  return count;
+}
+
+/* An IDR picture after a change of width, RECON_STRIDE or RECON_BASE1 is not analysed: no map
+   byte, no counts, FLOOR_MAX as the floor, MMAP_HIST clear and no scene change under rate
+   control, where a SAD sum of 0 against 5,000 would be one. The P picture after it has no
+   history, and MB (1, 1) with SAD 5,120 lies between the cold threshold of a floor of 64, which
+   the SADs of 0 would have given, and that of FLOOR_MAX, 2,048 x 3 + 2,048. A forced IDR picture
+   of the same geometry is still analysed. */
+static int check_geometry_change(hist_case_t *c) {
+  gv_model_state_t state;
+  int errors = 0;
+  for (int change = 0; change < 3; change++) {
+    hist_start(c, 0, 20, 1, MMAP_BASE + HIST_MAP);
+    c->job.mode = 1 | 4;
+    c->job.rc_target = 1000;
+    c->job.rc_bucket = 8000;
+    c->job.rc_ctrl = 80 | 100 << 16;
+    gv_model_stream_get_state(c->stream, &state);
+    if (change == 0) state.ref_width = HIST_SIZE - 2;
+    if (change == 1) state.ref_recon_stride = HIST_SIZE + 16;
+    if (change == 2) state.ref_recon_base1 = RECON_BASE1 + 0x100000;
+    state.prev_sad_sum = 5000;
+    state.pics_since_idr = 3;
+    gv_model_stream_set_state(c->stream, &state);
+    hist_run(c);
+    gv_model_stream_get_state(c->stream, &state);
+    errors += hist_expect("picture type after a geometry change", c->out.pic_type,
+                          GV_MODEL_PIC_IDR);
+    errors += hist_expect("history after a geometry change", c->out.mmap_history, 0);
+    errors += hist_expect("analysed MBs after a geometry change",
+                          count_flags(&c->out, GV_MODEL_MB_ANALYSED), 0);
+    for (int k = 0; k < HIST_MAP; k++)
+      errors += hist_expect("map byte after a geometry change", c->out.mmap_written[k], 0);
+    errors += hist_expect("NOISE_FLOOR after a geometry change", (int)c->out.noise_floor, 2048);
+    errors += hist_expect("SAD sum after a geometry change", (int)state.prev_sad_sum, 5000);
+    errors += hist_expect("scene change after a geometry change", state.scene_change, 0);
+    errors += hist_expect("STATE.MMAP_HIST after a geometry change",
+                          (int)(c->out.state >> 4) & 1, 0);
+    errors += hist_expect("MMAP_PREV after a geometry change",
+                          (int)(c->out.mmap_prev - MMAP_BASE), 0);
+
+    gv_model_stream_set_reference(c->stream, c->ref_luma, c->ref_chroma, HIST_SIZE, HIST_SIZE,
+                                  HIST_SIZE);
+    hist_run(c);
+    errors += hist_expect("picture type after the resized IDR picture", c->out.pic_type,
+                          GV_MODEL_PIC_P);
+    errors += hist_expect("history after the resized IDR picture", c->out.mmap_history, 0);
+    errors += hist_expect("MBs with history after the resized IDR picture",
+                          count_flags(&c->out, GV_MODEL_MB_HISTORY), 0);
+    errors += hist_expect("byte after the resized IDR picture",
+                          c->out.mmap[HIST_PITCH + 1] & 0xf9, 20 << 3);
+  }
+
+  hist_start(c, 0, 10, 1, MMAP_BASE);
+  c->job.job_ctrl |= 2;
+  hist_run(c);
+  errors += hist_expect("picture type of a forced IDR picture", c->out.pic_type, GV_MODEL_PIC_IDR);
+  errors += hist_expect("history of a forced IDR picture", c->out.mmap_history, 1);
+  errors += hist_expect("analysed MBs of a forced IDR picture",
+                        count_flags(&c->out, GV_MODEL_MB_ANALYSED), 16);
+  errors += hist_expect("NOISE_FLOOR after a forced IDR picture", (int)c->out.noise_floor, 64);
+  errors += hist_expect("STATE.MMAP_HIST after a forced IDR picture",
+                        (int)(c->out.state >> 4) & 1, 1);
+  return errors;
+}
+
 static int check_history_rules(void) {
   hist_case_t c;
   gv_model_state_t state;
@@ -615,12 +685,7 @@ static int check_history_rules(void) {
   hist_run(&c);
   errors += hist_expect("history of disjoint maps", c.out.mmap_history, 1);
   errors += hist_expect("MMAP_PREV", (int)(c.out.mmap_prev - MMAP_BASE), 0);
-  hist_start(&c, 0, 10, 1, MMAP_BASE);
-  gv_model_stream_get_state(c.stream, &state);
-  state.ref_width = HIST_SIZE - 2;
-  gv_model_stream_set_state(c.stream, &state);
-  hist_run(&c);
-  errors += hist_expect("history after a size change", c.out.mmap_history, 0);
+  errors += check_geometry_change(&c);
   hist_start(&c, 0, 10, 1, MMAP_BASE);
   c.job.mode = 0;
   hist_run(&c);
