@@ -25,6 +25,10 @@ module tb_top_hist;
   // as the rules let it, in a column of its own for each stream
   localparam int ProbeColumn[2] = '{1, 2};
 
+  // a column brightened by a step that the cold threshold of a measured floor would flag
+  localparam int ShadeColumn = 3;
+  localparam int ShadeOffset = 16;
+
   // the figure that walks in and stands at the door, swaying one pixel a picture
   localparam int DoorWidth = 96;
   localparam int DoorHeight = 64;
@@ -97,6 +101,15 @@ module tb_top_hist;
     return pic;
   endfunction
 
+  // the scene with one MB column brighter by ShadeOffset, a SAD of about 256 x ShadeOffset
+  function automatic tb_picture shaded_scene(input int width, input int height, input int salt);
+    tb_picture pic = scene(width, height, 1'b0, salt);
+    for (int row = 0; row < height; row++)
+    for (int col = 16 * ShadeColumn; col < 16 * ShadeColumn + 16; col++)
+    pic.luma[row*width+col] = pic.luma[row*width+col] + 8'(ShadeOffset);
+    return pic;
+  endfunction
+
   function automatic void binary_patch(input tb_picture pic, input int x0, input int y0,
                                        input int w, input int h, input int salt);
     for (int row = y0; row < y0 + h && row < pic.height; row++)
@@ -122,8 +135,7 @@ module tb_top_hist;
   bit prev_known[2];
   int unsigned prev_base[2];
   bit ref_known[2];
-  int ref_width[2];
-  int ref_height[2];
+  tb_stream_cfg ref_cfg[2];
   byte unsigned prev_map[2][$];
 
   // the ROI mask of each stream as the cases write it
@@ -152,17 +164,24 @@ module tb_top_hist;
     return longint'(a) < longint'(b) + bytes && longint'(b) < longint'(a) + bytes;
   endfunction
 
-  // an IDR picture after a change of geometry is analysed too, with every SAD 0, because the
-  // search does not read a reference of another size
+  function automatic bit same_geometry(input tb_job job);
+    tb_stream_cfg c = job.cfg;
+    tb_stream_cfg r = ref_cfg[job.stream];
+    return ref_known[job.stream] && c.width == r.width && c.height == r.height &&
+        c.recon_stride == r.recon_stride && c.recon_base[0] == r.recon_base[0] &&
+        c.recon_base[1] == r.recon_base[1];
+  endfunction
+
+  // an IDR picture is analysed only on a reference of its own geometry, which its window reads
   function automatic bit analysed(input tb_job job);
-    return job.pic_type == PicP || (job.pic_type == PicIdr && ref_known[job.stream]);
+    return job.pic_type == PicP || (job.pic_type == PicIdr && same_geometry(job));
   endfunction
 
   function automatic bit has_history(input tb_job job);
     tb_stream_cfg c = job.cfg;
     int s = job.stream;
     if (!analysed(job) || !c.mode[ModeMmapEn] || !hist_valid[s] || !prev_known[s]) return 1'b0;
-    if (ref_width[s] != c.width || ref_height[s] != c.height) return 1'b0;
+    if (!ref_known[s] || ref_cfg[s].width != c.width || ref_cfg[s].height != c.height) return 1'b0;
     return c.mmap_base == prev_base[s] || !maps_overlap(c, c.mmap_base, prev_base[s]);
   endfunction
 
@@ -176,10 +195,6 @@ module tb_top_hist;
   int probes[2] = '{0, 0};
   int probes_stepped[2] = '{0, 0};
   int early_old_moving = 0;
-
-  // the IDR picture after a change of size is analysed with its search in bypass, so its
-  // map bytes are 0 and carry no ROI bit
-  bit resized_idr = 1'b0;
 
   // Every byte of the map against the level rules, which need no model. With history the level
   // rises by at most LEVEL_STEP, and a probe MB rises by that much unless the search explains
@@ -238,7 +253,7 @@ module tb_top_hist;
                ));
         continue;
       end
-      if (now[RoiBit] != (in_roi(s, mb) && !(resized_idr && job.pic_type == PicIdr)))
+      if (now[RoiBit] != in_roi(s, mb))
         fail($sformatf(
              "%s: ROI bit of MB (%0d, %0d) is %0d, the mask holds %0d",
              job.describe(),
@@ -345,8 +360,7 @@ module tb_top_hist;
       prev_known[s] = 1'b1;
       prev_base[s]  = c.mmap_base;
       ref_known[s]  = 1'b1;
-      ref_width[s]  = c.width;
-      ref_height[s] = c.height;
+      ref_cfg[s]    = c;
       if (c.mode[ModeMmapEn]) prev_map[s] = job.mmap;
     end
     if (tb_top.u_host.later_job_of(s) || !prev_known[s]) return;
@@ -452,6 +466,41 @@ module tb_top_hist;
     tb_top.u_host.close_streams();
   endtask
 
+  // NOISE_FLOOR after a picture that was not analysed
+  function automatic void expect_floor_max(input tb_job job);
+    int floor_max = int'(job.cfg.pre_floor >> 16);
+    if (!job.floor_read)
+      fail($sformatf("%s: NOISE_FLOOR not read after the picture", job.describe()));
+    else if (job.floor_seen !== 32'(floor_max))
+      fail($sformatf(
+           "%s: NOISE_FLOOR %0d, expected FLOOR_MAX %0d", job.describe(), job.floor_seen, floor_max
+           ));
+  endfunction
+
+  // The shaded column of a P picture without history must be decided against the cold threshold
+  // of FLOOR_MAX. Its SAD level lies above the cold threshold of the smallest measured floor (64),
+  // so a moving bit there shows a floor measured on a picture that was not analysed.
+  function automatic void expect_cold_shade(input tb_job job);
+    tb_stream_cfg c = job.cfg;
+    int cols = c.mb_cols();
+    int low_threshold = ((64 * int'(c.pre_cold[7:0])) >> 4) + int'(c.pre_cold >> 16);
+    if (job.mmap.size() != cols * c.mb_rows()) return;
+    for (int y = 0; y < c.mb_rows(); y++) begin
+      int mb = y * cols + ShadeColumn;
+      int level = int'(job.mmap[mb] >> LevelLsb);
+      if (job.mmap[mb][MovingBit] || 256 * level <= low_threshold)
+        fail($sformatf(
+             "%s: shaded MB (%0d, %0d) has level %0d and moving bit %0d, expected a SAD above %0d and not moving under the cold threshold of FLOOR_MAX",
+             job.describe(),
+             ShadeColumn,
+             y,
+             level,
+             job.mmap[mb][MovingBit],
+             low_threshold
+             ));
+    end
+  endfunction
+
   // each rule that takes the history away, and the pictures after it that have it again
   task automatic run_rules();
     tb_stream_cfg cfg = map_cfg(0, 64, 64, LargeRing);
@@ -463,16 +512,19 @@ module tb_top_hist;
     encode(0, scene(64, 64, 1'b0, 0), 1'b0, "IDR picture", job, 0);
     probe_run(0, 1, 4, "first P", 0);
 
-    // geometry change: the IDR picture after it is analysed without history, and leaves history
+    // geometry change: the IDR picture after it is not analysed, so the P picture after that
+    // has no history and takes its floor from FLOOR_MAX
     tb_top.u_host.u_out.split_stream(0);
     cfg = cfg.copy();
     cfg.height = 48;
     start_stream(0, cfg);
-    resized_idr = 1'b1;
     encode(0, scene(64, 48, 1'b0, 10), 1'b0, "IDR picture after the size change", job, 0);
-    resized_idr = 1'b0;
     expect_type(job, PicIdr);
-    probe_run(0, 11, 4, "size changed", 1);
+    expect_floor_max(job);
+    encode(0, shaded_scene(64, 48, 11), 1'b0, "first P picture after the size change", job, 0);
+    expect_type(job, PicP);
+    expect_cold_shade(job);
+    probe_run(0, 12, 4, "size changed", 1);
 
     // MMAP_EN off, then on
     cfg = cfg.copy();

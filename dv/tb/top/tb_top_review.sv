@@ -18,6 +18,7 @@ module tb_top_review;
   localparam int KindI4 = 3;
   localparam int KindPcm = 4;
   localparam int PredictedQpMin = 16;
+  localparam int StateMmapHist = 4;
 
   int seed = 1;
   tb_rng rng;
@@ -293,11 +294,14 @@ module tb_top_review;
     if (replays == 0) fail("capped P pictures: no cap replay in the model, expected some");
   endtask
 
-  // DR-7: the preview size, stride and buffers change between jobs, and each change codes IDR
+  // DR-7: the preview size, stride and buffers change between jobs, and each change codes IDR.
+  // That IDR picture is not analysed, so it writes no map, returns FLOOR_MAX as the noise floor
+  // and clears MMAP_HIST.
   task automatic run_geometry();
     tb_stream_cfg cfg = tb_top.stream_cfg(1, 64, 32, LargeRing);
     tb_job job;
     string changes[4] = '{"", "size 64x64", "buffers moved", "stride 96"};
+    cfg.mode = 1 << ModeMmapEn;
     tb_top.u_host.enable(1'b1);
     for (int change = 0; change < 4; change++) begin
       if (change == 1) begin
@@ -324,6 +328,15 @@ module tb_top_review;
                    job.pic_type
                ),
                changes[change]
+               ));
+        if (k == 0 && (!job.floor_read || job.floor_seen !== (cfg.pre_floor >> 16) ||
+                       job.state_seen[StateMmapHist] !== 1'b0))
+          fail($sformatf(
+               "%s: NOISE_FLOOR %0d and STATE.MMAP_HIST %0b, expected FLOOR_MAX %0d and 0",
+               job.describe(),
+               job.floor_seen,
+               job.state_seen[StateMmapHist],
+               cfg.pre_floor >> 16
                ));
       end
     end
