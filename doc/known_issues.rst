@@ -142,6 +142,16 @@ so they are reported without failing it.
        and both miss the 15% band after the step. The cause of the
        difference with the cap is not yet found, so it is a known
        disagreement between the RTL and the model.
+   * - Top cases ``geometry`` and ``hist_rules`` (seeds 16, 72)
+     - The model and both cases take an IDR picture after a change of
+       width, height, RECON_STRIDE or a reconstruction buffer as not
+       analysed, while the RTL still analyses it. The RTL returns a noise
+       floor of 64 instead of FLOOR_MAX, sets STATE.MMAP_HIST and writes a
+       map of level 0, so the P picture after it has history and takes
+       other thresholds, and its bytes, map and reconstruction differ from
+       the model. In ``geometry`` the pre-analysis checker also fails
+       ``a_commit_hist_row`` and ``a_hist_before_write`` in the preview P
+       pictures that take such a map as history.
 
 Targets
 -------

@@ -419,9 +419,11 @@ of every completion.
        IRQ_STATUS.WAKE_MAIN after a wake event, a cap replay in a P picture
    * - 16
      - ``geometry``
-     - preview 64x32, then 64x64, then both reconstruction buffers moved,
-       then RECON_STRIDE 96, two pictures each
-     - an IDR picture first after each change
+     - preview 64x32 with the motion map on, then 64x64, then both
+       reconstruction buffers moved, then RECON_STRIDE 96, two pictures each
+     - an IDR picture first after each change, which is not analysed: no
+       map byte written, NOISE_FLOOR at FLOOR_MAX and STATE.MMAP_HIST clear
+       after it
    * - 17
      - ``intra_above``
      - 64x64 IDR picture of a texture, then two P pictures whose top half is
@@ -968,12 +970,17 @@ picture, unless the table says otherwise.
      - ``hist_rules``
      - 64x64, each rule that takes the history away followed by pictures
        that have it again: the first P picture, a size change to 64x48 (an
-       IDR picture, analysed with every SAD 0), a P picture with MMAP_EN
-       clear and the picture after it, a map base one row past the last map
-       (overlapping it), then a base right below the last map (disjoint)
+       IDR picture that is not analysed) and a P picture with MB column 3
+       brightened by 16 levels, a P picture with MMAP_EN clear and the
+       picture after it, a map base one row past the last map (overlapping
+       it), then a base right below the last map (disjoint)
      - no history in the first P picture, the IDR picture after the size
-       change, the picture after MMAP_EN is set again and the first picture
-       on the overlapping map, history in the rest
+       change and the P picture after it, the picture after MMAP_EN is set
+       again and the first picture on the overlapping map, history in the
+       rest. NOISE_FLOOR is FLOOR_MAX after the IDR picture. The brightened
+       column of the P picture after it is not moving and has a SAD level
+       above the cold threshold of a floor of 64, which shows that the cold
+       threshold came from FLOOR_MAX
    * - 73
      - ``hist_write_error``
      - 64x64, SLVERR on the map beat of MB row 1 in a P probe picture
