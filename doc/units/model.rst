@@ -561,6 +561,16 @@ Motion-map history
 ~~~~~~~~~~~~~~~~~~
 
 The model follows the section Motion-map history of the Interface document.
+A picture is analysed when it is a P picture, or an IDR picture whose
+stream has a valid reference of the same width, height, RECON_STRIDE and
+reconstruction buffer bases. These are exactly the IDR pictures that search
+the zero vector in the reference. The picture setup sets one flag for this,
+and pre-analysis, the motion map, the noise floor, MMAP_HIST and rate control
+all read it. A picture that is not analysed counts no MB, writes no map byte
+and raises no wake. An IDR picture that is not analysed returns FLOOR_MAX as
+the noise floor and leaves ``prev_sad_sum`` unchanged, so the next P picture
+takes its thresholds from FLOOR_MAX.
+
 The stream state holds ``mmap_hist`` and ``mmap_prev``, and at picture setup
 the four validity conditions decide whether the picture has history: an
 analysed picture with MMAP_EN set, ``mmap_hist`` set, the width and height of
@@ -638,9 +648,10 @@ taken before the writer closes the slice, because the writer accounts the
 skip run and the trailing bits of the close in its own event with
 ``pic_end``. At the end of the picture the rate fields
 of the state are written as the rules give them, with the SAD sum, MB count
-and still MB count of the MBs that pre-analysis counted at commit. The state
-keeps ``prev_still``, which STATE shows as PREV_STILL. A picture is complete when every MB
-committed, whatever its status. After a ring error before the last MB the
+and still MB count of the MBs that pre-analysis counted at commit. A picture
+that is not analysed gives neither a scene change nor a mostly still
+picture. The state keeps ``prev_still``, which STATE shows as PREV_STILL. A
+picture is complete when every MB committed, whatever its status. After a ring error before the last MB the
 rate fields are not written, apart from ``prev_qp``, which takes the job's
 QP, and ``prev_bytes``, which becomes 0. The row table of the rules is kept
 in the stream object beside the state. ``gv_model_stream_reset`` and
@@ -670,11 +681,10 @@ Where the documents leave a detail open, the model uses the rules below.
 
 The documents fix these consequences, which the model repeats:
 
-* An IDR picture whose stream has a valid reference is analysed by
-  pre-analysis, but the integer search reads the reference only when its
-  geometry is unchanged. After a geometry change every MB reaches its commit
-  with ``zero_sad`` 0 and with still, moving and ROI clear, and pre-analysis
-  counts it so.
+* An IDR picture after a change of geometry runs the integer search in
+  ``IME_BYPASS``, so every MB reaches its commit with ``zero_sad`` 0 and
+  with still, moving and ROI clear. The picture is not analysed, so none of
+  these values is counted.
 * An MB replayed with ``force_pcm`` runs the integer search in
   ``IME_ZERO_ONLY`` in a P picture and in an IDR picture that is searched so,
   and pre-analysis counts it with the SAD and flags of its first pass.
@@ -741,11 +751,20 @@ worked out by hand: the moving decision on both sides of the level
 threshold and of the cold threshold, with level 0 for the moving MB and the
 SAD level for the other, a level that rises by its step, one that a vector
 explains, one that falls, each validity rule (MMAP_HIST, overlapping and
-disjoint maps, a size change, MMAP_EN clear, a map write error),
-RING_NO_ROOM and RESET_STATE, a map read error and the bytes of an early
-close. A skip-only picture, with MMAP_HIST set and clear, must keep
-MMAP_HIST and MMAP_PREV and write no map byte, and the P picture after it
-must read its history at the MMAP_PREV that was kept.
+disjoint maps, MMAP_EN clear, a map write error), RING_NO_ROOM and
+RESET_STATE, a map read error and the bytes of an early close. A skip-only
+picture, with MMAP_HIST set and clear, must keep MMAP_HIST and MMAP_PREV and
+write no map byte, and the P picture after it must read its history at the
+MMAP_PREV that was kept.
+
+The self-test also encodes an IDR picture after a change of width, of
+RECON_STRIDE or of RECON_BASE1, with rate control on and a stored SAD sum of
+5,000. It must count no MB, write no map byte, return FLOOR_MAX and the
+stored SAD sum, raise no scene change and clear MMAP_HIST. The P picture after it must have no history and must
+not flag the changed MB, whose SAD of 5,120 lies above the cold threshold of
+the floor of 64 that SADs of 0 would give and below that of FLOOR_MAX. A
+forced IDR picture of the same geometry must still be analysed, with
+history.
 
 .. code-block:: sh
 
@@ -1062,11 +1081,10 @@ strengths 6, 12 and 18. It fails when a run misses a target.
    build/model/gv_enc_model_main --input cases/walkin_s12_640x480.nv12 \
        --size 640x480 --qp 51 --walk 2,-120,160,160,256,24,12,4
 
-Every run met its targets. Under rate control the bucket asks for skip-only
-pictures after the IDR picture, five of them in the figure runs at strength
-12 and 18 and one in the porch runs at these strengths. A skip-only picture
-keeps the history, so only the first P picture of a run is decided with the
-cold threshold. The sizes are the mean of pictures 10 to 29.
+Every run met its targets. Under rate control the bucket asks for three
+skip-only pictures (pictures 3, 5 and 7) in the figure run at strength 18
+and for none in the other runs. A skip-only picture keeps the history, so
+only the first P picture of a run is decided with the cold threshold. The sizes are the mean of pictures 10 to 29.
 
 .. list-table::
    :header-rows: 1
@@ -1083,25 +1101,25 @@ cold threshold. The sizes are the mean of pictures 10 to 29.
      - 100.0%
      - 0.00%
      -
-     - 12 bytes, QP 10 (the minimum)
+     - 12 bytes, QP 30 (held by the still reference)
    * - figure
      - 6
      - 100.0%
      - 0.00%
      - 99.7%
-     - 1,788 bytes, QP 25 to 27
+     - 1,147 bytes, QP 30
    * - figure
      - 12
-     - 99.9%
-     - 0.10%
-     - 99.3%
-     - 1,767 bytes, QP 31 to 33
+     - 100.0%
+     - 0.00%
+     - 99.5%
+     - 1,841 bytes, QP 33
    * - figure
      - 18
-     - 99.9%
-     - 0.09%
-     - 99.1%
-     - 1,728 bytes, QP 36 to 37
+     - 100.0%
+     - 0.01%
+     - 99.3%
+     - 1,702 bytes, QP 39
 
 Over the 156 walk-in runs the lowest P_Skip share was 99.8% (strength 6, QP
 50), the highest false motion 0.03% (strength 6, QP 48), the lowest flagged
@@ -1315,3 +1333,12 @@ still again, keeps QP 35.
 The self-test with 500
 random pictures (10,000 residual MBs) finds no difference between the
 encoder model and the other references.
+
+``make porch-model PORCH_SIZE=176x144`` and ``make hist-model`` were run
+again after the rule that an IDR picture after a change of geometry is not
+analysed, and every run met its targets. None of their sequences changes
+geometry, and the model before that rule gives the same figures. The table
+of the rate runs of ``make hist-model`` holds the figures of this run. The
+figures it held before differ from those of the model before the rule, so
+they had been measured on an earlier model. The 640x480 porch runs and
+``make rate-model`` were not repeated.
