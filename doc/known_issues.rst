@@ -27,6 +27,11 @@ Tests and checks not yet in place
        ``i4_pcm`` proves that Intra4x4 MBs and I_PCM replays occur in the
        same pictures, not that a replayed MB was an Intra4x4 decision. The
        S3 testbench replays Intra4x4 MBs directly.
+   * - Rate control across a change of geometry
+     - An IDR picture after a change of geometry leaves the SAD sum of the
+       picture before the change for the scene test of the next P picture.
+       Only the model's self-test checks this, because no top-level case
+       runs rate control with scene detection across a change of geometry.
    * - Read faults in the model
      - The encoder model takes read faults as whole failed rows of a plane.
        A failed burst of part of a row can mark MBs up to four columns away
