@@ -234,8 +234,7 @@ Weaknesses
        47 to 51) have 1.2% to 5.4% false motion in MBs that the figure has
        left, the first P picture flags as little as 80.0% of the figure, and
        a whole run as little as 93.0%. At 640x480 the same content meets
-       every target. An IDR picture after a change of geometry is analysed
-       with the search in bypass, so it leaves a map of level 0 as history.
+       every target.
    * - ``gv_s3``
      - The availability of neighbours is worked out from the last MB that
        started a slice, so every slice's first MB must pass S3 before the
@@ -286,9 +285,7 @@ Weaknesses
        the SAD at the searched vector in the histogram. The first P picture
        of a stream takes its thresholds from FLOOR_MAX, so an MB of that
        picture is still below twice FLOOR_MAX plus the still offset (4,352
-       with the defaults). An IDR picture after a change of geometry is
-       analysed although the integer search runs in bypass, so its MBs enter
-       the histogram with a SAD of 0 and the next noise floor starts low.
+       with the defaults).
    * - ``gv_bsw``
      - An IDR picture closed early near its start takes about 14 cycles per
        filler MB, about 270,000 cycles at 2560x1920. The 1024 x 8 staging
