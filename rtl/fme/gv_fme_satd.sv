@@ -18,7 +18,8 @@ module gv_fme_satd
   localparam int unsigned DiffW = 9;
   localparam int unsigned RowCoefW = DiffW + 2;
   localparam int unsigned CoefW = RowCoefW + 2;
-  localparam int unsigned QuarterW = CoefW + 4;
+  localparam int unsigned PartW = CoefW + 2;
+  localparam int unsigned QuarterW = PartW + 2;
   localparam int unsigned BandW = QuarterW + 2;
   localparam int unsigned TotalW = SatdW + 1;
 
@@ -124,7 +125,36 @@ module gv_fme_satd
     end
   end
 
-  // adder tree, one quarter of the band per sum
+  // sums of four magnitudes
+  logic part_valid;
+  logic part_last;
+  gv_fme_pass_t part_pass;
+  logic [3:0][3:0][PartW-1:0] part_sum;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      part_valid <= 1'b0;
+    end else begin
+      part_valid <= a_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    part_last <= a_last;
+    part_pass <= a_pass;
+    for (int k = 0; k < 4; k++) begin
+      for (int g = 0; g < 4; g++) begin
+        logic [PartW-1:0] sum;
+        sum = '0;
+        for (int x = 4 * g; x < 4 * g + 4; x++) begin
+          sum = sum + PartW'(a_mag[k][x]) + PartW'(a_neg[k][x]);
+        end
+        part_sum[k][g] <= sum;
+      end
+    end
+  end
+
+  // quarter sums
   logic q_valid;
   logic q_last;
   gv_fme_pass_t q_pass;
@@ -134,20 +164,16 @@ module gv_fme_satd
     if (!rst_n || clear) begin
       q_valid <= 1'b0;
     end else begin
-      q_valid <= a_valid;
+      q_valid <= part_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    q_last <= a_last;
-    q_pass <= a_pass;
+    q_last <= part_last;
+    q_pass <= part_pass;
     for (int k = 0; k < 4; k++) begin
-      logic [QuarterW-1:0] sum;
-      sum = '0;
-      for (int x = 0; x < 16; x++) begin
-        sum = sum + QuarterW'(a_mag[k][x]) + QuarterW'(a_neg[k][x]);
-      end
-      q_sum[k] <= sum;
+      q_sum[k] <= QuarterW'(part_sum[k][0]) + QuarterW'(part_sum[k][1])
+          + QuarterW'(part_sum[k][2]) + QuarterW'(part_sum[k][3]);
     end
   end
 
