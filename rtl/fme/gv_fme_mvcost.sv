@@ -41,8 +41,7 @@ module gv_fme_mvcost
   logic [3:0][SatdW-1:0] satd_q;
   logic signed [MvdW-1:0] mvd_x_q;
   logic signed [MvdW-1:0] mvd_y_q;
-  logic [SeBitsW-1:0] bits_x_q;
-  logic [SeBitsW-1:0] bits_y_q;
+  logic [BitsSumW-1:0] bits_q;
   logic [LambdaW-1:0] lambda_q;
   logic [ProductW-1:0] product_q;
 
@@ -68,13 +67,12 @@ module gv_fme_mvcost
 
   // code lengths
   always_ff @(posedge clk) begin
-    bits_x_q <= se_bits(mvd_x_q);
-    bits_y_q <= se_bits(mvd_y_q);
+    bits_q <= BitsSumW'(se_bits(mvd_x_q)) + BitsSumW'(se_bits(mvd_y_q));
   end
 
   // lambda multiply, registered on both sides
   always_ff @(posedge clk) begin
-    product_q <= ProductW'(lambda_q) * (ProductW'(bits_x_q) + ProductW'(bits_y_q));
+    product_q <= ProductW'(lambda_q) * ProductW'(bits_q);
   end
 
   always_ff @(posedge clk) begin
