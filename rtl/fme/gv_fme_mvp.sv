@@ -15,15 +15,19 @@ module gv_fme_mvp
     output logic signed [MvW-1:0] skip_y
 );
 
+  // The three comparisons are made side by side, to keep a second comparison
+  // behind the first one's select out of the path to the registers.
   function automatic logic signed [MvW-1:0] median3(input logic signed [MvW-1:0] a,
                                                     input logic signed [MvW-1:0] b,
                                                     input logic signed [MvW-1:0] c);
-    logic signed [MvW-1:0] low;
-    logic signed [MvW-1:0] high;
-    low  = (a < b) ? a : b;
-    high = (a < b) ? b : a;
-    if (c < low) return low;
-    if (c > high) return high;
+    logic a_below_b;
+    logic a_below_c;
+    logic b_below_c;
+    a_below_b = a < b;
+    a_below_c = a < c;
+    b_below_c = b < c;
+    if (a_below_b != a_below_c) return a;
+    if (a_below_b == b_below_c) return b;
     return c;
   endfunction
 
