@@ -247,6 +247,13 @@ with ``qp`` from the record, the lambda table of the integer search unit
 (``gv_ime_pkg::lambda_of``) and ``se_bits`` the length of the signed
 exp-Golomb code (H.264 clause 9.1.1). The P_Skip cost is its SATD alone.
 
+The SATD pipeline takes one prediction row per cycle in seven stages: the
+difference, the horizontal transform, the vertical transform with the
+magnitudes, sums of four magnitudes, the sum of each quarter of a band of four
+rows, the band sum, and the total over the four bands of a pass. The SATD of a
+pass is therefore ready seven cycles after its last prediction row, and its
+cost four cycles after that.
+
 Refinement
 ~~~~~~~~~~
 
@@ -376,8 +383,11 @@ the handshake and the source response one cycle after the request, and
 With the window always ready, every MB's result is on ``mb_out`` within 700
 cycles of the cycle in which it may start (``FmeCycleBound``). An MB may start
 when it has been accepted, a prediction buffer is free and, if it needs A,
-every earlier decision has been received. A refined MB takes about 560 cycles
-and a still MB about 140.
+every earlier decision has been received. The unit waits for the costs of all
+half candidates, of all quarter candidates and of the final pass, so every
+cycle of latency in the SATD and cost pipeline adds three cycles to a refined
+MB and two to a still MB. In the unit testbench a refined MB takes at most 579
+cycles and a still MB at most 146.
 
 Flush
 -----
@@ -438,22 +448,31 @@ Verification
 Synthesis
 ---------
 
-Synthesis for ASAP7 at the slow corner and 1667 ps gives about 60,700 cells,
-16,400 of them registers, and meets the clock with a worst setup slack of
-21 ps. The worst paths run from the flush input to the sequencer state and
-through the chroma multipliers.
+Synthesis for ASAP7 at the slow corner and 1667 ps gives about 63,600 cells,
+17,400 of them registers, and meets the clock with a worst setup slack of
+93 ps. Against the estimate of the layout, which aims at 90% of the period,
+the latest paths run from ``dec_valid`` into the neighbour registers of the
+predictor (69 ps to spare) and through the vertical six-tap sum of the centre
+half samples (72 ps). Synthesis spends spare time on area and builds adders
+that have room as ripple adders, so most wide adders end close to the aim and
+the latest paths change from one build to the next.
 
-Three datapaths are split to meet the clock, and none of them changes the
-timing at the ports. The predictor registers the neighbours A, B and C after
-substitution when an MB starts and takes the medians in the next cycle. The
-predictor and the P_Skip vector are therefore ready two cycles after the
-start, while the source rows are still being read. The SATD pipeline keeps a
-negative Hadamard coefficient in one's complement and adds the missing one in
-the adder tree of the next stage, which keeps an incrementer out of the
-vertical transform. The chroma datapath selects the two reference rows of each
-output row one cycle ahead of the multipliers. It holds the weights in eight
-copies, one for each pair of output lanes, each a cycle behind the one before,
-to split their fan-out in the whole design. The last copy follows the start
-by eight cycles, and the first product is formed at least ten cycles after the
-start. Each product is kept as two partial products, of the low four and the
-high three weight bits, and the rounding stage adds all eight.
+Four datapaths are split or rebalanced to meet the clock, and none of them
+changes the timing at the ports. The predictor registers the neighbours A, B
+and C after substitution when an MB starts and takes the medians in the next
+cycle, each from three comparisons made side by side. The predictor and the
+P_Skip vector are therefore ready two cycles after the start, while the source
+rows are still being read. The SATD pipeline keeps a negative Hadamard
+coefficient in one's complement and adds the missing one in the sums of four
+magnitudes, which keeps an incrementer out of the vertical transform. The sum
+of the 64 magnitudes of a band takes three stages (sums of four, quarters of
+the band, the band), because the sum of a quarter in one stage missed the
+clock in synthesis of the whole design. The cost adds the two code lengths
+where they are formed, so the lambda multiply starts from a register. The
+chroma datapath selects the two reference rows of each output row one cycle
+ahead of the multipliers. It holds the weights in eight copies, one for each
+pair of output lanes, each a cycle behind the one before, to split their
+fan-out in the whole design. The last copy follows the start by eight cycles,
+and the first product is formed at least ten cycles after the start. Each
+product is kept as two partial products, of the low four and the high three
+weight bits, and the rounding stage adds all eight.
