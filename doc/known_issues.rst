@@ -154,16 +154,19 @@ Targets
      - State
    * - 1667 ps on the whole design (``make synth``)
      - Missed in the last run of ``make synth`` on the final RTL, which
-       aims at 90% of the period: the worst path runs inside ``gv_cavlc``
-       (between the registers of its item buffer) at -123.6 ps, with a
-       total of -34,975 ps, while the synthesis estimate of the layout
-       meets the clock by +160 ps. The same target met the clock by +12.9
-       ps on the RTL before the final rate rules, and ``gv_cavlc`` did not
-       change between the two runs, so the result moves by more than a
-       hundred picoseconds from run to run. The unit laid out alone meets
-       the clock by +385.0 ps. The path is not yet pipelined. The whole
-       design is laid out unit by unit, and two units do not yet pass (see
-       Layout above).
+       aims at 90% of the period: the worst path runs inside ``gv_s3``
+       (from the decision register of its control to the transform feed,
+       through nets with fan-outs of 131, 54 and 61 that are not yet
+       buffered) at -213.6 ps, with a total of -12,949 ps, while the
+       synthesis estimate of the layout meets the clock by +169 ps. A build
+       whose RTL differed only in the median of the sub-pel predictor and
+       in the names of a few SATD registers had no negative path (worst
+       +10.1 ps), and the build before the SATD sum was split missed by
+       -123.6 ps inside ``gv_cavlc``. The result therefore moves by more than a
+       hundred picoseconds from run to run with changes elsewhere in the
+       design. Laid out alone, ``gv_s3`` meets the clock by +317.7 ps and
+       ``gv_cavlc`` by +385.0 ps. The whole design is laid out unit by
+       unit, and two units do not yet pass (see Layout above).
    * - Picture size within 15% of target within five pictures after an
        illumination step
      - Met on the model at 640x480 in all 12 runs of ``make rate-model``

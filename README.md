@@ -94,12 +94,12 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 
 | Result | Value | Measured by |
 |---|---|---|
-| Cells after synthesis | 433,616 (102,236 registers) | `make synth` |
-| Area after synthesis, macros included | 104,913 um² | `make synth` |
-| Worst setup slack after synthesis | -123.6 ps (missed, in `gv_cavlc`), and +160 ps in the synthesis estimate of the layout | `make synth` |
-| Total negative slack after synthesis | -34,975 ps | `make synth` |
-| Cycles per MB over P pictures, 176x144, 150-cycle reads, 10% write backpressure, motion map with history on | 465 | `make test-top` (case `throughput`) |
-| The same with a slice cap and the motion map off | 549 | `make test-top` (case `throughput_cap`) |
+| Cells after synthesis | 434,063 (102,501 registers) | `make synth` |
+| Area after synthesis, macros included | 104,984 um² | `make synth` |
+| Worst setup slack after synthesis | -213.6 ps (missed, in `gv_s3`), and +169 ps in the synthesis estimate of the layout | `make synth` |
+| Total negative slack after synthesis | -12,949 ps | `make synth` |
+| Cycles per MB over P pictures, 176x144, 150-cycle reads, 10% write backpressure, motion map with history on | 466 | `make test-top` (case `throughput`) |
+| The same with a slice cap and the motion map off | 550 | `make test-top` (case `throughput_cap`) |
 | Cycles per MB over an IDR picture with 49% Intra4x4 MBs, same settings | 492 | `make test-top` (case `i4_throughput`) |
 | Static noisy porch at 640x480 on the model with the motion-map history, noise strengths 6, 12 and 18, every QP: lowest P_Skip share, highest false motion, lowest share of a moving figure flagged | 99.7%, 0.03%, 99.1% | `make porch-model` |
 | The same at 176x144 | 97.5%, 0.83%, 95.8% | `make porch-model PORCH_SIZE=176x144` |
@@ -129,7 +129,7 @@ Eighteen units pass the layout at both corners with every net routed, no router 
 | `gv_pre` | 33,781 | 8,009 | 39,180 | 0 | 5,270 | +392.6 | +4.4 |
 | `gv_tq` | 45,085 | 10,654 | 52,926 | 8 | 7,365 | +301.2 | +10.4 |
 | `gv_dbf` | 41,610 | 8,971 | 54,873 | 6 | 6,854 | +478.2 | +21.3 |
-| `gv_fme` | 64,053 | 17,161 | 75,276 | 2 | 10,611 | +305.9 | +18.4 |
+| `gv_fme` | 63,611 | 17,426 | 75,845 | 2 | 10,732 | +345.6 | +18.7 |
 | `gv_s3` | 104,766 | 24,208 | 121,714 | 12 | 16,753 | +317.7 | +16.9 |
 
 The synthesized netlist of the whole design (`make synth` on the final RTL) passes the top-level case `idr_p` from unknown state and leaves reset with every control output known (`make gate`). On the netlist of the RTL before the final rate rules the cases `regs` and `crop` also passed (`make gate GATE_SEED=1` and `make gate GATE_SEED=4`).
