@@ -15,8 +15,8 @@ bind gv_cavlc gv_cavlc_chk u_cavlc_chk (
     .mb_bits        (bits_out.mb_bits),
     .tc             (bits_out.tc),
     .i4_bottom      (bits_out.i4_bottom),
-    .item_push      (u_scan.push),
-    .item_count     (u_scan.item_count),
+    .item_push      (u_items.push),
+    .item_count     (u_items.count),
     .chunk_we       (u_out.chunk_we),
     .chunk_occupancy(u_out.occupancy + 10'(u_out.chunk_we_q) - 10'(u_out.issue_read_q))
 );

@@ -1,7 +1,7 @@
 module gv_cavlc_chk
   import gv_pkg::*;
 #(
-    parameter int unsigned ItemDepth  = 2,
+    parameter int unsigned ItemDepth  = 3,
     parameter int unsigned ChunkDepth = 512,
     parameter int unsigned MaxPending = 64
 ) (

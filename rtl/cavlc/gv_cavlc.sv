@@ -8,47 +8,45 @@ module gv_cavlc
           gv_bits_if.src  bits_out
 );
 
-  logic  queue_valid;
-  logic  queue_ready;
-  item_t queue_item;
-  logic  item_valid;
-  logic  item_ready;
-  item_t item;
-  logic  sym_valid;
-  logic  sym_ready;
-  sym_t  sym;
-  logic  code_valid;
-  logic  code_ready;
-  code_t code;
+  localparam int unsigned ItemSlots = 3;
+  localparam int unsigned ItemCountW = $clog2(ItemSlots + 1);
 
-  gv_cavlc_scan u_scan (
+  logic                   item_push;
+  item_t                  item_data;
+  logic  [ItemCountW-1:0] item_count;
+  logic                   item_valid;
+  logic                   item_ready;
+  item_t                  item;
+  logic                   sym_valid;
+  logic                   sym_ready;
+  sym_t                   sym;
+  logic                   code_valid;
+  logic                   code_ready;
+  code_t                  code;
+
+  gv_cavlc_scan #(
+      .ItemSlots(ItemSlots)
+  ) u_scan (
       .clk       (clk),
       .rst_n     (rst_n),
       .syn_in    (syn_in),
-      .item_valid(queue_valid),
-      .item_ready(queue_ready),
-      .item      (queue_item)
+      .push      (item_push),
+      .push_item (item_data),
+      .item_count(item_count)
   );
 
-  // The emitter takes its item from a register, to keep the read multiplexer
-  // of the item queue out of its cycle.
-  assign queue_ready = !item_valid || item_ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      item_valid <= 1'b0;
-    end else if (queue_ready) begin
-      item_valid <= queue_valid;
-    end
-  end
-
-  // the item loads whenever there is room, so the queue's valid, which
-  // carries the reset, stays off its enables
-  always_ff @(posedge clk) begin
-    if (queue_ready) begin
-      item <= queue_item;
-    end
-  end
+  gv_cavlc_items #(
+      .Slots(ItemSlots)
+  ) u_items (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (item_push),
+      .push_item (item_data),
+      .count     (item_count),
+      .item_valid(item_valid),
+      .item_ready(item_ready),
+      .item      (item)
+  );
 
   gv_cavlc_emit u_emit (
       .clk       (clk),

@@ -14,7 +14,6 @@ module gv_cavlc_code
 
   localparam int unsigned UeW = MvW + 2;
 
-  logic [UeW-1:0] ue_num;
   logic [UeW-1:0] ue_plus;
   logic [3:0] ue_msb;
   logic [3:0] run_len;
@@ -27,19 +26,17 @@ module gv_cavlc_code
   code_t next_code;
   logic advance;
 
-  // exp-Golomb code number
+  // exp-Golomb code number plus one, with a single adder on every path
   always_comb begin
-    ue_num = UeW'(unsigned'(sym.value));
+    ue_plus = UeW'(unsigned'(sym.value)) + 1'b1;
     if (sym.kind == SYM_SE) begin
       if (sym.value > 0) begin
-        ue_num = UeW'(unsigned'({sym.value, 1'b0}) - 1'b1);
+        ue_plus = UeW'(unsigned'({sym.value, 1'b0}));
       end else begin
-        ue_num = UeW'(unsigned'(-{sym.value, 1'b0}));
+        ue_plus = UeW'(unsigned'({-sym.value, 1'b1}));
       end
     end
   end
-
-  assign ue_plus = ue_num + 1'b1;
 
   always_comb begin
     ue_msb = '0;
@@ -96,6 +93,7 @@ module gv_cavlc_code
   always_comb begin
     next_code.bits = '0;
     next_code.len = '0;
+    next_code.pad = '0;
     next_code.align = sym.align;
     next_code.mb_end = 1'b0;
     next_code.desc = sym.desc;
@@ -103,31 +101,38 @@ module gv_cavlc_code
       SYM_RAW: begin
         next_code.bits = sym.raw;
         next_code.len  = sym.raw_len;
+        next_code.pad  = LenW'(CodeW) - sym.raw_len;
       end
       SYM_UE, SYM_SE: begin
         next_code.bits = CodeW'(ue_plus);
         next_code.len  = LenW'({ue_msb, 1'b1});
+        next_code.pad  = LenW'({~ue_msb, 1'b1});
       end
       SYM_TOKEN: begin
         next_code.bits = CodeW'({sym.token_bits, 3'b000} >> (2'd3 - sym.trailing_ones))
             | CodeW'(sym.signs);
         next_code.len = LenW'(sym.token_len) + LenW'(sym.trailing_ones);
+        next_code.pad = LenW'(CodeW) - LenW'(sym.token_len) - LenW'(sym.trailing_ones);
       end
       SYM_LEVEL: begin
         next_code.bits = CodeW'(level_suffix) | (CodeW'(1) << level_suffix_size);
         next_code.len  = LenW'(level_prefix) + LenW'(level_suffix_size) + 1'b1;
+        next_code.pad  = LenW'(CodeW - 1) - LenW'(level_prefix) - LenW'(level_suffix_size);
       end
       SYM_TOTAL_ZEROS: begin
         next_code.bits = CodeW'(sym.tz_bits);
         next_code.len  = LenW'(sym.tz_len);
+        next_code.pad  = LenW'(CodeW) - LenW'(sym.tz_len);
       end
       SYM_RUN: begin
         if (sym.run_pair) begin
           next_code.bits = (CodeW'(run_bits) << second_len) | CodeW'(second_bits);
           next_code.len  = LenW'(run_len) + LenW'(second_len);
+          next_code.pad  = LenW'(CodeW) - LenW'(run_len) - LenW'(second_len);
         end else begin
           next_code.bits = CodeW'(run_bits);
           next_code.len  = LenW'(run_len);
+          next_code.pad  = LenW'(CodeW) - LenW'(run_len);
         end
       end
       default: begin

@@ -2,6 +2,7 @@ module gv_cavlc_nc
   import gv_pkg::*;
   import gv_cavlc_pkg::*;
 (
+    input  logic                             clk,
     input  logic       [BlockW-1:0]          blk,
     input  logic       [      15:0][TcW-1:0] tc_luma,
     input  logic       [       3:0][TcW-1:0] tc_cb,
@@ -30,6 +31,12 @@ module gv_cavlc_nc
   logic have_above;
   logic [TcW-1:0] count_left;
   logic [TcW-1:0] count_above;
+  logic chroma_dc;
+  logic have_left_q;
+  logic have_above_q;
+  logic [TcW-1:0] count_left_q;
+  logic [TcW-1:0] count_above_q;
+  logic chroma_dc_q;
   logic [TcW:0] count_sum;
   logic [TcW-1:0] count_mean;
   logic [TcW-1:0] nc;
@@ -80,22 +87,35 @@ module gv_cavlc_nc
     end
   end
 
-  assign count_sum  = {1'b0, count_left} + {1'b0, count_above} + 1'b1;
+  assign chroma_dc = (blk == BlockW'(BlkCbDc)) || (blk == BlockW'(BlkCrDc));
+
+  // The neighbors are registered and the table is chosen a cycle later, so
+  // token_sel belongs to the block of the previous cycle. The scanner takes it
+  // one cycle before a block's last level.
+  always_ff @(posedge clk) begin
+    have_left_q   <= have_left;
+    have_above_q  <= have_above;
+    count_left_q  <= count_left;
+    count_above_q <= count_above;
+    chroma_dc_q   <= chroma_dc;
+  end
+
+  assign count_sum  = {1'b0, count_left_q} + {1'b0, count_above_q} + 1'b1;
   assign count_mean = TcW'(count_sum >> 1);
 
   always_comb begin
     case ({
-      have_left, have_above
+      have_left_q, have_above_q
     })
       2'b11:   nc = count_mean;
-      2'b10:   nc = count_left;
-      2'b01:   nc = count_above;
+      2'b10:   nc = count_left_q;
+      2'b01:   nc = count_above_q;
       default: nc = '0;
     endcase
   end
 
   always_comb begin
-    if (blk == BlockW'(BlkCbDc) || blk == BlockW'(BlkCrDc)) begin
+    if (chroma_dc_q) begin
       token_sel = TOKEN_CHROMA_DC;
     end else if (nc < TcW'(2)) begin
       token_sel = TOKEN_NC0;

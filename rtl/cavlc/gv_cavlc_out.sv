@@ -18,7 +18,6 @@ module gv_cavlc_out
   localparam int unsigned SlotDepth = 4;
   localparam int unsigned SlotCountW = $clog2(SlotDepth + 1);
   localparam int unsigned WindowW = 2 * CodeW;
-  localparam int unsigned ShiftW = $clog2(WindowW) + 1;
 
   typedef struct packed {
     logic             align;
@@ -41,8 +40,10 @@ module gv_cavlc_out
   logic [CodeW-1:0] acc;
   logic [LenW-1:0] fill;
   logic align_pending;
+  logic [LenW-1:0] room;
   logic [MbBitsW-1:0] bit_count;
-  logic [ChunkCountW-1:0] chunk_count;
+  logic [ChunkAddrW-1:0] mb_first;
+  logic [ChunkAddrW-1:0] mb_chunks;
   logic [ChunkAddrW-1:0] wr_ptr;
   logic [ChunkCountW-1:0] occupancy;
   logic chunk_we_q;
@@ -50,7 +51,7 @@ module gv_cavlc_out
   logic space;
   logic [LenW:0] total;
   logic [WindowW-1:0] window;
-  logic [ShiftW-1:0] place;
+  logic [CodeW-1:0] code_left;
   logic flush_partial;
   logic write_full;
   logic consume;
@@ -84,17 +85,21 @@ module gv_cavlc_out
 
   assign space = (occupancy < ChunkCountW'(ChunkDepth - 1));
   assign total = {1'b0, fill} + {1'b0, code.len};
-  assign place = ShiftW'(WindowW) - ShiftW'(total);
-  assign window = {acc, {CodeW{1'b0}}} | (WindowW'(code.bits) << place);
+
+  // The code is left-aligned first, so that both shifts into the window are
+  // selected from registers and the sum above only steers the write.
+  assign code_left = code.bits << code.pad;
+  assign window = {acc, {CodeW{1'b0}}} | ({code_left, {CodeW{1'b0}}} >> fill);
 
   assign partial_chunk.align = align_pending;
   assign partial_chunk.len = fill;
   assign partial_chunk.bits = acc >> (LenW'(CodeW) - fill);
 
-  // an aligned code and the MB end both close the partial chunk first
+  // an aligned code and the MB end both close the partial chunk first; room
+  // is kept as a register so that a full chunk is found by one comparison
   assign flush_partial = code_valid && (code.align || code.mb_end) && (fill != '0) && space;
   assign write_full = code_valid && !code.mb_end && !(code.align && fill != '0)
-      && (total >= (LenW + 1)'(CodeW)) && space;
+      && (code.len >= room) && space;
 
   always_comb begin
     consume = 1'b0;
@@ -125,41 +130,47 @@ module gv_cavlc_out
   assign desc_push = code_valid && code.mb_end && consume;
   assign desc_in.desc = code.desc;
   assign desc_in.mb_bits = bit_count;
-  assign desc_in.chunks = chunk_count + ChunkCountW'(fill != '0);
+  assign mb_chunks = wr_ptr - mb_first;
+  assign desc_in.chunks = {1'b0, mb_chunks} + ChunkCountW'(fill != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       acc <= '0;
       fill <= '0;
+      room <= LenW'(CodeW);
       align_pending <= 1'b0;
       bit_count <= '0;
-      chunk_count <= '0;
+      mb_first <= '0;
       wr_ptr <= '0;
     end else begin
       if (chunk_we) begin
         wr_ptr <= wr_ptr + 1'b1;
       end
       if (desc_push) begin
+        mb_first <= wr_ptr + ChunkAddrW'(chunk_we);
+      end
+      if (desc_push) begin
         acc <= '0;
         fill <= '0;
+        room <= LenW'(CodeW);
         align_pending <= 1'b0;
         bit_count <= '0;
-        chunk_count <= '0;
       end else if (flush_partial) begin
         acc <= '0;
         fill <= '0;
+        room <= LenW'(CodeW);
         align_pending <= 1'b0;
-        chunk_count <= chunk_count + 1'b1;
       end else if (consume) begin
         bit_count <= bit_count + MbBitsW'(code.len);
         if (write_full) begin
           acc <= window[CodeW-1:0];
           fill <= LenW'(total - (LenW + 1)'(CodeW));
+          room <= LenW'((LenW + 1)'(WindowW) - total);
           align_pending <= 1'b0;
-          chunk_count <= chunk_count + 1'b1;
         end else begin
           acc <= window[WindowW-1:CodeW];
           fill <= LenW'(total);
+          room <= LenW'((LenW + 1)'(CodeW) - total);
           align_pending <= align_pending || code.align;
         end
       end

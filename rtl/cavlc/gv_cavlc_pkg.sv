@@ -115,9 +115,12 @@ package gv_cavlc_pkg;
     mb_desc_t              desc;
   } sym_t;
 
+  // pad is CodeW - len, formed beside len so that the packer's alignment
+  // shift is selected from a register
   typedef struct packed {
     logic [CodeW-1:0] bits;
     logic [LenW-1:0]  len;
+    logic [LenW-1:0]  pad;
     logic             align;
     logic             mb_end;
     mb_desc_t         desc;

@@ -2,17 +2,17 @@ module gv_cavlc_scan
   import gv_pkg::*;
   import gv_cavlc_pkg::*;
 #(
-    parameter int unsigned ItemDepth = 2
+    parameter  int unsigned ItemSlots  = 3,
+    localparam int unsigned ItemCountW = $clog2(ItemSlots + 1)
 ) (
-    input  logic           clk,
-    input  logic           rst_n,
-           gv_mbsyn_if.dst syn_in,
-    output logic           item_valid,
-    input  logic           item_ready,
-    output item_t          item
+    input  logic                            clk,
+    input  logic                            rst_n,
+           gv_mbsyn_if.dst                  syn_in,
+    output logic                            push,
+    output item_t                           push_item,
+    input  logic           [ItemCountW-1:0] item_count
 );
 
-  localparam int unsigned ItemCountW = $clog2(ItemDepth + 1);
   localparam int unsigned PcmTc = 16;
 
   typedef enum logic [1:0] {
@@ -25,6 +25,8 @@ module gv_cavlc_scan
   state_e state;
   gv_mb_syntax_t syn;
   logic is_pcm;
+  logic mb_pcm;
+  logic mb_i16;
   logic [NumBlocks-1:0] remaining;
   logic [PcmWordW-1:0] pcm_word;
   logic group_active;
@@ -47,11 +49,8 @@ module gv_cavlc_scan
   logic issue_mb_last;
   logic start_mb;
   logic mb_no_groups;
-  logic [ItemCountW-1:0] item_count;
-  logic push;
   logic push_head;
   logic push_group;
-  item_t push_item;
 
   // data tags, one cycle behind the address
   logic tag_valid;
@@ -60,6 +59,16 @@ module gv_cavlc_scan
   logic tag_mb_last;
   logic [BlockW-1:0] tag_blk;
   logic tag_pcm_first;
+
+  // the same tags and the level, one cycle later
+  logic data_valid;
+  logic data_first;
+  logic data_last;
+  logic data_mb_last;
+  logic [BlockW-1:0] data_blk;
+  logic data_pcm_first;
+  token_sel_e data_token;
+  logic signed [LevelW-1:0] data_level;
 
   // compaction state
   logic [CountW-1:0] count;
@@ -91,7 +100,7 @@ module gv_cavlc_scan
   logic [15:0][TcW-1:0] tc_luma_next;
   logic [3:0][TcW-1:0] tc_cb_next;
   logic [3:0][TcW-1:0] tc_cr_next;
-  block_class_e tag_class;
+  block_class_e data_class;
   token_sel_e tag_token;
   gv_tc_edge_t tc_edge;
 
@@ -132,23 +141,23 @@ module gv_cavlc_scan
     end
   end
 
-  assign more_groups = is_pcm ? 1'b1 : (remaining != '0);
-  assign credit = (32'(item_count) + 32'(pending)) < ItemDepth;
+  assign more_groups = mb_pcm ? 1'b1 : (remaining != '0);
+  assign credit = (32'(item_count) + 32'(pending)) < ItemSlots;
   assign can_start = (state == ST_SCAN) && !group_active && more_groups && credit;
   assign issue = (state == ST_SCAN) && (group_active || can_start);
   assign issue_blk = group_active ? group_blk : first_blk;
 
   always_comb begin
-    if (is_pcm) begin
+    if (mb_pcm) begin
       issue_idx = group_active ? group_idx : 4'd0;
       issue_lo  = 4'd3;
     end else begin
       if (group_active) begin
         issue_idx = group_idx;
       end else begin
-        issue_idx = (class_of(first_blk, syn.kind == MB_I16) == BLOCK_CHROMA_DC) ? 4'd3 : 4'd15;
+        issue_idx = (class_of(first_blk, mb_i16) == BLOCK_CHROMA_DC) ? 4'd3 : 4'd15;
       end
-      issue_lo = (class_of(issue_blk, syn.kind == MB_I16) == BLOCK_AC) ? 4'd1 : 4'd0;
+      issue_lo = (class_of(issue_blk, mb_i16) == BLOCK_AC) ? 4'd1 : 4'd0;
     end
   end
 
@@ -159,10 +168,10 @@ module gv_cavlc_scan
     remaining_after[issue_blk] = 1'b0;
   end
 
-  assign issue_mb_last = is_pcm ? (pcm_word == PcmWordW'(PcmWords - 1)) : (remaining_after == '0);
+  assign issue_mb_last = mb_pcm ? (pcm_word == PcmWordW'(PcmWords - 1)) : (remaining_after == '0);
 
   always_comb begin
-    if (is_pcm) begin
+    if (mb_pcm) begin
       syn_in.lvl_addr = {pcm_word, issue_idx[1:0]};
     end else begin
       syn_in.lvl_addr = {issue_blk, issue_idx};
@@ -171,7 +180,10 @@ module gv_cavlc_scan
 
   // MB start
   assign mb_no_groups = !is_pcm && (block_mask == '0);
-  assign start_mb = (state == ST_IDLE) && syn_in.valid && (item_count < ItemCountW'(ItemDepth));
+  // the last push of the previous MB leaves the level stage in the cycle
+  // after its ready, and the head push must not meet it
+  assign start_mb = (state == ST_IDLE) && syn_in.valid && !data_valid
+      && (item_count < ItemCountW'(ItemSlots));
   // ready and valid stay low in reset, whatever the state registers hold
   assign syn_in.ready = rst_n && ((state == ST_DONE) || (tag_valid && tag_last && tag_mb_last));
 
@@ -184,10 +196,14 @@ module gv_cavlc_scan
       group_blk <= '0;
       group_idx <= '0;
       pending <= '0;
+      mb_pcm <= 1'b0;
+      mb_i16 <= 1'b0;
     end else begin
       case (state)
         ST_IDLE: begin
           if (start_mb) begin
+            mb_pcm <= is_pcm;
+            mb_i16 <= (syn.kind == MB_I16);
             remaining <= block_mask;
             pcm_word <= '0;
             state <= mb_no_groups ? ST_DONE : ST_SCAN;
@@ -199,7 +215,7 @@ module gv_cavlc_scan
             if (issue_last) begin
               group_active <= 1'b0;
               remaining <= remaining_after;
-              if (is_pcm) begin
+              if (mb_pcm) begin
                 pcm_word <= pcm_word + 1'b1;
               end
               if (issue_mb_last) begin
@@ -207,7 +223,7 @@ module gv_cavlc_scan
               end
             end else begin
               group_active <= 1'b1;
-              group_idx <= is_pcm ? issue_idx + 1'b1 : issue_idx - 1'b1;
+              group_idx <= mb_pcm ? issue_idx + 1'b1 : issue_idx - 1'b1;
             end
           end
         end
@@ -243,15 +259,44 @@ module gv_cavlc_scan
     end
   end
 
+  // The level is registered before compaction, because it comes from the
+  // producer's RAM through a lane multiplexer. The nC of a block follows its
+  // address by two cycles, and every block has at least four levels, so its
+  // neighbors' counts are final when it is taken.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      data_valid <= 1'b0;
+      data_first <= 1'b0;
+      data_last <= 1'b0;
+      data_mb_last <= 1'b0;
+      data_blk <= '0;
+      data_pcm_first <= 1'b0;
+    end else begin
+      data_valid <= tag_valid;
+      data_first <= tag_first;
+      data_last <= tag_last;
+      data_mb_last <= tag_mb_last;
+      data_blk <= tag_blk;
+      data_pcm_first <= tag_pcm_first;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tag_valid) begin
+      data_level <= level_in;
+      data_token <= tag_token;
+    end
+  end
+
   // compaction of one block, highest scan index first
   assign level_in = signed'(syn_in.lvl_data);
-  assign level_nonzero = (level_in != '0);
-  assign level_mag = (level_in < 0) ? MagW'(-level_in) : MagW'(level_in);
+  assign level_nonzero = (data_level != '0);
+  assign level_mag = (data_level < 0) ? MagW'(-data_level) : MagW'(data_level);
 
-  assign count_base = tag_first ? '0 : count;
-  assign trailing_base = tag_first ? '0 : trailing;
-  assign trailing_open_base = tag_first ? 1'b1 : trailing_open;
-  assign zeros_base = tag_first ? '0 : zeros;
+  assign count_base = data_first ? '0 : count;
+  assign trailing_base = data_first ? '0 : trailing;
+  assign trailing_open_base = data_first ? 1'b1 : trailing_open;
+  assign zeros_base = data_first ? '0 : zeros;
 
   always_comb begin
     count_next = count_base;
@@ -262,7 +307,7 @@ module gv_cavlc_scan
     mag_next = mag;
     run_next = run;
     if (level_nonzero) begin
-      sign_next[count_base[3:0]] = (level_in < 0);
+      sign_next[count_base[3:0]] = (data_level < 0);
       mag_next[count_base[3:0]] = level_mag;
       run_next[count_base[3:0]] = '0;
       count_next = count_base + 1'b1;
@@ -283,7 +328,7 @@ module gv_cavlc_scan
       trailing <= '0;
       trailing_open <= 1'b0;
       zeros <= '0;
-    end else if (tag_valid) begin
+    end else if (data_valid) begin
       count <= count_next;
       trailing <= trailing_next;
       trailing_open <= trailing_open_next;
@@ -292,11 +337,11 @@ module gv_cavlc_scan
   end
 
   always_ff @(posedge clk) begin
-    if (tag_valid) begin
+    if (data_valid) begin
       sign <= sign_next;
       mag <= mag_next;
       run <= run_next;
-      pcm_shift <= {pcm_shift[15:0], syn_in.lvl_data[PcmSampleW-1:0]};
+      pcm_shift <= {pcm_shift[15:0], data_level[PcmSampleW-1:0]};
     end
   end
 
@@ -305,12 +350,12 @@ module gv_cavlc_scan
     tc_luma_next = tc_luma;
     tc_cb_next   = tc_cb;
     tc_cr_next   = tc_cr;
-    if (tag_blk >= BlockW'(BlkLuma0) && tag_blk < BlockW'(BlkCbDc)) begin
-      tc_luma_next[raster(4'(tag_blk-BlockW'(BlkLuma0)))] = TcW'(count_next);
-    end else if (tag_blk >= BlockW'(BlkCb0) && tag_blk < BlockW'(BlkCr0)) begin
-      tc_cb_next[tag_blk-BlockW'(BlkCb0)] = TcW'(count_next);
-    end else if (tag_blk >= BlockW'(BlkCr0)) begin
-      tc_cr_next[tag_blk-BlockW'(BlkCr0)] = TcW'(count_next);
+    if (data_blk >= BlockW'(BlkLuma0) && data_blk < BlockW'(BlkCbDc)) begin
+      tc_luma_next[raster(4'(data_blk-BlockW'(BlkLuma0)))] = TcW'(count_next);
+    end else if (data_blk >= BlockW'(BlkCb0) && data_blk < BlockW'(BlkCr0)) begin
+      tc_cb_next[data_blk-BlockW'(BlkCb0)] = TcW'(count_next);
+    end else if (data_blk >= BlockW'(BlkCr0)) begin
+      tc_cr_next[data_blk-BlockW'(BlkCr0)] = TcW'(count_next);
     end
   end
 
@@ -323,7 +368,7 @@ module gv_cavlc_scan
       tc_luma <= '0;
       tc_cb   <= '0;
       tc_cr   <= '0;
-    end else if (tag_valid && tag_last) begin
+    end else if (data_valid && data_last) begin
       tc_luma <= tc_luma_next;
       tc_cb   <= tc_cb_next;
       tc_cr   <= tc_cr_next;
@@ -348,6 +393,7 @@ module gv_cavlc_scan
   end
 
   gv_cavlc_nc u_nc (
+      .clk        (clk),
       .blk        (tag_blk),
       .tc_luma    (tc_luma),
       .tc_cb      (tc_cb),
@@ -363,11 +409,11 @@ module gv_cavlc_scan
       .token_sel  (tag_token)
   );
 
-  assign tag_class = class_of(tag_blk, syn.kind == MB_I16);
+  assign data_class = class_of(data_blk, mb_i16);
 
   // item assembly
   assign push_head = start_mb;
-  assign push_group = tag_valid && tag_last;
+  assign push_group = data_valid && data_last;
   assign push = push_head || push_group;
 
   always_comb begin
@@ -390,41 +436,22 @@ module gv_cavlc_scan
     push_item.block.total_coeff = count_next;
     push_item.block.trailing_ones = trailing_next;
     push_item.block.total_zeros = zeros_next;
-    push_item.block.block_class = tag_class;
-    push_item.block.token_sel = tag_token;
-    push_item.pcm = {pcm_shift, syn_in.lvl_data[PcmSampleW-1:0]};
-    push_item.pcm_first = tag_pcm_first;
+    push_item.block.block_class = data_class;
+    push_item.block.token_sel = data_token;
+    push_item.pcm = {pcm_shift, data_level[PcmSampleW-1:0]};
+    push_item.pcm_first = data_pcm_first;
     if (push_head) begin
       push_item.kind = ITEM_HEAD;
       push_item.mb_last = mb_no_groups;
     end else begin
-      push_item.kind = is_pcm ? ITEM_PCM : ITEM_BLOCK;
-      push_item.mb_last = tag_mb_last;
-      if (is_pcm) begin
+      push_item.kind = mb_pcm ? ITEM_PCM : ITEM_BLOCK;
+      push_item.mb_last = data_mb_last;
+      if (mb_pcm) begin
         push_item.tc = {16{TcW'(PcmTc)}};
       end else begin
         push_item.tc = tc_edge;
       end
     end
   end
-
-  // the issue credit already guarantees room for every push
-  /* verilator lint_off PINCONNECTEMPTY */
-  gv_fifo #(
-      .Width($bits(item_t)),
-      .Depth(ItemDepth)
-  ) u_items (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (1'b0),
-      .in_valid (push),
-      .in_ready (),
-      .in_data  (push_item),
-      .out_valid(item_valid),
-      .out_ready(item_ready),
-      .out_data (item),
-      .count    (item_count)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule
