@@ -17,6 +17,10 @@ module gv_cavlc
   logic                   item_valid;
   logic                   item_ready;
   item_t                  item;
+  logic  [           4:0] token_len;
+  logic  [          15:0] token_bits;
+  logic  [           3:0] tz_len;
+  logic  [           8:0] tz_bits;
   logic                   sym_valid;
   logic                   sym_ready;
   sym_t                   sym;
@@ -45,7 +49,11 @@ module gv_cavlc
       .count     (item_count),
       .item_valid(item_valid),
       .item_ready(item_ready),
-      .item      (item)
+      .item      (item),
+      .token_len (token_len),
+      .token_bits(token_bits),
+      .tz_len    (tz_len),
+      .tz_bits   (tz_bits)
   );
 
   gv_cavlc_emit u_emit (
@@ -54,6 +62,10 @@ module gv_cavlc
       .item_valid(item_valid),
       .item_ready(item_ready),
       .item      (item),
+      .token_len (token_len),
+      .token_bits(token_bits),
+      .tz_len    (tz_len),
+      .tz_bits   (tz_bits),
       .sym_valid (sym_valid),
       .sym_ready (sym_ready),
       .sym       (sym)

@@ -2,14 +2,18 @@ module gv_cavlc_emit
   import gv_pkg::*;
   import gv_cavlc_pkg::*;
 (
-    input  logic  clk,
-    input  logic  rst_n,
-    input  logic  item_valid,
-    output logic  item_ready,
-    input  item_t item,
-    output logic  sym_valid,
-    input  logic  sym_ready,
-    output sym_t  sym
+    input logic clk,
+    input logic rst_n,
+    input logic item_valid,
+    output logic item_ready,
+    input item_t item,
+    input logic [4:0] token_len,
+    input logic [15:0] token_bits,
+    input logic [3:0] tz_len,
+    input logic [8:0] tz_bits,
+    output logic sym_valid,
+    input logic sym_ready,
+    output sym_t sym
 );
 
   typedef enum logic [3:0] {
@@ -45,7 +49,10 @@ module gv_cavlc_emit
   mb_kind_e mb_kind;
 
   head_t head;
+  // the item buffer looks up the tables of token_sel itself
+  // verilator lint_off UNUSEDSIGNAL
   block_t block;
+  // verilator lint_on UNUSEDSIGNAL
   logic islice;
   logic intra;
   logic [4:0] mb_type;
@@ -66,10 +73,6 @@ module gv_cavlc_emit
   logic run_pair;
   logic [CountW-1:0] index_plus_two;
   logic [2:0] signs;
-  logic [4:0] token_len;
-  logic [15:0] token_bits;
-  logic [3:0] tz_len;
-  logic [8:0] tz_bits;
   logic step;
   logic item_done;
   logic out_load;
@@ -123,27 +126,7 @@ module gv_cavlc_emit
     endcase
   end
 
-  // The coeff_token and total_zeros tables are looked up here rather than in
-  // the code stage, because both would follow a high fan-out register there.
-  gv_cavlc_coeff_token u_coeff_token (
-      .token_sel    (block.token_sel),
-      .total_coeff  (block.total_coeff),
-      .trailing_ones(block.trailing_ones),
-      .len          (token_len),
-      .bits         (token_bits)
-  );
-
-  gv_cavlc_total_zeros u_total_zeros (
-      .chroma_dc  (block.block_class == BLOCK_CHROMA_DC),
-      .total_coeff(block.total_coeff[3:0]),
-      .total_zeros(block.total_zeros[3:0]),
-      .len        (tz_len),
-      .bits       (tz_bits)
-  );
-
   // levelCode and the suffixLength that follows it
-  assign level_mag = block.mag[index];
-  assign level_sign = block.sign[index];
   assign level_first = (index == 4'(block.trailing_ones)) && (block.trailing_ones != 2'd3);
   assign level_code = {level_mag, 1'b0} - (level_sign ? LevelCodeW'(1) : LevelCodeW'(2))
       - (level_first ? LevelCodeW'(2) : LevelCodeW'(0));
@@ -151,12 +134,10 @@ module gv_cavlc_emit
   assign suffix_limit = MagW'(3) << (suffix_after - 1'b1);
 
   assign index_plus = CountW'(index) + 1'b1;
-  assign run_now = block.run[index];
   assign zeros_after_run = zeros_left - run_now;
 
   // two run_before codes per cycle while zeros are left for both
   assign index_plus_two = CountW'(index) + CountW'(2);
-  assign run_second = block.run[4'(index_plus)];
   assign zeros_after_second = zeros_after_run - run_second;
   assign run_pair = (index_plus < block.total_coeff - 1'b1) && (zeros_after_run != '0);
 
@@ -375,6 +356,37 @@ module gv_cavlc_emit
         if ((phase == PH_FIRST) && (item.kind == ITEM_HEAD)) begin
           mb_kind <= head.kind;
         end
+      end
+    end
+  end
+
+  // The level and the two runs of the next step are fetched a step ahead, so
+  // that the finish test of an item does not pass the index multiplexers.
+  // PH_LEVEL is entered only from PH_FIRST and PH_RUN only from
+  // PH_TOTAL_ZEROS, each on the same item, so two candidates cover each.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      level_mag <= '0;
+      level_sign <= 1'b0;
+      run_now <= '0;
+      run_second <= '0;
+    end else if (step) begin
+      if (phase == PH_LEVEL) begin
+        level_mag  <= block.mag[4'(index+4'd1)];
+        level_sign <= block.sign[4'(index+4'd1)];
+      end else begin
+        level_mag  <= block.mag[4'(block.trailing_ones)];
+        level_sign <= block.sign[4'(block.trailing_ones)];
+      end
+      if (phase != PH_RUN) begin
+        run_now <= block.run[0];
+        run_second <= block.run[1];
+      end else if (run_pair) begin
+        run_now <= block.run[4'(index+4'd2)];
+        run_second <= block.run[4'(index+4'd3)];
+      end else begin
+        run_now <= block.run[4'(index+4'd1)];
+        run_second <= block.run[4'(index+4'd2)];
       end
     end
   end

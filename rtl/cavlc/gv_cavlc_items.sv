@@ -12,14 +12,22 @@ module gv_cavlc_items
     output logic  [SlotCountW-1:0] count,
     output logic                   item_valid,
     input  logic                   item_ready,
-    output item_t                  item
+    output item_t                  item,
+    output logic  [           4:0] token_len,
+    output logic  [          15:0] token_bits,
+    output logic  [           3:0] tz_len,
+    output logic  [           8:0] tz_bits
 );
 
-  item_t             slot         [Slots];
-  logic  [Slots-1:0] full;
-  logic  [Slots-1:0] write_select;
-  logic  [Slots-1:0] read_select;
-  logic              pop;
+  item_t                   slot            [Slots];
+  logic  [Slots-1:0]       full;
+  logic  [Slots-1:0]       write_select;
+  logic  [Slots-1:0]       read_select;
+  logic                    pop;
+  logic  [Slots-1:0][ 4:0] slot_token_len;
+  logic  [Slots-1:0][15:0] slot_token_bits;
+  logic  [Slots-1:0][ 3:0] slot_tz_len;
+  logic  [Slots-1:0][ 8:0] slot_tz_bits;
 
   // Both pointers are one-hot registers, so the emitter's item_ready only
   // reaches these few flags, and the read multiplexer is selected from a
@@ -43,20 +51,46 @@ module gv_cavlc_items
     end
   end
 
-  // storage needs no reset, a slot is read only after its push
+  // Storage needs no reset, a slot is read only after its push. Every slot
+  // looks up its own coeff_token and total_zeros codes, so that the tables
+  // stay ahead of the read multiplexer.
   for (genvar index = 0; index < Slots; index++) begin : g_slot
     always_ff @(posedge clk) begin
       if (push && write_select[index]) begin
         slot[index] <= push_item;
       end
     end
+
+    gv_cavlc_coeff_token u_coeff_token (
+        .token_sel    (slot[index].block.token_sel),
+        .total_coeff  (slot[index].block.total_coeff),
+        .trailing_ones(slot[index].block.trailing_ones),
+        .len          (slot_token_len[index]),
+        .bits         (slot_token_bits[index])
+    );
+
+    gv_cavlc_total_zeros u_total_zeros (
+        .chroma_dc  (slot[index].block.block_class == BLOCK_CHROMA_DC),
+        .total_coeff(slot[index].block.total_coeff[3:0]),
+        .total_zeros(slot[index].block.total_zeros[3:0]),
+        .len        (slot_tz_len[index]),
+        .bits       (slot_tz_bits[index])
+    );
   end
 
   always_comb begin
     item = '0;
+    token_len = '0;
+    token_bits = '0;
+    tz_len = '0;
+    tz_bits = '0;
     for (int index = 0; index < Slots; index++) begin
       if (read_select[index]) begin
         item = item | slot[index];
+        token_len = token_len | slot_token_len[index];
+        token_bits = token_bits | slot_token_bits[index];
+        tz_len = tz_len | slot_tz_len[index];
+        tz_bits = tz_bits | slot_tz_bits[index];
       end
     end
   end

@@ -41,6 +41,7 @@ module gv_cavlc_out
   logic [LenW-1:0] fill;
   logic align_pending;
   logic [LenW-1:0] room;
+  logic fill_empty;
   logic [MbBitsW-1:0] bit_count;
   logic [ChunkAddrW-1:0] mb_first;
   logic [ChunkAddrW-1:0] mb_chunks;
@@ -88,25 +89,45 @@ module gv_cavlc_out
 
   // The code is left-aligned first, so that both shifts into the window are
   // selected from registers and the sum above only steers the write.
-  assign code_left = code.bits << code.pad;
-  assign window = {acc, {CodeW{1'b0}}} | ({code_left, {CodeW{1'b0}}} >> fill);
+  always_comb begin
+    code_left = code.bits;
+    for (int stage = 0; stage < LenW - 1; stage++) begin
+      if (code.pad[stage]) begin
+        code_left = code_left << (1 << stage);
+      end
+    end
+    if (code.pad[LenW-1]) begin
+      code_left = '0;
+    end
+  end
+
+  always_comb begin
+    window = {code_left, {CodeW{1'b0}}};
+    for (int stage = 0; stage < LenW; stage++) begin
+      if (fill[stage]) begin
+        window = window >> (1 << stage);
+      end
+    end
+    window = window | {acc, {CodeW{1'b0}}};
+  end
 
   assign partial_chunk.align = align_pending;
   assign partial_chunk.len = fill;
   assign partial_chunk.bits = acc >> (LenW'(CodeW) - fill);
 
   // an aligned code and the MB end both close the partial chunk first; room
-  // is kept as a register so that a full chunk is found by one comparison
-  assign flush_partial = code_valid && (code.align || code.mb_end) && (fill != '0) && space;
-  assign write_full = code_valid && !code.mb_end && !(code.align && fill != '0)
+  // and fill_empty are kept as registers so that the write and the ready are
+  // decided by one comparison
+  assign flush_partial = code_valid && (code.align || code.mb_end) && !fill_empty && space;
+  assign write_full = code_valid && !code.mb_end && !(code.align && !fill_empty)
       && (code.len >= room) && space;
 
   always_comb begin
     consume = 1'b0;
     if (code_valid) begin
       if (code.mb_end) begin
-        consume = (int'(desc_count) != DescDepth) && ((fill == '0) || space);
-      end else if (code.align && fill != '0) begin
+        consume = (int'(desc_count) != DescDepth) && (fill_empty || space);
+      end else if (code.align && !fill_empty) begin
         consume = 1'b0;
       end else begin
         consume = space;
@@ -131,7 +152,7 @@ module gv_cavlc_out
   assign desc_in.desc = code.desc;
   assign desc_in.mb_bits = bit_count;
   assign mb_chunks = wr_ptr - mb_first;
-  assign desc_in.chunks = {1'b0, mb_chunks} + ChunkCountW'(fill != '0);
+  assign desc_in.chunks = {1'b0, mb_chunks} + ChunkCountW'(!fill_empty);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -174,6 +195,16 @@ module gv_cavlc_out
           align_pending <= align_pending || code.align;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_empty <= 1'b1;
+    end else if (desc_push || flush_partial) begin
+      fill_empty <= 1'b1;
+    end else if (consume) begin
+      fill_empty <= write_full ? (total == (LenW + 1)'(CodeW)) : (total == '0);
     end
   end
 
