@@ -47,6 +47,7 @@ module gv_cavlc_out
   logic [ChunkAddrW-1:0] mb_chunks;
   logic [ChunkAddrW-1:0] wr_ptr;
   logic [ChunkCountW-1:0] occupancy;
+  logic [ChunkCountW-1:0] occupancy_next;
   logic chunk_we_q;
   logic issue_read_q;
   logic space;
@@ -84,7 +85,6 @@ module gv_cavlc_out
   logic [SlotCountW-1:0] slot_count;
   logic accept;
 
-  assign space = (occupancy < ChunkCountW'(ChunkDepth - 1));
   assign total = {1'b0, fill} + {1'b0, code.len};
 
   // The code is left-aligned first, so that both shifts into the window are
@@ -222,23 +222,30 @@ module gv_cavlc_out
   );
 
   // The count takes the writes and reads of the previous cycle, to keep the
-  // packer's write decision off its adder, and the room check above keeps one
-  // chunk spare for the write still on its way in.
+  // packer's write decision off its adder, and the room flag keeps one chunk
+  // spare for the write still on its way in. The flag is registered beside
+  // the count, because the ready of every stage above follows it.
+  always_comb begin
+    case ({
+      chunk_we_q, issue_read_q
+    })
+      2'b10:   occupancy_next = occupancy + 1'b1;
+      2'b01:   occupancy_next = occupancy - 1'b1;
+      default: occupancy_next = occupancy;
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       chunk_we_q   <= 1'b0;
       issue_read_q <= 1'b0;
       occupancy    <= '0;
+      space        <= 1'b1;
     end else begin
       chunk_we_q   <= chunk_we;
       issue_read_q <= issue_read;
-      case ({
-        chunk_we_q, issue_read_q
-      })
-        2'b10:   occupancy <= occupancy + 1'b1;
-        2'b01:   occupancy <= occupancy - 1'b1;
-        default: occupancy <= occupancy;
-      endcase
+      occupancy    <= occupancy_next;
+      space        <= (occupancy_next < ChunkCountW'(ChunkDepth - 1));
     end
   end
 
