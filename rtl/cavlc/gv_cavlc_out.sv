@@ -61,6 +61,11 @@ module gv_cavlc_out
   chunk_t chunk_wdata;
   chunk_t partial_chunk;
   logic desc_push;
+  logic chunk_write;
+  logic [ChunkAddrW-1:0] chunk_write_addr;
+  chunk_t chunk_write_data;
+  logic desc_write;
+  mb_entry_t desc_write_data;
   logic [$clog2(DescDepth+1)-1:0] desc_count;
   mb_entry_t desc_in;
 
@@ -126,7 +131,7 @@ module gv_cavlc_out
     consume = 1'b0;
     if (code_valid) begin
       if (code.mb_end) begin
-        consume = (int'(desc_count) != DescDepth) && (fill_empty || space);
+        consume = (int'(desc_count) + int'(desc_write) < DescDepth) && (fill_empty || space);
       end else if (code.align && !fill_empty) begin
         consume = 1'b0;
       end else begin
@@ -208,14 +213,37 @@ module gv_cavlc_out
     end
   end
 
+  // The chunk and the MB's descriptor are written a cycle late, to keep the
+  // window shift off the RAM pins. The descriptor follows its last chunk, so
+  // no chunk is read before it has been written.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chunk_write <= 1'b0;
+      desc_write  <= 1'b0;
+    end else begin
+      chunk_write <= chunk_we;
+      desc_write  <= desc_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chunk_we) begin
+      chunk_write_addr <= wr_ptr;
+      chunk_write_data <= chunk_wdata;
+    end
+    if (desc_push) begin
+      desc_write_data <= desc_in;
+    end
+  end
+
   gv_ram_1r1w #(
       .Width($bits(chunk_t)),
       .Depth(ChunkDepth)
   ) u_chunks (
       .clk  (clk),
-      .we   (chunk_we),
-      .waddr(wr_ptr),
-      .wdata(chunk_wdata),
+      .we   (chunk_write),
+      .waddr(chunk_write_addr),
+      .wdata(chunk_write_data),
       .re   (issue_read),
       .raddr(rd_ptr),
       .rdata(chunk_rdata)
@@ -259,9 +287,9 @@ module gv_cavlc_out
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (1'b0),
-      .in_valid (desc_push),
+      .in_valid (desc_write),
       .in_ready (),
-      .in_data  (desc_in),
+      .in_data  (desc_write_data),
       .out_valid(desc_valid),
       .out_ready(desc_pop),
       .out_data (desc_head),
