@@ -12,10 +12,11 @@ MB's last chunk.
 The coder is a pipeline of four parts. The scanner reads the level buffer and
 turns each coded 4x4 block into a compact record of its nonzero levels, its
 zero runs, TotalCoeff, TrailingOnes, total_zeros and the coeff_token table
-chosen by nC. The emitter walks the header fields and the block records and
-issues one syntax element per cycle, with the coeff_token and total_zeros code
-words of the block already looked up. The code stage maps each element to its
-code word through the other constant VLC tables. The packer gathers the code words
+chosen by nC. The records wait in an item buffer of three slots, each of
+which looks up the coeff_token and total_zeros code words of its own block.
+The emitter walks the header fields and the block records and issues one
+syntax element per cycle. The code stage maps each element to its code word
+through the other constant VLC tables. The packer gathers the code words
 into 32-bit chunks in an on-chip chunk buffer and, once the MB is complete,
 drains them to the writer with the MB's total bit count. Because the total is
 only known at the end of the MB, the output of an MB starts after its last
@@ -90,7 +91,8 @@ They are read in ascending order.
 data of the MB's last read arrives, so the producer may release or overwrite
 its buffer after that clock edge. An MB that reads nothing (P_Skip, or an MB
 without residual) is accepted in the cycle after it is presented. The scanner
-takes the next MB one cycle after ``ready``. ``syn_in.ready`` is never asserted
+takes the next MB one cycle after ``ready`` when the MB read nothing, and two
+cycles after it otherwise. ``syn_in.ready`` is never asserted
 while ``rst_n`` is low.
 
 Output chunks
@@ -227,17 +229,20 @@ Throughput and latency
 ----------------------
 
 The scanner reads one level per cycle without gaps between blocks, so an MB
-takes one cycle per scan index of its coded blocks (at most 384) plus two
+takes one cycle per scan index of its coded blocks (at most 384) plus three
 cycles. The emitter issues one syntax element per cycle: coeff_token with the
 trailing one signs, each remaining level, total_zeros, and the run_before codes
 two at a time. A 4x4 block with TotalCoeff levels, T of them trailing ones and
 R coded runs therefore takes 2 + TotalCoeff - T + R/2 cycles (rounded up)
 against its 16 read cycles, and the emitter falls behind the scanner only in
-blocks with more than about ten levels. The emitter takes each item from a
-register behind the scanner's item queue, which adds one cycle of latency but
-no gap. The packer writes one chunk per cycle,
-and the output drains one chunk per cycle with a gap of about two cycles
-between MBs.
+blocks with more than about ten levels. The scanner registers each level
+before it compacts it, and the emitter reads each item straight from its
+slot, so a block record reaches the emitter three cycles after the block's
+last read. The packer forms one chunk per cycle and writes it into the
+chunk buffer a cycle later, as it does with the descriptor at the MB's end.
+The first chunk of an MB is therefore offered four cycles after the packer
+takes the MB's end, when no earlier MB is draining. The output drains one
+chunk per cycle with a gap of about two cycles between MBs.
 
 In simulation with the output never stalled, a stream of Intra4x4 MBs whose
 384 levels are all nonzero (about 10,000 bits each) ran at about 460 cycles
@@ -304,4 +309,4 @@ concurrent assertion.
      - every level read from the level buffer lies within plus or minus
        2063, the clamp of S3, beyond which the coder would code it wrongly
    * - ``a_item_room``, ``a_chunk_room``
-     - the block queue and the chunk buffer are never written when full
+     - the item buffer and the chunk buffer are never written when full
