@@ -91,7 +91,7 @@ module gv_cavlc_nc
 
   // The neighbors are registered and the table is chosen a cycle later, so
   // token_sel belongs to the block of the previous cycle. The scanner takes it
-  // one cycle before a block's last level.
+  // with a block's last level, whose previous cycle read the same block.
   always_ff @(posedge clk) begin
     have_left_q   <= have_left;
     have_above_q  <= have_above;
