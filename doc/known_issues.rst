@@ -153,15 +153,15 @@ Targets
    * - Target
      - State
    * - 1667 ps on the whole design (``make synth``)
-     - Missed in the last run of ``make synth`` on the final RTL, which
-       aims at 90% of the period: the worst path runs inside ``gv_cavlc``
-       (between the registers of its item buffer) at -123.6 ps, with a
-       total of -34,975 ps, while the synthesis estimate of the layout
-       meets the clock by +160 ps. The same target met the clock by +12.9
-       ps on the RTL before the final rate rules, and ``gv_cavlc`` did not
-       change between the two runs, so the result moves by more than a
-       hundred picoseconds from run to run. The unit laid out alone meets
-       the clock by +385.0 ps. The path is not yet pipelined. The whole
+     - Missed in the last run of ``make synth``, which aims at 90% of the
+       period: the worst path runs inside ``gv_rc`` (from ``row_go_row`` to
+       the multiplier of its table) at -42.7 ps, with a total of -777 ps,
+       while the synthesis estimate of the layout meets the clock by +169
+       ps. The run before, on the RTL before the item buffer and the packer
+       of ``gv_cavlc`` were restructured, missed by -123.6 ps inside
+       ``gv_cavlc`` (total -34,975 ps). A change in one unit moves the
+       worst paths of the others by up to about a hundred picoseconds, so
+       the path of ``gv_rc`` is not yet known to be the last. The whole
        design is laid out unit by unit, and two units do not yet pass (see
        Layout above).
    * - Picture size within 15% of target within five pictures after an
