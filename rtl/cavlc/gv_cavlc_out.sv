@@ -18,7 +18,6 @@ module gv_cavlc_out
   localparam int unsigned SlotDepth = 4;
   localparam int unsigned SlotCountW = $clog2(SlotDepth + 1);
   localparam int unsigned WindowW = 2 * CodeW;
-  localparam int unsigned ShiftW = $clog2(WindowW) + 1;
 
   typedef struct packed {
     logic             align;
@@ -41,16 +40,20 @@ module gv_cavlc_out
   logic [CodeW-1:0] acc;
   logic [LenW-1:0] fill;
   logic align_pending;
+  logic [LenW-1:0] room;
+  logic fill_empty;
   logic [MbBitsW-1:0] bit_count;
-  logic [ChunkCountW-1:0] chunk_count;
+  logic [ChunkAddrW-1:0] mb_first;
+  logic [ChunkAddrW-1:0] mb_chunks;
   logic [ChunkAddrW-1:0] wr_ptr;
   logic [ChunkCountW-1:0] occupancy;
+  logic [ChunkCountW-1:0] occupancy_next;
   logic chunk_we_q;
   logic issue_read_q;
   logic space;
   logic [LenW:0] total;
   logic [WindowW-1:0] window;
-  logic [ShiftW-1:0] place;
+  logic [CodeW-1:0] code_left;
   logic flush_partial;
   logic write_full;
   logic consume;
@@ -58,6 +61,11 @@ module gv_cavlc_out
   chunk_t chunk_wdata;
   chunk_t partial_chunk;
   logic desc_push;
+  logic chunk_write;
+  logic [ChunkAddrW-1:0] chunk_write_addr;
+  chunk_t chunk_write_data;
+  logic desc_write;
+  mb_entry_t desc_write_data;
   logic [$clog2(DescDepth+1)-1:0] desc_count;
   mb_entry_t desc_in;
 
@@ -82,26 +90,49 @@ module gv_cavlc_out
   logic [SlotCountW-1:0] slot_count;
   logic accept;
 
-  assign space = (occupancy < ChunkCountW'(ChunkDepth - 1));
   assign total = {1'b0, fill} + {1'b0, code.len};
-  assign place = ShiftW'(WindowW) - ShiftW'(total);
-  assign window = {acc, {CodeW{1'b0}}} | (WindowW'(code.bits) << place);
+
+  // The code is left-aligned first, so that both shifts into the window are
+  // selected from registers and the sum above only steers the write.
+  always_comb begin
+    code_left = code.bits;
+    for (int stage = 0; stage < LenW - 1; stage++) begin
+      if (code.pad[stage]) begin
+        code_left = code_left << (1 << stage);
+      end
+    end
+    if (code.pad[LenW-1]) begin
+      code_left = '0;
+    end
+  end
+
+  always_comb begin
+    window = {code_left, {CodeW{1'b0}}};
+    for (int stage = 0; stage < LenW; stage++) begin
+      if (fill[stage]) begin
+        window = window >> (1 << stage);
+      end
+    end
+    window = window | {acc, {CodeW{1'b0}}};
+  end
 
   assign partial_chunk.align = align_pending;
   assign partial_chunk.len = fill;
   assign partial_chunk.bits = acc >> (LenW'(CodeW) - fill);
 
-  // an aligned code and the MB end both close the partial chunk first
-  assign flush_partial = code_valid && (code.align || code.mb_end) && (fill != '0) && space;
-  assign write_full = code_valid && !code.mb_end && !(code.align && fill != '0)
-      && (total >= (LenW + 1)'(CodeW)) && space;
+  // an aligned code and the MB end both close the partial chunk first; room
+  // and fill_empty are kept as registers so that the write and the ready are
+  // decided by one comparison
+  assign flush_partial = code_valid && (code.align || code.mb_end) && !fill_empty && space;
+  assign write_full = code_valid && !code.mb_end && !(code.align && !fill_empty)
+      && (code.len >= room) && space;
 
   always_comb begin
     consume = 1'b0;
     if (code_valid) begin
       if (code.mb_end) begin
-        consume = (int'(desc_count) != DescDepth) && ((fill == '0) || space);
-      end else if (code.align && fill != '0) begin
+        consume = (int'(desc_count) + int'(desc_write) < DescDepth) && (fill_empty || space);
+      end else if (code.align && !fill_empty) begin
         consume = 1'b0;
       end else begin
         consume = space;
@@ -125,44 +156,83 @@ module gv_cavlc_out
   assign desc_push = code_valid && code.mb_end && consume;
   assign desc_in.desc = code.desc;
   assign desc_in.mb_bits = bit_count;
-  assign desc_in.chunks = chunk_count + ChunkCountW'(fill != '0);
+  assign mb_chunks = wr_ptr - mb_first;
+  assign desc_in.chunks = {1'b0, mb_chunks} + ChunkCountW'(!fill_empty);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       acc <= '0;
       fill <= '0;
+      room <= LenW'(CodeW);
       align_pending <= 1'b0;
       bit_count <= '0;
-      chunk_count <= '0;
+      mb_first <= '0;
       wr_ptr <= '0;
     end else begin
       if (chunk_we) begin
         wr_ptr <= wr_ptr + 1'b1;
       end
       if (desc_push) begin
+        mb_first <= wr_ptr + ChunkAddrW'(chunk_we);
+      end
+      if (desc_push) begin
         acc <= '0;
         fill <= '0;
+        room <= LenW'(CodeW);
         align_pending <= 1'b0;
         bit_count <= '0;
-        chunk_count <= '0;
       end else if (flush_partial) begin
         acc <= '0;
         fill <= '0;
+        room <= LenW'(CodeW);
         align_pending <= 1'b0;
-        chunk_count <= chunk_count + 1'b1;
       end else if (consume) begin
         bit_count <= bit_count + MbBitsW'(code.len);
         if (write_full) begin
           acc <= window[CodeW-1:0];
           fill <= LenW'(total - (LenW + 1)'(CodeW));
+          room <= LenW'((LenW + 1)'(WindowW) - total);
           align_pending <= 1'b0;
-          chunk_count <= chunk_count + 1'b1;
         end else begin
           acc <= window[WindowW-1:CodeW];
           fill <= LenW'(total);
+          room <= LenW'((LenW + 1)'(CodeW) - total);
           align_pending <= align_pending || code.align;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_empty <= 1'b1;
+    end else if (desc_push || flush_partial) begin
+      fill_empty <= 1'b1;
+    end else if (consume) begin
+      fill_empty <= write_full ? (total == (LenW + 1)'(CodeW)) : (total == '0);
+    end
+  end
+
+  // The chunk and the MB's descriptor are written a cycle late, to keep the
+  // window shift off the RAM pins. The descriptor follows its last chunk, so
+  // no chunk is read before it has been written.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chunk_write <= 1'b0;
+      desc_write  <= 1'b0;
+    end else begin
+      chunk_write <= chunk_we;
+      desc_write  <= desc_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chunk_we) begin
+      chunk_write_addr <= wr_ptr;
+      chunk_write_data <= chunk_wdata;
+    end
+    if (desc_push) begin
+      desc_write_data <= desc_in;
     end
   end
 
@@ -171,32 +241,39 @@ module gv_cavlc_out
       .Depth(ChunkDepth)
   ) u_chunks (
       .clk  (clk),
-      .we   (chunk_we),
-      .waddr(wr_ptr),
-      .wdata(chunk_wdata),
+      .we   (chunk_write),
+      .waddr(chunk_write_addr),
+      .wdata(chunk_write_data),
       .re   (issue_read),
       .raddr(rd_ptr),
       .rdata(chunk_rdata)
   );
 
   // The count takes the writes and reads of the previous cycle, to keep the
-  // packer's write decision off its adder, and the room check above keeps one
-  // chunk spare for the write still on its way in.
+  // packer's write decision off its adder, and the room flag keeps one chunk
+  // spare for the write still on its way in. The flag is registered beside
+  // the count, because the ready of every stage above follows it.
+  always_comb begin
+    case ({
+      chunk_we_q, issue_read_q
+    })
+      2'b10:   occupancy_next = occupancy + 1'b1;
+      2'b01:   occupancy_next = occupancy - 1'b1;
+      default: occupancy_next = occupancy;
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       chunk_we_q   <= 1'b0;
       issue_read_q <= 1'b0;
       occupancy    <= '0;
+      space        <= 1'b1;
     end else begin
       chunk_we_q   <= chunk_we;
       issue_read_q <= issue_read;
-      case ({
-        chunk_we_q, issue_read_q
-      })
-        2'b10:   occupancy <= occupancy + 1'b1;
-        2'b01:   occupancy <= occupancy - 1'b1;
-        default: occupancy <= occupancy;
-      endcase
+      occupancy    <= occupancy_next;
+      space        <= (occupancy_next < ChunkCountW'(ChunkDepth - 1));
     end
   end
 
@@ -210,9 +287,9 @@ module gv_cavlc_out
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (1'b0),
-      .in_valid (desc_push),
+      .in_valid (desc_write),
       .in_ready (),
-      .in_data  (desc_in),
+      .in_data  (desc_write_data),
       .out_valid(desc_valid),
       .out_ready(desc_pop),
       .out_data (desc_head),
