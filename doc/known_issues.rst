@@ -88,13 +88,11 @@ Tests and checks not yet in place
        units equal to its RTL, with registers matched by the checker rather
        than by name, the RAM macros compared at their pins and both designs
        started from a reset of ``rst_n``. ``make
-       gate`` runs the top-level case ``idr_p`` on the synthesized netlist
-       of the whole design from unknown state, and it passes on the netlist
-       of the final RTL with every control output known after reset. The
-       cases ``regs`` and ``crop`` passed on the netlist of the RTL before
-       the final rate rules and were not run again. The netlist of the
-       final RTL misses the clock in synthesis (section Targets), which a
-       simulation without delays does not see.
+       gate`` runs a top-level case on the synthesized netlist of the whole
+       design from unknown state. The cases ``idr_p``, ``regs`` and ``crop``
+       pass on the netlist of the current RTL with every control output
+       known after reset. The run has no delays, so it checks function and
+       reset, not timing.
    * - Long cases in Verilator
      - The top-level cases marked ``sim-only`` in the seeds file (the rate
        sequences, the porch cases, ``ring_write_error``, ``vga`` and
@@ -161,17 +159,24 @@ Targets
    * - Target
      - State
    * - 1667 ps on the whole design (``make synth``)
-     - Missed in the last run of ``make synth`` on the final RTL, which
-       aims at 90% of the period: the worst path runs inside ``gv_cavlc``
-       (between the registers of its item buffer) at -123.6 ps, with a
-       total of -34,975 ps, while the synthesis estimate of the layout
-       meets the clock by +160 ps. The same target met the clock by +12.9
-       ps on the RTL before the final rate rules, and ``gv_cavlc`` did not
-       change between the two runs, so the result moves by more than a
-       hundred picoseconds from run to run. The unit laid out alone meets
-       the clock by +385.0 ps. The path is not yet pipelined. The whole
-       design is laid out unit by unit, and every unit passes (see Layout
-       above).
+     - Met by the last run of ``make synth`` on the current RTL, which aims
+       at 90% of the period, by +11.5 ps (``gv_bsw``'s packer), with no
+       negative path, while the synthesis estimate of the layout meets the
+       clock by +173 ps. The margin is thin and not stable. Synthesis trades
+       spare time for area, so a change in any unit moves the worst paths
+       of the others by up to about a hundred picoseconds. Runs on earlier
+       RTL missed by -123.6 ps inside ``gv_cavlc`` (its item buffer, since
+       restructured) and by -213.6 ps inside ``gv_s3`` (unbuffered select
+       nets of its transform feed), and a branch that re-timed ``gv_rc``,
+       the ``gv_s3`` feed, the DC path of ``gv_tq``, ``gv_bsw``'s commit
+       decode, the chroma request of ``gv_fme`` and the row readers of
+       ``gv_pre`` ended at -35.5 ps inside ``gv_rc`` (its row table's shift
+       and the multiplier of the picture QP walk), so it was not taken.
+       Paths within 50 ps in the current run lie in ``gv_bsw`` (packer
+       accumulator, +11.5 ps, and the first MB code of its header, +24.5
+       ps), ``gv_rc`` (row pipeline, +45.6 ps) and, by the estimate, in the
+       DC dequantizer of ``gv_tq`` and the repeat row of ``gv_srcbuf``'s
+       fetch.
    * - Picture size within 15% of target within five pictures after an
        illumination step
      - Met on the model at 640x480 in all 12 runs of ``make rate-model``

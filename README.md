@@ -74,7 +74,7 @@ Every target runs from the repository root and writes only below `build/`.
 | `make formal` | Every SymbiYosys task under `dv/formal/`, in parallel. |
 | `make mutants-equiv` | The eqy proofs that surviving mutants are equivalent to the design (outside CI, minutes each). |
 | `make synth` | The whole design synthesized for ASAP7 at the slow corner and timed at 1667 ps, with the RAM macros as library cells. `SYNTH_TOP=gv_regs` takes one unit. Reports are in `build/synth/TOP/`. It fails on a missing report section or a negative slack. |
-| `make pnr UNIT=gv_regs` | Synthesis of one unit, then the stock OpenROAD flow with the router, from `syn/config.mk` and `syn/gv_venc.sdc`, timed at the slow (WC) and fast (BC) corners by `syn/corners.tcl`. Without `UNIT` it lays out each unit of `PNR_UNITS` in turn (`gv_regs`, `gv_rdma`, `gv_wdma`, `gv_issue`, `gv_rc`, `gv_ime`, `gv_tq`, `gv_dbf`, `gv_pre`, `gv_recq`, `gv_seq`, `gv_srcbuf`, `gv_rowbuf`, `gv_fme`, `gv_intra`, `gv_cavlc`, `gv_nbr`, `gv_s3`, `gv_bsw`, `gv_refwin`). The design (about 428,000 cells) is laid out unit by unit, never whole, with the same configuration and constraints for every unit. Every unit is laid out at full size, `gv_fme` (about 63,000 cells after synthesis) and `gv_s3` (about 105,000, `gv_tq` included) too. The constraints set the port delays against a virtual clock whose latency stands for the insertion delay of the clock tree, so that hold repair does not pad the inputs by the whole tree delay. The configuration's hooks lower the utilization of a unit whose pins need a longer die edge (`syn/floorplan.tcl`), place the RAM macros so that the router's vias stay off their supply straps (`syn/macro_place.tcl`), block metal 5 over a strip inside the pin edge of each macro before routing (`syn/macro_pins.tcl`) and repair hold after the clock tree without a cap on hold buffers (`syn/cts.tcl`). Results are in `build/pnr/UNIT/`, and the run fails on a missing report, an unrouted net, a router DRC violation or a negative setup or hold slack at either corner. |
+| `make pnr UNIT=gv_regs` | Synthesis of one unit, then the stock OpenROAD flow with the router, from `syn/config.mk` and `syn/gv_venc.sdc`, timed at the slow (WC) and fast (BC) corners by `syn/corners.tcl`. Without `UNIT` it lays out each unit of `PNR_UNITS` in turn (`gv_regs`, `gv_rdma`, `gv_wdma`, `gv_issue`, `gv_rc`, `gv_ime`, `gv_tq`, `gv_dbf`, `gv_pre`, `gv_recq`, `gv_seq`, `gv_srcbuf`, `gv_rowbuf`, `gv_fme`, `gv_intra`, `gv_cavlc`, `gv_nbr`, `gv_s3`, `gv_bsw`, `gv_refwin`). The design (about 435,000 cells) is laid out unit by unit, never whole, with the same configuration and constraints for every unit. Every unit is laid out at full size, `gv_fme` (about 63,000 cells after synthesis) and `gv_s3` (about 105,000, `gv_tq` included) too. The constraints set the port delays against a virtual clock whose latency stands for the insertion delay of the clock tree, so that hold repair does not pad the inputs by the whole tree delay. The configuration's hooks lower the utilization of a unit whose pins need a longer die edge (`syn/floorplan.tcl`), place the RAM macros so that the router's vias stay off their supply straps (`syn/macro_place.tcl`), block metal 5 over a strip inside the pin edge of each macro before routing (`syn/macro_pins.tcl`) and repair hold after the clock tree without a cap on hold buffers (`syn/cts.tcl`). Results are in `build/pnr/UNIT/`, and the run fails on a missing report, an unrouted net, a router DRC violation or a negative setup or hold slack at either corner. |
 | `make equiv UNIT=gv_regs` | The routed netlist of `make pnr` proved equal to the unit's RTL by the equivalence checker, with the RAM macros compared at their pins. Results are in `build/equiv/UNIT/`. |
 | `make gate` | The top-level testbench on the netlist of `make synth` (case `idr_p`, `GATE_SEED=2`, or the case of another seed of `dv/tb/top/seeds`), with the kit's cell models and the macro models, started from unknown state. It passes when the case passes and every control output is known from the second reset edge on. Results are in `build/gate/`. |
 | `make porch` | The pre-analysis cases of the top-level testbench (seeds 48 to 59) in the simulator, with their P_Skip, false motion and moving figure shares. Logs are in `build/porch/`. |
@@ -94,10 +94,10 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 
 | Result | Value | Measured by |
 |---|---|---|
-| Cells after synthesis | 434,063 (102,501 registers) | `make synth` |
-| Area after synthesis, macros included | 104,984 um² | `make synth` |
-| Worst setup slack after synthesis | -213.6 ps (missed, in `gv_s3`), and +169 ps in the synthesis estimate of the layout | `make synth` |
-| Total negative slack after synthesis | -12,949 ps | `make synth` |
+| Cells after synthesis | 435,038 (102,757 registers) | `make synth` |
+| Area after synthesis, macros included | 105,201 um² | `make synth` |
+| Worst setup slack after synthesis, against the 90% aim | +11.5 ps (in `gv_bsw`), and +173 ps in the synthesis estimate of the layout | `make synth` |
+| Total negative slack after synthesis | 0 ps | `make synth` |
 | Cycles per MB over P pictures, 176x144, 150-cycle reads, 10% write backpressure, motion map with history on | 466 | `make test-top` (case `throughput`) |
 | The same with a slice cap and the motion map off | 550 | `make test-top` (case `throughput_cap`) |
 | Cycles per MB over an IDR picture with 49% Intra4x4 MBs, same settings | 492 | `make test-top` (case `i4_throughput`) |
@@ -135,7 +135,7 @@ Every unit passes the layout at both corners with every net routed, no router DR
 | `gv_fme` | 64,053 | 17,161 | 75,295 | 2 | 10,612 | +305.8 | +19.0 |
 | `gv_s3` | 104,766 | 24,208 | 121,702 | 12 | 16,750 | +316.6 | +16.3 |
 
-The synthesized netlist of the whole design (`make synth` on the final RTL) passes the top-level case `idr_p` from unknown state and leaves reset with every control output known (`make gate`). On the netlist of the RTL before the final rate rules the cases `regs` and `crop` also passed (`make gate GATE_SEED=1` and `make gate GATE_SEED=4`).
+The synthesized netlist of the whole design (`make synth` on the current RTL) passes the top-level cases `idr_p`, `regs` and `crop` from unknown state and leaves reset with every control output known (`make gate`, `make gate GATE_SEED=1` and `make gate GATE_SEED=4`).
 
 ## Known issues
 
