@@ -192,13 +192,10 @@ Targets
        The measurement runs with still detection off, except for the two
        sequences with the default pre-analysis settings. The sequence
        ``rate_porch_light`` met the band under the earlier rules (-14.85%)
-       and misses it under the current ones. The figure of
-       ``rate_light_off`` (+19.1% at picture 57, with its slice cap of 1,200
-       bytes) is from a run of seed 40 alone with the command of ``make
-       rate``, in which the RTL equals the model in all 60 pictures. The
-       640x480 RTL sequence ``rate_vga_pan`` (seed 41, ``make rate`` only,
-       run alone with its command) meets the band at -8.68% and equals the
-       model in all 24 pictures.
+       and misses it under the current ones. In ``make rate``
+       the RTL equals the model in every picture of every sequence, and the
+       640x480 RTL sequence ``rate_vga_pan`` (seed 41, ``make rate`` only)
+       meets the band at -8.68%.
    * - Total size within 5% of target over 60 pictures
      - Met in every model run of ``make rate-model`` (within +3.6%) and
        every 60-picture RTL sequence of ``make rate`` (within +3.7%), each of

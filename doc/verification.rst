@@ -795,18 +795,14 @@ minutes, so CI runs them in the simulator alone. ``rate_vga_pan`` takes about
 given, so it is not in the seeds file, and only ``make rate`` runs it, beside
 the other seven.
 
-``make rate`` on the merged RTL gave the figures below, except those of
-``rate_light_off``, which come from two later runs of seed 40 alone with the
-same command on the same RTL and model. Later runs of seeds 36 to 39, 42 and
-43 alone gave the same figures as ``make rate``. Every picture of every case
-matched the model, and the figures equal the model's. The ``make rate`` run
-had reported a difference in ``rate_light_off`` (MB row 3 of the IDR picture
-at QP 31 in the RTL and 32 in the model), which neither later run showed.
-``rate_vga_pan`` was run alone with the command of ``make rate`` on the
-same RTL and model, and every one of its 24 pictures matched the model. An
-earlier run had differed from the model at MB 480 of the IDR picture, because
-its sources overlapped in the testbench's memory before large sources were
-given slots of their own.
+``make rate`` on the current RTL gave the figures below, and every picture
+of every case matched the model, so the figures equal the model's. An
+earlier ``make rate`` run had reported a difference in ``rate_light_off``
+(MB row 3 of the IDR picture at QP 31 in the RTL and 32 in the model),
+which no later run showed, and an earlier run of ``rate_vga_pan`` had
+differed from the model at MB 480 of the IDR picture, because its sources
+overlapped in the testbench's memory before large sources were given slots
+of their own.
 
 .. list-table::
    :header-rows: 1

@@ -74,7 +74,7 @@ Every target runs from the repository root and writes only below `build/`.
 | `make formal` | Every SymbiYosys task under `dv/formal/`, in parallel. |
 | `make mutants-equiv` | The eqy proofs that surviving mutants are equivalent to the design (outside CI, minutes each). |
 | `make synth` | The whole design synthesized for ASAP7 at the slow corner and timed at 1667 ps, with the RAM macros as library cells. `SYNTH_TOP=gv_regs` takes one unit. Reports are in `build/synth/TOP/`. It fails on a missing report section or a negative slack. |
-| `make pnr UNIT=gv_regs` | Synthesis of one unit, then the stock OpenROAD flow with the router, from `syn/config.mk` and `syn/gv_venc.sdc`, timed at the slow (WC) and fast (BC) corners by `syn/corners.tcl`. Without `UNIT` it lays out each unit of `PNR_UNITS` in turn (`gv_regs`, `gv_rdma`, `gv_wdma`, `gv_issue`, `gv_rc`, `gv_ime`, `gv_tq`, `gv_dbf`, `gv_pre`, `gv_recq`, `gv_seq`, `gv_srcbuf`, `gv_rowbuf`, `gv_fme`, `gv_intra`, `gv_cavlc`, `gv_nbr`, `gv_s3`, `gv_bsw`, `gv_refwin`). The design (about 435,000 cells) is laid out unit by unit, never whole, with the same configuration and constraints for every unit. Every unit is laid out at full size, `gv_fme` (about 63,000 cells after synthesis) and `gv_s3` (about 105,000, `gv_tq` included) too. The constraints set the port delays against a virtual clock whose latency stands for the insertion delay of the clock tree, so that hold repair does not pad the inputs by the whole tree delay. The configuration's hooks lower the utilization of a unit whose pins need a longer die edge (`syn/floorplan.tcl`), place the RAM macros so that the router's vias stay off their supply straps (`syn/macro_place.tcl`), block metal 5 over a strip inside the pin edge of each macro before routing (`syn/macro_pins.tcl`) and repair hold after the clock tree without a cap on hold buffers (`syn/cts.tcl`). Results are in `build/pnr/UNIT/`, and the run fails on a missing report, an unrouted net, a router DRC violation or a negative setup or hold slack at either corner. |
+| `make pnr UNIT=gv_regs` | Synthesis of one unit, then the stock OpenROAD flow with the router, from `syn/config.mk` and `syn/gv_venc.sdc`, timed at the slow (WC) and fast (BC) corners by `syn/corners.tcl`. Without `UNIT` it lays out each unit of `PNR_UNITS` in turn (`gv_regs`, `gv_rdma`, `gv_wdma`, `gv_issue`, `gv_rc`, `gv_ime`, `gv_tq`, `gv_dbf`, `gv_pre`, `gv_recq`, `gv_seq`, `gv_srcbuf`, `gv_rowbuf`, `gv_fme`, `gv_intra`, `gv_cavlc`, `gv_nbr`, `gv_s3`, `gv_bsw`, `gv_refwin`). The design (about 435,000 cells) is laid out unit by unit, never whole, with the same configuration and constraints for every unit. Every unit is laid out at full size, `gv_fme` (about 63,000 cells after synthesis) and `gv_s3` (about 105,000, `gv_tq` included) too. The constraints set the port delays against a virtual clock whose latency stands for the insertion delay of the clock tree, so that hold repair does not pad the inputs by the whole tree delay. The configuration's hooks lower the utilization of a unit whose pins need a longer die edge (`syn/floorplan.tcl`), place the RAM macros so that the router's vias stay off their supply straps (`syn/macro_place.tcl`), block metal 5 over a strip inside the pin edge of each macro before routing (`syn/macro_pins.tcl`) and repair hold after the clock tree without a cap on hold buffers, with a wider margin for `gv_bsw` (`syn/cts.tcl`). Results are in `build/pnr/UNIT/`, and the run fails on a missing report, an unrouted net, a router DRC violation or a negative setup or hold slack at either corner. |
 | `make equiv UNIT=gv_regs` | The routed netlist of `make pnr` proved equal to the unit's RTL by the equivalence checker, with the RAM macros compared at their pins. Results are in `build/equiv/UNIT/`. |
 | `make gate` | The top-level testbench on the netlist of `make synth` (case `idr_p`, `GATE_SEED=2`, or the case of another seed of `dv/tb/top/seeds`), with the kit's cell models and the macro models, started from unknown state. It passes when the case passes and every control output is known from the second reset edge on. Results are in `build/gate/`. |
 | `make porch` | The pre-analysis cases of the top-level testbench (seeds 48 to 59) in the simulator, with their P_Skip, false motion and moving figure shares. Logs are in `build/porch/`. |
@@ -105,7 +105,7 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | The same at 176x144 | 97.5%, 0.83%, 95.8% | `make porch-model PORCH_SIZE=176x144` |
 | Static noisy porch at 176x144 in the RTL with the motion-map history, noise 6, 12 and 18 at QP 0, 28 and 51, the first P picture included: lowest P_Skip share, highest false motion, lowest share of the figure flagged | 98.5%, 0.3%, 95.8% | `make porch` |
 | Worst picture after an illumination step and total over 60 pictures, against the target, 176x144 in the RTL, seven sequences | +24.4% (missed on four sequences) and within +3.7% | `make rate` |
-| The same in the RTL at 640x480 (`rate_vga_pan`, 24 pictures, step at picture 12) | -8.68%, equal to the model in every picture | `make rate` (seed 41, run alone with its command) |
+| The same in the RTL at 640x480 (`rate_vga_pan`, 24 pictures, step at picture 12) | -8.68%, equal to the model in every picture | `make rate` (seed 41) |
 | The same on the model at 640x480, twelve runs | -13.4% and within +3.1% | `make rate-model` |
 | Line coverage of the RTL | 99.2% | `make coverage` |
 | Branch coverage of the RTL | 98.6% | `make coverage` |
@@ -115,24 +115,24 @@ Every unit passes the layout at both corners with every net routed, no router DR
 | Unit | Cells after synthesis | Registers | Standard cells after layout | RAM macros | Standard cell area (um²) | Worst setup slack, slow corner (ps) | Worst hold slack, fast corner (ps) |
 |---|---|---|---|---|---|---|---|
 | `gv_nbr` | 210 | 2 | 3,658 | 8 | 159 | +842.0 | +14.7 |
-| `gv_issue` | 3,172 | 674 | 4,202 | 0 | 477 | +270.0 | +12.5 |
+| `gv_issue` | 3,180 | 674 | 4,203 | 0 | 478 | +267.4 | +13.0 |
 | `gv_rowbuf` | 2,203 | 534 | 10,070 | 16 | 680 | +624.6 | +14.7 |
 | `gv_rdma` | 8,211 | 2,001 | 10,176 | 0 | 1,287 | +489.1 | +4.5 |
 | `gv_ime` | 8,858 | 2,108 | 11,569 | 0 | 1,503 | +484.8 | +9.4 |
 | `gv_wdma` | 9,306 | 2,535 | 12,378 | 3 | 1,523 | +542.3 | +12.2 |
-| `gv_srcbuf` | 7,246 | 1,298 | 14,731 | 16 | 1,348 | +284.7 | +6.9 |
-| `gv_recq` | 12,158 | 3,251 | 17,279 | 8 | 2,040 | +531.4 | +2.9 |
-| `gv_bsw` | 10,669 | 2,288 | 17,462 | 11 | 1,781 | +206.7 | +6.3 |
-| `gv_seq` | 8,400 | 1,452 | 18,746 | 0 | 1,596 | +292.5 | +35.0 |
+| `gv_srcbuf` | 7,301 | 1,298 | 15,009 | 16 | 1,357 | +268.1 | +4.4 |
+| `gv_recq` | 12,152 | 3,251 | 17,382 | 8 | 2,025 | +419.2 | +5.6 |
+| `gv_bsw` | 11,126 | 2,288 | 19,436 | 11 | 1,905 | +249.3 | +21.6 |
+| `gv_seq` | 8,392 | 1,451 | 16,651 | 0 | 1,420 | +272.0 | +15.1 |
 | `gv_cavlc` | 19,166 | 4,764 | 23,738 | 4 | 3,085 | +521.4 | +10.4 |
 | `gv_regs` | 25,027 | 6,698 | 30,259 | 0 | 4,081 | +409.2 | +9.9 |
-| `gv_rc` | 32,854 | 9,124 | 37,281 | 0 | 5,316 | +323.6 | +8.5 |
-| `gv_intra` | 29,757 | 7,494 | 34,525 | 0 | 4,790 | +352.6 | +10.3 |
-| `gv_pre` | 33,781 | 8,009 | 39,180 | 0 | 5,270 | +392.6 | +4.4 |
+| `gv_rc` | 32,878 | 9,124 | 37,215 | 0 | 5,312 | +324.7 | +7.5 |
+| `gv_intra` | 29,752 | 7,494 | 34,541 | 0 | 4,802 | +337.3 | +9.7 |
+| `gv_pre` | 33,741 | 8,009 | 38,911 | 0 | 5,255 | +323.1 | +5.2 |
 | `gv_tq` | 45,085 | 10,654 | 52,926 | 8 | 7,365 | +300.7 | +10.4 |
 | `gv_dbf` | 41,610 | 8,971 | 54,879 | 6 | 6,855 | +479.0 | +21.7 |
-| `gv_refwin` | 29,417 | 2,383 | 55,520 | 48 | 5,267 | +278.1 | +21.1 |
-| `gv_fme` | 64,053 | 17,161 | 75,295 | 2 | 10,612 | +305.8 | +19.0 |
+| `gv_refwin` | 29,357 | 2,383 | 56,083 | 48 | 5,328 | +197.9 | +15.4 |
+| `gv_fme` | 63,611 | 17,426 | 75,846 | 2 | 10,732 | +346.2 | +18.0 |
 | `gv_s3` | 104,766 | 24,208 | 121,702 | 12 | 16,750 | +316.6 | +16.3 |
 
 The synthesized netlist of the whole design (`make synth` on the current RTL) passes the top-level cases `idr_p`, `regs` and `crop` from unknown state and leaves reset with every control output known (`make gate`, `make gate GATE_SEED=1` and `make gate GATE_SEED=4`).
