@@ -3,9 +3,9 @@ Known issues
 
 This list holds every feature not yet built, every test that fails, every
 target not met or not yet measured, and every weakness found by a test, a
-probe or by reading the design. Each line gives its reason. A release needs
-all features and no known data corruption or hang, so this state is not a
-release.
+probe or by reading the design. Each line gives its reason. Every feature
+is built and no data corruption or hang is known, but a target is missed
+(section Targets), so this state is not a release.
 
 Features not built
 ------------------
@@ -30,8 +30,10 @@ Tests and checks not yet in place
    * - Rate control across a change of geometry
      - An IDR picture after a change of geometry leaves the SAD sum of the
        picture before the change for the scene test of the next P picture.
-       Only the model's self-test checks this, because no top-level case
-       runs rate control with scene detection across a change of geometry.
+       The model's self-test checks this, and the unit testbenches of
+       pre-analysis and rate control check that such an IDR picture counts
+       nothing, but no top-level case runs rate control with scene detection
+       across a change of geometry.
    * - Read faults in the model
      - The encoder model takes read faults as whole failed rows of a plane.
        A failed burst of part of a row can mark MBs up to four columns away
@@ -227,8 +229,8 @@ Weaknesses
      - Weakness
    * - Motion-map history
      - A moving MB without history starts from level 0, so an MB flagged in
-       a picture without history (the first P picture of a stream, or map
-       rows whose read failed) stays moving until its level climbs by
+       a picture without history (the first P picture of a stream or after a
+       change of geometry, or map rows whose read failed) stays moving until its level climbs by
        LEVEL_STEP in pictures where no vector explains the change. A figure
        already present in the first P picture leaves level 0 behind it too.
        On the model at 176x144, with the figure of ``make porch-model``
@@ -285,7 +287,8 @@ Weaknesses
        as P_Skip with the floor at the FLOOR_MAX clamp, and the 640x480 and
        2560-wide cases clamp FLOOR_MAX to 512 to stay moving. A fix needs
        the SAD at the searched vector in the histogram. The first P picture
-       of a stream takes its thresholds from FLOOR_MAX, so an MB of that
+       of a stream, and the first after a change of geometry, takes its
+       thresholds from FLOOR_MAX, so an MB of that
        picture is still below twice FLOOR_MAX plus the still offset (4,352
        with the defaults).
    * - ``gv_bsw``

@@ -868,8 +868,8 @@ requests meet at other cycles than with an ideal memory. Every picture is
 compared with the model, and the case fails when the model's cap replays no
 longer include both kinds of MB. It takes about 350,000 cycles and runs in
 the simulator alone, like the other rate cases, and ``make rate`` does not
-run it. In its run the RTL matched the
-model in all five pictures, with replays of MBs 44 and 33 (first of a row)
+run it. In ``make test-top`` the RTL matches
+the model in all five pictures, with replays of MBs 44 and 33 (first of a row)
 and 76 and 32 (last of a row).
 
 Bus fault cases
@@ -1192,8 +1192,9 @@ every picture and compared with the model's level.
        both the row QP that the model gives the I_PCM MB's row and the
        predicted QP of the I_PCM MB in the stream (R-4), prints
        ``TB_METRIC: rc_pcm_skip_mbs=N``. Seed 89 gives seven such MBs at QP
-       19 below P_Skip MBs at QP 27, and a copy of the model that deblocks
-       them with QP 19 instead of 0 changes 50 luma samples of the
+       19 below P_Skip MBs at QP 27 (``make test-top``). A copy of the model
+       that deblocked them with QP 19 instead of 0, run once outside the
+       make targets and not kept, changed 50 luma samples of the
        reconstruction
 
 All of these cases run in ``make test-top``. The longest, ``vga``, takes

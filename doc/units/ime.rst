@@ -147,11 +147,11 @@ Modes
 
 The sequencer chooses the mode per MB. ``IME_SEARCH`` is used in P pictures
 and runs the full search. ``IME_ZERO_ONLY`` is used in IDR pictures whose
-stream has a valid reference and for forced I_PCM MBs of P pictures, so that
+stream has a valid reference of the same geometry and for forced I_PCM MBs of P pictures, so that
 pre-analysis still sees every MB. It
 evaluates the zero vector, sends its SAD, takes the answer and ends with the
-zero vector. ``IME_BYPASS`` is used for filler MBs and for pictures without a
-reference. It reads nothing, sends no SAD, waits for no answer and passes the
+zero vector. ``IME_BYPASS`` is used for filler MBs, for pictures without a
+reference and for an IDR picture after a change of geometry. It reads nothing, sends no SAD, waits for no answer and passes the
 record through with only ``best_sad`` replaced by the record's ``zero_sad``.
 An unused mode value (3) behaves as ``IME_BYPASS``.
 

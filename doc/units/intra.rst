@@ -14,8 +14,8 @@ MB, the bottom rows of the neighbours above. The modes 0 to 2 of each of the
 through one 4x4 Hadamard pipeline at one block per cycle. The costs wait in a
 two-entry queue for the result of the same MB on ``fme_out``. Costing an MB
 takes at most 182 cycles when the source buffer is always ready, and the
-sub-pel unit needs about 140 cycles for a still MB, which is never costed,
-and 560 for a refined one. The costs are therefore normally ready before the
+sub-pel unit needs about 146 cycles for a still MB, which is never costed,
+and 579 for a refined one. The costs are therefore normally ready before the
 result, and the decision is taken in the first cycle that the result is
 offered.
 

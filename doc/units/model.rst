@@ -572,9 +572,8 @@ the noise floor and leaves ``prev_sad_sum`` unchanged, so the next P picture
 takes its thresholds from FLOOR_MAX.
 
 The stream state holds ``mmap_hist`` and ``mmap_prev``, and at picture setup
-the four validity conditions decide whether the picture has history: an
-analysed picture with MMAP_EN set, ``mmap_hist`` set, the width and height of
-the reference, and a map base equal to ``mmap_prev`` or a map that does not
+the three validity conditions decide whether the picture has history: an
+analysed picture with MMAP_EN set, ``mmap_hist`` set, and a map base equal to ``mmap_prev`` or a map that does not
 overlap the one at ``mmap_prev``. The old map is the image in
 ``gv_model_job_t.mmap_prev``, or the model's own copy of the last map it
 wrote when the caller passes none. Because the whole old map is read before

@@ -574,11 +574,11 @@ Synthesis
 
 Synthesis of the unit alone for ASAP7 (RVT cells) at the slow corner and a
 1,667 ps clock, with 500 ps input and output delays on every port, gives
-32,815 cells, 9,124 of them registers, and an area of 5,038
+32,878 cells, 9,124 of them registers, and an area of 5,039
 um\ :sup:`2` (``make synth SYNTH_TOP=gv_rc``). The 3,072 bits of the row
 table are flip-flops, because the RAM wrapper keeps arrays of up to 4,096
-bits in flip-flops. The worst slack by ideal clocks is +85 ps, and
-the synthesis estimate of the layout meets the clock with 167 ps to spare.
+bits in flip-flops. The worst slack by ideal clocks is +92.8 ps, and
+the synthesis estimate of the layout meets the clock with 170 ps to spare.
 The latest paths, by ideal clocks and in the layout estimate, end in the
 pieces of the budget multiple by the largest factor (615) of the row
 pipeline.
@@ -663,6 +663,6 @@ and filler commits and a reset in mid-picture, which clears both tables,
 are mixed in. Half of the IDR pictures of a stream with a valid reference
 are set up as not analysed, as after a change of geometry. The reference
 counts every such picture as analysed, so the testbench gives it a SAD sum
-of 0 and none of the picture's commits, which clears its scene and still
-flags exactly as the rules do for a picture that is not analysed. A seed
+of 0, a previous SAD sum of 0 and none of the picture's commits, which
+clears its scene and still flags exactly as the rules do for a picture that is not analysed. A seed
 must see at least one of them.

@@ -2,7 +2,7 @@
 
 Geranium-VENC is an H.264 Constrained Baseline encoder subsystem in SystemVerilog. It encodes NV12 pictures in memory into Annex B byte streams for two streams, a 2560x1920 main stream at 30 frames per second and a 640x480 preview stream, and writes a motion map per macroblock. The host programs it over APB4, every memory access goes through one 128-bit AXI4 manager, and one level interrupt reports events. It runs in one clock domain (`clk`, synchronous active-low reset `rst_n`) at 600 MHz on ASAP7.
 
-The specification is in `doc/`, starting with `doc/interface.rst` for the ports and registers. The register header for software is `sw/include/gv_regs.h`.
+The specification is in `doc/`, starting with the interface document for the ports and registers. The register header for software is `sw/include/gv_regs.h`.
 
 ## Block diagram
 
@@ -56,7 +56,7 @@ The block encodes IDR and P pictures end to end. The top-level testbench submits
 - Registered internal reset, one flop per unit, with the ports gated while any unit is in reset
 - A bit-exact C model of the whole encoder (`dv/model`), which takes the bus faults of a job as inputs, used by the top-level testbench to compare every picture through and after a fault
 
-Features not built and tests that fail are listed in `doc/known_issues.rst`.
+Features not built and tests that fail are listed in the known issues document in `doc/`.
 
 ## Running
 
@@ -74,7 +74,7 @@ Every target runs from the repository root and writes only below `build/`.
 | `make formal` | Every SymbiYosys task under `dv/formal/`, in parallel. |
 | `make mutants-equiv` | The eqy proofs that surviving mutants are equivalent to the design (outside CI, minutes each). |
 | `make synth` | The whole design synthesized for ASAP7 at the slow corner and timed at 1667 ps, with the RAM macros as library cells. `SYNTH_TOP=gv_regs` takes one unit. Reports are in `build/synth/TOP/`. It fails on a missing report section or a negative slack. |
-| `make pnr UNIT=gv_regs` | Synthesis of one unit, then the stock OpenROAD flow with the router, from `syn/config.mk` and `syn/gv_venc.sdc`, timed at the slow (WC) and fast (BC) corners by `syn/corners.tcl`. Without `UNIT` it lays out each unit of `PNR_UNITS` in turn (`gv_regs`, `gv_rdma`, `gv_wdma`, `gv_issue`, `gv_rc`, `gv_ime`, `gv_tq`, `gv_dbf`, `gv_pre`, `gv_recq`, `gv_seq`, `gv_srcbuf`, `gv_rowbuf`, `gv_fme`, `gv_intra`, `gv_cavlc`, `gv_nbr`, `gv_s3`, `gv_bsw`, `gv_refwin`). The design (about 435,000 cells) is laid out unit by unit, never whole, with the same configuration and constraints for every unit. Every unit is laid out at full size, `gv_fme` (about 63,000 cells after synthesis) and `gv_s3` (about 105,000, `gv_tq` included) too. The constraints set the port delays against a virtual clock whose latency stands for the insertion delay of the clock tree, so that hold repair does not pad the inputs by the whole tree delay. The configuration's hooks lower the utilization of a unit whose pins need a longer die edge (`syn/floorplan.tcl`), place the RAM macros so that the router's vias stay off their supply straps (`syn/macro_place.tcl`), block metal 5 over a strip inside the pin edge of each macro before routing (`syn/macro_pins.tcl`) and repair hold after the clock tree without a cap on hold buffers, with a wider margin for `gv_bsw` (`syn/cts.tcl`). Results are in `build/pnr/UNIT/`, and the run fails on a missing report, an unrouted net, a router DRC violation or a negative setup or hold slack at either corner. |
+| `make pnr UNIT=gv_regs` | Synthesis of one unit, then the stock OpenROAD flow with the router, from `syn/config.mk` and `syn/gv_venc.sdc`, timed at the slow (WC) and fast (BC) corners by `syn/corners.tcl`. Without `UNIT` it lays out each unit of `PNR_UNITS` in turn (`gv_regs`, `gv_rdma`, `gv_wdma`, `gv_issue`, `gv_rc`, `gv_ime`, `gv_tq`, `gv_dbf`, `gv_pre`, `gv_recq`, `gv_seq`, `gv_srcbuf`, `gv_rowbuf`, `gv_fme`, `gv_intra`, `gv_cavlc`, `gv_nbr`, `gv_s3`, `gv_bsw`, `gv_refwin`). The design (about 435,000 cells) is laid out unit by unit, never whole, with one configuration and constraint file for every unit. Every unit is laid out at full size, `gv_fme` (about 63,000 cells after synthesis) and `gv_s3` (about 105,000, `gv_tq` included) too. The constraints set the port delays against a virtual clock whose latency stands for the insertion delay of the clock tree, so that hold repair does not pad the inputs by the whole tree delay. The configuration's hooks lower the utilization of a unit whose pins need a longer die edge (`syn/floorplan.tcl`), place the RAM macros so that the router's vias stay off their supply straps (`syn/macro_place.tcl`), block metal 5 over a strip inside the pin edge of each macro before routing (`syn/macro_pins.tcl`) and repair hold after the clock tree without a cap on hold buffers, with a wider margin for `gv_bsw` (`syn/cts.tcl`). Results are in `build/pnr/UNIT/`, and the run fails on a missing report, an unrouted net, a router DRC violation or a negative setup or hold slack at either corner. |
 | `make equiv UNIT=gv_regs` | The routed netlist of `make pnr` proved equal to the unit's RTL by the equivalence checker, with the RAM macros compared at their pins. Results are in `build/equiv/UNIT/`. |
 | `make gate` | The top-level testbench on the netlist of `make synth` (case `idr_p`, `GATE_SEED=2`, or the case of another seed of `dv/tb/top/seeds`), with the kit's cell models and the macro models, started from unknown state. It passes when the case passes and every control output is known from the second reset edge on. Results are in `build/gate/`. |
 | `make porch` | The pre-analysis cases of the top-level testbench (seeds 48 to 59) in the simulator, with their P_Skip, false motion and moving figure shares. Logs are in `build/porch/`. |
@@ -90,7 +90,7 @@ Mutants are drawn with `scripts/mutant_draw.py --unit UNIT [UNIT ...]`, one row 
 
 ## Results
 
-The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with RVT cells and a 1667 ps clock at the slow corner. Synthesis times with ideal clocks, which reach the registers and the port delays' virtual clock with the same latency, and wires estimated by fan-out, aims at 90% of the period and maps every RAM wrapper over 4,096 bits to the platform's register file and one-port macros (134 macros), whose area it counts. The whole design is laid out unit by unit, never whole (see `doc/known_issues.rst`).
+The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with RVT cells and a 1667 ps clock at the slow corner. Synthesis times with ideal clocks, which reach the registers and the port delays' virtual clock with the same latency, and wires estimated by fan-out, aims at 90% of the period and maps every RAM wrapper over 4,096 bits to the platform's register file and one-port macros (134 macros), whose area it counts. The whole design is laid out unit by unit, never whole (see the known issues document, section Layout).
 
 | Result | Value | Measured by |
 |---|---|---|
@@ -105,7 +105,7 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | The same at 176x144 | 97.5%, 0.83%, 95.8% | `make porch-model PORCH_SIZE=176x144` |
 | Static noisy porch at 176x144 in the RTL with the motion-map history, noise 6, 12 and 18 at QP 0, 28 and 51, the first P picture included: lowest P_Skip share, highest false motion, lowest share of the figure flagged | 98.5%, 0.3%, 95.8% | `make porch` |
 | Worst picture after an illumination step and total over 60 pictures, against the target, 176x144 in the RTL, seven sequences | +24.4% (missed on four sequences) and within +3.7% | `make rate` |
-| The same in the RTL at 640x480 (`rate_vga_pan`, 24 pictures, step at picture 12) | -8.68%, equal to the model in every picture | `make rate` (seed 41) |
+| The same in the RTL at 640x480 (`rate_vga_pan`, 24 pictures, step at picture 12) | -8.68%, equal to the model in every picture (24 pictures, so no 60-picture total) | `make rate` (seed 41) |
 | The same on the model at 640x480, twelve runs | -13.4% and within +3.1% | `make rate-model` |
 | Line coverage of the RTL | 99.2% | `make coverage` |
 | Branch coverage of the RTL | 98.6% | `make coverage` |
@@ -139,7 +139,7 @@ The synthesized netlist of the whole design (`make synth` on the current RTL) pa
 
 ## Known issues
 
-Known issues and features not yet built are listed in `doc/known_issues.rst`.
+Known issues and features not yet built are listed in the known issues document in `doc/`, and the state of this version against the requirements is summed up in its release notes there.
 
 ## Tools
 
