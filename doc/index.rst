@@ -9,3 +9,4 @@ Geranium-VENC
    verification
    design_review
    known_issues
+   release_notes

@@ -54,8 +54,8 @@ Tests and checks not yet in place
        and constraint file, never whole, and every unit at full size.
        All twenty units pass at both corners with every net routed, no
        router DRC violation and no short found by extraction (the units of
-       ``PNR_UNITS``, ``gv_s3`` among them), laid out on the current RTL
-       and constraints. The constraints set the port delays
+       ``PNR_UNITS``, ``gv_s3`` among them), laid out on the current RTL,
+       configuration and constraints. The constraints set the port delays
        against a virtual clock with a source latency of 200 ps, which stands
        for the insertion delay of the clock tree. Against the ideal clock at
        the port, hold repair had padded the inputs of ``gv_s3`` with about
@@ -80,8 +80,13 @@ Tests and checks not yet in place
        The unit passed once metal 5 was blocked over a strip of 0.2 um
        inside the pin edge of every macro before global routing
        (``syn/macro_pins.tcl``). Every unit with RAM macros was laid out
-       again with the strips and passes, ``gv_bsw`` among them. The units
-       without macros were not run again, as the strips do not touch them.
+       again with the strips and passes. On the current RTL, whose picture
+       record gained a field that ``gv_bsw`` carries, that unit ended 3.2 ps
+       short of hold at the fast corner after routing, at the address pins
+       of its ring RAM, and it passes with a hold margin 20 ps wider than
+       the other units' in the repair after the clock tree
+       (``syn/cts.tcl``), the one rule of the layout hooks that names a
+       unit.
        The unit runs apply the top level's port delays to the ports of
        each unit, so the wires between units are timed only by the
        synthesis estimate.

@@ -110,7 +110,7 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | Line coverage of the RTL | 99.2% | `make coverage` |
 | Branch coverage of the RTL | 98.6% | `make coverage` |
 
-Every unit passes the layout at both corners with every net routed, no router DRC violation and no short found by extraction (`make pnr UNIT=...`), and the routed netlist of each is proved equal to its RTL by the equivalence checker (`make equiv UNIT=...`). The table below gives the figures of those runs (the cells and registers after synthesis from their synthesis step), all on the current RTL and constraints. Every unit with RAM macros was laid out with the metal 5 strips of `syn/macro_pins.tcl`. The rows of the units without macros come from runs before that hook was added, and they were not run again, because the hook adds nothing to a unit without macros.
+Every unit passes the layout at both corners with every net routed, no router DRC violation and no short found by extraction (`make pnr UNIT=...`), and the routed netlist of each is proved equal to its RTL by the equivalence checker (`make equiv UNIT=...`). The table below gives the figures of those runs (the cells and registers after synthesis from their synthesis step), all on the current RTL, configuration and constraints, the metal 5 strips of `syn/macro_pins.tcl` and the wider hold margin of `gv_bsw` included. The rows of `gv_nbr`, `gv_rowbuf`, `gv_wdma`, `gv_tq` and `gv_s3`, whose sources have not changed since, come from runs before the picture record gained its analysed field, which these units do not use.
 
 | Unit | Cells after synthesis | Registers | Standard cells after layout | RAM macros | Standard cell area (um²) | Worst setup slack, slow corner (ps) | Worst hold slack, fast corner (ps) |
 |---|---|---|---|---|---|---|---|
@@ -121,16 +121,16 @@ Every unit passes the layout at both corners with every net routed, no router DR
 | `gv_ime` | 8,858 | 2,108 | 11,569 | 0 | 1,503 | +484.8 | +9.4 |
 | `gv_wdma` | 9,306 | 2,535 | 12,378 | 3 | 1,523 | +542.3 | +12.2 |
 | `gv_srcbuf` | 7,301 | 1,298 | 15,009 | 16 | 1,357 | +268.1 | +4.4 |
+| `gv_seq` | 8,392 | 1,451 | 16,651 | 0 | 1,420 | +272.0 | +15.1 |
 | `gv_recq` | 12,152 | 3,251 | 17,382 | 8 | 2,025 | +419.2 | +5.6 |
 | `gv_bsw` | 11,126 | 2,288 | 19,436 | 11 | 1,905 | +249.3 | +21.6 |
-| `gv_seq` | 8,392 | 1,451 | 16,651 | 0 | 1,420 | +272.0 | +15.1 |
 | `gv_cavlc` | 19,166 | 4,764 | 23,738 | 4 | 3,085 | +521.4 | +10.4 |
 | `gv_regs` | 25,027 | 6,698 | 30,259 | 0 | 4,081 | +409.2 | +9.9 |
-| `gv_rc` | 32,878 | 9,124 | 37,215 | 0 | 5,312 | +324.7 | +7.5 |
 | `gv_intra` | 29,752 | 7,494 | 34,541 | 0 | 4,802 | +337.3 | +9.7 |
+| `gv_rc` | 32,878 | 9,124 | 37,215 | 0 | 5,312 | +324.7 | +7.5 |
 | `gv_pre` | 33,741 | 8,009 | 38,911 | 0 | 5,255 | +323.1 | +5.2 |
 | `gv_tq` | 45,085 | 10,654 | 52,926 | 8 | 7,365 | +300.7 | +10.4 |
-| `gv_dbf` | 41,610 | 8,971 | 54,879 | 6 | 6,855 | +479.0 | +21.7 |
+| `gv_dbf` | 41,587 | 8,971 | 54,403 | 6 | 6,812 | +518.9 | +18.6 |
 | `gv_refwin` | 29,357 | 2,383 | 56,083 | 48 | 5,328 | +197.9 | +15.4 |
 | `gv_fme` | 63,611 | 17,426 | 75,846 | 2 | 10,732 | +346.2 | +18.0 |
 | `gv_s3` | 104,766 | 24,208 | 121,702 | 12 | 16,750 | +316.6 | +16.3 |
