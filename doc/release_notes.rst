@@ -33,7 +33,7 @@ section of :doc:`known_issues`.
      - Met
      - 98.5% P_Skip, 0.3% false motion, 95.8% of the figure flagged
        (176x144, noise 6, 12 and 18, QP 0, 28 and 51)
-     - ``make porch``
+     - ``make test-top`` (seeds 48 to 59, the cases of ``make porch``)
    * - Bus faults, aborts, a full ring, flare and illegal jobs
      - Met
      - every fault case decodes and recovers as the model does
