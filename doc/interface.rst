@@ -259,8 +259,8 @@ Register map
 ------------
 
 Fields not listed read as 0 and ignore writes. Every RW field resets to 0,
-except the pre-analysis settings of the stream contexts (section Stream
-contexts).
+except the pre-analysis settings and IDR_RATIO of the stream contexts
+(section Stream contexts).
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -430,6 +430,10 @@ stream 1). Both have this layout.
      - PRE_COLD
      - RW
      - [7:0] COLD_GAIN (unsigned 4.4), [31:16] COLD_OFFSET
+   * - +0x5C
+     - RC_IDR
+     - RW
+     - [5:0] IDR_RATIO (target of an IDR picture in quarters of RC_TARGET)
    * - +0x60
      - RING_RDPTR
      - RW
@@ -444,7 +448,8 @@ stream 1). Both have this layout.
      - [0] REF_VALID, [1] REF_BUF, [2] REF_DAMAGED, [3] SKIP_NEXT,
        [4] MMAP_HIST (the last picture left a motion map that the next one
        can take as history), [5] PREV_STILL (the reference picture of rate
-       control was mostly still), [13:8] PREV_QP, [31:16] FRAME_NUM
+       control was mostly still), [14:6] QP6 (picture QP of the stream in
+       sixths of a QP), [31:16] FRAME_NUM
    * - +0x6C
      - NOISE_FLOOR
      - RO
@@ -463,7 +468,7 @@ stream 1). Both have this layout.
      - RO
      - Base of the motion map that the last picture wrote
 
-Offset +0x5C and offsets from +0x7C up are unmapped. STATE, NOISE_FLOOR,
+Offsets from +0x7C up are unmapped. STATE, NOISE_FLOOR,
 BUCKET_LEVEL and MMAP_PREV show the stream state that the encoder keeps
 between pictures.
 It resets to 0 and is written by the encoder at the end of every job of the
@@ -479,6 +484,11 @@ picture (section Rate rules of the Rate control document). It is not part
 of STATE, and only a reset of the block clears it. RESET_STATE leaves it,
 and the first picture after it does not read it, because REF_VALID is
 clear.
+
+Under rate control an IDR picture has a target of RC_TARGET x IDR_RATIO / 4
+bytes. IDR_RATIO resets to 8 (twice the P target), and RESET_STATE leaves it
+unchanged. After a picture coded without rate control, QP6 is six times
+JOB_CTRL.QP.
 
 The pre-analysis fields reset to the default settings below, with which the
 static scene and moving figure figures of the requirements are measured.
@@ -705,7 +715,7 @@ IRQ_STATUS.REJECT and consumes no job ID.
    * - RING_SIZE below 2 x coded MBs + 1024 + the effective cap (SLICE_CAP,
        or 65536 when it is 0), or SLICE_CAP not 0 and below 800
      - REJ_RING (14)
-   * - BUCKET_HIGH above 100
+   * - BUCKET_HIGH above 100, or IDR_RATIO below 4
      - REJ_PARAM (15)
 
 The written buffers are both reconstruction buffers, the motion map when
@@ -887,7 +897,7 @@ that. CPL_BYTES is 0, CPL_MBS counts the MBs committed before the end,
 CPL_SLICES the slices started by then, and CPL_FILLERS only the read error
 fillers among the committed MBs. The reconstruction holds the committed MBs
 and, after them, the fillers of an early close. When the picture ends before
-its last MB, rate control has no rate state for it. PREV_QP is then the
+its last MB, rate control has no rate state for it. QP6 is then six times the
 job's QP (JOB_CTRL.QP, also under rate control), the stored picture size is
 0, and BUCKET_LEVEL, the scene flag and SKIP_NEXT keep their values. When
 the failure follows the last MB, rate control counts the picture as complete

@@ -140,8 +140,9 @@ module gv_regs_check
 
       ring_cap_bad <= (job.cfg.slice_cap != '0) && (job.cfg.slice_cap < 16'(MinSliceCap));
 
-      // PERCENTILE is six bits wide, so only BUCKET_HIGH can be out of range
-      param_bad <= (job.cfg.rc_bucket_high > 7'(MaxBucketHigh));
+      // PERCENTILE is six bits wide and cannot be out of range
+      param_bad <= (job.cfg.rc_bucket_high > 7'(MaxBucketHigh)) ||
+          (job.cfg.rc_idr_ratio < 6'(MinIdrRatio));
 
       mul_src_stride <= job.cfg.src_stride;
       mul_src_height <= job.cfg.height;

@@ -29,6 +29,7 @@ module gv_regs_ctx
   logic [31:0] pre_floor_word;
   logic [31:0] pre_hist_word;
   logic [31:0] pre_cold_word;
+  logic [31:0] rc_idr_word;
   logic [31:0] state_word;
   logic [31:0] old_word;
   logic [31:0] new_word;
@@ -71,6 +72,9 @@ module gv_regs_ctx
     pre_cold_word[ColdGainLsb+:8] = cfg.cold_gain;
     pre_cold_word[ColdOffsetLsb+:SadW] = cfg.cold_offset;
 
+    rc_idr_word = '0;
+    rc_idr_word[RcIdrRatioLsb+:6] = cfg.rc_idr_ratio;
+
     state_word = '0;
     state_word[StateRefValidBit] = state.ref_valid;
     state_word[StateRefBufBit] = state.ref_buf;
@@ -78,7 +82,7 @@ module gv_regs_ctx
     state_word[StateSkipNextBit] = state.skip_next;
     state_word[StateMmapHistBit] = state.mmap_hist_valid;
     state_word[StatePrevStillBit] = state.prev_still;
-    state_word[StatePrevQpLsb+:QpW] = state.prev_qp;
+    state_word[StateQp6Lsb+:Qp6W] = state.qp6;
     state_word[StateFrameNumLsb+:FrameNumW] = state.frame_num;
   end
 
@@ -110,6 +114,7 @@ module gv_regs_ctx
       CtxWakeThreshold:   rdata = 32'(cfg.wake_threshold);
       CtxPreHist:         rdata = pre_hist_word;
       CtxPreCold:         rdata = pre_cold_word;
+      CtxRcIdr:           rdata = rc_idr_word;
       CtxRingRdPtr:       rdata = rd_ptr;
       CtxRingWrPtr:       rdata = wr_ptr;
       CtxState:           rdata = state_word;
@@ -140,6 +145,7 @@ module gv_regs_ctx
       cfg.level_offset     <= LevelOffsetReset;
       cfg.cold_gain        <= ColdGainReset;
       cfg.cold_offset      <= ColdOffsetReset;
+      cfg.rc_idr_ratio     <= IdrRatioReset;
     end else if (write) begin
       case (offset)
         CtxSize: begin
@@ -193,6 +199,7 @@ module gv_regs_ctx
           cfg.cold_gain   <= new_word[ColdGainLsb+:8];
           cfg.cold_offset <= new_word[ColdOffsetLsb+:SadW];
         end
+        CtxRcIdr:           cfg.rc_idr_ratio <= new_word[RcIdrRatioLsb+:6];
         default:            ;
       endcase
     end

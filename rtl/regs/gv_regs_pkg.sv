@@ -37,6 +37,7 @@ package gv_regs_pkg;
   localparam logic [7:0] CtxWakeThreshold = 8'h50;
   localparam logic [7:0] CtxPreHist = 8'h54;
   localparam logic [7:0] CtxPreCold = 8'h58;
+  localparam logic [7:0] CtxRcIdr = 8'h5C;
   localparam logic [7:0] CtxRingRdPtr = 8'h60;
   localparam logic [7:0] CtxRingWrPtr = 8'h64;
   localparam logic [7:0] CtxState = 8'h68;
@@ -95,6 +96,7 @@ package gv_regs_pkg;
   localparam int unsigned QpRowStepLsb = 16;
   localparam int unsigned RcBucketHighLsb = 0;
   localparam int unsigned RcSceneThresholdLsb = 16;
+  localparam int unsigned RcIdrRatioLsb = 0;
   localparam int unsigned StillGainLsb = 0;
   localparam int unsigned MotionGainLsb = 8;
   localparam int unsigned FloorPercentileLsb = 0;
@@ -120,13 +122,16 @@ package gv_regs_pkg;
   localparam logic [7:0] ColdGainReset = 8'h30;
   localparam logic [15:0] ColdOffsetReset = 16'd2048;
 
+  // an IDR picture is given twice the P target after reset
+  localparam logic [5:0] IdrRatioReset = 6'd8;
+
   localparam int unsigned StateRefValidBit = 0;
   localparam int unsigned StateRefBufBit = 1;
   localparam int unsigned StateRefDamagedBit = 2;
   localparam int unsigned StateSkipNextBit = 3;
   localparam int unsigned StateMmapHistBit = 4;
   localparam int unsigned StatePrevStillBit = 5;
-  localparam int unsigned StatePrevQpLsb = 8;
+  localparam int unsigned StateQp6Lsb = 6;
   localparam int unsigned StateFrameNumLsb = 16;
   localparam int unsigned StreamCmdResetStateBit = 0;
 
@@ -162,6 +167,7 @@ package gv_regs_pkg;
   localparam int unsigned NoCapBytes = 65536;
   localparam int unsigned RingSlackBytes = 1024;
   localparam int unsigned MaxBucketHigh = 100;
+  localparam int unsigned MinIdrRatio = 4;
   localparam int unsigned AlignBits = 4;
 
   // byte-lane merge of an APB write

@@ -74,6 +74,7 @@
 #define GV_CTX_WAKE_THRESHOLD    0x50u
 #define GV_CTX_PRE_HIST          0x54u
 #define GV_CTX_PRE_COLD          0x58u
+#define GV_CTX_RC_IDR            0x5Cu
 #define GV_CTX_RING_RDPTR        0x60u
 #define GV_CTX_RING_WRPTR        0x64u
 #define GV_CTX_STATE             0x68u
@@ -109,6 +110,10 @@
 #define GV_RC_BUCKET_HIGH_MASK      (0x7Fu << GV_RC_BUCKET_HIGH_SHIFT)
 #define GV_RC_SCENE_THRESHOLD_SHIFT 16
 #define GV_RC_SCENE_THRESHOLD_MASK  (0xFFFFu << GV_RC_SCENE_THRESHOLD_SHIFT)
+
+#define GV_RC_IDR_RATIO_SHIFT 0
+#define GV_RC_IDR_RATIO_MASK  (0x3Fu << GV_RC_IDR_RATIO_SHIFT)
+#define GV_RC_IDR_RATIO_RESET 8u
 
 #define GV_PRE_STILL_GAIN_SHIFT  0
 #define GV_PRE_STILL_GAIN_MASK   (0xFFu << GV_PRE_STILL_GAIN_SHIFT)
@@ -156,8 +161,8 @@
 #define GV_STATE_SKIP_NEXT      (1u << 3)
 #define GV_STATE_MMAP_HIST      (1u << 4)
 #define GV_STATE_PREV_STILL     (1u << 5)
-#define GV_STATE_PREV_QP_SHIFT  8
-#define GV_STATE_PREV_QP_MASK   (0x3Fu << GV_STATE_PREV_QP_SHIFT)
+#define GV_STATE_QP6_SHIFT      6
+#define GV_STATE_QP6_MASK       (0x1FFu << GV_STATE_QP6_SHIFT)
 #define GV_STATE_FRAME_NUM_SHIFT 16
 #define GV_STATE_FRAME_NUM_MASK (0xFFFFu << GV_STATE_FRAME_NUM_SHIFT)
 
@@ -255,6 +260,7 @@
 #define GV_NO_CAP_BYTES    65536u
 #define GV_RING_SLACK      1024u
 #define GV_MAX_BUCKET_HIGH 100u
+#define GV_MIN_IDR_RATIO   4u
 #define GV_QUEUE_DEPTH     4u
 #define GV_CPL_DEPTH       8u
 
