@@ -1,5 +1,6 @@
 module gv_regs_chk
   import gv_pkg::*;
+  import gv_regs_pkg::*;
 (
     input logic                     clk,
     input logic                     rst_n,
@@ -84,6 +85,13 @@ module gv_regs_chk
 
   a_job_order :
   assert property (@(posedge clk) disable iff (!rst_n) job_fire |-> job_data.job_id == handover_id)
+  else gv_chk_pkg::fail($sformatf("%m"));
+
+  // a job with rate settings out of range never reaches the sequencer
+  a_job_rate_params :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_fire |-> job_data.cfg.rc_bucket_high <= 7'(MaxBucketHigh) &&
+      job_data.cfg.rc_idr_ratio >= 6'(MinIdrRatio))
   else gv_chk_pkg::fail($sformatf("%m"));
 
   // completions: in order, each of a held job

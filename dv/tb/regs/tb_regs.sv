@@ -36,6 +36,7 @@ module tb_regs;
   localparam logic [11:0] WAKE_THRESHOLD = 12'h50;
   localparam logic [11:0] PRE_HIST = 12'h54;
   localparam logic [11:0] PRE_COLD = 12'h58;
+  localparam logic [11:0] RC_IDR = 12'h5C;
   localparam logic [11:0] RING_RDPTR = 12'h60;
   localparam logic [11:0] RING_WRPTR = 12'h64;
   localparam logic [11:0] STATE = 12'h68;
@@ -138,6 +139,7 @@ module tb_regs;
       WAKE_THRESHOLD: return 32'h0000_7FFF;
       PRE_HIST: return 32'hFFFF_FFFF;
       PRE_COLD: return 32'hFFFF_00FF;
+      RC_IDR: return 32'h0000_003F;
       RING_RDPTR: return 32'hFFFF_FFFF;
       default: return 32'h0;
     endcase
@@ -154,7 +156,7 @@ module tb_regs;
   endfunction
 
   function automatic bit ctx_mapped(input logic [11:0] offset);
-    return (offset <= 12'h58) || (offset >= 12'h60 && offset <= 12'h78);
+    return offset <= 12'h78;
   endfunction
 
   function automatic bit is_mapped(input logic [11:0] addr);
@@ -222,6 +224,7 @@ module tb_regs;
       ctx_word[s][PRE_FLOOR] = (32'd2048 << 16) | 32'd32;
       ctx_word[s][PRE_HIST] = (32'd768 << 16) | (32'd15 << 12) | (32'd1 << 8) | 32'h18;
       ctx_word[s][PRE_COLD] = (32'd2048 << 16) | 32'h30;
+      ctx_word[s][RC_IDR] = 32'd8;
     end
     foreach (glob_word[a]) glob_word[a] = '0;
     glob_word[CTRL] = '0;
@@ -256,6 +259,7 @@ module tb_regs;
     cfg.rc_bucket_size = ctx_word[s][RC_BUCKET][27:0];
     cfg.rc_bucket_high = ctx_word[s][RC_CTRL][6:0];
     cfg.scene_threshold = ctx_word[s][RC_CTRL][31:16];
+    cfg.rc_idr_ratio = ctx_word[s][RC_IDR][5:0];
     cfg.still_gain = ctx_word[s][PRE_GAIN][7:0];
     cfg.motion_gain = ctx_word[s][PRE_GAIN][15:8];
     cfg.still_offset = ctx_word[s][PRE_STILL_OFFSET][15:0];
@@ -357,7 +361,8 @@ module tb_regs;
         (cap != 0 && cap < 800)) begin
       return STATUS_REJ_RING;
     end
-    if (ctx_word[s][PRE_FLOOR][5:0] > 63 || ctx_word[s][RC_CTRL][6:0] > 100) begin
+    if (ctx_word[s][PRE_FLOOR][5:0] > 63 || ctx_word[s][RC_CTRL][6:0] > 100 ||
+        ctx_word[s][RC_IDR][5:0] < 4) begin
       return STATUS_REJ_PARAM;
     end
     return STATUS_OK;
@@ -691,6 +696,7 @@ module tb_regs;
     wr(base + RC_TARGET, 20000);
     wr(base + RC_BUCKET, 400000);
     wr(base + RC_CTRL, (500 << 16) | 90);
+    wr(base + RC_IDR, $urandom_range(4, 12));
     wr(base + PRE_GAIN, 32'h3018);
     wr(base + PRE_STILL_OFFSET, 64);
     wr(base + PRE_MOTION_OFFSET, 256);
@@ -704,7 +710,7 @@ module tb_regs;
     int w, h, cw, ch, stride, recon_stride, mb_cols, mb_rows, cap, ring;
     longint recon_bytes;
     logic [31:0] luma, chroma, recon0, recon1, mmap, roi, ring_base;
-    int qp, qmin, qmax, high, mode;
+    int qp, qmin, qmax, high, idr_ratio, mode;
     logic [11:0] base;
     base = CTX_BASE[s];
     w = 2 * $urandom_range(32, 200);
@@ -732,6 +738,7 @@ module tb_regs;
     qmax = $urandom_range(qmin, 51);
     qp = $urandom_range(0, 51);
     high = $urandom_range(0, 100);
+    idr_ratio = $urandom_range(4, 63);
     mode = $urandom_range(0, 7);
 
     // broken rules
@@ -780,6 +787,7 @@ module tb_regs;
       13: begin
         chroma = luma + 16 * $urandom_range(0, 8);
       end
+      14: idr_ratio = $urandom_range(0, 3);
       default: ;
     endcase
     if ($urandom_range(7) == 0) qp = $urandom_range(52, 63);
@@ -799,6 +807,7 @@ module tb_regs;
     wr(base + MODE, mode);
     wr(base + QP_LIMITS, (qmax << 8) | qmin);
     wr(base + RC_CTRL, ($urandom_range(0, 65535) << 16) | high);
+    wr(base + RC_IDR, idr_ratio);
     wr(base + PRE_FLOOR, $urandom);
     write_job_regs(s, luma, chroma, qp, 1'($urandom));
   endtask
@@ -883,7 +892,7 @@ module tb_regs;
     bit ok;
     logic [31:0] word;
     // each rule alone
-    for (int rule = 0; rule < 12; rule++) begin
+    for (int rule = 0; rule < 13; rule++) begin
       int s;
       logic [11:0] base;
       s = rule % 2;
@@ -901,6 +910,7 @@ module tb_regs;
         8: wr(base + SLICE_CAP, 799);
         9: wr(base + RC_CTRL, 101);
         10: wr(base + MMAP_BASE, model_rw(base + RING_BASE) + 32'h0F_FFF0);
+        11: wr(base + RC_IDR, 3);
         default: wr(JOB_SRC_CHROMA, model_rw(base + RING_BASE) - 16);
       endcase
       submit(0, ok);
@@ -914,6 +924,10 @@ module tb_regs;
     submit(0, ok);
     if (ok) fail("ring one beat short accepted");
     wr(CTX_BASE[1] + RING_SIZE, 2 * 4 * 2 + 1024 + 1200);
+    wr(CTX_BASE[1] + RC_IDR, 3);
+    submit(0, ok);
+    if (ok) fail("IDR_RATIO 3 accepted");
+    wr(CTX_BASE[1] + RC_IDR, 4);
     submit(0, ok);
     if (!ok) fail("smallest legal job rejected");
     write_cfg_valid(0, 2560, 2048);
@@ -925,6 +939,7 @@ module tb_regs;
 
     // priority: break every rule, then mend them in order
     write_cfg_valid(0, 176, 144);
+    wr(CTX_BASE[0] + RC_IDR, 0);
     wr(CTX_BASE[0] + RC_CTRL, 120);
     wr(CTX_BASE[0] + SLICE_CAP, 100);
     wr(CTX_BASE[0] + RECON_BASE1, model_rw(CTX_BASE[0] + RECON_BASE0));
@@ -932,7 +947,7 @@ module tb_regs;
     wr(CTX_BASE[0] + RECON_BASE0, model_rw(CTX_BASE[0] + RECON_BASE0) + 4);
     wr(CTX_BASE[0] + QP_LIMITS, 52 << 8);
     wr(CTX_BASE[0] + SIZE, (144 << 16) | 175);
-    for (int k = 0; k < 8; k++) begin
+    for (int k = 0; k < 9; k++) begin
       submit(2, ok);
       case (k)
         0: wr(CTX_BASE[0] + SIZE, (144 << 16) | 176);
@@ -942,6 +957,7 @@ module tb_regs;
         4: wr(CTX_BASE[0] + RECON_BASE1, model_rw(CTX_BASE[0] + RECON_BASE0) + 32'h10_0000);
         5: wr(CTX_BASE[0] + SLICE_CAP, 1000);
         6: wr(CTX_BASE[0] + RC_CTRL, 100);
+        7: wr(CTX_BASE[0] + RC_IDR, 63);
         default: ;
       endcase
     end
@@ -992,6 +1008,7 @@ module tb_regs;
         // registers written after submission must not reach the queued job
         wr(CTX_BASE[s] + SIZE, $urandom);
         wr(CTX_BASE[s] + RING_BASE, $urandom);
+        wr(CTX_BASE[s] + RC_IDR, $urandom);
         wr(JOB_SRC_LUMA, $urandom);
         wr(JOB_CTRL, $urandom);
       end
@@ -1227,9 +1244,8 @@ module tb_regs;
       rd_check(CTX_BASE[0] + RING_WRPTR, 32'h8000_0120, "published pointer");
       rd_check(CTX_BASE[0] + STATE, {
                value.frame_num,
-               2'b0,
-               value.prev_qp,
-               2'b0,
+               1'b0,
+               value.qp6,
                value.prev_still,
                value.mmap_hist_valid,
                value.skip_next,
