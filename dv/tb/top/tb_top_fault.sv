@@ -539,8 +539,8 @@ module tb_top_fault;
       if (k inside {3, 6, 8}) tb_top.u_host.reg_write(RegIrqStatus, 32'(1) << IrqBusError);
       check_bucket(job);
       if (k inside {4, 7}) tb_top.u_host.expect_pic_type(job, PicIdr);
-      qp_low  = job.state_seen[StatePrevQpLsb+:6] < qp_low ? job.state_seen[StatePrevQpLsb+:6] : qp_low;
-      qp_high = job.state_seen[StatePrevQpLsb+:6] > qp_high ? job.state_seen[StatePrevQpLsb+:6] : qp_high;
+      qp_low  = state_qp(job.state_seen) < qp_low ? state_qp(job.state_seen) : qp_low;
+      qp_high = state_qp(job.state_seen) > qp_high ? state_qp(job.state_seen) : qp_high;
     end
     tb_top.u_host.close_streams();
     if (qp_low == qp_high) fail($sformatf("rate control kept QP %0d in every picture", qp_low));

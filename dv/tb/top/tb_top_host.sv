@@ -175,7 +175,7 @@ module tb_top_host
   bit skip_unknown[2];
   int frame_num[2];
   int pics_since_idr[2];
-  int prev_qp[2];
+  int qp6[2];
   tb_stream_cfg ref_cfg[2];
   logic [31:0] ring_ptr[2];
 
@@ -471,6 +471,7 @@ module tb_top_host
     reg_write(ctx_addr(stream, CtxRcTarget), c.rc_target);
     reg_write(ctx_addr(stream, CtxRcBucket), c.rc_bucket);
     reg_write(ctx_addr(stream, CtxRcCtrl), c.rc_ctrl);
+    reg_write(ctx_addr(stream, CtxRcIdr), c.rc_idr);
     reg_write(ctx_addr(stream, CtxPreGain), c.pre_gain);
     reg_write(ctx_addr(stream, CtxPreStillOffset), c.pre_still_offset);
     reg_write(ctx_addr(stream, CtxPreMotionOffset), c.pre_motion_offset);
@@ -841,6 +842,8 @@ module tb_top_host
     string what = job.describe();
     logic [31:0] state;
     logic [31:0] wrptr;
+    bit rate_qp6 = c.mode[ModeRcEn] && coded;
+    logic [31:0] left_to_model = rate_qp6 ? 32'h0000_7FF0 : 32'h0000_0030;
 
     completions.sample(job.pic_type, job.status, total, job.qp, s);
     if (job.status != StOk) non_ok_completions++;
@@ -913,7 +916,7 @@ module tb_top_host
       skip_unknown[s] = c.mode[ModeRcEn];
       frame_num[s] = (job.pic_type == PicIdr) ? 0 : (frame_num[s] + 1) % 65536;
       pics_since_idr[s] = (job.pic_type == PicIdr) ? 0 : pics_since_idr[s] + 1;
-      prev_qp[s] = job.qp;
+      qp6[s] = 6 * job.qp;
       ref_cfg[s] = c;
       ref_damaged[s] = job.status inside {StAborted, StWriteError, StRingError, StRingFull};
     end
@@ -922,8 +925,6 @@ module tb_top_host
       reg_read(ctx_addr(s, CtxState), state);
       job.state_read = 1'b1;
       job.state_seen = state;
-      // rate control picks the picture QP, which the model checks
-      if (c.mode[ModeRcEn] && coded) prev_qp[s] = int'(state[StatePrevQpLsb+:6]);
       if (skip_unknown[s]) begin
         skip_next[s] = state[StateSkipNext];
         skip_unknown[s] = 1'b0;
@@ -932,15 +933,15 @@ module tb_top_host
         ref_damaged[s] = state[StateRefDamaged];
         damage_unknown[s] = 1'b0;
       end
-      // MMAP_HIST and PREV_STILL are left to the model, which compares the whole of STATE
-      if ((state & ~32'h30) !== {16'(frame_num[s]), 2'b00, 6'(prev_qp[s]), 4'b0000, skip_next[s],
-                     ref_damaged[s], 1'(ref_buf[s]), ref_valid[s]})
+      // MMAP_HIST, PREV_STILL and a QP6 set by rate control are compared with the model
+      if ((state & ~left_to_model) !== ({16'(frame_num[s]), 1'b0, 9'(qp6[s]), 2'b00, skip_next[s],
+                     ref_damaged[s], 1'(ref_buf[s]), ref_valid[s]} & ~left_to_model))
         fail($sformatf(
-             "%s: STATE %08h, expected FRAME_NUM %0d PREV_QP %0d DAMAGED %0d REF_BUF %0d VALID %0d",
+             "%s: STATE %08h, expected FRAME_NUM %0d QP6 %0d DAMAGED %0d REF_BUF %0d VALID %0d",
              what,
              state,
              frame_num[s],
-             prev_qp[s],
+             qp6[s],
              ref_damaged[s],
              ref_buf[s],
              ref_valid[s]
@@ -959,6 +960,15 @@ module tb_top_host
     end
     if (!hold_ring[s]) release_ring(s);
     if (job.status != StAbortedQueued) u_out.run_model(job);
+
+    // QP6 of a picture under rate control, from the model
+    if (rate_qp6 && job.modelled) begin
+      if (job.state_read && state_qp6(state) != u_out.model_qp6())
+        fail($sformatf("%s: STATE.QP6 %0d, model %0d", what, state_qp6(state), u_out.model_qp6()));
+      qp6[s] = u_out.model_qp6();
+    end else if (rate_qp6 && job.state_read) begin
+      qp6[s] = state_qp6(state);
+    end
   endtask
 
   // the host has read the stream's ring up to the end of its last picture
@@ -992,7 +1002,7 @@ module tb_top_host
     skip_unknown[stream] = 1'b0;
     frame_num[stream] = 0;
     pics_since_idr[stream] = 0;
-    prev_qp[stream] = 0;
+    qp6[stream] = 0;
     ring_ptr[stream] = '0;
     ring_rdptr[stream] = '0;
     hold_ring[stream] = 1'b0;

@@ -625,7 +625,7 @@ module tb_top_limits;
   endfunction
 
   function automatic int picture_qp(input tb_job job);
-    return int'(job.state_seen[StatePrevQpLsb+:6]);
+    return state_qp(job.state_seen);
   endfunction
 
   // BUCKET_LEVEL after the picture, against the model's level

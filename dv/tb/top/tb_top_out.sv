@@ -542,6 +542,11 @@ module tb_top_out;
     return tb_top_model_field(ModelBucketLevel);
   endfunction
 
+  // QP6 of the stream state after the last job that the model ran
+  function automatic int model_qp6();
+    return state_qp6(tb_top_model_field(ModelState));
+  endfunction
+
   // the model's MB decisions, kept with the job, and every MB's kind and bits as parsed
   function automatic void model_decisions(input tb_job job);
     int count = tb_top_model_field(ModelMbCount);

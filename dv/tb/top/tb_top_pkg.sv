@@ -36,6 +36,7 @@ package tb_top_pkg;
   localparam logic [11:0] CtxWakeThreshold = 12'h50;
   localparam logic [11:0] CtxPreHist = 12'h54;
   localparam logic [11:0] CtxPreCold = 12'h58;
+  localparam logic [11:0] CtxRcIdr = 12'h5C;
   localparam logic [11:0] CtxRingRdptr = 12'h60;
   localparam logic [11:0] CtxRingWrptr = 12'h64;
   localparam logic [11:0] CtxState = 12'h68;
@@ -44,9 +45,10 @@ package tb_top_pkg;
   localparam logic [11:0] CtxStreamCmd = 12'h74;
   localparam logic [11:0] CtxMmapPrev = 12'h78;
 
-  // reset values of the history registers
+  // reset values of the history registers and of RC_IDR
   localparam logic [31:0] PreHistReset = 32'h0300_F118;
   localparam logic [31:0] PreColdReset = 32'h0800_0030;
+  localparam logic [31:0] RcIdrReset = 32'd8;
 
   // job window and completion FIFO
   localparam logic [11:0] RegJobSrcLuma = 12'h300;
@@ -102,7 +104,8 @@ package tb_top_pkg;
   localparam int StateRefDamaged = 2;
   localparam int StateSkipNext = 3;
   localparam int StatePrevStill = 5;
-  localparam int StatePrevQpLsb = 8;
+  localparam int StateQp6Lsb = 6;
+  localparam int StateQp6W = 9;
   localparam int StateFrameNumLsb = 16;
 
   localparam int ModeMmapEn = 0;
@@ -191,6 +194,15 @@ package tb_top_pkg;
 
   function automatic int mb_count(input int pixels);
     return (pixels + 15) / 16;
+  endfunction
+
+  // QP6 of a STATE word, and its whole QP
+  function automatic int state_qp6(input logic [31:0] state);
+    return int'(state[StateQp6Lsb+:StateQp6W]);
+  endfunction
+
+  function automatic int state_qp(input logic [31:0] state);
+    return state_qp6(state) / 6;
   endfunction
 
   // xorshift, the same sequence in every simulator
@@ -379,6 +391,7 @@ package tb_top_pkg;
     int unsigned rc_target;
     int unsigned rc_bucket;
     int unsigned rc_ctrl;
+    int unsigned rc_idr = RcIdrReset;
     int unsigned pre_gain = 32'h0000_2020;
     int unsigned pre_still_offset = 256;
     int unsigned pre_motion_offset = 512;
@@ -435,6 +448,7 @@ package tb_top_pkg;
       other.rc_target = rc_target;
       other.rc_bucket = rc_bucket;
       other.rc_ctrl = rc_ctrl;
+      other.rc_idr = rc_idr;
       other.pre_gain = pre_gain;
       other.pre_still_offset = pre_still_offset;
       other.pre_motion_offset = pre_motion_offset;

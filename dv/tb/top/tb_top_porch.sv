@@ -391,7 +391,7 @@ module tb_top_porch;
       tb_job job;
       tb_top.encode(1, walking[k], RateFirstQp, 1'b0, $sformatf("rate figure picture %0d", k), job);
       $display("tb_top: porch %s picture %0d: %s, %0d bytes, QP %0d", label, k, pic_type_name(
-               job.pic_type), job.bytes, job.state_seen[StatePrevQpLsb+:6]);
+               job.pic_type), job.bytes, state_qp(job.state_seen));
       total += job.bytes;
       jobs.push_back(job);
     end

@@ -39,6 +39,7 @@ module tb_top_regs;
     RingSmall,
     CapSmall,
     BucketHigh,
+    IdrRatio,
     SizeBeforeQp,
     QpBeforeAlign,
     AlignBeforeOverlap,
@@ -108,6 +109,7 @@ module tb_top_regs;
       tb_top.u_host.expect_reg(ctx_addr(s, CtxPreMotionOffset), '1, 32'd512, "reset value");
       tb_top.u_host.expect_reg(ctx_addr(s, 12'h54), '1, PreHistReset, "reset value");
       tb_top.u_host.expect_reg(ctx_addr(s, 12'h58), '1, PreColdReset, "reset value");
+      tb_top.u_host.expect_reg(ctx_addr(s, CtxRcIdr), '1, RcIdrReset, "reset value");
       tb_top.u_host.expect_reg(ctx_addr(s, CtxPreFloor), '1, (32'd2048 << 16) | 32'd32,
                                "reset value");
     end
@@ -141,6 +143,7 @@ module tb_top_regs;
         '{CtxRcTarget, 32'hFF_FFFF},
         '{CtxRcBucket, 32'h0FFF_FFFF},
         '{CtxRcCtrl, 32'hFFFF_007F},
+        '{CtxRcIdr, 32'h3F},
         '{CtxPreGain, 32'hFFFF},
         '{CtxPreStillOffset, 32'hFFFF},
         '{CtxPreMotionOffset, 32'hFFFF},
@@ -160,6 +163,7 @@ module tb_top_regs;
       tb_top.u_host.reg_write(fields[i].addr, '0);
       tb_top.u_host.expect_reg(fields[i].addr, '1, '0, "zero written");
     end
+    for (int s = 0; s < 2; s++) tb_top.u_host.reg_write(ctx_addr(s, CtxRcIdr), RcIdrReset);
     if (tb_top.irq !== 1'b0) fail("irq set with IRQ_STATUS clear");
   endtask
 
@@ -180,10 +184,10 @@ module tb_top_regs;
         12'h00C,
         12'h020,
         12'h0FC,
-        12'h15C,
+        12'h180,
         12'h17C,
         12'h1FC,
-        12'h25C,
+        12'h2F0,
         12'h27C,
         12'h31C,
         12'h37C,
@@ -372,6 +376,11 @@ module tb_top_regs;
         code = StRejParam;
         return "BUCKET_HIGH 101";
       end
+      IdrRatio: begin
+        cfg.rc_idr = 3;
+        code = StRejParam;
+        return "IDR_RATIO 3";
+      end
       SizeBeforeQp: begin
         cfg.width = 63;
         job.qp = 52;
@@ -459,7 +468,8 @@ module tb_top_regs;
     cfg = legal();
     cfg.slice_cap = MinimumCap;
     cfg.ring_size = 2 * Mbs + RingSlack + MinimumCap;
-    jobs[3] = legal_job(cfg, "smallest ring for a cap of 800");
+    cfg.rc_idr = 4;
+    jobs[3] = legal_job(cfg, "smallest ring for a cap of 800 and IDR_RATIO 4");
     tb_top.u_host.program_stream(0, cfg);
     tb_top.u_host.submit(jobs[3]);
 

@@ -457,8 +457,8 @@ module tb_top_review;
         tb_job a = solo[s][k];
         tb_job b = mixed[s][k];
         if (a.state_read) begin
-          $display("tb_top: %s: PREV_QP %0d", a.describe(), a.state_seen[StatePrevQpLsb+:6]);
-          stepped += int'(int'(a.state_seen[StatePrevQpLsb+:6]) != a.qp);
+          $display("tb_top: %s: QP %0d", a.describe(), state_qp(a.state_seen));
+          stepped += int'(state_qp(a.state_seen) != a.qp);
         end
         // the IDR picture without a reference writes no map, which holds other bytes in each run
         if (!tb_top.same_bytes(
