@@ -1175,10 +1175,10 @@ every picture and compared with the model's level.
        brighter from picture 4) with rate control on (target 250 bytes,
        bucket 5,000, QP limits 10 and 51, row step 1), with SCENE_THRESHOLD
        2,000, then after RESET_STATE with SCENE_THRESHOLD 0
-     - with the threshold, PREV_QP after the step picture equal to PREV_QP
-       before it (the reference is held); without it, PREV_QP raised by the
-       picture after the step; and PREV_QP after that picture lower with
-       the threshold than without, prints ``TB_METRIC:
+     - with the threshold, the whole QP of STATE.QP6 after the step picture
+       equal to that before it (the reference is held); without it, that QP
+       raised by the picture after the step; and that QP after that picture
+       lower with the threshold than without, prints ``TB_METRIC:
        rc_scene_qp_after_step=N`` and
        ``rc_scene_qp_after_step_without_threshold=N``
    * - 89
