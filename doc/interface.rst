@@ -486,8 +486,8 @@ and the first picture after it does not read it, because REF_VALID is
 clear.
 
 Under rate control an IDR picture has a target of RC_TARGET x IDR_RATIO / 4
-bytes. IDR_RATIO resets to 8 (twice the P target), and RESET_STATE leaves it
-unchanged. After a picture coded without rate control, QP6 is six times
+bytes. IDR_RATIO resets to 6 (one and a half times the P target), and
+RESET_STATE leaves it unchanged. After a picture coded without rate control, QP6 is six times
 JOB_CTRL.QP.
 
 The pre-analysis fields reset to the default settings below, with which the

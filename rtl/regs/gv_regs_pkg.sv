@@ -123,7 +123,7 @@ package gv_regs_pkg;
   localparam logic [15:0] ColdOffsetReset = 16'd2048;
 
   // an IDR picture is given twice the P target after reset
-  localparam logic [5:0] IdrRatioReset = 6'd8;
+  localparam logic [5:0] IdrRatioReset = 6'd6;
 
   localparam int unsigned StateRefValidBit = 0;
   localparam int unsigned StateRefBufBit = 1;

@@ -224,7 +224,7 @@ module tb_regs;
       ctx_word[s][PRE_FLOOR] = (32'd2048 << 16) | 32'd32;
       ctx_word[s][PRE_HIST] = (32'd768 << 16) | (32'd15 << 12) | (32'd1 << 8) | 32'h18;
       ctx_word[s][PRE_COLD] = (32'd2048 << 16) | 32'h30;
-      ctx_word[s][RC_IDR] = 32'd8;
+      ctx_word[s][RC_IDR] = 32'd6;
     end
     foreach (glob_word[a]) glob_word[a] = '0;
     glob_word[CTRL] = '0;

@@ -48,7 +48,7 @@ package tb_top_pkg;
   // reset values of the history registers and of RC_IDR
   localparam logic [31:0] PreHistReset = 32'h0300_F118;
   localparam logic [31:0] PreColdReset = 32'h0800_0030;
-  localparam logic [31:0] RcIdrReset = 32'd8;
+  localparam logic [31:0] RcIdrReset = 32'd6;
 
   // job window and completion FIFO
   localparam logic [11:0] RegJobSrcLuma = 12'h300;
