@@ -119,6 +119,11 @@ module gv_bsw_chk
   a_acct_on_mark :
   assert property (@(posedge clk) disable iff (!rst_n) mark == acct_valid);
 
+  // the staging buffer takes a commit and a rollback in one cycle as a swap
+  // of its tail and mark, so the two never meet
+  a_mark_restore_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mark && restore));
+
   // the ring sums its start address from the inputs of two cycles before
   logic [1:0][31:0] start_ptr_q;
   logic [1:0][AddrW-1:0] ring_base_q;

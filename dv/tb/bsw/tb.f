@@ -2,5 +2,7 @@
 -f rtl/bsw/bsw.f
 dv/checkers/gv_bsw_chk.sv
 dv/checkers/gv_bsw_bind.sv
+dv/checkers/gv_bsw_stage_chk.sv
+dv/checkers/gv_bsw_stage_bind.sv
 dv/common/gv_tb_pkg.sv
 dv/tb/bsw/tb_bsw.sv

@@ -9,6 +9,8 @@ dv/checkers/gv_cavlc_chk.sv
 dv/checkers/gv_cavlc_bind.sv
 dv/checkers/gv_bsw_chk.sv
 dv/checkers/gv_bsw_bind.sv
+dv/checkers/gv_bsw_stage_chk.sv
+dv/checkers/gv_bsw_stage_bind.sv
 dv/checkers/gv_axi_wr_chk.sv
 dv/checkers/gv_wdma_chk.sv
 dv/checkers/gv_wdma_bind.sv

@@ -45,6 +45,8 @@ dv/checkers/gv_cavlc_chk.sv
 dv/checkers/gv_cavlc_bind.sv
 dv/checkers/gv_bsw_chk.sv
 dv/checkers/gv_bsw_bind.sv
+dv/checkers/gv_bsw_stage_chk.sv
+dv/checkers/gv_bsw_stage_bind.sv
 dv/checkers/gv_rc_chk.sv
 dv/checkers/gv_rc_bind.sv
 dv/checkers/gv_dbf_chk.sv
