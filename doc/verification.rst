@@ -126,6 +126,12 @@ file. A testbench that writes a file fails when it is given no folder.
        or PCM replay and with the open slice within a few bytes of its cap,
        with I16x16 fillers over many capped slices, every slice checked
        against the cap
+   * - ``bsw_stage``
+     - the writer's staging buffer alone: rollbacks to a mark inside a word,
+       a commit and a rollback on and right after the last byte of a word,
+       the buffer full at exactly 1,024 bytes, the output emptying it on a
+       word boundary, the output rate, random traffic with a reset in
+       mid-traffic, against a model of committed and pending bytes
    * - ``s4``
      - the CAVLC coder, the writer, the write DMA and the AXI memory model
        together on random legal MBs with cap and I_PCM replays, ring wrap and

@@ -23,7 +23,8 @@ holds the packer, the staging buffer and the ring together as the byte path.
      - 64-bit bit accumulator, byte alignment, emulation prevention and the
        byte and bit counts since the last commit point
    * - ``gv_bsw_stage``
-     - 1,024-byte staging buffer with a commit mark and rollback
+     - 1,024-byte staging buffer in one register file macro, with a commit
+       mark and rollback
    * - ``gv_bsw_ring``
      - Beat assembly, bursts, responses, retry and the write pointer
    * - ``gv_bsw_check``
@@ -347,6 +348,56 @@ in the CAVLC coder when a picture closed early never reach the next picture.
 The last MB of the picture closes the slice: the pending ``mb_skip_run`` if
 nonzero, then the trailing bits.
 
+Staging buffer
+--------------
+
+The staging buffer holds the packer's bytes until the commit point that
+decides their MB and then hands them to the ring in order. It keeps its 1,024
+bytes as 128 words of 64 bits in one ``fakeregfile_128x64`` macro, with byte
+0 of a word in the low bits. Three byte pointers of 11 bits, the wrap bit
+included, and two word registers describe its contents.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Contents
+   * - ``tail``
+     - Next byte to be written
+   * - ``mark``
+     - Commit mark, the first byte not committed
+   * - ``head``
+     - Next byte to be read towards the ring
+   * - ``gather``
+     - The word at ``tail``, valid below the lane of ``tail``
+   * - ``mark_word``
+     - The 7 low bytes of the word at ``mark``, valid below the lane of ``mark``
+
+A byte from the packer is written into ``gather`` at the lane of ``tail``.
+When the last lane is written, the whole word goes to the macro in the next
+cycle, from ``gather``. A commit sets ``mark`` to ``tail`` and copies
+``gather`` into ``mark_word``, so it takes the bytes written before its own
+cycle. A rollback sets ``tail`` back to ``mark`` and ``gather`` back to
+``mark_word`` and drops a byte offered in the same cycle. A rollback that
+lands inside a word therefore has the committed bytes of that word again
+without a read of the macro, and the word is written to the macro once more
+when it fills up. Commit and rollback never come in the same cycle.
+
+Reads stop at ``mark``. A byte of a word below the mark word is read from the
+macro, which is read once for each word and holds the word at its output
+while the remaining bytes leave. A byte of the mark word comes from
+``mark_word``, because that word may not be in the macro yet. A word reaches
+the macro in the cycle after its last byte, and the commit that moves the
+mark past it samples ``tail`` no earlier than that cycle, so the first read
+of the word always finds it written.
+
+The buffer is full when 1,024 bytes lie between ``head`` and ``tail``, and the
+full flag is a register because the packer's pop depends on ``in_ready``.
+Reads go one byte a cycle into a skid buffer of two bytes, on credit, so it
+never overflows and holds the two bytes beyond the 1,024. The first byte of a
+commit is offered to the ring in the third cycle after the commit, and with
+the ring always ready the buffer sends two bytes every three cycles.
+
 Output ring
 -----------
 
@@ -483,9 +534,52 @@ The bound checker ``gv_bsw_chk`` holds the same properties as concurrent
 assertions in simulation: no forbidden three-byte pattern, accounted bits equal
 to emitted bits at every commit point, slice NAL units within the cap, chunk,
 burst and response handshakes, publication only with no write outstanding,
-marks below 32,768 bytes, a start pointer and ring base that hold still
-over the two cycles before the ring starts, and a drop after a replay that
-holds only while the epoch of the replayed MB is current (``a_drop_epoch``).
+marks below 32,768 bytes, a commit point and a restore never in one cycle,
+a start pointer and ring base that hold still over the two cycles before the
+ring starts, and a drop after a replay that holds only while the epoch of the
+replayed MB is current (``a_drop_epoch``).
+
+The staging buffer has a testbench of its own, ``tb_bsw_stage``, because the
+writer commits and rolls back only while the packer is quiet, so the unit
+testbench never places a commit or a rollback on a word write. It drives the
+buffer's ports with random bytes, discards, commits, rollbacks and output
+backpressure. A model in the testbench keeps the bytes since the mark and the
+committed bytes not yet sent as two queues, and from them checks every output
+byte, ``empty`` in every cycle and ``in_ready`` against the bytes held (ready
+below 1,024, not ready from 1,024 to 1,026 with the skid buffer). A committed
+byte that waits three cycles without ``out_valid`` is an error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Check
+   * - Rollbacks to a mark inside a word, with the tail in the same word,
+       one word on and several words on, at full, stalled and random output
+     - Bytes equal to the model
+   * - The last byte of a word offered with a commit and with a rollback, and
+       a commit and a rollback in the cycle after that byte
+     - Bytes equal to the model
+   * - The buffer filled with nothing committed, from three read positions,
+       then a rollback, a commit when full and a rollback to a mark inside a
+       word when full
+     - ``in_ready`` falls at exactly 1,024 bytes, and two more bytes enter
+       after the commit
+   * - The output empties the buffer with the mark on a word boundary, also
+       with the commit in the cycle of the word write
+     - ``empty``, and the bytes after it
+   * - Committed bytes sent with the output always ready
+     - Two bytes every three cycles
+   * - 50,000 cycles of random traffic with a reset in mid-traffic and a byte
+       in the first cycle after it
+     - Bytes equal to the model, no output in reset
+
+The checker ``gv_bsw_stage_chk`` is bound to every staging buffer and holds
+its invariants: a commit and a rollback never in one cycle, ``head``, ``mark``
+and ``tail`` in that order with at most 1,024 bytes staged, the full flag set
+exactly at 1,024 bytes, no write when full, a read only when the skid buffer
+has room for it, a word at the macro output only below the mark word, and no
+read of the word being written in the same cycle.
 
 Two properties are proved with SymbiYosys on ``gv_bsw_pack`` with free inputs,
 commit points only when the packer is quiet, and restores at any commit point.
@@ -525,12 +619,14 @@ included, which may take any value in any cycle.
 Synthesis
 ---------
 
-Synthesis for ASAP7 at the slow corner and 1667 ps, with the staging and beat
-buffers as black boxes, gives about 9,960 cells, 2,140 of them registers, and
-meets the clock with a worst setup slack of 5 ps. The worst paths run through
-the start address of the first beat in the ring and through the slice byte
-count. The picture and slice byte counts are updated in a block of their own at
-every commit point, so the filler states add no multiplexer in front of their
+Synthesis of the unit for ASAP7 at the slow corner and 1667 ps (``make synth
+SYNTH_TOP=gv_bsw``), with the four RAM macros as library cells, gives 11,078
+cells, 2,426 of them registers, and meets the clock with a worst setup slack
+of +167 ps, on a path from the writer's state into the packer's accumulator.
+One macro holds the staging buffer and three the ring's beat buffer.
+
+The picture and slice byte counts are updated in a block of their own at every
+commit point, so the filler states add no multiplexer in front of their
 adders. Each count adds the mark in its low 16 bits and takes its upper half
 plus one from a register when the low half carries. That register lags a
 change of the count by one cycle, which is harmless because a mark is below
