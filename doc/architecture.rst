@@ -302,7 +302,7 @@ inside its wrapper. A larger one is built from the ASAP7 platform's RAM
 macros, tiled in columns for the width and in rows for the depth. Every row
 of a register file wrapper reads on each read, so that the read enable of
 the macros waits for no address decode, and the row of the last read selects
-the output. The design holds 134 macros.
+the output. The design holds 127 macros.
 
 The platform has one-port macros without a write mask (``fakeram``) and
 register files with one read and one write port (``fakeregfile``), whose
@@ -372,8 +372,8 @@ read.
    * - ``gv_bsw``
      - byte stage
      - 1R1W
-     - 1024 x 8
-     - 8 ``fakeregfile_128x64``
+     - 128 x 64
+     - 1 ``fakeregfile_128x64``
    * - ``gv_bsw``
      - ring beats
      - 1R1W

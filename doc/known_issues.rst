@@ -298,9 +298,7 @@ Weaknesses
        with the defaults).
    * - ``gv_bsw``
      - An IDR picture closed early near its start takes about 14 cycles per
-       filler MB, about 270,000 cycles at 2560x1920. The 1024 x 8 staging
-       buffer takes eight 128x64 register file macros at an eighth of their
-       width, because the wrapper tiles by depth.
+       filler MB, about 270,000 cycles at 2560x1920.
    * - ``gv_rc``
      - The row table (3,072 bits a stream) stays in flip-flops inside its
        RAM wrapper, about 3,000 registers.
