@@ -119,8 +119,7 @@ module tb_bsw_stage;
             fail($sformatf("byte %0d is %02x, expected %02x", out_count, out_byte, expected));
           out_count++;
           last_out_cycle = cycle;
-          if (held() == 0 && mark_pos % WordBytes == 0 && tentative.size() == 0)
-            empty_on_boundary++;
+          if (held() == 0 && mark_pos % WordBytes == 0) empty_on_boundary++;
         end
       end
 
