@@ -90,7 +90,7 @@ Mutants are drawn with `scripts/mutant_draw.py --unit UNIT [UNIT ...]`, one row 
 
 ## Results
 
-The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with RVT cells and a 1667 ps clock at the slow corner. Synthesis times with ideal clocks, which reach the registers and the port delays' virtual clock with the same latency, and wires estimated by fan-out, aims at 90% of the period and maps every RAM wrapper over 4,096 bits to the platform's register file and one-port macros (134 macros), whose area it counts. The whole design is laid out unit by unit, never whole (see the known issues document, section Layout).
+The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with RVT cells and a 1667 ps clock at the slow corner. Synthesis times with ideal clocks, which reach the registers and the port delays' virtual clock with the same latency, and wires estimated by fan-out, aims at 90% of the period and maps every RAM wrapper over 4,096 bits to the platform's register file and one-port macros (127 macros), whose area it counts. The whole design is laid out unit by unit, never whole (see the known issues document, section Layout).
 
 | Result | Value | Measured by |
 |---|---|---|
