@@ -90,7 +90,7 @@ Mutants are drawn with `scripts/mutant_draw.py --unit UNIT [UNIT ...]`, one row 
 
 ## Results
 
-The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with RVT cells and a 1667 ps clock at the slow corner. Synthesis times with ideal clocks, which reach the registers and the port delays' virtual clock with the same latency, and wires estimated by fan-out, aims at 90% of the period and maps every RAM wrapper over 4,096 bits to the platform's register file and one-port macros (134 macros), whose area it counts. The whole design is laid out unit by unit, never whole (see the known issues document, section Layout).
+The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with RVT cells and a 1667 ps clock at the slow corner. Synthesis times with ideal clocks, which reach the registers and the port delays' virtual clock with the same latency, and wires estimated by fan-out, aims at 90% of the period and maps every RAM wrapper over 4,096 bits to the platform's register file and one-port macros (127 macros), whose area it counts. The whole design is laid out unit by unit, never whole (see the known issues document, section Layout).
 
 | Result | Value | Measured by |
 |---|---|---|
@@ -122,8 +122,8 @@ Every unit passes the layout at both corners with every net routed, no router DR
 | `gv_wdma` | 9,306 | 2,535 | 12,378 | 3 | 1,523 | +542.3 | +12.2 |
 | `gv_srcbuf` | 7,301 | 1,298 | 15,009 | 16 | 1,357 | +268.1 | +4.4 |
 | `gv_seq` | 8,392 | 1,451 | 16,651 | 0 | 1,420 | +272.0 | +15.1 |
+| `gv_bsw` | 11,078 | 2,426 | 17,005 | 4 | 1,887 | +220.5 | +21.0 |
 | `gv_recq` | 12,152 | 3,251 | 17,382 | 8 | 2,025 | +419.2 | +5.6 |
-| `gv_bsw` | 11,126 | 2,288 | 19,436 | 11 | 1,905 | +249.3 | +21.6 |
 | `gv_cavlc` | 19,166 | 4,764 | 23,738 | 4 | 3,085 | +521.4 | +10.4 |
 | `gv_regs` | 24,626 | 6,758 | 30,037 | 0 | 4,135 | +399.2 | +5.8 |
 | `gv_intra` | 29,752 | 7,494 | 34,541 | 0 | 4,802 | +337.3 | +9.7 |
