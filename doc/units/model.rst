@@ -458,10 +458,14 @@ program them passes ``GV_MODEL_PRE_HIST_RESET`` and
      - whole rows of the source and reference planes (first row and count)
        whose reads failed. The model marks the filler rows from them by the
        section Bus errors of the Interface document, S1 fillers for source
-       rows and reference luma rows and S2 fillers for reference chroma rows
+       rows and reference luma rows and S2 fillers for reference chroma rows.
+       In an IDR picture the MB rows whose window holds a failed reference
+       row make no fillers. They are coded as usual and left out of
+       pre-analysis, and they write the map byte of a filler
    * - ``failed_beat``
      - the 16 bytes that a failed read beat returned, which replace the
-       failed reference rows for the prediction of P_Skip fillers
+       failed reference rows for the prediction of P_Skip fillers and for
+       the zero-vector SAD
    * - ``ring_error``, ``ring_error_after``
      - a ring burst failed twice after this many MBs had committed
    * - ``recon_write_error``, ``mmap_write_error``

@@ -243,6 +243,9 @@ typedef struct {
   int filler;
   int filler_s1;
 
+  /* coded as usual but left out of pre-analysis, after a failed window read in an IDR picture */
+  int not_analysed;
+
   int zero_sad;
   int quadrant_sad;
   int best_sad;
@@ -358,8 +361,9 @@ void gv_enc_commit_mb(gv_model_stream_t *s, gv_enc_picture_t *pic, const gv_enc_
 /* ROI bit of an MB, 1 with ROI_EN clear */
 int gv_enc_roi_bit(const gv_enc_picture_t *pic, int mb_x, int mb_y);
 
-/* motion map byte of an MB that pre-analysis does not count: a filler, or an MB of an early
-   close; written only in an analysed picture with MMAP_EN */
+/* motion map byte of an MB that pre-analysis does not count: a filler, an MB of an IDR picture
+   whose window read failed, or an MB of an early close; written only in an analysed picture with
+   MMAP_EN */
 void gv_enc_map_uncounted(gv_model_stream_t *s, const gv_enc_picture_t *pic, int mb_x, int mb_y,
                           int p_skip);
 

@@ -684,9 +684,10 @@ void gv_enc_commit_mb(gv_model_stream_t *s, gv_enc_picture_t *pic, const gv_enc_
   if (mb->roi) info->flags |= GV_MODEL_MB_ROI;
   if (mb->filler) info->flags |= GV_MODEL_MB_FILLER;
   if (mb->history) info->flags |= GV_MODEL_MB_HISTORY;
-  if (pic->analysed && mb->filler)
+  int counted = !mb->filler && !mb->not_analysed;
+  if (pic->analysed && !counted)
     gv_enc_map_uncounted(s, pic, mb->mb_x, mb->mb_y, mb->kind == GV_MB_P_SKIP);
-  if (!pic->analysed || mb->filler) return;
+  if (!pic->analysed || !counted) return;
   info->flags |= GV_MODEL_MB_ANALYSED;
 
   /* pre-analysis statistics and motion map, counted at commit */

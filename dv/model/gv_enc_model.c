@@ -393,16 +393,17 @@ static int clip_rows(gv_model_rows_t rows, int limit, int *first, int *last) {
 static int rows_meet(int first, int last, int low, int high) { return first <= high && low <= last; }
 
 /* MB rows whose MBs are all fillers after failed reads: rows that need a failed source row, and
-   rows whose reference window holds a failed row (luma at S1, chroma only at S2); returns the
-   failed read of the reference client */
+   in a P picture rows whose reference window holds a failed row (luma at S1, chroma only at S2).
+   In an IDR picture those window rows are coded as usual and left out of pre-analysis. */
 typedef struct {
   int read_error;
   int ref_error;
   int s1[GV_ENC_ROWS_MAX];
   int s2[GV_ENC_ROWS_MAX];
+  int not_analysed[GV_ENC_ROWS_MAX];
 } fault_rows_t;
 
-static void mark_fault_rows(const gv_model_job_t *job, const gv_enc_params_t *prm,
+static void mark_fault_rows(const gv_model_job_t *job, const gv_enc_params_t *prm, int idr,
                             int reads_reference, fault_rows_t *fault) {
   int coded_height = 16 * prm->mb_rows;
   int first;
@@ -418,15 +419,17 @@ static void mark_fault_rows(const gv_model_job_t *job, const gv_enc_params_t *pr
     for (int y = 0; y < prm->mb_rows; y++) fault->s1[y] |= rows_meet(first, last, 8 * y, 8 * y + 7);
   }
   if (!reads_reference) return;
+  int *luma_rows = idr ? fault->not_analysed : fault->s1;
+  int *chroma_rows = idr ? fault->not_analysed : fault->s2;
   if (clip_rows(job->ref_luma_failed, coded_height, &first, &last)) {
     fault->ref_error = 1;
     for (int y = 0; y < prm->mb_rows; y++)
-      fault->s1[y] |= rows_meet(first, last, 16 * y - 40, 16 * y + 55);
+      luma_rows[y] |= rows_meet(first, last, 16 * y - 40, 16 * y + 55);
   }
   if (clip_rows(job->ref_chroma_failed, coded_height / 2, &first, &last)) {
     fault->ref_error = 1;
     for (int y = 0; y < prm->mb_rows; y++)
-      fault->s2[y] |= rows_meet(first, last, 8 * y - 20, 8 * y + 27);
+      chroma_rows[y] |= rows_meet(first, last, 8 * y - 20, 8 * y + 27);
   }
   fault->read_error |= fault->ref_error;
 }
@@ -550,7 +553,7 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
      vector */
   fault_rows_t fault;
   int reads_reference = !pic.idr || pic.zero_only;
-  mark_fault_rows(job, prm, reads_reference, &fault);
+  mark_fault_rows(job, prm, pic.idr, reads_reference, &fault);
   if (fault.ref_error) overlay_failed_reads(s, job);
   int read_fillers = 0;
 
@@ -593,6 +596,7 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
     mb->force_pcm = force_pcm;
     mb->filler_s1 = !force_pcm && fault.s1[mb->mb_y];
     mb->filler = !force_pcm && (fault.s1[mb->mb_y] || fault.s2[mb->mb_y]);
+    mb->not_analysed = fault.not_analysed[mb->mb_y];
     gv_enc_picture_t before = pic;
     gv_enc_writer_mark_t writer_before;
     gv_enc_writer_save(w, &writer_before);
