@@ -906,16 +906,22 @@ pictures, and compares every picture with the model.
        picture next
    * - 63
      - ``ref_read_error``
-     - 64x128, reads of reference luma rows 120 and 121 fail in a P picture,
-       later reads of reference chroma row 60 in another
+     - 64x128, reads of reference luma rows 120 and 121 fail in a P picture
+       and rows 0 and 1 in the IDR picture after it, later reads of
+       reference chroma row 60 in another P picture and row 28 in the IDR
+       picture after it
      - READ_ERROR with MB rows 5 to 7 as P_Skip fillers (S1, then S2 marks),
-       an IDR picture next
+       an IDR picture next. In the IDR picture READ_ERROR without fillers,
+       MB rows 0 to 2 (luma) or 1 to 6 (chroma) left out of pre-analysis by
+       the model, the decoded frame equal to the reconstruction, and P
+       pictures next
    * - 64
      - ``src_read_error_idr``
      - 64x96, source luma rows 20 to 23 and chroma rows 40 and 41 fail in the
        first IDR picture, reference luma rows 90 and 91 in a forced IDR
        picture
-     - READ_ERROR with 8 and then 12 I16x16 fillers, P pictures next
+     - READ_ERROR with 8 I16x16 fillers, then READ_ERROR without fillers and
+       MB rows 3 to 5 left out of pre-analysis, P pictures next
    * - 65
      - ``abort_cap``
      - the content of ``cap_sweep``, a P picture aborted at a time found by

@@ -15,6 +15,8 @@ module tb_top_fault;
   localparam int CapDistances = 5;
   localparam int AbortTries = 16;
   localparam int RatePictures = 10;
+  localparam int ModelFlagCommitted = 1;
+  localparam int ModelFlagAnalysed = 32;
 
   string names[11] = '{
       "recon_write_error",
@@ -207,7 +209,39 @@ module tb_top_fault;
     tb_top.u_host.close_streams();
   endtask
 
-  // reference rows fail under the window of the last three MB rows, luma and then chroma
+  // the model leaves exactly MB rows first to last of an analysed picture out of pre-analysis
+  function automatic void expect_analysed(input tb_job job, input int first, input int last);
+    int cols = job.cfg.mb_cols();
+    foreach (job.model_flags[mb]) begin
+      bit outside = mb / cols < first || mb / cols > last;
+      if ((job.model_flags[mb] & ModelFlagCommitted) != 0 &&
+          ((job.model_flags[mb] & ModelFlagAnalysed) != 0) != outside) begin
+        fail($sformatf(
+             "%s: the model %s MB %0d, expected MB rows %0d to %0d alone left out of pre-analysis",
+             job.describe(),
+             pick(
+                 outside, "leaves out", "analyses"
+             ),
+             mb,
+             first,
+             last
+             ));
+        return;
+      end
+    end
+  endfunction
+
+  // a failed reference read of a plane on the reconstruction that the stream reads next
+  function automatic int unsigned reference_row(input tb_stream_cfg cfg, input int plane,
+                                                input int row);
+    return cfg.recon_base[tb_top.u_host.ref_buf[0]] +
+        (plane ? cfg.recon_stride * cfg.coded_height() : 0) + 32'(row) * cfg.recon_stride;
+  endfunction
+
+  // Reference rows fail under the window of the last three MB rows of a P picture, luma and then
+  // chroma. The IDR picture that follows reads its window for pre-analysis alone, and a failed
+  // read there leaves the MB rows that need it out of pre-analysis, with no fillers, and forces
+  // no IDR picture after it.
   task automatic run_ref_read_error();
     tb_stream_cfg cfg = tb_top.stream_cfg(0, 64, 128, LargeRing);
     tb_job job;
@@ -217,21 +251,31 @@ module tb_top_fault;
     open_clean(cfg, 26, job);
     for (int plane = 0; plane < 2; plane++) begin
       label = $sformatf("P picture with failed reference %s reads", pick(plane, "chroma", "luma"));
-      job = scene_job(cfg, 1 + 3 * plane, 26, label);
-      lo = cfg.recon_base[tb_top.u_host.ref_buf[0]] + (plane ? cfg.recon_stride * 128 : 0) +
-          (plane ? 60 : 120) * cfg.recon_stride;
+      job = scene_job(cfg, 1 + 4 * plane, 26, label);
+      lo = reference_row(cfg, plane, plane ? 60 : 120);
       tb_top.u_host.fail_rows(job, ReadReference, plane, plane ? 60 : 120, plane ? 1 : 2);
       run_faulty(job, StReadError);
       tb_top.u_host.expect_pic_type(job, PicP);
       expect_fillers(job, 3 * cfg.mb_cols());
       check_capture(job, 1'b0, ReadReference, lo, lo + (plane ? 1 : 2) * cfg.recon_stride - 1);
-      recover(cfg, 2 + 3 * plane, 26, PicIdr);
+
+      // luma rows 0 and 1 lie in the windows of MB rows 0 to 2, chroma row 28 in those of 1 to 6
+      label = $sformatf("IDR picture with failed reference %s reads", pick(plane, "chroma", "luma"));
+      job = scene_job(cfg, 2 + 4 * plane, 26, label);
+      lo = reference_row(cfg, plane, plane ? 28 : 0);
+      tb_top.u_host.fail_rows(job, ReadReference, plane, plane ? 28 : 0, plane ? 1 : 2);
+      run_faulty(job, StReadError);
+      tb_top.u_host.expect_pic_type(job, PicIdr);
+      expect_fillers(job, 0);
+      expect_analysed(job, plane ? 1 : 0, plane ? 6 : 2);
+      check_capture(job, 1'b0, ReadReference, lo, lo + (plane ? 1 : 2) * cfg.recon_stride - 1);
+      recover(cfg, 3 + 4 * plane, 26, PicP);
     end
     tb_top.u_host.close_streams();
   endtask
 
   // failed source reads in an IDR picture, then failed reference reads in a forced IDR picture,
-  // neither of which damages the reference
+  // neither of which damages the reference, and only the source reads make fillers
   task automatic run_src_read_error_idr();
     tb_stream_cfg cfg = tb_top.stream_cfg(0, 64, 96, LargeRing);
     tb_job job;
@@ -252,7 +296,8 @@ module tb_top_fault;
     tb_top.u_host.fail_rows(job, ReadReference, 0, 90, 2);
     run_faulty(job, StReadError);
     tb_top.u_host.expect_pic_type(job, PicIdr);
-    expect_fillers(job, 3 * cfg.mb_cols());
+    expect_fillers(job, 0);
+    expect_analysed(job, 3, 5);
     check_capture(job, 1'b0, ReadReference, 0, '1);
     recover(cfg, 4, 26, PicP);
     tb_top.u_host.close_streams();
