@@ -260,7 +260,8 @@ module tb_top_fault;
       check_capture(job, 1'b0, ReadReference, lo, lo + (plane ? 1 : 2) * cfg.recon_stride - 1);
 
       // luma rows 0 and 1 lie in the windows of MB rows 0 to 2, chroma row 28 in those of 1 to 6
-      label = $sformatf("IDR picture with failed reference %s reads", pick(plane, "chroma", "luma"));
+      label =
+          $sformatf("IDR picture with failed reference %s reads", pick(plane, "chroma", "luma"));
       job = scene_job(cfg, 2 + 4 * plane, 26, label);
       lo = reference_row(cfg, plane, plane ? 28 : 0);
       tb_top.u_host.fail_rows(job, ReadReference, plane, plane ? 28 : 0, plane ? 1 : 2);
