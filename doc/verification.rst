@@ -1208,6 +1208,65 @@ All of these cases run in ``make test-top``. The longest, ``vga``, takes
 1,102,307 cycles and 44 to 55 seconds (``make test-top``, cases ``vga`` and
 ``strip``).
 
+Rate control faults and corners
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases of ``tb_top_rcfault`` (seeds 90 to 94) put the row loop of
+:doc:`units/rc` where its decision point meets a picture edge, a slice cap
+replay or an early close. Every picture is compared with the model and
+decoded by ffmpeg as in every other case. Rate control runs with the
+settings of the rate cases (a first QP of 30, a bucket of eight targets,
+BUCKET_HIGH 80, SCENE_THRESHOLD 2000, QP 10 to 45, a row step of 1 and still
+detection off) and with the motion map on. Each picture's line in the log
+gives the model's picture QP and row QPs. The decision MB of a row lies
+seven MBs before the first MB of the row that it decides, so a picture 4 to
+6 MBs wide decides each row two rows up, and rows 0 and 1 take their
+planned QP.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 16 46 32
+
+   * - Seed
+     - Case
+     - Stimulus
+     - Checks beyond the above
+   * - 90
+     - ``rate_narrow``
+     - ten ``pan_step`` pictures of the content generator at 64x160 (4 MBs
+       wide, decision MB in column 1 two rows up), then six at 96x112 (6
+       MBs wide, decision MB the last of the row two up) after a change of
+       size, target 500 bytes
+     - the picture after the change of size is IDR
+   * - 91
+     - ``rate_cap_decision``
+     - eight ``pan_step`` pictures at 176x144 with noise 8, target 6,000
+       bytes, SLICE_CAP swept over 800, 850, 900 and 950 from picture to
+       picture
+     - the model replays at least one decision MB (column 4 of a row that
+       has a row below it) for the cap, and the case prints the replays
+   * - 92
+     - ``rate_abort_row``
+     - ``pan_step`` at 176x144, target 2,000 bytes, four P pictures aborted
+       at times aimed two columns before and after the decision MB of a
+       random row, each followed by two pictures
+     - at least one abort lands inside a row, the picture after an abort is
+       IDR and the next one P
+   * - 93
+     - ``rate_ring_row``
+     - ``pan_step`` at 176x144, target 2,000 bytes, SLICE_CAP 800, then a P
+       picture whose ring room is held at 64 + 800 + 666 bytes by RING_RDPTR,
+       and again with 250 bytes more (up to four times) until the ring runs
+       out inside a row
+     - RING_FULL inside a row, the picture after it IDR and the next one P
+   * - 94
+     - ``rate_interleave``
+     - eight ``pan_step`` pictures on the main stream at 176x144 (target
+       1,500 bytes, IDR_PERIOD 5) and eight ``illumination_step`` pictures on
+       the preview at 64x96 (target 400 bytes, row step 2), queued
+       alternately, two of each stream in the queue
+     - both streams equal the model with their own rate state
+
 Coverage
 --------
 

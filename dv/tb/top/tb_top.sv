@@ -121,6 +121,7 @@ module tb_top;
   tb_top_fault u_fault ();
   tb_top_limits u_limits ();
   tb_top_hist u_hist ();
+  tb_top_rcfault u_rcfault ();
 
   // ports quiet in reset, an access in the first cycle after it, fixed AXI fields
   logic in_reset = 1'b1;
@@ -572,6 +573,7 @@ module tb_top;
   localparam int ModuleFault = 6;
   localparam int ModuleLimits = 7;
   localparam int ModuleHist = 8;
+  localparam int ModuleRcfault = 9;
 
   int case_module = 0;
   bit case_done = 1'b0;
@@ -625,7 +627,8 @@ module tb_top;
     if (index >= 48 && index <= 59) return u_porch.name_of(index);
     if (index >= 60 && index <= 70) return u_fault.name_of(index);
     if (index >= 71 && index <= 79) return u_hist.name_of(index);
-    if (index >= 80 && index <= 99) return u_limits.name_of(index);
+    if (index >= 80 && index <= 89) return u_limits.name_of(index);
+    if (index >= 90 && index <= 99) return u_rcfault.name_of(index);
     return "unknown";
   endfunction
 
@@ -668,6 +671,7 @@ module tb_top;
       else if (u_fault.owns(case_name)) run_in_module(ModuleFault);
       else if (u_limits.owns(case_name)) run_in_module(ModuleLimits);
       else if (u_hist.owns(case_name)) run_in_module(ModuleHist);
+      else if (u_rcfault.owns(case_name)) run_in_module(ModuleRcfault);
       else u_host.fail($sformatf("no case named %s (seed %0d)", case_name, seed));
     endcase
     u_host.final_checks();

@@ -1,0 +1,407 @@
+module tb_top_rcfault;
+  import tb_top_pkg::*;
+
+  import "DPI-C" function int tb_top_open(
+    input string path,
+    input string mode
+  );
+  import "DPI-C" function int tb_top_get(input int slot);
+  import "DPI-C" function void tb_top_close(input int slot);
+  import "DPI-C" function int tb_top_model_field(input int index);
+  import "DPI-C" function int tb_top_model_mb(
+    input int index,
+    input int field
+  );
+  import "DPI-C" function int tb_top_model_commit(
+    input int index,
+    input int field
+  );
+
+  localparam int FirstIndex = 90;
+  localparam int unsigned RateRing = 32'h0002_0000;
+  localparam int ModelPicQp = 22;
+  localparam int ModelCommitCount = 21;
+  localparam int ModelCommitReplayCap = 1;
+  localparam int ModelMbRowQp = 7;
+  localparam int FirstQp = 30;
+
+  // the decision MB of a row lies this many MBs before the first MB of the row it decides
+  localparam int DecisionDistance = 7;
+
+  // bucket of eight targets, high mark 80%, scene threshold 2000, QP 10 to 45, and still
+  // detection off so that rate control steers every MB
+  localparam int BucketTargets = 8;
+  localparam int BucketHigh = 80;
+  localparam int SceneThreshold = 2000;
+  localparam int QpMin = 10;
+  localparam int QpMax = 45;
+  localparam int unsigned PreGain = 32'h0000_3000;
+
+  // narrow pictures: 4 MBs wide decides each row two rows up in column 1, and 6 MBs wide in the
+  // last column of the row two up, after which the stream changes size
+  localparam int NarrowPictures = 10;
+  localparam int WidePictures = 6;
+  localparam int unsigned NarrowTarget = 500;
+
+  // cap replays at 176x144 under a sweep of caps, so that some land on the decision MB
+  localparam int CapPictures = 8;
+  localparam int unsigned CapTarget = 6000;
+  localparam int CapSweep[4] = '{800, 850, 900, 950};
+
+  // aborts and ring exhaustion at 176x144
+  localparam int unsigned FaultTarget = 2000;
+  localparam int FaultTries = 4;
+  localparam int RingFaultCap = 800;
+  localparam int RingCloseCost = 64;
+
+  // two streams of different width, interleaved four deep
+  localparam int StreamPictures = 8;
+  localparam int unsigned MainTarget = 1500;
+  localparam int unsigned PreviewTarget = 400;
+  localparam int MainIdrPeriod = 5;
+
+  string names[5] = '{
+      "rate_narrow",
+      "rate_cap_decision",
+      "rate_abort_row",
+      "rate_ring_row",
+      "rate_interleave"
+  };
+
+  int seed = 1;
+
+  function automatic void fail(input string message);
+    tb_top.u_host.fail(message);
+  endfunction
+
+  function automatic string name_of(input int index);
+    int k = index - FirstIndex;
+    if (k >= 0 && k < $size(names)) return names[k];
+    return "unknown";
+  endfunction
+
+  function automatic bit owns(input string name);
+    foreach (names[k]) if (names[k] == name) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // rows between the decision MB and the row it decides, and its column
+  function automatic int decision_rows(input int cols);
+    return (DecisionDistance + cols - 1) / cols;
+  endfunction
+
+  function automatic int decision_column(input int cols);
+    return decision_rows(cols) * cols - DecisionDistance;
+  endfunction
+
+  function automatic tb_stream_cfg rate_cfg(input int stream, input int width, input int height,
+                                            input int unsigned target, input int unsigned ring);
+    tb_stream_cfg cfg = tb_top.stream_cfg(stream, width, height, ring);
+    cfg.mode = 1 << ModeRcEn | 1 << ModeMmapEn;
+    cfg.rc_target = target;
+    cfg.rc_bucket = BucketTargets * target;
+    cfg.rc_ctrl = BucketHigh | SceneThreshold << 16;
+    cfg.qp_min = QpMin;
+    cfg.qp_max = QpMax;
+    cfg.row_step = 1;
+    cfg.pre_gain = PreGain;
+    cfg.pre_still_offset = 0;
+    return cfg;
+  endfunction
+
+  // frames of a generated sequence, written into the run folder
+  task automatic load(input string name, input int width, input int height, input int frames,
+                      input int sigma, output tb_picture pictures[$]);
+    string folder = $sformatf("%s/content", tb_top.u_host.out_dir);
+    string size = $sformatf("%0dx%0d", width, height);
+    string path = {folder, "/", name, "_", size, ".nv12"};
+    int slot;
+    int value = 0;
+    if ($system(
+            $sformatf(
+                "python3 dv/tests/cases/gen_cases.py %s --size %s --frames %0d --seed %0d --sigma %0d --case %s > /dev/null",
+                folder,
+                size,
+                frames,
+                seed,
+                sigma,
+                name
+            )
+        ) != 0)
+      tb_top.u_host.fatal($sformatf("content generator failed on %s at %s", name, size));
+    slot = tb_top_open(path, "rb");
+    for (int k = 0; k < frames; k++) begin
+      tb_picture pic = new(width, height);
+      foreach (pic.luma[i]) begin
+        value = tb_top_get(slot);
+        pic.luma[i] = byte'(value);
+      end
+      foreach (pic.chroma[i]) begin
+        value = tb_top_get(slot);
+        pic.chroma[i] = byte'(value);
+      end
+      pictures.push_back(pic);
+    end
+    tb_top_close(slot);
+    if (slot < 0 || value < 0)
+      tb_top.u_host.fatal($sformatf("content %s has fewer than %0d frames", path, frames));
+  endtask
+
+  // the model's picture QP and row QPs of the job it ran last
+  function automatic void report(input tb_job job, input tb_stream_cfg cfg);
+    string rows = "";
+    for (int r = 0; r < cfg.mb_rows(); r++)
+    rows = $sformatf("%s %0d", rows, tb_top_model_mb(r * cfg.mb_cols(), ModelMbRowQp));
+    $display("tb_top: %s: %s, QP %0d, rows%s, %0d bytes against %0d, %0d of %0d MBs",
+             job.describe(), pic_type_name(job.pic_type), tb_top_model_field(ModelPicQp), rows,
+             job.bytes, cfg.rc_target, job.mbs, cfg.mb_cols() * cfg.mb_rows());
+  endfunction
+
+  task automatic encode(input tb_stream_cfg cfg, input tb_picture pic, input string label,
+                        output tb_job job);
+    tb_top.encode(0, pic, FirstQp, 1'b0, label, job);
+    report(job, cfg);
+  endtask
+
+  task automatic run_faulty(input tb_stream_cfg cfg, input tb_job job);
+    tb_top.u_host.submit(job);
+    tb_top.u_host.wait_job(job);
+    report(job, cfg);
+  endtask
+
+  // A sequence 4 MBs wide, where row n is decided in column 1 of row n - 2 and rows 0 and 1 take
+  // their planned QP, then 6 MBs wide, where the decision MB is the last of the row two up.
+  // The change of size makes an IDR picture, and the first P picture after it has no table.
+  task automatic run_narrow();
+    tb_picture narrow[$];
+    tb_picture wide[$];
+    tb_stream_cfg cfg = rate_cfg(0, 64, 160, NarrowTarget, RateRing);
+    tb_job job;
+    load("pan_step", 64, 160, NarrowPictures, 6, narrow);
+    load("pan_step", 96, 112, WidePictures, 6, wide);
+    tb_top.open_stream(0, cfg);
+    tb_top.u_host.enable(1'b1);
+    for (int k = 0; k < NarrowPictures; k++)
+      encode(cfg, narrow[k], $sformatf("64x160 picture %0d", k), job);
+    if (decision_rows(cfg.mb_cols()) != 2 || decision_column(cfg.mb_cols()) != 1)
+      fail("the decision point of a 4-MB-wide picture is not column 1 two rows up");
+
+    tb_top.u_host.u_out.split_stream(0);
+    cfg = rate_cfg(0, 96, 112, NarrowTarget, RateRing);
+    tb_top.open_stream(0, cfg);
+    for (int k = 0; k < WidePictures; k++) begin
+      encode(cfg, wide[k], $sformatf("96x112 picture %0d", k), job);
+      if (k == 0) tb_top.u_host.expect_pic_type(job, PicIdr);
+    end
+    tb_top.u_host.close_streams();
+  endtask
+
+  // Cap replays of the decision MB: in a 176x144 picture the MB six places before the end of a
+  // row decides the next row, and a replay puts its bits in a new slice. The cap is swept over
+  // the pictures, and the case fails if the model replays no decision MB.
+  task automatic run_cap_decision();
+    tb_picture pictures[$];
+    tb_stream_cfg cfg = rate_cfg(0, 176, 144, CapTarget, RateRing);
+    int cols = cfg.mb_cols();
+    int column = decision_column(cols);
+    int hits = 0;
+    int replays = 0;
+    load("pan_step", 176, 144, CapPictures, 8, pictures);
+    cfg.slice_cap = CapSweep[0];
+    tb_top.open_stream(0, cfg);
+    tb_top.u_host.enable(1'b1);
+    for (int k = 0; k < CapPictures; k++) begin
+      tb_job job;
+      string at = "";
+      if (k > 0) begin
+        cfg = cfg.copy();
+        cfg.slice_cap = CapSweep[k%$size(CapSweep)];
+        tb_top.u_host.reg_write(ctx_addr(0, CtxSliceCap), 32'(cfg.slice_cap));
+        tb_top.u_host.cfg[0] = cfg;
+      end
+      encode(cfg, pictures[k], $sformatf("picture %0d under a cap of %0d", k, cfg.slice_cap), job);
+      for (int n = 0; n < tb_top_model_field(ModelCommitCount); n++) begin
+        int mb = tb_top_model_commit(n, 0);
+        if (tb_top_model_commit(n, 1) != ModelCommitReplayCap) continue;
+        replays++;
+        at = $sformatf("%s %0d", at, mb);
+        if (mb % cols == column && mb / cols + decision_rows(cols) < cfg.mb_rows()) hits++;
+      end
+      $display("tb_top: %s: cap replays at MB%s", job.describe(), at);
+    end
+    tb_top.u_host.close_streams();
+    $display(
+        "tb_top: rate_cap_decision: %0d cap replays, %0d of them of a decision MB (column %0d)",
+        replays, hits, column);
+    if (hits == 0)
+      fail($sformatf(
+           "the model replays no decision MB (column %0d) in %0d cap replays, so the case misses its condition",
+           column,
+           replays
+           ));
+  endtask
+
+  // the picture after a fault is IDR, and the one after it P
+  task automatic recover(input tb_stream_cfg cfg, input tb_picture pictures[$], input bit damaged,
+                         inout int next);
+    tb_job job;
+    encode(cfg, pictures[next], $sformatf("picture %0d after the fault", next), job);
+    tb_top.u_host.expect_pic_type(job, damaged ? PicIdr : PicP);
+    next++;
+    encode(cfg, pictures[next], $sformatf("picture %0d, second after the fault", next), job);
+    tb_top.u_host.expect_pic_type(job, PicP);
+    next++;
+  endtask
+
+  // Aborts of P pictures under rate control, aimed at columns before and after the decision MB
+  // from the cycles per MB of the last full picture. An abort that lands at a row end is taken
+  // again at another time, and the case fails if none lands inside a row.
+  task automatic run_abort_row();
+    tb_picture pictures[$];
+    tb_stream_cfg cfg = rate_cfg(0, 176, 144, FaultTarget, RateRing);
+    tb_rng rng = new(seed);
+    int cols = cfg.mb_cols();
+    int column = decision_column(cols);
+    int total = cols * cfg.mb_rows();
+    int next = 0;
+    int landed = 0;
+    longint unsigned per_mb = 0;
+    load("pan_step", 176, 144, 3 + 3 * FaultTries, 4, pictures);
+    tb_top.open_stream(0, cfg);
+    tb_top.u_host.enable(1'b1);
+    for (int k = 0; k < 2; k++) begin
+      tb_job job;
+      encode(cfg, pictures[next], $sformatf("picture %0d", next), job);
+      per_mb = (job.done_cycle - job.submit_cycle) / total;
+      next++;
+    end
+
+    for (int attempt = 0; attempt < FaultTries; attempt++) begin
+      tb_job job;
+      int row = rng.range(2, cfg.mb_rows() - 3);
+      int aim = row * cols + (attempt % 2 ? column + 2 : column - 2);
+      job = tb_top.u_host.new_job(0, pictures[next], FirstQp,
+                                  $sformatf("picture %0d aborted near MB %0d", next, aim));
+      next++;
+      tb_top.u_host.submit(job);
+      tb_top.u_host.wait_busy(job, 4000);
+      repeat (per_mb * aim) @(posedge tb_top.clk);
+      tb_top.u_host.abort(job, AbortRunning);
+      tb_top.u_host.wait_job(job);
+      report(job, cfg);
+      if (job.status == StAborted && job.mbs % cols != 0) begin
+        int last = (job.mbs - 1) % cols;
+        landed++;
+        $display("tb_top: rate_abort_row: abort after MB %0d, column %0d, %s the decision MB",
+                 job.mbs - 1, last, last < column ? "before" : last == column ? "at" : "after");
+      end
+      recover(cfg, pictures, job.status == StAborted, next);
+    end
+    tb_top.u_host.close_streams();
+    if (landed == 0)
+      fail($sformatf(
+           "no abort of %0d landed inside a row, so the case misses its condition", FaultTries));
+  endtask
+
+  // Ring exhaustion in P pictures under rate control: the host holds the ring and leaves a
+  // little more room than the job start needs, so that the writer closes the picture part way.
+  // A close at a row end is tried again with more room.
+  task automatic run_ring_row();
+    tb_picture pictures[$];
+    tb_stream_cfg cfg = rate_cfg(0, 176, 144, FaultTarget, RateRing);
+    int cols = cfg.mb_cols();
+    int next = 0;
+    int landed = 0;
+    int room = RingCloseCost + RingFaultCap + FaultTarget / 3;
+    cfg.slice_cap = RingFaultCap;
+    load("pan_step", 176, 144, 2 + 3 * FaultTries, 4, pictures);
+    tb_top.open_stream(0, cfg);
+    tb_top.u_host.enable(1'b1);
+    for (int k = 0; k < 2; k++) begin
+      tb_job job;
+      encode(cfg, pictures[next], $sformatf("picture %0d", next), job);
+      next++;
+    end
+
+    for (int attempt = 0; attempt < FaultTries && landed == 0; attempt++) begin
+      tb_job job;
+      logic [31:0] rdptr = tb_top.u_host.advance(tb_top.u_host.ring_ptr[0], room, cfg.ring_size);
+      tb_top.u_host.hold_ring[0] = 1'b1;
+      tb_top.u_host.reg_write(ctx_addr(0, CtxRingRdptr), rdptr ^ RingWrapBit);
+      tb_top.u_host.ring_rdptr[0] = rdptr ^ RingWrapBit;
+      job = tb_top.u_host.new_job(
+          0,
+          pictures[next],
+          FirstQp,
+          $sformatf(
+              "picture %0d with %0d bytes of ring room", next, room)
+      );
+      job.expect_status = StRingFull;
+      next++;
+      run_faulty(cfg, job);
+      tb_top.u_host.hold_ring[0] = 1'b0;
+      tb_top.u_host.release_ring(0);
+      if (job.mbs % cols != 0) begin
+        landed++;
+        $display("tb_top: rate_ring_row: ring exhausted after MB %0d, column %0d", job.mbs - 1,
+                 (job.mbs - 1) % cols);
+      end
+      room += FaultTarget / 8;
+      recover(cfg, pictures, 1'b1, next);
+    end
+    tb_top.u_host.close_streams();
+    if (landed == 0)
+      fail(
+          $sformatf(
+          "the ring ran out at a row end in %0d tries, so the case misses its condition", FaultTries
+          ));
+  endtask
+
+  // Main 176x144 with an IDR period and preview 64x96, whose rows are decided two rows up, both
+  // under rate control with jobs of both streams queued four deep.
+  task automatic run_interleave();
+    tb_picture pictures[2][$];
+    tb_stream_cfg cfgs[2];
+    tb_job jobs[2][StreamPictures];
+    cfgs[0] = rate_cfg(0, 176, 144, MainTarget, RateRing);
+    cfgs[0].idr_period = MainIdrPeriod;
+    cfgs[1] = rate_cfg(1, 64, 96, PreviewTarget, RateRing);
+    cfgs[1].row_step = 2;
+    load("pan_step", 176, 144, StreamPictures, 4, pictures[0]);
+    load("illumination_step", 64, 96, StreamPictures, 6, pictures[1]);
+    for (int s = 0; s < 2; s++) begin
+      tb_top.open_stream(s, cfgs[s]);
+      for (int k = 0; k < StreamPictures; k++)
+      jobs[s][k] = tb_top.u_host.new_job(
+          s, pictures[s][k], FirstQp, $sformatf("%s picture %0d", pick(s, "preview", "main"), k));
+    end
+    tb_top.u_host.enable(1'b1);
+    for (int k = 0; k < StreamPictures; k++) begin
+      for (int s = 0; s < 2; s++) begin
+        if (k >= 2) tb_top.u_host.wait_job(jobs[s][k-2]);
+        tb_top.u_host.submit(jobs[s][k]);
+      end
+    end
+    tb_top.u_host.drain();
+    tb_top.u_host.close_streams();
+  endtask
+
+  task automatic run(input string name, input int run_seed);
+    seed = run_seed;
+    case (name)
+      "rate_narrow": run_narrow();
+      "rate_cap_decision": run_cap_decision();
+      "rate_abort_row": run_abort_row();
+      "rate_ring_row": run_ring_row();
+      "rate_interleave": run_interleave();
+      default: fail($sformatf("no rate control fault case named %s", name));
+    endcase
+  endtask
+
+  initial begin
+    wait (tb_top.case_module == tb_top.ModuleRcfault);
+    run(tb_top.case_name, tb_top.seed);
+    tb_top.case_done = 1'b1;
+  end
+
+endmodule
