@@ -800,7 +800,10 @@ and the stream stays decodable.
    * - AXI read error (SLVERR or DECERR)
      - The error is captured in BUS_ERR_ADDR and BUS_ERR_INFO and every
        outstanding beat is drained. The first MB that needs the failed data
-       and the rest of its MB row are filler MBs. Status READ_ERROR
+       and the rest of its MB row are filler MBs, except after a failed
+       reference read in an IDR picture, where the MBs that need the failed
+       data are coded normally and not analysed (section Bus errors).
+       Status READ_ERROR
      - IDR after a failed reference read in a P or skip-only picture,
        otherwise unchanged
    * - AXI write error on the reconstruction or the motion map
@@ -852,7 +855,8 @@ read in P and skip-only pictures, and in IDR pictures whose stream has a
 valid reference of the same geometry. A failed beat marks every MB that
 needs it, and a failed burst marks all of its beats, so a failed read of a
 whole row makes each MB row that needs the row a filler row from its first
-MB.
+MB. In an IDR picture only a failed source beat makes fillers (see below for
+a failed reference beat there).
 
 Filler MBs are coded as follows, and they commit like other MBs.
 
@@ -875,6 +879,24 @@ together with the MBs of an early close. Fillers are left out of the noise
 floor histogram and of rate control's SAD sum, and they write the motion map
 byte that section Motion-map history gives them. An MB forced to I_PCM is
 never a filler.
+
+In an IDR picture the reference window feeds pre-analysis alone, so a failed
+reference beat makes no filler there. Every MB that needs the failed
+reference data is coded exactly as it would be without the error and is not
+analysed, and the other MBs of its row are not affected. An MB that is not
+analysed is left out of the noise floor histogram and its MB count, the
+picture SAD sum, rate control's scene change and still statistics and the
+moving count that is compared with WAKE_THRESHOLD, like a filler. It is not
+a filler and is not counted in CPL_FILLERS. It writes the motion map byte of
+a filler (section Motion-map history), so its moving bit is clear.
+Pre-analysis still decides it from the window as the bus returned it, and
+when that decision is moving, the MB to its right is still decided with the
+lower margin of an MB next to a moving MB (section Decision of the
+Pre-analysis document). All of this holds for an MB forced to I_PCM as well.
+The job ends with READ_ERROR, but the error does not set REF_DAMAGED and the
+next picture is not forced to IDR for it, because the reconstruction of an
+IDR picture, the next reference, does not depend on the reference that it
+read. A failed source beat in the same picture still makes fillers as above.
 
 After a write error on the reconstruction or the motion map, the picture's
 bytes, completion and stream state are those of the picture without the
@@ -968,12 +990,14 @@ from level 0, because its SAD then measures the object and not the
 background, and an object present in the first picture of a history would
 otherwise set its own level and be masked while it keeps moving.
 
-A filler MB, and every MB that an early close (abort, full ring or failed
-ring write) codes after the last committed MB, writes its byte too: the old
-level ``Lo`` when the MB has history and 0 otherwise, bit 0 clear, bit 1 the
-MB's ROI bit of this picture, and bit 2 set for an MB coded as P_Skip (every
-MB of an early close in a P picture). The map of a picture that was analysed
-and had MMAP_EN set is therefore complete, however the picture ended.
+A filler MB, an MB of an IDR picture that is not analysed after a failed
+reference read (section Bus errors), and every MB that an early close
+(abort, full ring or failed ring write) codes after the last committed MB
+write their byte too: the old level ``Lo`` when the MB has history and 0
+otherwise, bit 0 clear, bit 1 the MB's ROI bit of this picture, and bit 2
+set for an MB coded as P_Skip (every MB of an early close in a P picture).
+The map of a picture that was analysed and had MMAP_EN set is therefore
+complete, however the picture ended.
 
 An IDR picture whose stream has a valid reference of another geometry is
 not analysed and writes no map, like an IDR picture of a stream without a
