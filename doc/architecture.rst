@@ -113,8 +113,9 @@ outlives a picture (``gv_stream_state_t``), the job and completion records,
 the DMA request formats, the picture setup (``gv_pic_t``) and the MB record
 (``gv_mb_rec_t``). The MB record travels with every MB from issue to commit.
 It holds the MB address and position, the first MB of its slice, the QP, the
-picture type and stream, the flags (first in slice, filler, forced I_PCM,
-still, moving, inside the ROI), the zero-vector SAD, the SAD of the best
+picture type and stream, the flags (first in slice, filler, left out of
+the statistics, forced I_PCM, still, moving, inside the ROI), the
+zero-vector SAD, the SAD of the best
 integer vector (which pre-analysis uses to update the MB's background level
 at commit) and a flush epoch.
 

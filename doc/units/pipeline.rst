@@ -102,6 +102,9 @@ to ``mb_cols * mb_rows - 1``. Each record (``gv_mb_rec_t``) holds:
      - set for an MB replayed after ``COMMIT_REPLAY_PCM``
    * - ``filler``
      - set by the issue unit after a failed read (section Filler MBs)
+   * - ``unanalysed``
+     - set by the issue unit after a failed window read in an IDR picture
+       (section Filler MBs)
    * - ``still``, ``moving``, ``roi``, ``zero_sad``
      - set in S1 from pre-analysis
    * - ``best_sad``
@@ -150,9 +153,19 @@ prediction differs from the decoder's, so a failed window read in a picture
 other than IDR damages the reference, and the next picture of the stream is
 IDR. A failed source read loses no reference data. Fillers commit like any
 other MB, pre-analysis leaves them out of its statistics, and the completion
-counts them with the fillers of an early close. The reference model takes
-the failed rows of each plane as an input, and the top-level testbench
-compares the pictures with read errors and every picture after them.
+counts them with the fillers of an early close.
+
+In an IDR picture the window is read only for the zero-vector SAD of
+pre-analysis, so a bad window mark there makes no filler and does not carry
+to the rest of the row. The issue unit sets ``unanalysed`` instead on each
+MB whose window was marked at S1 or S2, forced I_PCM MBs included. The MB is
+coded as without the error, and pre-analysis and rate control leave it out
+of their statistics as they do a filler, while pre-analysis writes it the
+map byte of a filler. A source mark in an IDR picture still makes fillers.
+
+The reference model takes the failed rows of each plane as an input, and the
+top-level testbench compares the pictures with read errors and every picture
+after them.
 
 Search mode
 -----------

@@ -245,8 +245,8 @@ Read errors
 A beat with ``data_bad`` marks its slot bad until the slot is refilled. When a
 stage advances, its ``bad`` output is the OR of the bad marks of the slots in
 the new MB's window. The marks are sampled in the same cycle as the residency
-check, so a bad last beat is never missed. The sequencer codes such MBs as
-fillers. The read DMA marks every beat of a failing burst, which covers up to
+check, so a bad last beat is never missed. The issue unit codes such MBs as
+fillers, or in an IDR picture leaves them out of pre-analysis. The read DMA marks every beat of a failing burst, which covers up to
 four columns of one row, so MBs up to four columns away from the failed
 column can be reported bad too.
 

@@ -6,6 +6,7 @@ bind gv_issue gv_issue_chk #(
     .run_start         (run_start),
     .run_mb_cols       (run_pic.mb_cols),
     .run_mb_rows       (run_pic.mb_rows),
+    .run_pic_type      (run_pic.pic_type),
     .run_mb_addr       (run_mb_addr),
     .run_mb_x          (run_mb_x),
     .run_mb_y          (run_mb_y),

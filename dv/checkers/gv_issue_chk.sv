@@ -10,6 +10,7 @@ module gv_issue_chk
     input logic                       run_start,
     input logic         [   MbXW-1:0] run_mb_cols,
     input logic         [MbRowsW-1:0] run_mb_rows,
+    input pic_type_e                  run_pic_type,
     input logic         [MbAddrW-1:0] run_mb_addr,
     input logic         [   MbXW-1:0] run_mb_x,
     input logic         [   MbYW-1:0] run_mb_y,
@@ -65,6 +66,7 @@ module gv_issue_chk
   // run and commit pointer, followed from the ports
   logic running;
   logic window;
+  logic idr;
   int unsigned cols;
   int unsigned rows;
   int next_addr;
@@ -83,7 +85,7 @@ module gv_issue_chk
   int pending_addr[$];
 
   // first MB of each row that needed failed data at S1 and at S2, since the
-  // picture started
+  // picture started; a bad window of an IDR picture makes no filler
   localparam int NoFiller = MaxMbCols;
   int first_s1[MaxMbRows];
   int first_s2[MaxMbRows];
@@ -96,8 +98,8 @@ module gv_issue_chk
   gv_mb_rec_t s2_out;
 
   assign pic_start = run_start && (run_mb_addr == '0) && !run_force_pcm;
-  assign s1_needs  = src_bad || (window && s1_bad);
-  assign s2_needs  = (window && s2_bad) || ime_rec.filler;
+  assign s1_needs  = src_bad || (window && s1_bad && !idr);
+  assign s2_needs  = (window && s2_bad && !idr) || ime_rec.filler;
   assign s1_rest   = int'(s1_rec.mb_x) >= first_s1[s1_rec.mb_y];
   assign s2_rest   = int'(ime_rec.mb_x) >= first_s2[ime_rec.mb_y];
 
@@ -106,6 +108,8 @@ module gv_issue_chk
     s2_out = s2_rec;
     s2_in.filler = 1'b0;
     s2_out.filler = 1'b0;
+    s2_in.unanalysed = 1'b0;
+    s2_out.unanalysed = 1'b0;
   end
 
   always_ff @(posedge clk) begin
@@ -128,6 +132,7 @@ module gv_issue_chk
     if (!rst_n) begin
       running <= 1'b0;
       window <= 1'b0;
+      idr <= 1'b0;
       cols <= 0;
       rows <= 0;
       next_addr <= 0;
@@ -186,6 +191,7 @@ module gv_issue_chk
       if (run_start) begin
         running <= 1'b1;
         window <= run_window;
+        idr <= (run_pic_type == PIC_IDR);
         cols <= run_mb_cols;
         rows <= run_mb_rows;
         next_addr <= int'(run_mb_addr);
@@ -295,6 +301,14 @@ module gv_issue_chk
   a_s2_filler :
   assert property (s2_fire |-> s2_rec.filler == (!ime_rec.force_pcm && (s2_needs || s2_rest)))
   else gv_chk_pkg::fail($sformatf("%m: a_s2_filler, MB %0d", s2_rec.mb_addr));
+  // a bad window of an IDR picture leaves the MB unanalysed at either stage
+  a_s1_unanalysed :
+  assert property (s1_fire |-> s1_rec.unanalysed == (idr && window && s1_bad))
+  else gv_chk_pkg::fail($sformatf("%m: a_s1_unanalysed, MB %0d", s1_rec.mb_addr));
+  a_s2_unanalysed :
+  assert property (s2_fire |-> s2_rec.unanalysed ==
+                   (ime_rec.unanalysed || (idr && window && s2_bad)))
+  else gv_chk_pkg::fail($sformatf("%m: a_s2_unanalysed, MB %0d", s2_rec.mb_addr));
   a_s2_record :
   assert property (s2_fire |-> s2_out == s2_in)
   else gv_chk_pkg::fail($sformatf("%m: a_s2_record, MB %0d", s2_rec.mb_addr));
@@ -361,5 +375,7 @@ module gv_issue_chk
   cover property (s1_fire && s1_rec.filler && !s1_needs);
   c_s2_filler_new :
   cover property (s2_fire && s2_rec.filler && !ime_rec.filler);
+  c_unanalysed :
+  cover property (s2_fire && s2_rec.unanalysed && !s2_rec.filler);
 
 endmodule

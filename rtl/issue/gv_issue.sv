@@ -132,6 +132,7 @@ module gv_issue
   logic                       pic_start;
   logic                       row_filler;
   logic                       s1_needs;
+  logic                       s1_idr;
   gv_mb_rec_t                 s1_rec;
 
   function automatic gv_ime_nbr_t masked(input logic avail, input gv_ime_nbr_t data);
@@ -442,13 +443,16 @@ module gv_issue
 
   // an MB whose source or S1 window holds failed data is a filler, and so is
   // the rest of its row. A forced I_PCM MB codes its source as it is and
-  // stays one, but still marks the row.
+  // stays one, but still marks the row. The window of an IDR picture feeds
+  // pre-analysis alone, so there a bad window only leaves the MB unanalysed.
   assign pic_start = run_start && (run_mb_addr == '0) && !run_force_pcm;
-  assign s1_needs  = src_bad || (window_q && s1_bad);
+  assign s1_idr    = (pic_type_q == PIC_IDR);
+  assign s1_needs  = src_bad || (window_q && s1_bad && !s1_idr);
 
   always_comb begin
     s1_rec = rec_q;
     s1_rec.filler = rec_q.filler || (!rec_q.force_pcm && s1_needs);
+    s1_rec.unanalysed = window_q && s1_bad && s1_idr;
   end
 
   gv_issue_fill u_s1_fill (

@@ -49,6 +49,7 @@ module gv_issue_s2
   logic                    adv_fire;
   logic                    mb_fire;
   logic                    needs;
+  logic                    idr;
   logic                    row_filler;
   gv_mb_rec_t              rec;
 
@@ -90,12 +91,15 @@ module gv_issue_s2
   // never needs the last MB of a run released (its start clears the slots)
   assign s2_release = 1'b0;
 
-  // read errors of the S2 window, and the rest of the row after a filler
-  assign needs = window_q && s2_bad;
+  // read errors of the S2 window, and the rest of the row after a filler; an
+  // IDR picture takes the MB out of pre-analysis instead
+  assign idr = (ime_out.rec.pic_type == PIC_IDR);
+  assign needs = window_q && s2_bad && !idr;
 
   always_comb begin
     rec = ime_out.rec;
     rec.filler = ime_out.rec.filler || (!ime_out.rec.force_pcm && (needs || row_filler));
+    rec.unanalysed = ime_out.rec.unanalysed || (window_q && s2_bad && idr);
   end
 
   gv_issue_fill u_fill (

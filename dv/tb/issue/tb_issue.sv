@@ -233,6 +233,9 @@ module tb_issue;
   bit bad_s2[];
   int unsigned fillers_s1 = 0;
   int unsigned fillers_s2 = 0;
+  int unsigned unanalysed_s1 = 0;
+  int unsigned unanalysed_s2 = 0;
+  int unsigned unanalysed_s2_new = 0;
   int unsigned bad_pictures = 0;
 
   // reset in mid-traffic
@@ -271,6 +274,11 @@ module tb_issue;
         (overhead_count == 0) ? 0 : ((overhead_sum * 10) / overhead_count) % 10, overhead_count,
         interlock_waits, stale_banks);
     $display("tb_issue: %0d S3 reads of a column in the cycle of its commit", same_cycle_reads);
+    $display("tb_issue: %0d MBs of IDR pictures unanalysed at S1 and %0d at S2, %0d of them new",
+             unanalysed_s1, unanalysed_s2, unanalysed_s2_new);
+    if (unanalysed_s1 == 0 || unanalysed_s2_new == 0) begin
+      report("no MB of an IDR picture was left unanalysed at S1 and at S2 alone");
+    end
     if (same_cycle_reads == 0) report("no S3 read met a commit of its column");
     gv_tb_pkg::end_run(errors);
   endtask
@@ -393,10 +401,13 @@ module tb_issue;
     drive_run_start(0, 1'b1, 1'b0);
   endtask
 
-  // a third of the pictures meet read errors, in a few MBs each
+  // a third of the pictures meet read errors, in a few MBs each, and most IDR
+  // pictures with a window, which are rarer
   task automatic draw_bad();
     int unsigned percent;
-    percent = (!fast_mode && chance(35)) ? pick(1, 12) : 0;
+    logic idr_window;
+    idr_window = (picture.pic_type == PIC_IDR) && pic_window;
+    percent = (!fast_mode && chance(idr_window ? 80 : 35)) ? pick(1, 12) : 0;
     if (percent != 0) bad_pictures++;
     bad_src = new[total];
     bad_s1  = new[total];
@@ -409,16 +420,23 @@ module tb_issue;
   endtask
 
   // an MB is a filler when it or an MB to its left in its row needs failed
-  // data, unless it is forced to I_PCM; S1 knows the source and its own window
+  // data, unless it is forced to I_PCM; S1 knows the source and its own window.
+  // The window of an IDR picture makes no filler.
   function automatic logic expected_filler(input int addr, input logic force_pcm,
-                                           input logic with_s2);
+                                           input logic with_s2, input logic idr);
     int row_start;
     if (force_pcm) return 1'b0;
     row_start = addr - addr % cols;
     for (int m = row_start; m <= addr; m++) begin
-      if (bad_src[m] || (pic_window && (bad_s1[m] || (with_s2 && bad_s2[m])))) return 1'b1;
+      if (bad_src[m] || (pic_window && !idr && (bad_s1[m] || (with_s2 && bad_s2[m])))) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // an MB of an IDR picture whose own window needs failed data, forced or not
+  function automatic logic expected_unanalysed(input int addr, input logic with_s2,
+                                               input logic idr);
+    return pic_window && idr && (bad_s1[addr] || (with_s2 && bad_s2[addr]));
   endfunction
 
   task automatic drive_run_start(input int addr, input logic first_in_slice, input logic force_pcm);
@@ -713,9 +731,11 @@ module tb_issue;
     want.stream = picture.stream;
     want.first_in_slice = run_first && run_fis;
     want.force_pcm = run_first && run_pcm;
-    want.filler = expected_filler(addr, want.force_pcm, 1'b0);
+    want.filler = expected_filler(addr, want.force_pcm, 1'b0, picture.pic_type == PIC_IDR);
+    want.unanalysed = expected_unanalysed(addr, 1'b0, picture.pic_type == PIC_IDR);
     want.epoch = epoch;
     if (want.filler) fillers_s1++;
+    if (want.unanalysed) unanalysed_s1++;
     if (s1_if.rec !== want) begin
       report($sformatf(
              "record of MB %0d (%0d, %0d) slice %0d qp %0d pcm %b first %b filler %b epoch %0d, expected MB %0d slice %0d qp %0d pcm %b first %b filler %b epoch %0d",
@@ -782,8 +802,12 @@ module tb_issue;
     head = ime_buffer[0];
     want_ctx = s1_contexts[0];
     want = head.rec;
-    want.filler = expected_filler(int'(want.mb_addr), want.force_pcm, 1'b1);
+    want.filler =
+        expected_filler(int'(want.mb_addr), want.force_pcm, 1'b1, want.pic_type == PIC_IDR);
+    want.unanalysed = expected_unanalysed(int'(want.mb_addr), 1'b1, want.pic_type == PIC_IDR);
     if (want.filler) fillers_s2++;
+    if (want.unanalysed) unanalysed_s2++;
+    if (want.unanalysed && !head.rec.unanalysed) unanalysed_s2_new++;
     if (s2_if.rec.filler !== want.filler) begin
       report($sformatf(
              "MB %0d passed to S2 with filler %b, expected %b (S1 gave %b)",
@@ -791,6 +815,15 @@ module tb_issue;
              s2_if.rec.filler,
              want.filler,
              head.rec.filler
+             ));
+    end
+    if (s2_if.rec.unanalysed !== want.unanalysed) begin
+      report($sformatf(
+             "MB %0d passed to S2 with unanalysed %b, expected %b (S1 gave %b)",
+             want.mb_addr,
+             s2_if.rec.unanalysed,
+             want.unanalysed,
+             head.rec.unanalysed
              ));
     end
     if (s2_if.rec !== want || s2_ime_res !== head.res) begin
