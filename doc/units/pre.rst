@@ -187,7 +187,9 @@ picture was for MB (``mb_x - 1``, ``mb_y``) and had ``pa_moving`` set. The
 unit keeps the ``mb_x``, ``mb_y`` and moving flag of every answer handshake
 for this, clears the flag at picture setup and keeps all three at a flush. A
 replayed MB always finds L clear, because the last answer taken was for the
-MB itself or a later one.
+MB itself or a later one. The decision does not look at ``unanalysed`` of
+the record, so an MB left unanalysed after a failed window read is decided
+like any other, and its answer sets L for the MB to its right.
 
 An object edge that covers only a few columns of an MB changes one quadrant
 much more than the whole MB, and the noise of a quadrant is a quarter of the
@@ -263,8 +265,10 @@ Commit
 ------
 
 Only commits of kind ``COMMIT_OK`` of an analysed picture with ``rec.filler``
-clear are counted. Every other commit kind and every filler MB is ignored by
-the statistics. For each counted MB, with S = ``rec.zero_sad``:
+and ``rec.unanalysed`` clear are counted. Every other commit kind, every
+filler MB and every unanalysed MB (an MB of an IDR picture whose window read
+failed) is ignored by the statistics. For each counted MB, with
+S = ``rec.zero_sad``:
 
 * histogram bin ``min(63, S >> 6)`` is incremented,
 * S is added to the 32-bit picture SAD sum,
@@ -280,8 +284,9 @@ Motion map
 ----------
 
 When ``mmap_enable`` is set in an analysed picture, every MB of the picture
-writes exactly one byte: a counted MB (section Commit) and a filler MB
-(``COMMIT_OK`` with ``rec.filler`` set) when they commit, and every MB after
+writes exactly one byte: a counted MB (section Commit) and a filler or
+unanalysed MB (``COMMIT_OK`` with ``rec.filler`` or ``rec.unanalysed`` set)
+when they commit, and every MB after
 the last committed MB of a picture closed early after ``pic_end`` (section
 Early close). A picture that is not analysed writes no byte.
 
@@ -291,7 +296,7 @@ Early close). A picture that is not analysed writes no byte.
 
    * - Bits
      - Counted MB
-     - Filler MB, MB of an early close
+     - Filler or unanalysed MB, MB of an early close
    * - 0
      - ``rec.moving``
      - 0
@@ -300,7 +305,7 @@ Early close). A picture that is not analysed writes no byte.
      - the MB's ROI bit, as ``pa_roi`` gives it
    * - 2
      - 1 when ``mb_kind`` is ``MB_P_SKIP``
-     - a filler as for a counted MB, an MB of an early close 1 in a
+     - a committed MB as for a counted MB, an MB of an early close 1 in a
        ``PIC_P`` picture and 0 in an IDR picture
    * - 7:3
      - the new level ``Ln`` (section Motion-map history)
@@ -509,6 +514,9 @@ Verification
        waits on a row whose buffer was taken
    * - wake
      - at most one ``wake`` per picture
+   * - left out
+     - a commit with ``rec.filler`` or ``rec.unanalysed`` set is never
+       counted (``a_left_out``)
    * - histogram
      - at the start of the scan the bins add up to the committed MB count
    * - map bounds
@@ -542,9 +550,10 @@ picture wrote (in place and alternating), map rows read with an error in one
 burst of the row, SADs and quadrant SADs next to the level and cold
 thresholds, levels that fall, are held by an explained change, rise in full
 and rise by the step, levels of moving and other MBs without history, level
-gains, steps and EXPLAIN values at their limits, filler bytes, early closes
+gains, steps and EXPLAIN values at their limits, filler bytes and the bytes
+of unanalysed MBs, which are left out of every count, early closes
 from the first MB and from mid-picture while the write DMA is slow, and the
 history buffer left unchanged. A seed fails unless maps in place, in a buffer
 of its own and chained, analysed pictures without history, each outcome of
-the level rule, map rows read with an error, filler bytes and an early close
-all occurred in it.
+the level rule, map rows read with an error, filler bytes, the byte of an
+unanalysed MB and an early close all occurred in it.

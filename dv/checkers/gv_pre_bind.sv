@@ -27,6 +27,8 @@ bind gv_pre gv_pre_chk u_pre_chk (
     .hist_req_row   (u_hist.u_rows.req_row_q),
     .commit_valid   (c_valid_q),
     .commit_filler  (!c_counted_q),
+    .commit_left_out(commit.valid && (commit.commit.rec.filler || commit.commit.rec.unanalysed)),
+    .commit_counted (c_counted_q),
     .hist_map_ready (hist_map_ready),
     .roi_map_ready  (roi_map_ready),
     .walking        (phase_q == PH_WALK),

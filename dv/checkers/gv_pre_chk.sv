@@ -30,6 +30,8 @@ module gv_pre_chk
     input logic             [      MbYW:0]              hist_req_row,
     input logic                                         commit_valid,
     input logic                                         commit_filler,
+    input logic                                         commit_left_out,
+    input logic                                         commit_counted,
     input logic                                         hist_map_ready,
     input logic                                         roi_map_ready,
     input logic                                         walking,
@@ -264,6 +266,11 @@ module gv_pre_chk
   // wake
   a_wake_once :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && wake |-> wakes == 0)
+  else gv_chk_pkg::fail($sformatf("%m"));
+
+  // fillers and unanalysed MBs are never counted
+  a_left_out :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_left_out |=> !commit_counted)
   else gv_chk_pkg::fail($sformatf("%m"));
 
   // histogram

@@ -456,7 +456,7 @@ module gv_pre
       c_counted_q <= 1'b0;
     end else begin
       c_valid_q   <= commit_ok;
-      c_counted_q <= commit_ok && !commit.commit.rec.filler;
+      c_counted_q <= commit_ok && !commit.commit.rec.filler && !commit.commit.rec.unanalysed;
     end
   end
 

@@ -345,6 +345,7 @@ module tb_pre;
   int last_y;
   bit last_moving;
   logic filler[MbAddrW'(MaxMbs)];
+  logic unanalysed[MbAddrW'(MaxMbs)];
   logic dec_still[MaxMbs];
   logic dec_moving[MaxMbs];
   logic dec_roi[MaxMbs];
@@ -400,6 +401,7 @@ module tb_pre;
   int unsigned level_cold_zero = 0;
   int unsigned bad_map_rows = 0;
   int unsigned filler_bytes = 0;
+  int unsigned unanalysed_bytes = 0;
   int unsigned walks = 0;
   int unsigned walk_bytes = 0;
 
@@ -679,6 +681,7 @@ module tb_pre;
       best[m] = pick_best(sad[m]);
       quad[m] = pick_quad(sad[m], old_level[m]);
       filler[m] = ($urandom % 20) == 0;
+      unanalysed[m] = ($urandom % 20) == 0;
       dec_still[m] = 1'b0;
       dec_moving[m] = 1'b0;
       dec_roi[m] = 1'b0;
@@ -870,6 +873,7 @@ module tb_pre;
     c.rec.mb_y = MbYW'(m / cols);
     c.rec.mb_addr = MbAddrW'(m);
     c.rec.filler = filler[m];
+    c.rec.unanalysed = unanalysed[m];
     c.kind = kind;
     c.mb_kind = ($urandom % 2) ? MB_P_SKIP : mb_kind_e'(rand_range(1, 4));
     if (kind == COMMIT_OK) begin
@@ -878,7 +882,7 @@ module tb_pre;
       c.rec.still = dec_still[m];
       c.rec.moving = dec_moving[m];
       c.rec.roi = dec_roi[m];
-      if (analysed && !filler[m]) begin
+      if (analysed && !filler[m] && !unanalysed[m]) begin
         hist[(sad[m]>>6)>63?63 : (sad[m]>>6)]++;
         sad_sum += sad[m];
         counted++;
@@ -895,6 +899,7 @@ module tb_pre;
         end
       end else if (analysed && cur.cfg.mmap_enable) begin
         filler_bytes++;
+        if (!filler[m]) unanalysed_bytes++;
         expect_byte(m, {
                     5'(mb_hist(m) ? old_level[m] : 0),
                     c.mb_kind == MB_P_SKIP,
@@ -1158,7 +1163,8 @@ module tb_pre;
     $display("tb_pre: levels fell %0d, explained %0d, rose in full %0d, by the step %0d, cold %0d",
              level_fall, level_explained, level_full_rise, level_step_rise, level_no_history);
     $display("tb_pre: %0d levels of moving MBs without history set to 0", level_cold_zero);
-    $display("tb_pre: %0d filler bytes, %0d walks of %0d bytes", filler_bytes, walks, walk_bytes);
+    $display("tb_pre: %0d filler bytes (%0d of unanalysed MBs), %0d walks of %0d bytes",
+             filler_bytes, unanalysed_bytes, walks, walk_bytes);
     if (first_floors == 0) report("no IDR picture without a reference");
     if (resized_floors == 0) report("no IDR picture after a change of geometry");
     if (quad_moving == 0 || quad_full_scale == 0) report("quadrant rule not exercised");
@@ -1167,7 +1173,8 @@ module tb_pre;
     if (level_held == 0 || level_fall == 0 || level_explained == 0 || level_step_rise == 0 ||
         level_full_rise == 0 || level_no_history == 0 || level_cold_zero == 0)
       report("level rule not exercised");
-    if (bad_map_rows == 0 || filler_bytes == 0 || walks == 0 || empty_pics == 0) begin
+    if (bad_map_rows == 0 || filler_bytes == 0 || unanalysed_bytes == 0 || walks == 0 ||
+        empty_pics == 0) begin
       report("map cases not exercised");
     end
     errors += gv_chk_pkg::failures;
