@@ -120,7 +120,7 @@ module gv_rc
     end else begin
       event_valid <= acct.valid && !pic_fire;
       counted_valid <= commit.valid && !pic_fire && commit.commit.kind == COMMIT_OK &&
-          !commit.commit.rec.filler;
+          !commit.commit.rec.filler && !commit.commit.rec.unanalysed;
     end
   end
 

@@ -628,11 +628,10 @@ module tb_rc;
       over_wait = pick(0, MaxOverWait);
     end else if (model_active) begin
       if (commit_if.valid && !resized) begin
-        gv_rc_ref_commit(int'(commit_if.commit.kind), int'(commit_if.commit.rec.filler),
+        gv_rc_ref_commit(int'(commit_if.commit.kind), int'(left_out(commit_if.commit.rec)),
                          int'(commit_if.commit.rec.stream), int'(commit_if.commit.rec.zero_sad),
                          int'(commit_if.commit.rec.still));
-        if (commit_if.commit.kind == COMMIT_OK && !commit_if.commit.rec.filler &&
-            commit_if.commit.rec.stream == picture.stream && analysed) begin
+        if (analysed && counted_here()) begin
           counted_sad_sum += commit_if.commit.rec.zero_sad;
           counted_mbs++;
         end
@@ -849,10 +848,22 @@ module tb_rc;
     return SadW'(pick(level / 2, level + level / 2 + 1));
   endfunction
 
+  // fillers and unanalysed MBs stay out of the picture statistics
+  function automatic logic left_out(input gv_mb_rec_t rec);
+    return rec.filler || rec.unanalysed;
+  endfunction
+
+  // a commit of the picture's own stream that its statistics take
+  function automatic logic counted_here();
+    return commit_if.commit.kind == COMMIT_OK && !left_out(commit_if.commit.rec) &&
+        commit_if.commit.rec.stream == picture.stream;
+  endfunction
+
   task automatic drive_commit(input logic own);
     commit_if.valid = 1'b1;
     commit_if.commit.kind = chance(85) ? COMMIT_OK : commit_kind_e'($urandom % 4);
     commit_if.commit.rec.filler = chance(5);
+    commit_if.commit.rec.unanalysed = chance(5);
     commit_if.commit.rec.stream = own ? picture.stream : stream_e'(~picture.stream);
     commit_if.commit.rec.zero_sad = mb_sad(picture.stream);
     commit_if.commit.rec.still = chance(still_percent);
@@ -883,8 +894,7 @@ module tb_rc;
         acct_if.bits = 19'(wanted - bits_sent);
         aimed++;
       end
-    end else if (commit_if.commit.kind == COMMIT_OK && !commit_if.commit.rec.filler &&
-                 commit_if.commit.rec.stream == picture.stream) begin
+    end else if (counted_here()) begin
       sad = longint'(state.prev_sad_sum) - longint'(counted_sad_sum) - 1 + $urandom % 3;
       sad += (chance(50) ? 1 : -1) * longint'(cfg.scene_threshold) * (counted_mbs + 1);
       if (sad >= 0 && sad < 2 ** SadW) begin
