@@ -281,10 +281,8 @@ Weaknesses
        registered for timing, so the search bound of the proof and the
        checker is 620 cycles, 20 over the S1 budget of the architecture.
    * - Read errors
-     - A failed window read also makes filler MBs in IDR pictures, where the
-       window only feeds pre-analysis. Any failed reference read in a P or
-       skip-only picture forces the next picture to IDR, even when no filler
-       used the failed data.
+     - Any failed reference read in a P or skip-only picture forces the
+       next picture to IDR, even when no filler used the failed data.
    * - ``gv_pre``
      - The noise floor follows a steady pan whose zero-vector SAD lies
        within the noise margin, because no MB of such a pan is flagged as
