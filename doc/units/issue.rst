@@ -341,10 +341,12 @@ Synthesis
 ---------
 
 Synthesis of ``gv_issue`` alone for ASAP7 at the slow corner and 1667 ps,
-with the project's port budgets, gives about 3,150 cells, 675 of them
-registers, and a worst setup slack of 91 ps (86 ps by the layout estimate).
-The worst path runs from ``run_start`` through the S1 handshake into the
-context queue. The interlock and availability comparisons are
+with the project's port budgets, gives 3,184 cells, 675 of them registers,
+and a worst setup slack of 233 ps (219 ps by the layout estimate), as the
+synthesis step of ``make pnr UNIT=gv_issue`` reports them. The worst path
+runs from the record on ``ime_out`` through the S2 filler and unanalysed
+terms to ``s2_mb.rec``, port to port. The interlock and availability
+comparisons are
 registered, and the first subtraction of a run is made from the latched
 fields one cycle after ``run_start``, because a 17-bit comparison followed by
 the record enables did not fit the cycle.

@@ -428,7 +428,7 @@ Synthesis
 
 The figures below are for the slow corner of the ASAP7 library (RVT cells) at
 a clock period of 1,667 ps, with 500 ps input and output delays on every port,
-as ``make synth SYNTH_TOP=gv_pre`` reports them. The slack is taken from ideal
+as the synthesis step of ``make pnr UNIT=gv_pre`` reports them. The slack is taken from ideal
 clocks and fan-out wire loads, before any buffer is inserted.
 
 .. list-table::
@@ -438,13 +438,13 @@ clocks and fan-out wire loads, before any buffer is inserted.
    * - Measure
      - Result
    * - cells
-     - 33,741
+     - 33,926
    * - registers
-     - 8,009
+     - 8,018
    * - area
-     - 4,904 um\ :sup:`2`
+     - 4,910 um\ :sup:`2`
    * - worst setup slack
-     - +143 ps
+     - +129 ps
 
 The worst path adds the offset of ROI row 1 to the registered ROI base, and
 the next ones multiply the committed MB count by a half of the floor

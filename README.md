@@ -110,12 +110,12 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | Line coverage of the RTL | 99.2% | `make coverage` |
 | Branch coverage of the RTL | 98.6% | `make coverage` |
 
-Every unit passes the layout at both corners with every net routed, no router DRC violation and no short found by extraction (`make pnr UNIT=...`), and the routed netlist of each is proved equal to its RTL by the equivalence checker (`make equiv UNIT=...`). The table below gives the figures of those runs (the cells and registers after synthesis from their synthesis step), all on the current RTL, configuration and constraints, the metal 5 strips of `syn/macro_pins.tcl` and the wider hold margin of `gv_bsw` included. The rows of `gv_nbr`, `gv_rowbuf`, `gv_wdma`, `gv_tq` and `gv_s3`, whose sources have not changed since, come from runs before the picture record gained its analysed field, which these units do not use.
+Every unit passes the layout at both corners with every net routed, no router DRC violation and no short found by extraction (`make pnr UNIT=...`), and the routed netlist of each is proved equal to its RTL by the equivalence checker (`make equiv UNIT=...`). The table below gives the figures of those runs (the cells and registers after synthesis from their synthesis step), all on the current RTL, configuration and constraints, the metal 5 strips of `syn/macro_pins.tcl` and the wider hold margin of `gv_bsw` included. The rows of `gv_nbr`, `gv_rowbuf`, `gv_wdma`, `gv_tq` and `gv_s3`, whose sources have not changed since, come from runs before the picture record gained its analysed field, which these units do not use. Every row but those of `gv_issue`, `gv_pre` and `gv_rc` comes from a run before the MB record gained its unanalysed flag, which `gv_ime`, `gv_fme`, `gv_intra`, `gv_s3`, `gv_cavlc` and `gv_bsw` pass on without using it.
 
 | Unit | Cells after synthesis | Registers | Standard cells after layout | RAM macros | Standard cell area (um²) | Worst setup slack, slow corner (ps) | Worst hold slack, fast corner (ps) |
 |---|---|---|---|---|---|---|---|
 | `gv_nbr` | 210 | 2 | 3,658 | 8 | 159 | +842.0 | +14.7 |
-| `gv_issue` | 3,180 | 674 | 4,203 | 0 | 478 | +267.4 | +13.0 |
+| `gv_issue` | 3,184 | 675 | 4,298 | 0 | 486 | +234.5 | +7.1 |
 | `gv_rowbuf` | 2,203 | 534 | 10,070 | 16 | 680 | +624.6 | +14.7 |
 | `gv_rdma` | 8,211 | 2,001 | 10,176 | 0 | 1,287 | +489.1 | +4.5 |
 | `gv_ime` | 8,858 | 2,108 | 11,569 | 0 | 1,503 | +484.8 | +9.4 |
@@ -127,8 +127,8 @@ Every unit passes the layout at both corners with every net routed, no router DR
 | `gv_cavlc` | 19,166 | 4,764 | 23,738 | 4 | 3,085 | +521.4 | +10.4 |
 | `gv_regs` | 25,027 | 6,698 | 30,259 | 0 | 4,081 | +409.2 | +9.9 |
 | `gv_intra` | 29,752 | 7,494 | 34,541 | 0 | 4,802 | +337.3 | +9.7 |
-| `gv_rc` | 32,878 | 9,124 | 37,215 | 0 | 5,312 | +324.7 | +7.5 |
-| `gv_pre` | 33,741 | 8,009 | 38,911 | 0 | 5,255 | +323.1 | +5.2 |
+| `gv_rc` | 32,886 | 9,151 | 37,114 | 0 | 5,321 | +319.0 | +7.5 |
+| `gv_pre` | 33,926 | 8,018 | 39,194 | 0 | 5,258 | +345.1 | +5.1 |
 | `gv_tq` | 45,085 | 10,654 | 52,926 | 8 | 7,365 | +300.7 | +10.4 |
 | `gv_dbf` | 41,587 | 8,971 | 54,403 | 6 | 6,812 | +518.9 | +18.6 |
 | `gv_refwin` | 29,357 | 2,383 | 56,083 | 48 | 5,328 | +197.9 | +15.4 |
