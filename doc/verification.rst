@@ -912,16 +912,22 @@ pictures, and compares every picture with the model.
        picture next
    * - 63
      - ``ref_read_error``
-     - 64x128, reads of reference luma rows 120 and 121 fail in a P picture,
-       later reads of reference chroma row 60 in another
+     - 64x128, reads of reference luma rows 120 and 121 fail in a P picture
+       and rows 0 and 1 in the IDR picture after it, later reads of
+       reference chroma row 60 in another P picture and row 28 in the IDR
+       picture after it
      - READ_ERROR with MB rows 5 to 7 as P_Skip fillers (S1, then S2 marks),
-       an IDR picture next
+       an IDR picture next. In the IDR picture READ_ERROR without fillers,
+       MB rows 0 to 2 (luma) or 1 to 6 (chroma) left out of pre-analysis by
+       the model, the decoded frame equal to the reconstruction, and P
+       pictures next
    * - 64
      - ``src_read_error_idr``
      - 64x96, source luma rows 20 to 23 and chroma rows 40 and 41 fail in the
        first IDR picture, reference luma rows 90 and 91 in a forced IDR
        picture
-     - READ_ERROR with 8 and then 12 I16x16 fillers, P pictures next
+     - READ_ERROR with 8 I16x16 fillers, then READ_ERROR without fillers and
+       MB rows 3 to 5 left out of pre-analysis, P pictures next
    * - 65
      - ``abort_cap``
      - the content of ``cap_sweep``, a P picture aborted at a time found by
@@ -1207,6 +1213,65 @@ All of these cases run in ``make test-top``. The longest, ``vga``, takes
 2,025,093 cycles and 61 to 90 seconds in the simulator, and ``strip`` takes
 1,102,307 cycles and 44 to 55 seconds (``make test-top``, cases ``vga`` and
 ``strip``).
+
+Rate control faults and corners
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases of ``tb_top_rcfault`` (seeds 90 to 94) put the row loop of
+:doc:`units/rc` where its decision point meets a picture edge, a slice cap
+replay or an early close. Every picture is compared with the model and
+decoded by ffmpeg as in every other case. Rate control runs with the
+settings of the rate cases (a first QP of 30, a bucket of eight targets,
+BUCKET_HIGH 80, SCENE_THRESHOLD 2000, QP 10 to 45, a row step of 1 and still
+detection off) and with the motion map on. Each picture's line in the log
+gives the model's picture QP and row QPs. The decision MB of a row lies
+seven MBs before the first MB of the row that it decides, so a picture 4 to
+6 MBs wide decides each row two rows up, and rows 0 and 1 take their
+planned QP.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 16 46 32
+
+   * - Seed
+     - Case
+     - Stimulus
+     - Checks beyond the above
+   * - 90
+     - ``rate_narrow``
+     - ten ``pan_step`` pictures of the content generator at 64x160 (4 MBs
+       wide, decision MB in column 1 two rows up), then six at 96x112 (6
+       MBs wide, decision MB the last of the row two up) after a change of
+       size, target 500 bytes
+     - the picture after the change of size is IDR
+   * - 91
+     - ``rate_cap_decision``
+     - eight ``pan_step`` pictures at 176x144 with noise 8, target 6,000
+       bytes, SLICE_CAP swept over 800, 850, 900 and 950 from picture to
+       picture
+     - the model replays at least one decision MB (column 4 of a row that
+       has a row below it) for the cap, and the case prints the replays
+   * - 92
+     - ``rate_abort_row``
+     - ``pan_step`` at 176x144, target 2,000 bytes, four P pictures aborted
+       at times aimed two columns before and after the decision MB of a
+       random row, each followed by two pictures
+     - at least one abort lands inside a row, the picture after an abort is
+       IDR and the next one P
+   * - 93
+     - ``rate_ring_row``
+     - ``pan_step`` at 176x144, target 2,000 bytes, SLICE_CAP 800, then a P
+       picture whose ring room is held at 64 + 800 + 666 bytes by RING_RDPTR,
+       and again with 250 bytes more (up to four times) until the ring runs
+       out inside a row
+     - RING_FULL inside a row, the picture after it IDR and the next one P
+   * - 94
+     - ``rate_interleave``
+     - eight ``pan_step`` pictures on the main stream at 176x144 (target
+       1,500 bytes, IDR_PERIOD 5) and eight ``illumination_step`` pictures on
+       the preview at 64x96 (target 400 bytes, row step 2), queued
+       alternately, two of each stream in the queue
+     - both streams equal the model with their own rate state
 
 Coverage
 --------
