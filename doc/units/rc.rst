@@ -2,31 +2,35 @@ Rate control
 ============
 
 Rate control (``gv_rc``) chooses the QP of every MB row and keeps the rate
-state of each stream from one picture to the next. At picture start it
-derives the picture QP from the stream state, which holds the size of a
-reference picture and the QP it ended with, and from the level of a leaky
-bucket. While the picture is coded it counts the bits of every accounting
-event of the writer, and at the end of row ``r`` it sets the QP of row
-``r + 2`` by comparing the bits committed so far with the picture's budget
-for rows 0 to ``r``. The budget is shared among the rows in proportion to the
-bits that the stream's last complete picture spent on them, so every picture
-is steered to its own size. At picture end it updates the bucket, detects a
-scene change from the zero-vector SADs of the committed MBs, counts how many
-of them were decided still and returns the new rate state, which the
-sequencer writes back to the stream context. The state asks for a skip-only
-picture next when the bucket passes its high mark.
+state of each stream from one picture to the next. Two loops run on the
+committed bits only. The picture loop keeps the stream's QP in sixths of a
+QP (``qp6`` in the stream state). A fraction of ``f`` sixths codes ``f`` of
+every six rows one QP above the integer part, so the size of a picture can lie
+anywhere between the sizes of two adjacent QPs. The row loop steers each
+picture to its own budget. It decides the QP of a row at the accounting event
+of an MB seven places before the row starts, from the bits committed so far
+and a prediction of the bits still to come, which it takes from the row table
+of the stream (the bits per row of the last P picture coded normally). At
+picture end the unit updates the leaky bucket, detects a scene change from
+the zero-vector SADs of the committed MBs, counts the MBs decided still, moves
+the fractional QP from the QP at which the picture's rows were coded and
+returns the new rate state, which the sequencer writes back to the stream
+context. The state asks for a skip-only picture next when the bucket passes
+its high mark.
 
 Every result is a function of the picture setup, the stream state, the
 stream configuration, the accounted bits, the committed MBs and the row
-table of the stream, never of the cycles at which they arrive. The
-comparisons use products of small integers and no divider.
+table of the stream, never of the cycles at which they arrive. The rules use
+products of at most 24 by 18 bits, shifts and comparisons, and the two
+divisions they contain are exact integer divisions that the unit computes by
+a restoring walk.
 
 Rate rules
 ----------
 
 The rules use these names. Every quantity is an unsigned integer unless it
 is called signed, and every product and sum is exact (no wrap and no
-rounding).
+rounding) unless a shift or a clamp is written.
 
 .. list-table::
    :header-rows: 1
@@ -37,219 +41,531 @@ rounding).
    * - ``s``
      - The stream state ``state_in`` sampled at the picture setup handshake
    * - ``T``
-     - ``cfg.rc_target``, target bytes per picture (RC_TARGET, 24 bits)
+     - ``cfg.rc_target``, target bytes per P picture (RC_TARGET, 24 bits)
+   * - ``I``
+     - ``cfg.rc_idr_ratio``, IDR target in quarters of ``T`` (RC_IDR.IDR_RATIO,
+       4 to 63)
    * - ``B``
      - ``cfg.rc_bucket_size``, bucket size in bytes (RC_BUCKET)
-   * - ``H``
+   * - ``Bh``
      - ``cfg.rc_bucket_high``, high mark in percent (RC_CTRL.BUCKET_HIGH)
    * - ``S``
      - ``cfg.scene_threshold``, SAD per MB (RC_CTRL.SCENE_THRESHOLD)
    * - ``Qmin``, ``Qmax``, ``Step``
      - ``cfg.qp_min``, ``cfg.qp_max``, ``cfg.qp_row_step`` (QP_LIMITS)
-   * - ``R``
-     - ``pic.mb_rows``
-   * - ``A(r)``
-     - The bits of the picture accounted up to and including the event
-       that ends row ``r``, with ``A(-1) = 0``
+   * - ``W``, ``R``, ``N``
+     - ``pic.mb_cols``, ``pic.mb_rows`` and ``N = W * R``
+   * - ``A``
+     - The bits of the picture accounted up to and including the current
+       accounting event (32 bits)
+   * - ``q(j)``
+     - The QP of row ``j`` of the picture
    * - ``clip(x)``
      - ``Qmin`` when ``x < Qmin``, otherwise ``Qmax`` when ``x > Qmax``,
        otherwise ``x``
    * - ``count(c, M)``
-     - the number of entries ``m`` of the list ``M`` for which the
+     - The number of entries ``m`` of the list ``M`` for which the
        condition ``c(m)`` holds
+   * - ``len(x)``
+     - The bit length of ``x``, with ``len(0) = 0``
+   * - ``x div y``, ``x mod y``
+     - Integer division rounded down and its remainder, for ``x >= 0`` and
+       ``y > 0``
+
+The constants of the rules are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 76
+
+   * - Constant
+     - Value
+     - Use
+   * - ``L``
+     - 6
+     - MBs between the decision MB and the last MB of its row when ``k`` is 1
+   * - ``RG``
+     - 6
+     - Range of the row QP around the picture QP
+   * - ``XW``
+     - 90
+     - Clamp of the weight exponent, in sixths of a QP
+   * - ``K0`` share
+     - 1/8
+     - Minimum of bits in the ratio of the row loop, of the budget
+   * - Floor share
+     - 1/4
+     - Floor of a row table entry, of the table's mean per MB
 
 Rate control is on when ``cfg.rc_enable`` (MODE.RC_EN) is set. The rules of
 this section up to Rate control off apply only then.
 
-Effective target
-~~~~~~~~~~~~~~~~
+Targets
+~~~~~~~
 
-The bucket holds the bytes sent above target and not yet paid back. A
-picture aims at a target lowered by an eighth of the bucket level, and by at
-most a 32nd of the target, so that the bucket drains over the following
-pictures while the dead band of the picture step stays inside 15% of the
-target:
-
-.. code-block:: none
-
-   D  = min(s.bucket_level >> 3, T >> 5)
-   Te = T - D
-
-Picture QP
-~~~~~~~~~~
-
-The state holds a reference picture for the QP: ``s.prev_qp`` is the QP at
-which it ended, ``s.prev_bytes`` its size and ``s.prev_still`` whether its
-MBs were mostly still. The picture QP ``Q`` is the first of these that
-applies:
-
-#. A skip-only picture (``pic.pic_type`` is ``PIC_P_SKIP``):
-   ``Q = clip(s.prev_qp)``.
-#. The first picture of the stream (``s.ref_valid`` clear):
-   ``Q = clip(pic.qp)``, the QP of the job.
-#. The picture after an IDR picture (``s.pics_since_idr`` is 0):
-   ``Q = clip(s.prev_qp)``, because the size of an IDR picture says little
-   about the pictures that follow it.
-#. Any other picture, IDR or P: ``Q = clip(s.prev_qp + d)`` with the signed
-   step
+The bucket holds the bytes sent above the P target and not yet paid back. A
+P picture aims at a target lowered by an eighth of the bucket level, and by
+at most a 32nd of the target, so that the bucket drains over the following
+pictures. An IDR picture has a target of its own, ``I / 4`` times the P
+target, and the bucket does not lower it:
 
 .. code-block:: none
 
-   P = s.prev_bytes
-   d = count(64 * P >= m * Te, {73, 96, 136, 192})
-       - count(64 * P < m * Te, {57, 44, 32, 22})
-   if s.prev_still: d = max(d, 0)
+   Te = T - min(s.bucket_level >> 3, T >> 5)
+   Ti = (T * I) >> 2
+   Tp = Ti for an IDR picture, Te for a P picture
 
-The step is 0 while ``P`` lies in the dead band from 57/64 to 73/64 of
-``Te``. Because ``Te`` lies between 31/32 and 1 times ``T``, the band lies
-between 0.863 and 1.141 times ``T``, so a picture outside 15% of the target
-always moves the QP of the next one. The band's ratio of 1.28 is wider than
-the size ratio of one QP step, which is about 1.12 for content whose size
-halves every 6 QP, so one QP lands inside it and the QP settles. The step is
-at most 4 either way, and with ``Te`` equal to 0 every raise entry holds, so
-``d`` is 4. A reference of mostly still MBs never lowers the QP, because
-their size does not depend on it (Scene change and still pictures).
-
-Row QP
-~~~~~~
-
-Rows 0 and 1 are coded with ``Q``. The QP ``q[r + 2]`` of each further row is
-set at the accounting event that ends row ``r``, for ``r`` from 0 to
-``R - 3``. The committed bits ``A(r)`` are compared with the budget of rows
-0 to ``r``, which is ``8 * Te * N(r) / N``, with ``N(r)`` and ``N`` taken from
-the row table of the stream (next section) when it is usable, and
-``N(r) = r + 1`` and ``N = R`` otherwise:
+The row loop and the row table count bits in units of ``2^e`` bits, where
+``e`` places the bits of a P picture of the target size below 2^16:
 
 .. code-block:: none
 
-   V = 32 * A(r) * N
-   W = 8 * Te * N(r)
-   o = count(V >= m * W, {34, 36, 54, 81, 122, 182, 273, 410, 615})
-       - count(V < m * W, {30, 28, 19, 12, 8})                (signed)
-   u = min(max(Q + o, q[r + 1] - Step), q[r + 1] + Step)      (signed)
-   q[r + 2] = clip(u)
+   e  = max(len(8 * T) - 16, 0)
+   Bu = (8 * Tp) >> e                 budget of the picture, in units
+   K0 = Bu >> 3
 
-While the committed bits lie within 7/8 to 9/8 of the budget (``V`` from 28
-to below 36 times ``W``) the offset ``o`` is -1, 0 or +1, and the rows stay
-within 1 of ``Q``. Beyond that band the offset is at least 2, and it grows by
-one for each further factor of about 1.5 of the error, up to +9 at 19 times
-the budget and down to -5 below a quarter of it. The rows move towards
-``Q + o`` by ``Step`` per row, so a full-frame illumination step coded at a
-low QP is caught inside its own picture. The offset is taken from the picture
-QP and not from the row above, so the rows follow the error without winding
-up. A rule that raised every row by ``Step`` while the bits stayed beyond the
-band was seen to swing the rows by 10 QP and more.
+Picture plan
+~~~~~~~~~~~~
 
-Only committed bits enter ``A(r)``. The bits of an MB that the slice cap
-replays are taken back, and the MB is accounted only when it commits in the
-new slice. The pending skip run and the trailing bits of the slice that the
-cap closes form an event of their own ahead of the replayed MB's event, which
-carries the header of the new slice. When the replayed MB is the first of row
-``r + 1``, the closed slice's trailer and the new header therefore count after
-the end of row ``r``, and when it is the last of row ``r`` both count in
-``A(r)``. An emulation prevention byte counts in the event that completes the
-byte it precedes. The row table takes its row bits from the same events.
-
-Because ``q[r + 1]`` lies within the limits, every row differs from the row
-above it by at most ``Step``. A ``Step`` of 0 keeps every row at ``Q``. A
-skip-only picture codes every row with ``Q``.
-
-Row table
-~~~~~~~~~
-
-Rate control keeps one row table for each of the two streams. It is not
-part of the stream state and is not written back to the stream context. A
-table holds 128 entries ``c[0..127]`` of 12 bits, a valid flag, an 8-bit row
-count ``Rt`` and a 12-bit total ``Ct``. The entries are kept in a
-``gv_ram_1r1w`` of 256 entries of 12 bits addressed by stream and row, and
-the flag, count and total in registers. Reset clears both valid flags, and
-nothing else clears them.
-
-A picture uses the table of its stream when all of these hold at its setup:
-rate control is on, the picture is not skip-only, ``s.ref_valid`` is set, the
-table is valid, ``Rt`` equals ``R`` and ``Ct`` is at least 32. It then takes
-``N(r) = c[r]`` as the table held it at the setup and ``N = Ct``. Note that
-the picture also writes the table, so entry ``r`` must be read before the
-picture's own entry ``r`` is written.
-
-Every row end of a picture with rate control on that is not skip-only
-writes the entry of its row. The bits of the row are brought back to the
-picture QP by the weight ``2^(k / 6)`` of its offset ``k``, formed from a
-mantissa and a shift:
+The fractional picture QP ``q6`` and its integer part ``Qi`` and fraction
+``f`` are:
 
 .. code-block:: none
 
-   sh      = max(len(T) - 6, 0)      len(x): bit length of x, len(0) = 0
-   k       = min(max(q[r] - Q, -24), 24)                     (signed)
-   g       = floor(k / 6)                                     (signed)
-   w       = M[k - 6 * g]
-   b       = A(r) - A(r - 1)
-   Y(r)    = Y(r - 1) + ((b * w) << g) >> 4      when g >= 0
-           = Y(r - 1) + (b * w) >> (4 - g)       when g < 0,   Y(-1) = 0
-   n       = min(Y(r) >> sh, 4095)
-   c[r]    = (n + 3 * N(r) + 2) >> 2             when the picture uses the table
-           = n                                   otherwise
+   q6 = s.qp6               when s.ref_valid is set
+      = 6 * clip(pic.qp)    otherwise
+   q6 = min(max(q6, 6 * Qmin), 6 * Qmax)
+   Qi = q6 div 6
+   f  = q6 mod 6
+
+Each row has a planned QP ``p(r)``. Of every six rows, ``f`` are planned one
+QP above ``Qi``, spread evenly down the picture:
+
+.. code-block:: none
+
+   up(f, m) = ((m + 1) * f) div 6 - (m * f) div 6      for m = 0 to 5
+   p(r)     = clip(Qi + up(f, r mod 6))
+
+.. list-table:: Rows planned at ``Qi + 1`` (``r mod 6``)
+   :header-rows: 1
+   :widths: 20 80
+
+   * - ``f``
+     - Rows
+   * - 0
+     - none
+   * - 1
+     - 5
+   * - 2
+     - 2, 5
+   * - 3
+     - 1, 3, 5
+   * - 4
+     - 1, 2, 4, 5
+   * - 5
+     - 1, 2, 3, 4, 5
+
+Row 0 is always planned at ``Qi``. A skip-only picture (``pic.pic_type`` is
+``PIC_P_SKIP``) codes every row at ``clip(Qi)`` and makes no decision. IDR
+and P pictures are planned the same way, and each steers to its own target.
+
+Row decisions
+~~~~~~~~~~~~~
+
+The QP of a row is decided once, at the accounting event of an MB that lies
+``D = L + 1 = 7`` MBs before the first MB of the row, so that the four
+pipeline stages and a margin of two MBs are still ahead of the row when its
+QP is known. The decision MB and the number of rows ``k`` between its row and
+the decided row are:
+
+.. code-block:: none
+
+   k = 1 when W >= 7, 2 when W < 7       (ceil(D / W), W >= 4)
+   c = k * W - 7                          decision column, 0 to W - 1
+   row n (n >= k) is decided at the event of MB (n - k) * W + c
+
+At 176 pixels (``W = 11``) the decision column is 4, and at 64 pixels
+(``W = 4``) the QP of row ``n`` is decided at column 1 of row ``n - 2``.
+Rows below ``k`` have no decision MB and take ``p(r)``. When the picture's
+``pic_end`` event comes, every row not yet decided takes ``p(r)``, so that a
+request left over by an early close is answered.
+
+L counts the four stages and not the two-entry buffers between them. An L
+counted from every MB that can be in flight would be 11 or more, and at 176
+pixels every row would be decided inside the row two above. S1 therefore
+waits at the first MB of a row until the row's QP is known. This costs
+little, because a later stage is the bottleneck whenever the buffers are
+full.
+
+At the decision of row ``n``, with ``j0 = n - k`` the row of the decision
+MB, the bits of the picture are predicted from the row table in use (Row
+table): ``H'[j]`` and ``Tt'[j]`` are its floored entries (the bits of row
+``j`` up to column ``c``, and of the whole row), and ``q6t`` the fractional
+QP of the picture they were taken from. A row coded at QP ``q`` is predicted
+to cost ``wt(entry, q6t - 6 * q)`` (Weights):
+
+.. code-block:: none
+
+   Pc   = sum over j < j0 of wt(Tt'[j], q6t - 6 * q(j))
+          + wt(H'[j0], q6t - 6 * q(j0))
+   Pt   = wt(Tt'[j0] - H'[j0], q6t - 6 * q(j0))
+          + wt(Tt'[n - 1], q6t - 6 * q(n - 1))       the second term when k = 2
+   Sn   = sum over j >= n (to R - 1) of Tt'[j]
+   Pu   = wt(Sn, q6t - q6)
+
+``Pc`` predicts the MBs already committed, ``Pt`` those of decided rows not
+yet committed, and ``Pu`` the rows not yet decided at the picture's
+fractional QP. Each ``wt`` term is rounded down on its own, so a running sum
+kept over the rows gives the same value. The committed bits in units and
+the budget left are:
+
+.. code-block:: none
+
+   Au  = A >> e                       A at the event of the decision MB
+   Rem = Bu - Au                      (signed)
+
+The prediction is scaled by the ratio of the committed bits to their
+prediction, both raised by ``K0``, and the row takes the offset ``o`` that,
+applied to every row not yet decided, would spend the rest of the budget:
+
+.. code-block:: none
+
+   (Au + K0) / (Pc + K0) * (Pt + Pu * 2^(-o / 3)) = Rem
+
+``K0`` holds the ratio near 1 until about an eighth of the budget has been
+committed. Without it a ratio taken from the first few MBs of a picture
+swings with their content (a porch whose light has just switched on reads
+as 84 times a table of skipped MBs after five MBs). The solution is rounded
+to the nearest integer by comparisons, without a divider:
+
+.. code-block:: none
+
+   if Rem <= 0:  o = RG + 1
+   else:
+     a1 = Au + K0,  b1 = Pc + K0
+     s1 = the smallest s >= 0 with a1 >> s < 2^18 and b1 >> s < 2^18
+     a  = a1 >> s1, b = b1 >> s1
+     s2 = the smallest s >= 0 with Rem >> s, Pt >> s and Pu >> s all < 2^24
+     r  = Rem >> s2, t = Pt >> s2, v = Pu >> s2
+     Z1 = r * b - t * a               (signed)
+     V1 = v * a
+     if Z1 <= 0:  o = RG + 1
+     else:
+       s3 = the smallest s >= 0 with Z1 >> s < 2^24 and V1 >> s < 2^24
+       Z = Z1 >> s3, V = V1 >> s3
+       o = count(256 * V >= F[i] * Z, i = 1 to RG + 1)
+           - count(256 * V < G[i] * Z, i = 1 to RG + 1)       (signed)
+
+``F[i]`` and ``G[i]`` are 256 times ``2^((2i - 1) / 6)`` and
+``2^(-(2i - 1) / 6)``, rounded, so that ``o`` is ``3 log2(V / Z)`` rounded
+and lies within ``-(RG + 1)`` and ``RG + 1``:
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 12 12 12 12 12 12
+   :widths: 16 12 12 12 12 12 12 12
 
-   * - ``k - 6 * g``
-     - 0
+   * - ``i``
      - 1
      - 2
      - 3
      - 4
      - 5
-   * - ``M``
+     - 6
+     - 7
+   * - ``F[i]``
+     - 287
+     - 362
+     - 456
+     - 575
+     - 724
+     - 912
+     - 1149
+   * - ``G[i]``
+     - 228
+     - 181
+     - 144
+     - 114
+     - 91
+     - 72
+     - 57
+
+The QP of row ``n`` is then clamped three times, in this order:
+
+.. code-block:: none
+
+   u    = min(max(p(n) + o, Qi - RG), Qi + 1 + RG)            (signed)
+   u    = min(max(u, q(n - 1) - Step), q(n - 1) + Step)
+   q(n) = clip(u)
+
+Every row therefore differs from the row above by at most ``Step``, and a
+``Step`` of 0 codes every row at ``Qi``. Rows far from the picture QP are
+reached a ``Step`` per row, so a full-frame illumination step coded at a low
+porch QP is caught inside its own picture.
+
+Only committed bits enter ``A``. The bits of an MB that the slice cap
+replays are taken back, and the MB is accounted only when it commits in the
+new slice. The pending skip run and the trailing bits of the slice that the
+cap closes form an event of their own ahead of the replayed MB's event, which
+carries the header of the new slice. When the replayed MB is the decision
+MB, both therefore count in ``A``. An emulation prevention byte counts in the
+event that completes the byte it precedes. The row table takes its row bits
+from the same events.
+
+Weights
+~~~~~~~
+
+The size of a row is taken to double every three QP. A row entry taken at
+``q6t`` is brought to QP ``q`` by ``2^(x / 18)`` with ``x = q6t - 6 q`` in
+sixths of a QP, and the bits of a row coded at ``q`` are brought to the
+picture's ``q6`` by ``x = 6 q - q6``. The factor is a mantissa and a shift,
+with every shift to the right:
+
+.. code-block:: none
+
+   xc         = min(max(x, -XW), XW)                          (signed)
+   g          = floor(xc / 18)                                 (signed, -5 to 5)
+   wt(v, x)   = (v * M[xc - 18 * g]) >> (14 - g)
+   wte(v, x)  = (v * M[xc - 18 * g]) >> (14 + e - g)
+
+``v`` is below 2^24 in every use. The mantissa ``M[i]`` is 2^14 times
+``2^(i / 18)``, rounded:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 17 16 17 16 17
+
+   * - ``i``
+     - ``M[i]``
+     - ``i``
+     - ``M[i]``
+     - ``i``
+     - ``M[i]``
+   * - 0
+     - 16384
+     - 6
+     - 20643
+     - 12
+     - 26008
+   * - 1
+     - 17027
+     - 7
+     - 21453
+     - 13
+     - 27029
+   * - 2
+     - 17696
+     - 8
+     - 22295
+     - 14
+     - 28090
+   * - 3
+     - 18390
+     - 9
+     - 23170
+     - 15
+     - 29193
+   * - 4
+     - 19112
+     - 10
+     - 24080
      - 16
+     - 30339
+   * - 5
+     - 19863
+     - 11
+     - 25025
+     - 17
+     - 31530
+
+Row table
+~~~~~~~~~
+
+Rate control keeps a row table for each of the two streams. It is not part
+of the stream state and is not written back to the stream context. A table
+has two banks of 128 rows, one in use and one spare, and each row holds two
+16-bit entries ``H[j]`` and ``Tt[j]`` in units of ``2^e`` bits. Beside the
+banks a table holds which bank is in use, a valid flag, the row count
+``Rt``, the column count ``Wt``, the fractional QP ``q6t`` (9 bits) and the
+unit ``et`` (4 bits) of the bank in use. The banks are kept behind the RAM
+wrapper, and the rest in registers. Reset clears both valid flags, and
+nothing else but the rules below changes them.
+
+Every row end of a picture that is not skip-only writes row ``j`` of the
+spare bank, with ``b1`` the bits of the row accounted up to and including
+the event of its MB in column ``c``, and ``b2`` those up to and including
+the event of its last MB (both counted from the event after the last MB of
+row ``j - 1``, or from the start of the picture):
+
+.. code-block:: none
+
+   H[j]  = min(wte(min(b1, 2^24 - 1), 6 * q(j) - q6), 65535)
+   Tt[j] = min(wte(min(b2, 2^24 - 1), 6 * q(j) - q6), 65535)
+
+``H[j]`` is written at the event of the MB in column ``c`` and ``Tt[j]`` at
+the event of the last MB of the row. A picture reads only the bank in use,
+so its own entries never reach its decisions.
+
+A picture with rate control on that is not skip-only uses the table when
+at its setup the valid flag is set, ``Rt = R``, ``Wt = W`` and
+``et = e``. The entries it reads are floored at a quarter of the table's
+mean per MB, so that a row that was nearly empty in the table picture does
+not read as free:
+
+.. code-block:: none
+
+   St     = sum over j < R of Tt[j]
+   Fu     = St div (4 * N)
+   Tt'[j] = max(Tt[j], W * Fu)
+   H'[j]  = max(H[j], (c + 1) * Fu)
+
+Otherwise it uses a flat table, an equal share of the budget per MB at the
+picture's own QP:
+
+.. code-block:: none
+
+   U      = Bu div N
+   Tt'[j] = W * U,  H'[j] = (c + 1) * U,  q6t = q6
+
+The table is changed at the ``pic_end`` event of a picture with rate control
+on, and only by a complete P picture (``pic.pic_type`` is ``PIC_P``) for
+which ``hold`` is clear (Scene change and still pictures):
+
+* When ``mostly_still`` is clear, the spare bank becomes the bank in use,
+  with the valid flag set, ``Rt = R``, ``Wt = W``, ``q6t = q6`` and
+  ``et = e``.
+* When ``mostly_still`` is set, the valid flag is cleared, because the bits
+  of still MBs say nothing about the bits of the rows once they move.
+
+The setup of an IDR picture with ``pic.analysed`` clear (the first picture of
+the stream or a change of geometry) also clears the flag, whether rate
+control is on or not. IDR pictures, skip-only pictures, pictures closed
+early and pictures for which ``hold`` is set leave the table in use as it
+was. An intra table would make every P picture after an IDR picture read as
+far below its prediction.
+
+Picture loop
+~~~~~~~~~~~~
+
+At the ``pic_end`` event of a complete P picture for which ``hold`` is
+clear, the new fractional QP starts from the mean QP at which the picture's
+rows were coded, rounded to sixths, and moves by half of the logarithm of
+the picture's size against its target:
+
+.. code-block:: none
+
+   Pb   = the picture's size in bytes (Bucket)
+   Kq   = sum over j < R of q(j)
+   qm6  = (12 * Kq + R) div (2 * R)
+   d6   = count(256 * Pb >= E[i] * Te, i = 1 to 18)
+          - count(256 * Pb < Dl[i] * Te, i = 1 to 18)          (signed)
+   n6   = min(max(qm6 + d6, 6 * Qmin), 6 * Qmax)
+   if mostly_still:  n6 = max(n6, q6)
+
+``E[i]`` and ``Dl[i]`` are 256 times ``2^((2i - 1) / 18)`` and
+``2^(-(2i - 1) / 18)``, rounded, so that ``d6`` is ``9 log2(Pb / Te)``
+rounded, at most 18 sixths either way:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 17 17 16 17 17
+
+   * - ``i``
+     - ``E[i]``
+     - ``Dl[i]``
+     - ``i``
+     - ``E[i]``
+     - ``Dl[i]``
+   * - 1
+     - 266
+     - 246
+     - 10
+     - 532
+     - 123
+   * - 2
+     - 287
+     - 228
+     - 11
+     - 575
+     - 114
+   * - 3
+     - 310
+     - 211
+     - 12
+     - 621
+     - 106
+   * - 4
+     - 335
+     - 196
+     - 13
+     - 670
+     - 98
+   * - 5
+     - 362
+     - 181
+     - 14
+     - 724
+     - 91
+   * - 6
+     - 391
+     - 168
+     - 15
+     - 782
+     - 84
+   * - 7
+     - 422
+     - 155
+     - 16
+     - 845
+     - 78
+   * - 8
+     - 456
+     - 144
+     - 17
+     - 912
+     - 72
+   * - 9
+     - 493
+     - 133
      - 18
-     - 20
-     - 23
-     - 25
-     - 29
+     - 985
+     - 67
 
-The mantissa is 16 times ``2^((k - 6 * g) / 6)``, rounded. The shift ``sh`` places a
-picture of the target size at 256 to 511 units, so an entry saturates only
-above eight times the target. ``Y`` is kept in 40 bits. A picture that uses
-the table moves each entry a quarter of the way from the old entry to its
-own, because the size of content with sensor noise changes faster than the
-weight assumes, and an entry taken whole from rows at other QPs made the row
-offsets of the next picture flip. The first row end of a picture clears the
-valid flag. A complete IDR or P picture sets it at its ``pic_end`` event,
-with ``Rt = R`` and ``Ct = c[R - 1]``. A picture closed early therefore
-leaves the table invalid once one of its rows has ended, and a picture
-without a row end, a skip-only picture and a picture with rate control off
-leave it as it was.
+The loop starts from the coded mean and not from ``q6``, because a picture
+that its rows pulled onto the target would otherwise leave the next picture
+to repeat the same correction from its first row. The size term then only
+trims. Its gain is half of the size model's (18 sixths per factor of 2), so
+the loop settles without overshoot for content that changes size by up to
+1.5 per QP and still closes a factor of 2 in a few pictures at 1.08 per QP.
+A mostly still picture never lowers the QP, because its size does not
+depend on it, and a long static porch therefore keeps the QP it had when the
+scene became still.
 
-Bucket and skip-only pictures
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Bucket
+~~~~~~
 
 At the accounting event with ``pic_end``, ``Pb`` is the picture's size in
 bytes (the sum of ``bits`` over its events, shifted right by 3). The bit sum
-of a picture, here and in ``A(r)`` above, is kept in 32 bits, which no
-picture fills. The bucket level becomes:
+of a picture, here and in ``A`` above, is kept in 32 bits, which no picture
+fills. The bucket level becomes:
 
 .. code-block:: none
 
-   L = min(max(s.bucket_level + Pb - T, 0), B)      (signed)
+   Lb = min(max(s.bucket_level + Pb - T, 0), B)      (signed)
 
-A P picture that is complete and not skip-only asks for a skip-only picture
-next when the level passes the high mark:
+IDR pictures enter the bucket against ``T`` like P pictures, so their excess
+over the P target is paid back by the P pictures that follow. A P picture
+that is complete and not skip-only asks for a skip-only picture next when
+the level passes the high mark:
 
 .. code-block:: none
 
-   skip_next = (H != 0) and (100 * L > H * B)
+   skip_next = (Bh != 0) and (100 * Lb > Bh * B)
 
 A BUCKET_HIGH of 0 therefore turns skip-only pictures off. An IDR picture
-never asks for one, because its size is expected to be large, and a
-skip-only picture never asks for another, so at most every other picture is
-skip-only. The sequencer makes the next picture skip-only when ``skip_next``
-is set and the picture is not IDR for any other reason.
-
-A skip-only picture leaves the reference of the picture QP and the scene
-flag unchanged, so the next picture steps from the picture before it. Its
-bytes still enter the bucket.
+never asks for one, and a skip-only picture never asks for another, so at
+most every other picture is skip-only. The sequencer makes the next picture
+skip-only when ``skip_next`` is set and the picture is not IDR for any other
+reason.
 
 Scene change and still pictures
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -273,27 +589,20 @@ picture, written by pre-analysis.
    mostly_still = analysed and (2 * Ns > Nz)
 
 A threshold of 0 turns the SAD test off. The picture of a scene change, such
-as a light switched on, is mostly coded as intra MBs, so its size says
-nothing about the pictures after it. Such a picture (``hold``) leaves the
-reference of the picture QP as it was, and the next picture, which is
-flagged as well when the SAD sum falls back, becomes the new reference
-because ``s.scene_change`` is then set. The first P picture after an IDR
-picture always becomes the reference.
-
-A still MB is coded as P_Skip or with a zero vector whatever the QP, so the
-size of a mostly still picture says nothing about what a lower QP buys. Such
-a reference never lowers the picture QP, and a long static porch therefore
-keeps the QP it had when the scene became still instead of sinking to
-``Qmin`` before the light switches on.
+as a light switched on, is mostly coded as intra MBs, so its size and rows
+say nothing about the pictures after it. Such a picture (``hold``) changes
+neither the fractional QP nor the row table, and the next P picture coded
+normally, which is flagged as well when the SAD sum falls back, takes their
+place because ``s.scene_change`` is then set. A skip-only picture keeps the
+scene flag, so the hold passes over it.
 
 Picture end and early close
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A picture is complete when the ``pic_end`` event ends its last row, that is
-when ``R`` row ends were accounted. A picture closed early (abort or full
-ring) ends with fewer, and like a skip-only picture it leaves the reference
-of the picture QP and the scene flag as they were. The fields of the state
-returned at picture end are:
+when every MB of the picture was accounted. A picture closed early (abort or
+full ring) ends with fewer. The fields of the state returned at picture end
+are:
 
 .. list-table::
    :header-rows: 1
@@ -304,26 +613,21 @@ returned at picture end are:
      - Complete IDR picture
      - ``hold``
      - Closed early or skip-only
-   * - ``prev_qp``
-     - ``clip(Q + e)``
-     - ``Q``
-     - ``s.prev_qp``
-     - ``s.prev_qp``
-   * - ``prev_bytes``
-     - ``Pb``
-     - ``Pb``
-     - ``s.prev_bytes``
-     - ``s.prev_bytes``
+   * - ``qp6``
+     - ``n6``
+     - ``s.qp6``
+     - ``s.qp6``
+     - ``s.qp6``
    * - ``prev_still``
      - ``mostly_still``
      - ``mostly_still``
      - ``s.prev_still``
      - ``s.prev_still``
    * - ``bucket_level``
-     - ``L``
-     - ``L``
-     - ``L``
-     - ``L``
+     - ``Lb``
+     - ``Lb``
+     - ``Lb``
+     - ``Lb``
    * - ``scene_change``
      - ``scene_change``
      - ``scene_change``
@@ -335,49 +639,73 @@ returned at picture end are:
      - as above
      - 0
 
-Here ``e`` is the mean row offset rounded half away from zero, with ``K``
-the sum of ``q[r] - Q`` over the ``R`` rows of the picture, and it never
-lowers the QP of a mostly still picture:
-
-.. code-block:: none
-
-   e = sign(K) * count(2 * |K| >= (2 * j - 1) * R, j = 1 to 16)      (signed)
-   if mostly_still: e = max(e, 0)
-
-The reference then holds the QP at which most of the picture was coded,
-which after a picture caught by its rows can be far from ``Q``.
-
-The ``hold`` column applies to a complete P picture for which ``hold`` is
-set. Every other field is returned as ``s``. A picture without a ``pic_end``
-event before the next setup handshake (no room in the ring at its start)
-returns no state, and the state it repeats keeps ``s.prev_still``.
+When ``s.ref_valid`` is clear, ``qp6`` is returned as ``q6`` in every
+column, so that the picture loop starts from the QP of the stream's first
+job. The ``hold`` column applies to a complete P picture for which ``hold``
+is set. Every other field is returned as ``s``. A picture without a
+``pic_end`` event before the next setup handshake (no room in the ring at
+its start) returns no state.
 
 Rate control off
 ~~~~~~~~~~~~~~~~
 
 With ``cfg.rc_enable`` clear the picture QP is ``pic.qp`` without clipping
 and every row is coded with it. The state is still returned, as ``s`` with
-``prev_qp`` set to ``pic.qp``, ``prev_bytes`` to ``Pb`` (also after an early
-close), ``bucket_level`` unchanged, and ``scene_change``, ``skip_next`` and
-``prev_still`` cleared, so that a stream never stays skip-only after rate
-control is turned off.
+``qp6`` set to ``6 * pic.qp``, ``bucket_level`` unchanged, and
+``scene_change``, ``skip_next`` and ``prev_still`` cleared, so that a stream
+never stays skip-only after rate control is turned off. The row table is
+not written and not changed, apart from the clear at the setup of an IDR
+picture that is not analysed.
 
-Limits of the rules
-~~~~~~~~~~~~~~~~~~~
+Widths
+~~~~~~
 
-The last two rows of a picture are set before any of their bits are seen,
-and inside the band every row lies within 1 of ``Q``. Content whose size
-changes by more than the band's ratio of 1.28 per QP has no QP inside the
-band, and its pictures are held near the target only by the row offsets.
-The noisy 176x144 sequences of ``make rate-model`` change by about 1.4 per
-QP, and their size at one QP spreads by about 15% from picture to picture,
-so some of their pictures miss the 15% band after the step (see the rate
-figures of :doc:`model`).
-The bucket only counts bytes above target, so the long-run size follows the
-target through the picture steps and the row offsets. A picture pays back at
-most a 32nd of the target, so an excess of more than about 1.8 targets is not
-fully paid back within 60 pictures. A bucket that is smaller than the excess
-of a picture loses the part of it above ``B``, which is never paid back.
+The values below bound every quantity of the rules. The RTL may keep a
+quantity in more bits, and it must give the same results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Quantity
+     - Bits
+     - Bound
+   * - ``A``, ``Au``
+     - 32
+     - A picture's bits
+   * - ``Tp``, ``Bu``
+     - 28, 20
+     - ``Bu`` below 2^20 because ``8 T >> e`` is below 2^16 and ``I`` below 64
+   * - ``Rem``
+     - 33 signed
+     -
+   * - ``Pc``
+     - 30
+     - 128 rows of 16 bits, a weight below 2^6
+   * - ``Pt``, ``Pu``, ``Sn``, ``St``
+     - 24, 30, 23, 23
+     -
+   * - ``a1``, ``b1``
+     - 33, 30
+     -
+   * - ``Z1``, ``V1``
+     - 43 signed, 42
+     -
+   * - ``Kq``, ``qm6``
+     - 13, 9
+     -
+   * - ``q6``, ``n6``, ``qp6``
+     - 9
+     - 0 to 306
+
+The multiplies of a decision are the weights (``v`` below 2^24 by a 15-bit
+mantissa), the three products of ``Z1`` and ``V1`` (24 by 18 bits) and the
+ladder (``Z`` below 2^24 by an 11-bit factor). The picture loop multiplies
+``Te`` by a 10-bit factor. The divisions ``qm6``, ``Fu`` and ``U`` are exact
+integer divisions.
+
+The rate figures of the rules, measured on the encoder model by ``make
+rate-model``, are given in :doc:`model`.
 
 Ports
 -----
@@ -527,9 +855,10 @@ Row QP
 
 A stage asks for the QP of MB row ``r`` by driving ``req_valid`` and ``row``,
 held until ``req_ready``. ``qp`` is valid with ``req_ready``. The answer comes
-once the QP of row ``r`` is final, which is never before ``r - 2`` rows of
-the picture have ended (rows 0 and 1 need none). A row ends with the
-accounting event of its last MB (``row_end``).
+once the QP of row ``r`` is final: at once for the rows below ``k``, after
+the accounting event of its decision MB for every other row (section Row
+decisions), and for every row after the picture's ``pic_end`` event. A row
+ends with the accounting event of its last MB (``row_end``).
 
 The unit answers for the rows of the last picture set up until the next setup
 handshake, also after its ``pic_end`` event, so that a request left over by an
