@@ -13,6 +13,7 @@ CASES = (
     "illumination_step",
     "illumination_off",
     "pan_step",
+    "right_detail",
     "flare",
     "random_noise",
     "all_zero",
@@ -178,7 +179,7 @@ def frames_of(case, rng, height, width, count, sigma, step_at):
                 frame = (frame[0] + rng.normal(0, 1, frame[0].shape) * scale, frame[1], frame[2])
             yield frame
         return
-    if case == "pan_step":
+    if case in ("pan_step", "right_detail"):
         # a window moving over a wider scene, so that every picture costs bits
         margin = 2 * count + 16
         luma, cb, cr = scene(rng, height + margin, width + 2 * margin)
@@ -226,6 +227,19 @@ def frames_of(case, rng, height, width, count, sigma, step_at):
             frame_y = shifted(luma, -dx, -dy)[:height, :width]
             frame_cb = shifted(cb, -dx / 2, -dy / 2)[: height // 2, : width // 2]
             frame_cr = shifted(cr, -dx / 2, -dy / 2)[: height // 2, : width // 2]
+            if n >= step_at:
+                frame_y = 40 + 1.5 * frame_y
+        elif case == "right_detail":
+            # the pan of pan_step in the right half of every row, smooth shading in the left half
+            dx = 8 + 2 * n
+            dy = 8 + n
+            frame_y = shifted(luma, -dx, -dy)[:height, :width]
+            frame_cb = shifted(cb, -dx / 2, -dy / 2)[: height // 2, : width // 2]
+            frame_cr = shifted(cr, -dx / 2, -dy / 2)[: height // 2, : width // 2]
+            half = 16 * (width // 32)
+            frame_y[:, :half] = 100 + 40 * y[:, :half] / height
+            frame_cb[:, : half // 2] = 128
+            frame_cr[:, : half // 2] = 128
             if n >= step_at:
                 frame_y = 40 + 1.5 * frame_y
         elif case == "flare":
