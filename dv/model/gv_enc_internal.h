@@ -177,6 +177,7 @@ typedef struct {
   int qp_max;
   int row_step;
   long long rc_target;
+  int rc_idr_ratio;
   long long rc_bucket;
   int bucket_high;
   int scene_threshold;
@@ -185,35 +186,64 @@ typedef struct {
 /* rate control of one picture */
 enum { GV_ENC_ROWS_MAX = 128 };
 
-/* bits per row of the last complete picture of a stream, kept by rate control beside the stream
-   state */
+/* bits of each row up to the decision column and in all, at the picture's fractional QP */
 typedef struct {
+  uint16_t head[GV_ENC_ROWS_MAX];
+  uint16_t row[GV_ENC_ROWS_MAX];
+} gv_enc_rc_bank_t;
+
+/* row table of a stream, kept by rate control beside the stream state */
+typedef struct {
+  gv_enc_rc_bank_t bank[2];
+  int in_use;
   int valid;
   int rows;
-  int total;
-  int cumulative[GV_ENC_ROWS_MAX];
+  int cols;
+  int q6;
+  int unit;
 } gv_enc_rc_table_t;
 
 typedef struct {
   int pic_qp;
+  int q6;
+  int fraction;
+  int idr;
   int fixed_rows;
-  int shaped;
-  int shift;
-  int share_total;
-  long long normalized;
-  int share_rows[GV_ENC_ROWS_MAX];
-  long long effective_target;
   int rows;
+  int cols;
+  int lag;
+  int column;
+
+  /* targets in bytes, budget and minimum in units of 2^unit bits */
+  long long effective_target;
+  long long target;
+  int unit;
+  long long budget;
+  long long minimum;
+
+  /* floored table in use, or the flat one */
+  int shaped;
+  int spare;
+  int table_q6;
+  long long head[GV_ENC_ROWS_MAX];
+  long long whole[GV_ENC_ROWS_MAX];
+
+  int32_t planned[GV_ENC_ROWS_MAX];
   int32_t row_qp[GV_ENC_ROWS_MAX];
+  int decided[GV_ENC_ROWS_MAX];
+  int offsets[GV_ENC_ROWS_MAX];
   long long row_bits[GV_ENC_ROWS_MAX];
+  long long row_start;
+  int loop_step;
   gv_enc_rc_table_t *table;
 } gv_enc_rc_t;
 
 void gv_enc_rc_start(gv_enc_rc_t *rc, gv_enc_rc_table_t *table, const gv_enc_params_t *prm,
-                     const gv_model_state_t *start, int pic_type);
+                     const gv_model_state_t *start, int pic_type, int analysed);
 
-/* end of MB row `row`, with the bits of the picture accounted up to and including its last MB */
-void gv_enc_rc_row_end(gv_enc_rc_t *rc, const gv_enc_params_t *prm, int row, long long bits);
+/* accounting event of a committed MB, with the bits of the picture accounted up to and including
+   it */
+void gv_enc_rc_mb(gv_enc_rc_t *rc, const gv_enc_params_t *prm, int mb_addr, long long bits);
 
 /* rate fields of the stream state after the picture; start is the state at picture setup */
 typedef struct {
@@ -226,7 +256,7 @@ typedef struct {
   int still;
 } gv_enc_rc_result_t;
 
-void gv_enc_rc_finish(const gv_enc_rc_t *rc, const gv_enc_params_t *prm,
+void gv_enc_rc_finish(gv_enc_rc_t *rc, const gv_enc_params_t *prm,
                       const gv_model_state_t *start, const gv_enc_rc_result_t *result,
                       gv_model_state_t *st);
 

@@ -24,6 +24,7 @@ enum {
   IDR_CLOSE_COST = 96,
   IDR_CLOSE_PER_MB = 4,
   BUCKET_HIGH_MAX = 100,
+  IDR_RATIO_MIN = 4,
   MMAP_BYTES_MAX = (WIDTH_MAX / 16) * (HEIGHT_MAX / 16)
 };
 
@@ -71,6 +72,7 @@ static void decode_params(const gv_model_job_t *job, gv_enc_params_t *prm) {
   prm->qp_max = field(job->qp_limits, 8, 6);
   prm->row_step = field(job->qp_limits, 16, 3);
   prm->rc_target = field(job->rc_target, 0, 24);
+  prm->rc_idr_ratio = field(job->rc_idr, 0, 6);
   prm->rc_bucket = field(job->rc_bucket, 0, 28);
   prm->bucket_high = field(job->rc_ctrl, 0, 7);
   prm->scene_threshold = field(job->rc_ctrl, 16, 16);
@@ -138,7 +140,8 @@ int gv_model_check(const gv_model_job_t *job) {
       (prm.cap != 0 && prm.cap < CAP_MIN))
     return GV_MODEL_REJ_RING;
 
-  if (field(job->rc_ctrl, 0, 7) > BUCKET_HIGH_MAX) return GV_MODEL_REJ_PARAM;
+  if (field(job->rc_ctrl, 0, 7) > BUCKET_HIGH_MAX || prm.rc_idr_ratio < IDR_RATIO_MIN)
+    return GV_MODEL_REJ_PARAM;
   return 0;
 }
 
@@ -306,7 +309,7 @@ static uint32_t state_word(const gv_model_state_t *st) {
   return (uint32_t)(st->ref_valid & 1) | (uint32_t)(st->ref_buf & 1) << 1 |
          (uint32_t)(st->ref_damaged & 1) << 2 | (uint32_t)(st->skip_next & 1) << 3 |
          (uint32_t)(st->mmap_hist & 1) << 4 | (uint32_t)(st->prev_still & 1) << 5 |
-         (uint32_t)(st->prev_qp & 63) << 8 | (st->frame_num & 0xffffu) << 16;
+         (uint32_t)(st->qp6 & 511) << 6 | (st->frame_num & 0xffffu) << 16;
 }
 
 static uint32_t advance_pointer(uint32_t pointer, uint32_t bytes, uint32_t ring_size) {
@@ -544,7 +547,7 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
   if (pic.pic_type != GV_MODEL_PIC_IDR &&
       (s->ref.width != s->src.width || s->ref.height != s->src.height))
     return -1;
-  gv_enc_rc_start(rc, &s->rc_table, prm, &start, pic.pic_type);
+  gv_enc_rc_start(rc, &s->rc_table, prm, &start, pic.pic_type, pic.analysed);
 
   /* failed reads: the window is used by P pictures and by IDR pictures that search the zero
      vector */
@@ -618,8 +621,7 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
     if (decision == GV_MODEL_COMMIT_OK) {
       gv_enc_commit_mb(s, &pic, mb);
       read_fillers += mb->filler;
-      if (mb->mb_x == prm->mb_cols - 1)
-        gv_enc_rc_row_end(rc, prm, mb->mb_y, w->mb_end_bits);
+      gv_enc_rc_mb(rc, prm, m, w->mb_end_bits);
       m++;
       force_pcm = 0;
       first_in_slice = 0;
@@ -681,8 +683,7 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
   /* a ring error in mid-picture ends the picture without a report of rate control, so the
      sequencer keeps the QP of the picture setup, which is the job's */
   if (ring_error && committed < prm->mb_count) {
-    st->prev_qp = prm->qp;
-    st->prev_bytes = 0;
+    st->qp6 = 6 * prm->qp;
   } else {
     gv_enc_rc_finish(rc, prm, &start, &rate, st);
   }

@@ -5,7 +5,7 @@
    job that left the queue, in job order, with the context registers and job window captured at
    submission and the memory images the job reads. Register fields are passed as the raw 32-bit
    register values; clear the whole job structure first, so that fields added later stay 0, and
-   set PRE_HIST and PRE_COLD, whose reset values are not 0 (GV_MODEL_PRE_*_RESET). The
+   set PRE_HIST, PRE_COLD and RC_IDR, whose reset values are not 0 (GV_MODEL_*_RESET). The
    arrays behind the pointers of gv_model_out_t belong to the stream object and stay valid until
    its next encode or free. After an early close the reconstruction is the encoder's buffer, with
    the remaining MBs as deblocked fillers, and not what a decoder shows. All entry points are plain
@@ -57,8 +57,12 @@ enum {
   GV_MODEL_MB_HISTORY = 64
 };
 
-/* reset values of PRE_HIST and PRE_COLD */
-enum { GV_MODEL_PRE_HIST_RESET = 0x0300f118, GV_MODEL_PRE_COLD_RESET = 0x08000030 };
+/* reset values of PRE_HIST, PRE_COLD and RC_IDR */
+enum {
+  GV_MODEL_PRE_HIST_RESET = 0x0300f118,
+  GV_MODEL_PRE_COLD_RESET = 0x08000030,
+  GV_MODEL_RC_IDR_RESET = 8
+};
 
 /* rows first to first + count - 1 of a plane, none when count is 0 */
 typedef struct {
@@ -130,6 +134,9 @@ typedef struct {
 
   /* MB rows whose motion map read failed, in a picture with history */
   gv_model_rows_t mmap_read_failed;
+
+  /* RC_IDR, raw register value; note that its reset value is not 0 */
+  uint32_t rc_idr;
 } gv_model_job_t;
 
 typedef struct {
@@ -214,11 +221,10 @@ typedef struct {
   int32_t skip_next;
   int32_t scene_change;
   int32_t prev_still;
-  int32_t prev_qp;
+  int32_t qp6;
   uint32_t frame_num;
   uint32_t idr_pic_id;
   uint32_t pics_since_idr;
-  uint32_t prev_bytes;
   uint32_t noise_floor;
   uint32_t prev_sad_sum;
   uint32_t bucket_level;

@@ -34,6 +34,7 @@ typedef struct {
   int frames;
   int qp;
   int idr_period;
+  int idr_ratio;
   int cap;
   int still_gain;
   int motion_gain;
@@ -89,8 +90,9 @@ typedef struct {
 static void usage(void) {
   fprintf(stderr,
           "usage: gv_enc_model_main --input FILE.nv12 --size WxH [--frames N] [--qp Q]\n"
-          "         [--idr-period N] [--cap BYTES] [--stream OUT.264] [--recon OUT.yuv]\n"
-          "         [--mmap OUT.bin] [--pre STILL_GAIN,MOTION_GAIN,STILL_OFFSET,MOTION_OFFSET]\n"
+          "         [--idr-period N] [--idr-ratio N] [--cap BYTES] [--stream OUT.264]\n"
+          "         [--recon OUT.yuv] [--mmap OUT.bin]\n"
+          "         [--pre STILL_GAIN,MOTION_GAIN,STILL_OFFSET,MOTION_OFFSET]\n"
           "         [--floor PERCENTILE,FLOOR_MAX] [--wake N] [--abort PIC:MBS]\n"
           "         [--hist LEVEL_GAIN,LEVEL_STEP,EXPLAIN,LEVEL_OFFSET] [--cold COLD_GAIN,COLD_OFFSET]\n"
           "         [--no-mmap] [--mmap-alternate] [--mmap-read-error PIC:FIRST_ROW,ROWS]\n"
@@ -378,100 +380,120 @@ static int check_rate_rules(void) {
   int errors = 0;
 
   memset(&table, 0, sizeof(table));
-
   memset(&prm, 0, sizeof(prm));
   memset(&start, 0, sizeof(start));
   prm.rc_enable = 1;
+  prm.mb_cols = 11;
   prm.mb_rows = 9;
+  prm.mb_count = 99;
   prm.qp = 20;
   prm.qp_max = 51;
   prm.row_step = 2;
   prm.rc_target = 1000;
+  prm.rc_idr_ratio = 8;
   prm.rc_bucket = 2800;
   prm.bucket_high = 80;
   prm.scene_threshold = 2000;
   start.ref_valid = 1;
   start.pics_since_idr = 3;
-  start.prev_qp = 30;
-  start.prev_bytes = 1500;
+  start.qp6 = 181;
   start.bucket_level = 2400;
   start.prev_sad_sum = 100000;
 
-  /* pay-back 31 of 300, effective target 969, size ratio 1500/969 from 73/64 and 96/64 up: step +2 */
-  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P);
-  errors += rc.effective_target != 969 || rc.pic_qp != 32;
+  /* Te 1000 - 31, units of 1 bit, QP 30 and a sixth: row 5 at 31; IDR target twice T */
+  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_IDR, 1);
+  errors += rc.target != 2000 || rc.budget != 16000;
+  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P, 1);
+  errors += rc.effective_target != 969 || rc.target != 969 || rc.unit != 0 ||
+            rc.budget != 7752 || rc.minimum != 969 || rc.pic_qp != 30 || rc.fraction != 1 ||
+            rc.planned[4] != 30 || rc.planned[5] != 31 || rc.lag != 1 || rc.column != 4;
 
-  /* 2,400 bits in the first of 9 even rows against 969 bytes, 89/32 of the budget: offset +4,
-     limited to Step 2 above row 1, and the table entry 2400 >> 4 */
-  gv_enc_rc_row_end(&rc, &prm, 0, 2400);
-  errors += rc.row_qp[1] != 32 || rc.row_qp[2] != 34 || table.valid || table.cumulative[0] != 150;
-  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P_SKIP);
-  gv_enc_rc_row_end(&rc, &prm, 0, 2400);
-  errors += rc.pic_qp != 30 || rc.row_qp[2] != 30;
+  /* flat table of 78 bits a MB; 2,400 bits at MB 4: Pc 405, Pt 486, Pu 6,864, Z1 5,716,314 and
+     V1 23,124,816, halved, V / Z 4.05 gives +6, held to Step 2 above row 0; H[0] of the spare
+     bank is 2400 * 31530 >> 15 */
+  gv_enc_rc_mb(&rc, &prm, 4, 2400);
+  errors += rc.shaped || rc.head[0] != 390 || rc.whole[0] != 858 || rc.offsets[1] != 6 ||
+            rc.row_qp[1] != 32 || table.bank[1].head[0] != 2309;
 
-  /* a shaped budget of a quarter of the picture after row 0: 1,876 bits keep the QP and give the
-     entry (117 + 3 * 100 + 2) >> 2, and 1,600 bits, below 7/8, take it 2 down */
-  table.valid = 1;
-  table.rows = 9;
-  table.total = 400;
-  table.cumulative[0] = 100;
-  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P);
-  gv_enc_rc_row_end(&rc, &prm, 0, 1876);
-  errors += !rc.shaped || rc.row_qp[2] != 32 || table.cumulative[0] != 104;
-  table.valid = 1;
-  table.cumulative[0] = 100;
-  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P);
-  gv_enc_rc_row_end(&rc, &prm, 0, 1600);
-  errors += rc.row_qp[2] != 30;
+  /* the budget spent by MB 15: +7, held to Step 2 above row 1 */
+  gv_enc_rc_mb(&rc, &prm, 15, 7752);
+  errors += rc.offsets[2] != 7 || rc.row_qp[2] != 34;
 
-  /* bucket 2400 + 1200 - 1000, over 80%, and a SAD change of 200,000 over 99 MBs: the picture of
-     the scene change holds the reference, and the next one takes its QP, with a mean row offset
-     of -2/9 that rounds to 0, and its still MBs */
+  /* narrow pictures decide two rows ahead */
+  prm.mb_cols = 4;
+  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P, 1);
+  errors += rc.lag != 2 || rc.column != 1;
+  prm.mb_cols = 11;
+  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P_SKIP, 1);
+  errors += rc.planned[5] != 30 || rc.row_qp[5] != 30;
+
+  /* a complete P picture of 1,200 bytes coded at 30 and 8 rows of 32: bucket 2,600 over 80%,
+     mean 3441 div 18 = 191 sixths, size term 9 log2(1200 / 969) = +3 */
+  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P, 1);
+  for (int r = 1; r < 9; r++) rc.row_qp[r] = 32;
   result.pic_type = GV_MODEL_PIC_P;
   result.complete = 1;
   result.bytes = 1200;
   result.analysed = 1;
-  result.sad_sum = 300000;
+  result.sad_sum = 110000;
   result.counted = 99;
+  result.still = 10;
+  after = start;
+  gv_enc_rc_finish(&rc, &prm, &start, &result, &after);
+  errors += after.bucket_level != 2600 || !after.skip_next || after.scene_change ||
+            after.qp6 != 194 || after.prev_still || !table.valid || table.in_use != 1 ||
+            table.q6 != 181 || table.rows != 9 || table.cols != 11;
+
+  /* 300 bytes: -15 sixths to 176, held at 181 by a mostly still picture, which drops the table */
+  result.bytes = 300;
+  after = start;
+  gv_enc_rc_finish(&rc, &prm, &start, &result, &after);
+  errors += after.qp6 != 176 || after.skip_next;
   result.still = 50;
   after = start;
   gv_enc_rc_finish(&rc, &prm, &start, &result, &after);
-  errors += after.bucket_level != 2600 || !after.skip_next || !after.scene_change ||
-            after.prev_qp != 30 || after.prev_bytes != 1500 || after.prev_still || !table.valid ||
-            table.rows != 9;
+  errors += after.qp6 != 181 || !after.prev_still || table.valid;
+
+  /* a SAD change of 200,000 over 99 MBs holds the loop and the table, and the picture after it
+     moves them */
+  table.valid = 1;
+  result.sad_sum = 300000;
+  result.still = 10;
+  after = start;
+  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P, 1);
+  gv_enc_rc_finish(&rc, &prm, &start, &result, &after);
+  errors += !after.scene_change || after.qp6 != 181 || table.in_use != 1;
   start.scene_change = 1;
   after = start;
   gv_enc_rc_finish(&rc, &prm, &start, &result, &after);
-  errors += !after.scene_change || after.prev_qp != 32 || after.prev_bytes != 1200 ||
-            !after.prev_still;
+  errors += !after.scene_change || after.qp6 != 166 || table.in_use != 0;
   start.scene_change = 0;
-  result.counted = 101;
+
+  /* early close, IDR pictures and the first picture of a stream */
   result.complete = 0;
   after = start;
   gv_enc_rc_finish(&rc, &prm, &start, &result, &after);
-  errors += after.skip_next || after.scene_change || after.prev_qp != 30 ||
-            after.prev_bytes != 1500 || after.prev_still;
-
-  /* a mostly still reference of 100 bytes would lower the QP by 4, and keeps it */
-  start.prev_bytes = 100;
-  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P);
-  errors += rc.pic_qp != 26;
-  start.prev_still = 1;
-  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P);
-  errors += rc.pic_qp != 30;
-  start.prev_still = 0;
-  start.prev_bytes = 1500;
+  errors += after.qp6 != 181 || after.skip_next || after.scene_change || table.in_use != 0;
+  result.complete = 1;
+  result.pic_type = GV_MODEL_PIC_IDR;
+  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_IDR, 1);
+  gv_enc_rc_finish(&rc, &prm, &start, &result, &after);
+  errors += after.qp6 != 181 || after.skip_next || !table.valid;
+  start.ref_valid = 0;
+  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_IDR, 0);
+  gv_enc_rc_finish(&rc, &prm, &start, &result, &after);
+  errors += rc.q6 != 120 || after.qp6 != 120 || table.valid;
+  start.ref_valid = 1;
 
   /* rate control off */
   prm.rc_enable = 0;
   start.skip_next = 1;
   start.prev_still = 1;
-  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P_SKIP);
-  result.complete = 1;
+  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P_SKIP, 1);
   after = start;
   gv_enc_rc_finish(&rc, &prm, &start, &result, &after);
-  errors += rc.pic_qp != 20 || after.prev_qp != 20 || after.bucket_level != 2400 ||
-            after.skip_next || after.prev_bytes != 1200 || after.prev_still;
+  errors += rc.pic_qp != 20 || after.qp6 != 120 || after.bucket_level != 2400 ||
+            after.skip_next || after.prev_still;
   return errors;
 }
 
@@ -510,7 +532,7 @@ static void hist_start(hist_case_t *c, int shift, int offset, int hist, int prev
                                 HIST_SIZE);
   memset(&state, 0, sizeof(state));
   state.ref_valid = 1;
-  state.prev_qp = 28;
+  state.qp6 = 168;
   state.ref_width = HIST_SIZE;
   state.ref_height = HIST_SIZE;
   state.ref_recon_stride = HIST_SIZE;
@@ -537,6 +559,7 @@ static void hist_start(hist_case_t *c, int shift, int offset, int hist, int prev
   c->job.pre_floor = 32 | 2048u << 16;
   c->job.pre_hist = GV_MODEL_PRE_HIST_RESET;
   c->job.pre_cold = GV_MODEL_PRE_COLD_RESET;
+  c->job.rc_idr = GV_MODEL_RC_IDR_RESET;
   c->job.job_src_luma = SRC_LUMA_BASE;
   c->job.job_src_chroma = SRC_CHROMA_BASE;
   c->job.job_ctrl = 28 << 8;
@@ -798,6 +821,7 @@ static void parse_options(int argc, char **argv, options_t *opt) {
   opt->floor_max = 2048;
   opt->pre_hist = GV_MODEL_PRE_HIST_RESET;
   opt->pre_cold = GV_MODEL_PRE_COLD_RESET;
+  opt->idr_ratio = GV_MODEL_RC_IDR_RESET;
   opt->qp_max = 51;
   opt->rate_step = -2;
   for (int i = 1; i < argc; i++) {
@@ -843,6 +867,8 @@ static void parse_options(int argc, char **argv, options_t *opt) {
       opt->qp = atoi(value);
     } else if (!strcmp(name, "--idr-period")) {
       opt->idr_period = atoi(value);
+    } else if (!strcmp(name, "--idr-ratio")) {
+      opt->idr_ratio = atoi(value);
     } else if (!strcmp(name, "--cap")) {
       opt->cap = atoi(value);
     } else if (!strcmp(name, "--stream")) {
@@ -1179,6 +1205,7 @@ int main(int argc, char **argv) {
   job.wake_threshold = (uint32_t)opt.wake;
   job.pre_hist = opt.pre_hist;
   job.pre_cold = opt.pre_cold;
+  job.rc_idr = (uint32_t)opt.idr_ratio;
   job.job_src_luma = SRC_LUMA_BASE;
   job.job_src_chroma = SRC_CHROMA_BASE;
   job.src_luma = luma;
@@ -1248,8 +1275,12 @@ int main(int argc, char **argv) {
       }
     }
 
+    gv_model_state_t before;
+    gv_model_state_t after;
+    gv_model_stream_get_state(s, &before);
     gv_model_out_t out;
     int status = gv_model_encode(s, &job, &out);
+    gv_model_stream_get_state(s, &after);
     if (status < 0 || status >= GV_MODEL_REJ_QUEUE_FULL) {
       fprintf(stderr, "picture %d: encode returned %d\n", pic, status);
       failures++;
@@ -1282,26 +1313,33 @@ int main(int argc, char **argv) {
     total_skip += skipped;
     total_i4 += intra4;
     total_moving += out.moving_count;
+    /* mean offset of the rows from their plan, in tenths of a QP */
+    long offsets = 0;
+    for (int r = 0; r < mb_rows; r++) offsets += out.row_qp[r] - s->rc.planned[r];
+    long tenths = (20 * offsets + (offsets < 0 ? -mb_rows : mb_rows)) / (2 * mb_rows);
     if (!opt.quiet)
       printf(
           "pic %d type %d status %d bytes %u slices %d skip %d i16 %d i4 %d pcm %d replays %d "
           "moving %d "
-          "floor %u wake %d mbs %d fillers %d qp %d rows %d-%d bucket %u hist %d\n",
+          "floor %u wake %d mbs %d fillers %d qp %d rows %d-%d bucket %u hist %d "
+          "target %lld qp6 %d next %d qi %d f %d offset %s%ld.%ld\n",
           pic, out.pic_type, status, out.bytes, out.slices, skipped, intra, intra4, pcm, replays,
           out.moving_count, out.noise_floor, out.wake, out.committed_mbs, out.fillers, out.pic_qp,
-          row_low, row_high, out.bucket_level, out.mmap_history);
+          row_low, row_high, out.bucket_level, out.mmap_history, s->rc.target, before.qp6,
+          after.qp6, s->rc.pic_qp, s->rc.fraction, tenths < 0 ? "-" : "+", labs(tenths) / 10,
+          labs(tenths) % 10);
 
     if (opt.rate_trace) {
-      gv_model_state_t state;
-      gv_model_stream_get_state(s, &state);
       int analysed = 0;
       for (int m = 0; m < out.mb_count; m++)
         analysed += (out.mbs[m].flags & GV_MODEL_MB_ANALYSED) != 0;
-      printf("rate %d type %d status %d bytes %u qp %d target %lld analysed %d rows", pic,
-             out.pic_type, status, out.bytes, out.pic_qp, s->rc.effective_target, analysed);
-      for (int r = 0; r < mb_rows; r++) printf(" %d:%lld", out.row_qp[r], s->rc.row_bits[r]);
-      printf(" state %d %u %u %d %d %u %u\n", state.prev_qp, state.prev_bytes, state.bucket_level,
-             state.scene_change, state.skip_next, state.prev_sad_sum, state.pics_since_idr);
+      printf("rate %d type %d status %d bytes %u q6 %d target %lld table %d analysed %d rows", pic,
+             out.pic_type, status, out.bytes, s->rc.q6, s->rc.target, s->rc.shaped, analysed);
+      for (int r = 0; r < mb_rows; r++)
+        printf(" %d%+d:%lld", out.row_qp[r], s->rc.offsets[r], s->rc.row_bits[r]);
+      printf(" state %d %u %d %d %u %u loop %+d\n", after.qp6, after.bucket_level,
+             after.scene_change, after.skip_next, after.prev_sad_sum, after.pics_since_idr,
+             s->rc.loop_step);
     }
 
     if (opt.replays) {
