@@ -421,10 +421,11 @@ them through DPI-C with matching structures or through a small C wrapper.
 
 ``gv_model_job_t`` holds the raw 32-bit register values, the memory images
 and the early close. A caller clears the whole structure before it fills
-it, so that a field it does not know is 0. PRE_HIST and PRE_COLD are the
-exception, because their reset values are not 0, and a caller that does not
-program them passes ``GV_MODEL_PRE_HIST_RESET`` and
-``GV_MODEL_PRE_COLD_RESET``.
+it, so that a field it does not know is 0. PRE_HIST, PRE_COLD and RC_IDR are
+the exceptions, because their reset values are not 0, and a caller that does
+not program them passes ``GV_MODEL_PRE_HIST_RESET``,
+``GV_MODEL_PRE_COLD_RESET`` and ``GV_MODEL_RC_IDR_RESET``. An RC_IDR of 0
+would be rejected at submission.
 
 .. list-table::
    :header-rows: 1
@@ -476,6 +477,8 @@ program them passes ``GV_MODEL_PRE_HIST_RESET`` and
      - MB rows (first row and count) whose motion map read failed. It has
        an effect only in a picture with history, because no other picture
        reads the map
+   * - ``rc_idr``
+     - the RC_IDR register
 
 ``gv_model_out_t`` holds the results. Its arrays belong to the stream
 object and stay valid until the stream's next encode or free.
@@ -634,29 +637,34 @@ Rate control
 
 ``gv_enc_rc.c`` follows the section Rate rules of the Rate control
 document. At picture setup it takes the stream state as the job found it,
-derives the effective target and the picture QP, and gives every row that
-QP. Every MB record of row ``r`` carries ``row_qp[r]``, and the first MB of
-a slice gives the slice its QP. When the last MB of row ``r`` commits, the
-QP of row ``r + 2`` is set from the bits of the picture accounted up to that
-MB. These are 8 times the bytes already written (the parameter sets,
-finished slice NAL units, and the start code, header byte and full RBSP
-bytes of the open slice after emulation prevention) plus the bits of the
-open slice that do not fill a byte yet. The bits of a pending skip run are
-not written yet and do not count. For the last MB of a picture they are
-taken before the writer closes the slice, because the writer accounts the
-skip run and the trailing bits of the close in its own event with
-``pic_end``. At the end of the picture the rate fields
-of the state are written as the rules give them, with the SAD sum, MB count
-and still MB count of the MBs that pre-analysis counted at commit. A picture
-that is not analysed gives neither a scene change nor a mostly still
-picture. The state keeps ``prev_still``, which STATE shows as PREV_STILL. A
-picture is complete when every MB committed, whatever its status. After a ring error before the last MB the
-rate fields are not written, apart from ``prev_qp``, which takes the job's
-QP, and ``prev_bytes``, which becomes 0. The row table of the rules is kept
-in the stream object beside the state. ``gv_model_stream_reset`` and
-``gv_model_stream_set_state`` leave it as it is, because a reset of the
-stream state does not clear the table of rate control either, and only a
-new stream object starts without one, as the block does after reset.
+derives the targets, the fractional QP and the planned QP of every row, and
+floors the row table in use or forms the flat one. Every MB record of row
+``r`` carries ``row_qp[r]``, and the first MB of a slice gives the slice its
+QP. Every committed MB is one accounting event, with the bits of the picture
+accounted up to it. These are 8 times the bytes already written (the
+parameter sets, finished slice NAL units, and the start code, header byte
+and full RBSP bytes of the open slice after emulation prevention) plus the
+bits of the open slice that do not fill a byte yet. The bits of a pending
+skip run are not written yet and do not count. For the last MB of a picture
+they are taken before the writer closes the slice, because the writer
+accounts the skip run and the trailing bits of the close in its own event
+with ``pic_end``. At the event of an MB in the decision column the model
+writes ``H[j]`` of the spare bank and decides the row ``k`` rows below, and
+at the event of the last MB of a row it writes ``Tt[j]``. The model sums the
+weighted rows of a decision afresh each time, which gives the same value as
+a running sum because every term is rounded on its own. At the end of the
+picture the rate fields of the state are written as the rules give them,
+with the SAD sum, MB count and still MB count of the MBs that pre-analysis
+counted at commit. A picture that is not analysed gives neither a scene
+change nor a mostly still picture. The state keeps ``prev_still``, which
+STATE shows as PREV_STILL. A picture is complete when every MB committed,
+whatever its status. After a ring error before the last MB the rate fields
+are not written, apart from ``qp6``, which becomes 6 times the job's QP. The
+row table of the rules, with both banks, is kept in the stream object beside
+the state. ``gv_model_stream_reset`` and ``gv_model_stream_set_state`` leave
+it as it is, because a reset of the stream state does not clear the table of
+rate control either, and only a new stream object starts without one, as the
+block does after reset.
 
 Rules fixed by the model
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -704,9 +712,15 @@ replays. ``--rc TARGET,BUCKET,BUCKET_HIGH,SCENE_THRESHOLD``
 sets MODE.RC_EN with RC_TARGET, RC_BUCKET and RC_CTRL, and ``--qp-limits
 MIN,MAX,STEP`` sets QP_LIMITS (0, 51 and 0 by default). The job QP
 (``--qp``) then sets the QP of the first picture and of slices opened by an
-early close. ``--rate-trace``
-prints the picture QP, effective target, row QPs with the bits accounted at
-each row end, and the rate state after every picture.
+early close, and ``--idr-ratio N`` sets RC_IDR (8 by default). Under rate
+control each picture's line also gives the picture's target in bytes (``Te``
+or ``Ti``), ``qp6`` before and after the picture (``qp6`` and ``next``), the
+integer part and fraction of the picture QP (``qi`` and ``f``) and the mean
+offset of the rows from their planned QP, in QP with one decimal
+(``offset``). ``--rate-trace`` adds a line with the fractional QP, whether
+the row table was used, every row's QP with its offset from the decision
+and the bits accounted at its end, the rate state after the picture and the
+size term of the picture loop.
 
 MMAP_EN is set unless ``--no-mmap`` is given, and the map is updated in place
 at one base, or in two buffers used in turn with ``--mmap-alternate``.

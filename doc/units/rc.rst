@@ -289,6 +289,21 @@ and lies within ``-(RG + 1)`` and ``RG + 1``:
      - 72
      - 57
 
+A row of a picture that is mostly still so far is never planned lower.
+With ``Nz(d)`` and ``Ns(d)`` the MB count and still count of the scene
+statistics (section Scene change and still pictures) taken over the commits
+of MBs with an address up to and including the decision MB ``d``:
+
+.. code-block:: none
+
+   if 2 * Ns(d) > Nz(d):  o = max(o, 0)
+
+The commit of ``d`` itself counts whether its broadcast comes before, with or
+after the accounting event of ``d``, so the decision waits for it. The size of
+still MBs does not depend on their QP, and rows lowered under a static porch
+would buy nothing. ``Nz(d)`` is 0 in a picture that is not analysed, which
+leaves ``o`` as it is.
+
 The QP of row ``n`` is then clamped three times, in this order:
 
 .. code-block:: none
@@ -398,12 +413,27 @@ row ``j - 1``, or from the start of the picture):
 
 .. code-block:: none
 
-   H[j]  = min(wte(min(b1, 2^24 - 1), 6 * q(j) - q6), 65535)
-   Tt[j] = min(wte(min(b2, 2^24 - 1), 6 * q(j) - q6), 65535)
+   h = min(wte(min(b1, 2^24 - 1), 6 * q(j) - q6), 65535)
+   t = min(wte(min(b2, 2^24 - 1), 6 * q(j) - q6), 65535)
+
+When the picture uses the table in use (below), each entry is the mean of
+its own value and the entry of the bank in use (``Hu[j]``, ``Tu[j]``, not
+floored) brought to the picture's ``q6``. A picture on the flat table writes
+its own values:
+
+.. code-block:: none
+
+   H[j]  = min((h + wt(Hu[j], q6t - q6)) >> 1, 65535)     table in use
+         = h                                               flat table
+   Tt[j] = min((t + wt(Tu[j], q6t - q6)) >> 1, 65535)     table in use
+         = t                                               flat table
 
 ``H[j]`` is written at the event of the MB in column ``c`` and ``Tt[j]`` at
 the event of the last MB of the row. A picture reads only the bank in use,
-so its own entries never reach its decisions.
+so its own entries never reach its decisions. The mean halves the weight of
+one picture's rows, because new content that enters a row after its
+decision point (a bright edge sliding into the bottom row, say) costs that
+picture alone and would otherwise lower every row of the next.
 
 A picture with rate control on that is not skip-only uses the table when
 at its setup the valid flag is set, ``Rt = R``, ``Wt = W`` and
@@ -699,7 +729,7 @@ quantity in more bits, and it must give the same results.
      - 0 to 306
 
 The multiplies of a decision are the weights (``v`` below 2^24 by a 15-bit
-mantissa), the three products of ``Z1`` and ``V1`` (24 by 18 bits) and the
+mantissa, also for each blended table entry), the three products of ``Z1`` and ``V1`` (24 by 18 bits) and the
 ladder (``Z`` below 2^24 by an 11-bit factor). The picture loop multiplies
 ``Te`` by a 10-bit factor. The divisions ``qm6``, ``Fu`` and ``U`` are exact
 integer divisions.

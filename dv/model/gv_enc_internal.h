@@ -242,8 +242,9 @@ void gv_enc_rc_start(gv_enc_rc_t *rc, gv_enc_rc_table_t *table, const gv_enc_par
                      const gv_model_state_t *start, int pic_type, int analysed);
 
 /* accounting event of a committed MB, with the bits of the picture accounted up to and including
-   it */
-void gv_enc_rc_mb(gv_enc_rc_t *rc, const gv_enc_params_t *prm, int mb_addr, long long bits);
+   it, and the MBs counted and counted still by pre-analysis up to and including it */
+void gv_enc_rc_mb(gv_enc_rc_t *rc, const gv_enc_params_t *prm, int mb_addr, long long bits,
+                  int counted, int still);
 
 /* rate fields of the stream state after the picture; start is the state at picture setup */
 typedef struct {

@@ -621,7 +621,7 @@ int gv_model_encode(gv_model_stream_t *s, const gv_model_job_t *job, gv_model_ou
     if (decision == GV_MODEL_COMMIT_OK) {
       gv_enc_commit_mb(s, &pic, mb);
       read_fillers += mb->filler;
-      gv_enc_rc_mb(rc, prm, m, w->mb_end_bits);
+      gv_enc_rc_mb(rc, prm, m, w->mb_end_bits, pic.counted, pic.still_count);
       m++;
       force_pcm = 0;
       first_in_slice = 0;

@@ -56,6 +56,13 @@ static long long entry_of(long long bits, int exponent, int unit) {
   return min_ll(weighted(min_ll(bits, ROW_BITS_MAX), exponent, unit), ENTRY_MAX);
 }
 
+/* a new entry, averaged with the entry of the table in use at the picture's QP when the picture
+   uses that table, so that one row of new content does not steer the next picture alone */
+static uint16_t blended(const gv_enc_rc_t *rc, long long entry, int used) {
+  if (rc->shaped) entry = (entry + weighted(used, rc->table_q6 - rc->q6, 0)) >> 1;
+  return (uint16_t)min_ll(entry, ENTRY_MAX);
+}
+
 /* smallest right shift that brings every value below the limit */
 static int fit_shift(const long long *values, int count, long long limit) {
   int shift = 0;
@@ -173,7 +180,8 @@ static int row_offset(const gv_enc_rc_t *rc, int n, long long bits) {
   return offset;
 }
 
-void gv_enc_rc_mb(gv_enc_rc_t *rc, const gv_enc_params_t *prm, int mb_addr, long long bits) {
+void gv_enc_rc_mb(gv_enc_rc_t *rc, const gv_enc_params_t *prm, int mb_addr, long long bits,
+                  int counted, int still) {
   int row = mb_addr / rc->cols;
   int col = mb_addr % rc->cols;
   if (col == rc->cols - 1) rc->row_bits[row] = bits;
@@ -182,16 +190,22 @@ void gv_enc_rc_mb(gv_enc_rc_t *rc, const gv_enc_params_t *prm, int mb_addr, long
   /* the picture's own rows, into the spare bank */
   gv_enc_rc_bank_t *spare = &rc->table->bank[rc->spare];
   int exponent = 6 * rc->row_qp[row] - rc->q6;
+  const gv_enc_rc_bank_t *used = &rc->table->bank[rc->table->in_use];
   if (col == rc->column)
-    spare->head[row] = (uint16_t)entry_of(bits - rc->row_start, exponent, rc->unit);
+    spare->head[row] = blended(rc, entry_of(bits - rc->row_start, exponent, rc->unit),
+                               used->head[row]);
   if (col == rc->cols - 1) {
-    spare->row[row] = (uint16_t)entry_of(bits - rc->row_start, exponent, rc->unit);
+    spare->row[row] =
+        blended(rc, entry_of(bits - rc->row_start, exponent, rc->unit), used->row[row]);
     rc->row_start = bits;
   }
 
   int n = row + rc->lag;
   if (col != rc->column || n >= rc->rows) return;
   int offset = row_offset(rc, n, bits);
+
+  /* still MBs cost the same at any QP, so a mostly still picture never lowers a row */
+  if (2 * still > counted) offset = (int)max_ll(offset, 0);
   long long qp = rc->planned[n] + offset;
   qp = min_ll(max_ll(qp, rc->pic_qp - RANGE), rc->pic_qp + 1 + RANGE);
   qp = min_ll(max_ll(qp, rc->row_qp[n - 1] - prm->row_step), rc->row_qp[n - 1] + prm->row_step);

@@ -411,13 +411,34 @@ static int check_rate_rules(void) {
   /* flat table of 78 bits a MB; 2,400 bits at MB 4: Pc 405, Pt 486, Pu 6,864, Z1 5,716,314 and
      V1 23,124,816, halved, V / Z 4.05 gives +6, held to Step 2 above row 0; H[0] of the spare
      bank is 2400 * 31530 >> 15 */
-  gv_enc_rc_mb(&rc, &prm, 4, 2400);
+  gv_enc_rc_mb(&rc, &prm, 4, 2400, 5, 0);
   errors += rc.shaped || rc.head[0] != 390 || rc.whole[0] != 858 || rc.offsets[1] != 6 ||
             rc.row_qp[1] != 32 || table.bank[1].head[0] != 2309;
 
   /* the budget spent by MB 15: +7, held to Step 2 above row 1 */
-  gv_enc_rc_mb(&rc, &prm, 15, 7752);
+  gv_enc_rc_mb(&rc, &prm, 15, 7752, 16, 0);
   errors += rc.offsets[2] != 7 || rc.row_qp[2] != 34;
+
+  /* 100 bits by MB 4: V / Z 0.73 gives -1, and 0 while 3 of the 5 MBs counted are still */
+  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P, 1);
+  gv_enc_rc_mb(&rc, &prm, 4, 100, 5, 2);
+  errors += rc.row_qp[1] != 29;
+  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P, 1);
+  gv_enc_rc_mb(&rc, &prm, 4, 100, 5, 3);
+  errors += rc.row_qp[1] != 30;
+
+  /* a table in use taken at 187 sixths: its H[0] of 1000 is 1259 at 181, and the picture's own
+     2309 is written as their mean */
+  table.valid = 1;
+  table.rows = 9;
+  table.cols = 11;
+  table.q6 = 187;
+  table.bank[0].head[0] = 1000;
+  for (int r = 0; r < 9; r++) table.bank[0].row[r] = 858;
+  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P, 1);
+  gv_enc_rc_mb(&rc, &prm, 4, 2400, 5, 0);
+  errors += !rc.shaped || rc.head[0] != 1000 || table.bank[1].head[0] != 1784;
+  table.valid = 0;
 
   /* narrow pictures decide two rows ahead */
   prm.mb_cols = 4;
