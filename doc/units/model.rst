@@ -712,7 +712,7 @@ replays. ``--rc TARGET,BUCKET,BUCKET_HIGH,SCENE_THRESHOLD``
 sets MODE.RC_EN with RC_TARGET, RC_BUCKET and RC_CTRL, and ``--qp-limits
 MIN,MAX,STEP`` sets QP_LIMITS (0, 51 and 0 by default). The job QP
 (``--qp``) then sets the QP of the first picture and of slices opened by an
-early close, and ``--idr-ratio N`` sets RC_IDR (8 by default). Under rate
+early close, and ``--idr-ratio N`` sets RC_IDR (6, its reset value, by default). Under rate
 control each picture's line also gives the picture's target in bytes (``Te``
 or ``Ti``), ``qp6`` before and after the picture (``qp6`` and ``next``), the
 integer part and fraction of the picture QP (``qi`` and ``f``) and the mean

@@ -96,6 +96,9 @@ The constants of the rules are:
    * - Floor share
      - 1/4
      - Floor of a row table entry, of the table's mean per MB
+   * - IDR_RATIO
+     - 6
+     - Reset value of RC_IDR.IDR_RATIO, an IDR target of 1.5 ``T``
 
 Rate control is on when ``cfg.rc_enable`` (MODE.RC_EN) is set. The rules of
 this section up to Rate control off apply only then.
@@ -583,7 +586,11 @@ fills. The bucket level becomes:
    Lb = min(max(s.bucket_level + Pb - T, 0), B)      (signed)
 
 IDR pictures enter the bucket against ``T`` like P pictures, so their excess
-over the P target is paid back by the P pictures that follow. A P picture
+over the P target is paid back by the P pictures that follow. The pull of a
+32nd of the target pays back at most about 1.8 targets over 60 pictures, and
+less as the level falls, so the reset value of IDR_RATIO keeps the excess of
+an IDR picture at half a target, which leaves room for two IDR pictures and
+an illumination step within 5% of a 60-picture total. A P picture
 that is complete and not skip-only asks for a skip-only picture next when
 the level passes the high mark:
 

@@ -61,7 +61,7 @@ enum {
 enum {
   GV_MODEL_PRE_HIST_RESET = 0x0300f118,
   GV_MODEL_PRE_COLD_RESET = 0x08000030,
-  GV_MODEL_RC_IDR_RESET = 8
+  GV_MODEL_RC_IDR_RESET = 6
 };
 
 /* rows first to first + count - 1 of a plane, none when count is 0 */
