@@ -201,11 +201,12 @@ little, because a later stage is the bottleneck whenever the buffers are
 full.
 
 At the decision of row ``n``, with ``j0 = n - k`` the row of the decision
-MB, the bits of the picture are predicted from the row table in use (Row
-table): ``H'[j]`` and ``Tt'[j]`` are its floored entries (the bits of row
-``j`` up to column ``c``, and of the whole row), and ``q6t`` the fractional
-QP of the picture they were taken from. A row coded at QP ``q`` is predicted
-to cost ``wt(entry, q6t - 6 * q)`` (Weights):
+MB, the bits of the picture are predicted from the table that the picture
+uses (section Row table): ``H'[j]`` and ``Tt'[j]`` are its floored entries
+(the bits of row ``j`` up to column ``c``, and of the whole row), and
+``q6t`` the fractional QP of the picture they were taken from. A row coded
+at QP ``q`` is predicted to cost ``wt(entry, q6t - 6 * q)`` (section
+Weights):
 
 .. code-block:: none
 
@@ -408,11 +409,10 @@ unit ``et`` (4 bits) of the bank in use. The banks are kept behind the RAM
 wrapper, and the rest in registers. Reset clears both valid flags, and
 nothing else but the rules below changes them.
 
-Every row end of a picture that is not skip-only writes row ``j`` of the
-spare bank, with ``b1`` the bits of the row accounted up to and including
-the event of its MB in column ``c``, and ``b2`` those up to and including
-the event of its last MB (both counted from the event after the last MB of
-row ``j - 1``, or from the start of the picture):
+Every row of a picture with rate control on that is not skip-only writes
+row ``j`` of the spare bank. With ``A0`` the value of ``A`` at the event of
+MB ``j * W - 1`` (0 for row 0), ``b1`` is ``A - A0`` at the event of MB
+``j * W + c`` and ``b2`` is ``A - A0`` at the event of MB ``j * W + W - 1``:
 
 .. code-block:: none
 
