@@ -457,7 +457,13 @@ picture's own QP:
 .. code-block:: none
 
    U      = Bu div N
-   Tt'[j] = W * U,  H'[j] = (c + 1) * U,  q6t = q6
+   Tt'[j] = min(W * U, 65535)
+   H'[j]  = min((c + 1) * U, 65535)
+   q6t    = q6
+
+The clamp keeps every entry in 16 bits. It acts only on an IDR picture with
+a large IDR_RATIO and few rows, because ``W * U`` of a P picture is below
+2^16.
 
 The table is changed at the ``pic_end`` event of a picture with rate control
 on, and only by a complete P picture (``pic.pic_type`` is ``PIC_P``) for
@@ -471,7 +477,8 @@ which ``hold`` is clear (Scene change and still pictures):
 
 The setup of an IDR picture with ``pic.analysed`` clear (the first picture of
 the stream or a change of geometry) also clears the flag, whether rate
-control is on or not. IDR pictures, skip-only pictures, pictures closed
+control is on or not. The clear comes before the picture's own check, so
+that picture uses the flat table. IDR pictures, skip-only pictures, pictures closed
 early and pictures for which ``hold`` is set leave the table in use as it
 was. An intra table would make every P picture after an IDR picture read as
 far below its prediction.

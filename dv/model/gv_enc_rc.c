@@ -133,8 +133,8 @@ void gv_enc_rc_start(gv_enc_rc_t *rc, gv_enc_rc_table_t *table, const gv_enc_par
   } else {
     long long share = rc->budget / ((long long)rc->rows * rc->cols);
     for (int r = 0; r < rc->rows; r++) {
-      rc->head[r] = (rc->column + 1) * share;
-      rc->whole[r] = rc->cols * share;
+      rc->head[r] = min_ll((rc->column + 1) * share, ENTRY_MAX);
+      rc->whole[r] = min_ll(rc->cols * share, ENTRY_MAX);
     }
     rc->table_q6 = q6;
   }
