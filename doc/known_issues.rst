@@ -186,27 +186,27 @@ Targets
        fetch.
    * - Picture size within 15% of target within five pictures after an
        illumination step
-     - Met on the model at 640x480 in all 12 runs of ``make rate-model``
-       (worst -13.4%) and by the moving texture at 176x144. Missed at
-       176x144 in 8 of 12 model runs and in 4 of the 7 176x144 RTL
-       sequences of ``make rate`` (+17.3%, -18.8%, +24.4% and +19.1%),
-       after three rate controllers
-       (the dead band of 3/4 to 19/16, the plan's first draft of the row
-       rule and the rules now in the Rate control document). The content
-       of these sequences changes size by 1.2 to 1.4 a QP at 176x144, so
-       often no single QP lies within 15% of the target, and the rows of a
-       picture of nine MB rows do not hold every picture inside the band.
-       The measurement runs with still detection off, except for the two
-       sequences with the default pre-analysis settings. The sequence
-       ``rate_porch_light`` met the band under the earlier rules (-14.85%)
-       and misses it under the current ones. In ``make rate``
-       the RTL equals the model in every picture of every sequence, and the
-       640x480 RTL sequence ``rate_vga_pan`` (seed 41, ``make rate`` only)
-       meets the band at -8.68%.
+     - Met on the model at 640x480 in all 16 held runs of ``make
+       rate-model`` under the rules of the fractional picture QP (worst
+       -7.5%), and at 176x144 by the noise 8 pan, the fractal pan, the porch
+       with the light switching off, the moving texture and the pan with an
+       IDR period of 30. Missed at 176x144 by the noise 4 pan (pictures 35
+       and 47 at +18.7% with scene detection, up to +19.3% and picture 36 at
+       -15.6% without it), the right-half pan with scene detection (picture
+       35, +16.4%) and the porch with the light switching on without scene
+       detection (picture 35, -16.6%). In the pans a bright edge of the
+       scene slides into the bottom MB row of those pictures, after the last
+       row decision, which lies seven MBs before the row. ``make rate`` was
+       not run on these rules.
+   * - No mean row offset beyond 1 QP for more than two pictures after the
+       step (design review)
+     - Met in 35 of the 36 runs of ``make rate-model``. The fractal pan at
+       640x480 without scene detection keeps it for three pictures (-2.6,
+       -1.3 and -1.1), after its step picture took the fractional QP from
+       160 to 202 sixths.
    * - Total size within 5% of target over 60 pictures
-     - Met in every model run of ``make rate-model`` (within +3.6%) and
-       every 60-picture RTL sequence of ``make rate`` (within +3.7%), each of
-       which matches the model.
+     - Met in every model run of ``make rate-model`` (within +3.7%). ``make
+       rate`` was not run on these rules.
    * - At most 900 cycles per MB on P pictures
      - Met, by the figures in the README (``make test-top``, cases
        ``throughput``, with the motion map and its history on, and

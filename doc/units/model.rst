@@ -1201,147 +1201,221 @@ The rate targets of the requirements were measured on the model with
 ``make rate-model``, which runs ``scripts/rate_model.sh`` on the sequences of
 the top-level rate cases at 176x144 and 640x480, with scene detection at
 2000 and off: 60 pictures with the step at picture 30, a first QP of 30, a
-bucket of eight targets, BUCKET_HIGH 80 and QP limits 10 to 45 with a row
-step of 1. The NumPy pans were made with noise of 4 and 8 luma levels, and
-the porch is the NumPy scene with noise 4, 1.5 times brighter from the step
-on (``illumination_step``) or before it (``illumination_off``). These run
-with still detection off (``--pre 0,48,0,1024``). The moving texture and the
-static porch before the light switches on (``lavfi_texture_step`` and
-``lavfi_porch_light_on``, both under noise 12) run with the default
-pre-analysis settings, and the runs with the light off, the texture and the
-porch have a slice cap. One run reads as below.
+bucket of eight targets, BUCKET_HIGH 80, the reset value of IDR_RATIO (6)
+and QP limits 10 to 45 with a row step of 1. The NumPy pans were made with
+noise of 4 and 8 luma levels, and the porch is the NumPy scene with noise 4,
+1.5 times brighter from the step on (``illumination_step``) or before it
+(``illumination_off``). ``right_detail`` is the noise 4 pan in the right
+half of every row over smooth shading in the left half, so the decision
+column of 176x144 (column 4) ends where the detail begins. The pan with an
+IDR period of 30 codes IDR pictures at 0 and 30 and steps at picture 40.
+These run with still detection off (``--pre 0,48,0,1024``). The moving
+texture and the static porch before the light switches on
+(``lavfi_texture_step`` and ``lavfi_porch_light_on``, both under noise 12)
+run with the default pre-analysis settings, and the runs with the light off,
+the texture and the porch have a slice cap. One run reads as below.
 
 .. code-block:: sh
 
    python3 dv/tests/cases/gen_cases.py cases --size 640x480 --frames 60 \
        --case pan_step --sigma 8
    build/model/gv_enc_model_main --input cases/pan_step_640x480.nv12 \
-       --size 640x480 --qp 30 --cap 0 --rc 16000,128000,80,2000 \
-       --qp-limits 10,45,1 --pre 0,48,0,1024 --rate-check 30
+       --size 640x480 --qp 30 --cap 0 --idr-period 0 \
+       --rc 16000,128000,80,2000 --qp-limits 10,45,1 --pre 0,48,0,1024 \
+       --rate-check 30
 
-The table gives the error of the total over the 60 pictures and the worst
-error of a picture from picture 35 on, both against the target, with scene
-detection on and off. The script also lists the picture QPs from the step
-on for every run.
+The table gives the error of the total over the 60 pictures, the worst
+error of a picture from the fifth after the step on (with the number of
+pictures outside 15% when there are any), both against the target, and the
+longest run of pictures after the step whose mean row offset lies beyond 1
+QP, with scene detection on and off. The script also lists ``qp6`` of every
+picture from the step on, ``qp6`` before and after each IDR picture after the
+first, and whether ``qp6`` swings up and down by more than 1 QP from picture
+to picture after the step, which it did in no run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 12 10 13 13 13 13
+   :widths: 26 10 8 9 10 7 9 10 7
 
    * - Content
      - Size
      - Target
      - Total, scene on
      - Worst, scene on
+     - Run, scene on
      - Total, scene off
      - Worst, scene off
+     - Run, scene off
    * - ``pan_step``, noise 4
      - 640x480
      - 6,000
-     - +1.89%
-     - -6.2%
-     - +1.21%
-     - -5.1%
+     - +0.96%
+     - -5.8%
+     - 2
+     - +0.81%
+     - -7.5%
+     - 2
    * - ``pan_step``, noise 8
      - 640x480
      - 16,000
-     - +1.94%
-     - -9.3%
-     - +1.59%
-     - -9.1%
+     - -0.01%
+     - -2.9%
+     - 1
+     - -0.15%
+     - +1.9%
+     - 1
    * - ``lavfi_pan_step``
      - 640x480
      - 8,000
-     - -1.37%
-     - -13.4%
-     - -1.59%
-     - -12.3%
+     - +2.03%
+     - -5.4%
+     - 1
+     - +2.08%
+     - -4.7%
+     - 3
    * - ``illumination_step``
      - 640x480
      - 6,000
-     - +2.69%
-     - -10.1%
-     - +1.78%
-     - -9.5%
+     - +1.15%
+     - -5.2%
+     - 2
+     - +1.10%
+     - -5.8%
+     - 2
    * - ``illumination_off``
      - 640x480
      - 6,000
-     - +3.12%
-     - -9.0%
-     - +1.66%
-     - -10.4%
+     - +1.28%
+     - -4.4%
+     - 1
+     - +1.33%
+     - -4.5%
+     - 2
    * - ``lavfi_texture_step``
      - 640x480
      - 24,000
-     - +0.89%
-     - -2.0%
-     - +0.45%
-     - -2.0%
+     - -0.00%
+     - -2.5%
+     - 1
+     - -0.00%
+     - -1.3%
+     - 1
+   * - ``pan_step``, noise 4, IDR period 30
+     - 640x480
+     - 6,000
+     - +3.03%
+     - -7.0%
+     - 2
+     - +2.94%
+     - -6.5%
+     - 2
+   * - ``right_detail``, noise 4
+     - 640x480
+     - 4,500
+     - +0.16%
+     - -5.1%
+     - 2
+     - +0.15%
+     - -5.6%
+     - 2
    * - ``pan_step``, noise 4
      - 176x144
      - 700
-     - +2.53%
-     - +17.3%
-     - +1.55%
-     - +20.6%
+     - +1.13%
+     - +18.7% (2)
+     - 1
+     - +0.34%
+     - +19.3% (3)
+     - 2
    * - ``pan_step``, noise 8
      - 176x144
      - 1,500
-     - +0.52%
-     - +11.4%
-     - +0.17%
-     - +11.3%
+     - +0.08%
+     - +8.9%
+     - 1
+     - -0.04%
+     - -7.9%
+     - 1
    * - ``lavfi_pan_step``
      - 176x144
      - 800
-     - +3.50%
-     - -18.8%
-     - +2.55%
-     - -20.2%
+     - +3.64%
+     - -11.2%
+     - 2
+     - +2.90%
+     - -14.1%
+     - 0
    * - ``illumination_step``
      - 176x144
      - 700
-     - +3.63%
-     - +24.4%
-     - +2.96%
-     - +24.1%
+     - +2.18%
+     - -9.9%
+     - 0
+     - +1.46%
+     - -16.6% (1)
+     - 2
    * - ``illumination_off``
      - 176x144
      - 700
-     - +3.37%
-     - +19.1%
-     - +2.46%
-     - +16.6%
+     - +2.50%
+     - -9.7%
+     - 1
+     - +2.64%
+     - -9.0%
+     - 1
    * - ``lavfi_texture_step``
      - 176x144
      - 2,000
-     - +1.35%
-     - -4.2%
-     - -0.48%
-     - -8.8%
+     - +0.04%
+     - -4.5%
+     - 0
+     - -0.12%
+     - +2.9%
+     - 1
+   * - ``pan_step``, noise 4, IDR period 30
+     - 176x144
+     - 700
+     - +3.24%
+     - -12.3%
+     - 1
+     - +2.93%
+     - +14.0%
+     - 2
+   * - ``right_detail``, noise 4
+     - 176x144
+     - 500
+     - +1.19%
+     - +16.4% (1)
+     - 0
+     - +0.30%
+     - +13.4%
+     - 2
 
-At 640x480 every run meets both targets, and so does the moving texture with
-the default settings at 176x144. At 176x144 the total is met in every run,
-and the picture band is missed by the noise 4 pan, the lavfi pan and the
-porch with the light switching on and off, with scene detection on and off
-(3 to 6 pictures each). These contents change size by about 1.4 per QP at
-that size (the noise 4 pan codes 829 bytes at QP 26 and 588 at QP 27 against
-a target of 700), so no single QP lies inside 15% of the target, and their
-size at one fixed QP spreads by about 15% from picture to picture. The rows
-must mix two QPs, and with nine MB rows, the last two of which are set
-before any of the picture's bits are seen, they do not hold every picture
-inside the band. The earlier rules, with a dead band of 3/4 to 19/16 of the
-effective target and rows always within 1 of the picture QP, missed in 3 of
-the 16 runs then measured, by 17% to 20%.
+The totals lie within -0.2% and +3.7% and no slice exceeds its cap. At
+640x480 every picture after the step lies within 15% (worst -7.5%), and the
+mean row offset stays within 1 QP after at most two pictures, except in the
+fractal pan without scene detection, whose step picture takes ``qp6`` from
+160 to 202 and whose rows need three pictures to bring it back (offsets
+-2.6, -1.3 and -1.1). The fractal's bits lie mostly in its lower rows, so
+the mean over the rows moves less than the QP of the rows that cost the
+bits. At 176x144 four runs miss the 15% band in one to three pictures:
+the noise 4 pan (pictures 35 and 47, +18.7% with scene detection and up to
++19.3% without it, and picture 36 at -15.6% without it), the right-half pan
+(picture 35, +16.4%) and the porch with the light switching on without
+scene detection (picture 35, -16.6%). In the pans of pictures 35 and 47 a
+bright edge of the scene slides into the bottom MB row, whose QP is decided
+seven MBs before the row starts, so the picture ends about 130 bytes over
+before any rule can see it.
 
-The static porch runs, held only to the slice cap and to the step picture,
-code 11 bytes a picture at the held QP of 30 before the step. The step
-picture is 1,616 bytes against a target of 700 at 176x144, leaving the bucket
-at 916 of 5,600 bytes, and 10,035 bytes against 6,000 at 640x480, leaving it
-at 4,035 of 48,000, and no skip-only picture follows. With scene detection
-the step picture is held and the QP stays at 30. Without it the step picture
-becomes the reference, its rows take the QP to 35, and the lit porch, mostly
-still again, keeps QP 35.
+The IDR picture at 30 leaves ``qp6`` as it was (168 before and after it at
+176x144, 167 at 640x480). The static porch runs, held only to the slice cap
+and to the step picture, code 11 bytes a picture before the step. The step
+picture is 1,339 bytes against a target of 700 at 176x144 (+91%), leaving
+the bucket at 639 of 5,600 bytes, and 5,998 bytes against 6,000 at 640x480.
+The picture after it codes the lit porch, which is still again, in 11 and
+12 bytes, and no skip-only picture follows. The rows of the still porch keep
+their plan, because a decision does not lower a row while the picture is
+mostly still.
 
 The self-test with 500
 random pictures (10,000 residual MBs) finds no difference between the
