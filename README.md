@@ -52,7 +52,7 @@ The block encodes IDR and P pictures end to end. The top-level testbench submits
 - CAVLC MB coder with the level escapes and I_PCM (`gv_cavlc`)
 - Bitstream writer: SPS, PPS and slice headers with cropping, emulation prevention, slice byte cap with replay, I_PCM fallback, early close with skip runs or I16x16 fillers, and the output ring (`gv_bsw`)
 - Deblocking filter with its own edge row and full-width line buffers (`gv_dbf`)
-- Rate control: picture QP stepped from a reference picture whenever its size lies outside a dead band inside 15% of the target, never lowered by a mostly still reference, row QPs within 1 of it while the committed bits stay within 7/8 to 9/8 of row budgets shaped by the stream's last picture and moving toward a larger offset beyond, the reference held over a scene change, the leaky bucket and skip-only requests (`gv_rc`), compared with the model at the top level in the rate cases
+- Rate control: a fractional picture QP in sixths, moved from the mean coded QP of each P picture and never lowered by a mostly still one, rows decided seven MBs ahead from the committed bits and a two-bank row table of the stream, an IDR target of its own, the fractional QP and table held over a scene change, the leaky bucket and skip-only requests (`gv_rc`), compared with the model at the top level in the rate cases
 - Registered internal reset, one flop per unit, with the ports gated while any unit is in reset
 - A bit-exact C model of the whole encoder (`dv/model`), which takes the bus faults of a job as inputs, used by the top-level testbench to compare every picture through and after a fault
 
@@ -81,7 +81,7 @@ Every target runs from the repository root and writes only below `build/`.
 | `make porch-model` | The same figures on the encoder model at 640x480 (`PORCH_SIZE=176x144` for the size of the porch cases), three noise strengths and every QP, with the motion-map history, failing on a missed target. Results are in `build/porch-model-SIZE/`. |
 | `make hist-model` | The porch and figure on the encoder model at 640x480 under rate control at 2,000 bytes a picture, and a figure that walks in and stands at the door at every QP, failing on a missed target. Results are in `build/hist-model/`. |
 | `make rate` | The rate cases of the top-level testbench (seeds 36 to 43) in the simulator in parallel, with the worst picture error from the fifth picture after the illumination step, the error of the total over 60 pictures and the picture QPs after the step, and for `rate_porch_light_on` the step picture against the target and the bucket and any skip-only picture, failing on a missed target. Logs are in `build/rate/`. |
-| `make rate-model` | The same figures on the encoder model at 176x144 and 640x480, with scene detection on and off. Results are in `build/rate-model/`. |
+| `make rate-model` | The same figures on the encoder model at 176x144 and 640x480, with scene detection on and off, also for a pan with an IDR period of 30 and a pan whose detail sits in the right half of each row, with the fractional QP of every picture after the step, the longest run of pictures with a mean row offset beyond 1 QP and the fractional QP around each IDR picture. Results are in `build/rate-model/`. |
 | `make format`, `make format-check` | Verible formatting of the SystemVerilog in `rtl/` and `dv/`. |
 
 A run passes only when it exits with status 0 and prints exactly one line `TB_RESULT: PASS`. Runs that are known to fail are listed with their reasons in `dv/known_issues.txt`, and they are reported without failing `make test`. The summary ends with a line of the form `N passed, M failed`, where M counts only failures that are not listed.
@@ -106,7 +106,7 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | Static noisy porch at 176x144 in the RTL with the motion-map history, noise 6, 12 and 18 at QP 0, 28 and 51, the first P picture included: lowest P_Skip share, highest false motion, lowest share of the figure flagged | 98.5%, 0.3%, 95.8% | `make porch` |
 | Worst picture after an illumination step and total over 60 pictures, against the target, 176x144 in the RTL, seven sequences | +24.4% (missed on four sequences) and within +3.7% | `make rate` |
 | The same in the RTL at 640x480 (`rate_vga_pan`, 24 pictures, step at picture 12) | -8.68%, equal to the model in every picture (24 pictures, so no 60-picture total) | `make rate` (seed 41) |
-| The same on the model at 640x480, twelve runs | -13.4% and within +3.1% | `make rate-model` |
+| The same on the model, 16 runs at 640x480 and 16 at 176x144 | -7.5% at 640x480; +19.3% at 176x144 (missed in four runs); totals within +3.7% | `make rate-model` |
 | Line coverage of the RTL | 99.2% | `make coverage` |
 | Branch coverage of the RTL | 98.6% | `make coverage` |
 
