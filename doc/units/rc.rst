@@ -616,8 +616,8 @@ Scene change and still pictures
 
 The SAD sum ``Z``, the MB count ``Nz`` and the still count ``Ns`` of a
 picture are counted from the commit broadcast exactly as pre-analysis counts
-its statistics: every commit of kind ``COMMIT_OK`` with ``rec.filler`` clear
-and ``rec.stream`` equal to the picture's stream, between the setup handshake
+its statistics: every commit of kind ``COMMIT_OK`` with ``rec.filler`` and
+``rec.unanalysed`` clear and ``rec.stream`` equal to the picture's stream, between the setup handshake
 and the ``pic_end`` event (a commit in the cycle of that event included),
 adds ``rec.zero_sad`` to the 32-bit ``Z`` and 1 to ``Nz``, and 1 to ``Ns``
 when ``rec.still`` is set. Only an analysed picture counts, one whose setup
