@@ -324,3 +324,92 @@ DR-11 now measures. The other cases are below.
        and ``hist_ring_full`` (a P picture closed by a full ring), with a
        moving figure in the old map and the ROI mask changed, every byte
        checked.
+
+Review of the rate control redesign
+-----------------------------------
+
+A fourth review covered the redesigned rate control: a fractional picture
+QP realized by rows one QP above the integer part, a picture loop on the
+logarithm of the size error, and a row loop that decides each row inside
+the row above from the budget that is left. The cases assume 176x144, content
+that grows 1.4 times per QP, a row step of 2 and a range of 6 around the
+picture QP. The reviewer found the row decisions deterministic under slice
+cap replays, read-error fillers, early closes and interleaved streams, and no
+deadlock at 4 MBs wide. The dead band of DR-15 went away with the picture
+step it belonged to.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-17
+     - The porch light switches on after an all-skip picture, whose row
+       table holds about 40 bits in row 0 and nearly nothing elsewhere. The
+       ratio of committed to predicted bits reads 84 after five MBs, the
+       rest of the picture is predicted far below what is left, and the rows
+       step down, so the picture ends at 2.4 to 2.9 times the target. The P
+       picture after an IDR picture and the first picture of a stream fail
+       the same way.
+     - High
+     - The table holds each row's bits up to the decision column and its
+       total, every row is floored at a quarter of the table mean, a flat
+       table stands in when the last complete P picture was mostly still or
+       no table is usable, only P pictures write the table, and the ratio is
+       blended toward 1 until an eighth of the budget is committed.
+     - Top case ``rate_porch_light_on`` (the step picture and the one after
+       it against the target, ``make rate``), the porch light-on runs of
+       ``make rate-model``, and the all-skip table followed by a full
+       picture in the rate control unit test (``make test-rc``)
+   * - DR-18
+     - An IDR picture or a scene change fills the bucket, the next picture is
+       skip-only at about 10 bytes, and it becomes the reference of the
+       picture loop, so the QP drops by about 12 and full and skip-only
+       pictures alternate.
+     - High
+     - Skip-only, early-closed and held pictures move neither the fractional
+       QP nor the row table, and a hold passes to the next P picture coded
+       normally.
+     - Top case ``rate_scene_skip`` (QPs and sizes equal to the model, the
+       picture after the skip-only one inside the band), and the held,
+       skip-only and normal sequence of the unit test
+   * - DR-19
+     - A static porch with an IDR period of 30: each IDR picture costs about
+       ten targets, the rows drive its lower half up by 6 QP, and its size
+       steps the picture QP up by 2.6, which the still P pictures cannot
+       lower again.
+     - Medium
+     - IDR pictures steer to their own target (IDR_RATIO quarters of the P
+       target, 6 by default) and never move the fractional QP. Their excess
+       enters the bucket.
+     - Top case ``rate_idr_period`` and the IDR period runs of ``make
+       rate-model`` (QP before and after each IDR picture, 60-picture total)
+   * - DR-20
+     - After a step the picture QP is 3 below the right one, the rows close
+       the gap at an offset of about +4, the picture lands on target, and
+       the picture loop does not move, so every later picture repeats the
+       split between its top rows and the rest.
+     - Medium
+     - The picture loop steps from the mean coded QP of the picture, and the
+       size term only trims it. A decision never lowers a row below its
+       plan while the picture's committed MBs are mostly still.
+     - ``make rate`` and ``make rate-model`` list the fractional QP and the
+       mean row offset of every picture and fail a run that keeps a mean
+       offset beyond 1 QP for more than two pictures after the step
+   * - DR-21
+     - At 176 pixels wide the stage buffers hold up to 10 MBs, so a decision
+       point counted from what can be in flight falls two rows above. With a
+       lead of 6 MBs the first decision rests on 5 of 11 MBs of row 0, and
+       detail on the right half of a row reads as a ratio of 0.11.
+     - Medium
+     - The decision MB lies 6 MBs before the end of the row above, S1
+       waits at a new row for its QP, and the table keeps each row's bits up
+       to its decision column, so the ratio compares the same MBs.
+     - Throughput cases ``throughput``, ``throughput_cap`` and
+       ``i4_throughput`` with the interlock (cycles per MB in the README),
+       top cases ``rate_right_detail`` and ``rate_narrow`` (4 and 6 MBs
+       wide), and the right-detail runs of ``make rate-model``
