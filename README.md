@@ -110,7 +110,7 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | Line coverage of the RTL | 99.2% | `make coverage` |
 | Branch coverage of the RTL | 98.6% | `make coverage` |
 
-Every unit passes the layout at both corners with every net routed, no router DRC violation and no short found by extraction (`make pnr UNIT=...`), and the routed netlist of each is proved equal to its RTL by the equivalence checker (`make equiv UNIT=...`). The table below gives the figures of those runs (the cells and registers after synthesis from their synthesis step), all on the current RTL, configuration and constraints, the metal 5 strips of `syn/macro_pins.tcl` and the wider hold margin of `gv_bsw` included. The rows of `gv_nbr`, `gv_rowbuf`, `gv_wdma`, `gv_tq` and `gv_s3`, whose sources have not changed since, come from runs before the picture record gained its analysed field, which these units do not use. Every row but those of `gv_issue`, `gv_pre` and `gv_rc` comes from a run before the MB record gained its unanalysed flag, which `gv_ime`, `gv_fme`, `gv_intra`, `gv_s3`, `gv_cavlc` and `gv_bsw` pass on without using it.
+Every unit passes the layout at both corners with every net routed, no router DRC violation and no short found by extraction (`make pnr UNIT=...`), and the routed netlist of each is proved equal to its RTL by the equivalence checker (`make equiv UNIT=...`). The table below gives the figures of those runs (the cells and registers after synthesis from their synthesis step), all on the current RTL, configuration and constraints, the metal 5 strips of `syn/macro_pins.tcl` and the wider hold margin of `gv_bsw` included. The rows of `gv_nbr`, `gv_rowbuf`, `gv_wdma`, `gv_tq` and `gv_s3`, whose sources have not changed since, come from runs before the picture record gained its analysed field, which these units do not use. The rows of `gv_issue`, `gv_pre`, `gv_rc` and `gv_ime` come from runs on the current RTL, whose MB record carries the unanalysed flag. Every other row comes from a run before the record gained that flag, which `gv_fme`, `gv_intra`, `gv_s3`, `gv_cavlc` and `gv_bsw` pass on without using it.
 
 | Unit | Cells after synthesis | Registers | Standard cells after layout | RAM macros | Standard cell area (um²) | Worst setup slack, slow corner (ps) | Worst hold slack, fast corner (ps) |
 |---|---|---|---|---|---|---|---|
@@ -118,7 +118,7 @@ Every unit passes the layout at both corners with every net routed, no router DR
 | `gv_issue` | 3,184 | 675 | 4,298 | 0 | 486 | +234.5 | +7.1 |
 | `gv_rowbuf` | 2,203 | 534 | 10,070 | 16 | 680 | +624.6 | +14.7 |
 | `gv_rdma` | 8,211 | 2,001 | 10,176 | 0 | 1,287 | +489.1 | +4.5 |
-| `gv_ime` | 8,858 | 2,108 | 11,569 | 0 | 1,503 | +484.8 | +9.4 |
+| `gv_ime` | 8,871 | 2,111 | 11,605 | 0 | 1,507 | +494.5 | +9.8 |
 | `gv_wdma` | 9,306 | 2,535 | 12,378 | 3 | 1,523 | +542.3 | +12.2 |
 | `gv_srcbuf` | 7,301 | 1,298 | 15,009 | 16 | 1,357 | +268.1 | +4.4 |
 | `gv_seq` | 8,392 | 1,451 | 16,651 | 0 | 1,420 | +272.0 | +15.1 |
