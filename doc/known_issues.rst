@@ -60,8 +60,8 @@ Tests and checks not yet in place
        for the insertion delay of the clock tree. Against the ideal clock at
        the port, hold repair had padded the inputs of ``gv_s3`` with about
        16,800 hold buffers, and its paths from the ``flush`` input missed
-       setup by 19.1 ps. With the virtual clock the unit takes about 2,000
-       hold buffers and meets setup by +316.6 ps, and ``gv_seq`` takes about
+       setup by 19.1 ps. With the virtual clock the unit takes about 1,800
+       hold buffers and meets setup by +359.1 ps, and ``gv_seq`` takes about
        1,200 instead of 9,500. The outputs of a unit whose tree is short at
        the fast corner take hold buffers instead. The latency of 200 ps lies
        between the trees' delays at the two corners, and 250 ps left

@@ -110,7 +110,7 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | Line coverage of the RTL | 99.2% | `make coverage` |
 | Branch coverage of the RTL | 98.6% | `make coverage` |
 
-Every unit passes the layout at both corners with every net routed, no router DRC violation and no short found by extraction (`make pnr UNIT=...`), and the routed netlist of each is proved equal to its RTL by the equivalence checker (`make equiv UNIT=...`). The table below gives the figures of those runs (the cells and registers after synthesis from their synthesis step), all on the current RTL, configuration and constraints, the metal 5 strips of `syn/macro_pins.tcl` and the wider hold margin of `gv_bsw` included. The rows of `gv_nbr`, `gv_rowbuf`, `gv_wdma`, `gv_tq` and `gv_s3`, whose sources have not changed since, come from runs before the picture record gained its analysed field, which these units do not use. The rows of `gv_issue`, `gv_pre`, `gv_rc` and `gv_ime` come from runs on the current RTL, whose MB record carries the unanalysed flag. Every other row comes from a run before the record gained that flag, which `gv_fme`, `gv_intra`, `gv_s3`, `gv_cavlc` and `gv_bsw` pass on without using it.
+Every unit passes the layout at both corners with every net routed, no router DRC violation and no short found by extraction (`make pnr UNIT=...`), and the routed netlist of each is proved equal to its RTL by the equivalence checker (`make equiv UNIT=...`). The table below gives the figures of those runs (the cells and registers after synthesis from their synthesis step), all on the current RTL, configuration and constraints, the metal 5 strips of `syn/macro_pins.tcl` and the wider hold margin of `gv_bsw` included. The rows of `gv_nbr`, `gv_rowbuf`, `gv_wdma` and `gv_tq`, whose sources have not changed since, come from runs before the picture record gained its analysed field, which these units do not use. The rows of `gv_issue`, `gv_pre`, `gv_rc`, `gv_ime`, `gv_recq` and `gv_s3` come from runs on the current RTL, whose MB record carries the unanalysed flag. Every other row comes from a run before the record gained that flag, which `gv_fme`, `gv_intra`, `gv_cavlc` and `gv_bsw` pass on without using it.
 
 | Unit | Cells after synthesis | Registers | Standard cells after layout | RAM macros | Standard cell area (um²) | Worst setup slack, slow corner (ps) | Worst hold slack, fast corner (ps) |
 |---|---|---|---|---|---|---|---|
@@ -123,7 +123,7 @@ Every unit passes the layout at both corners with every net routed, no router DR
 | `gv_srcbuf` | 7,301 | 1,298 | 15,009 | 16 | 1,357 | +268.1 | +4.4 |
 | `gv_seq` | 8,392 | 1,451 | 16,651 | 0 | 1,420 | +272.0 | +15.1 |
 | `gv_bsw` | 11,078 | 2,426 | 17,005 | 4 | 1,887 | +220.5 | +21.0 |
-| `gv_recq` | 12,152 | 3,251 | 17,382 | 8 | 2,025 | +419.2 | +5.6 |
+| `gv_recq` | 12,144 | 3,251 | 17,039 | 8 | 2,011 | +468.4 | +4.7 |
 | `gv_cavlc` | 19,166 | 4,764 | 23,738 | 4 | 3,085 | +521.4 | +10.4 |
 | `gv_regs` | 24,626 | 6,758 | 30,037 | 0 | 4,135 | +399.2 | +5.8 |
 | `gv_intra` | 29,752 | 7,494 | 34,541 | 0 | 4,802 | +337.3 | +9.7 |
@@ -133,7 +133,7 @@ Every unit passes the layout at both corners with every net routed, no router DR
 | `gv_dbf` | 41,587 | 8,971 | 54,403 | 6 | 6,812 | +518.9 | +18.6 |
 | `gv_refwin` | 29,357 | 2,383 | 56,083 | 48 | 5,328 | +197.9 | +15.4 |
 | `gv_fme` | 63,611 | 17,426 | 75,846 | 2 | 10,732 | +346.2 | +18.0 |
-| `gv_s3` | 104,766 | 24,208 | 121,702 | 12 | 16,750 | +316.6 | +16.3 |
+| `gv_s3` | 104,468 | 24,217 | 121,542 | 12 | 16,749 | +359.1 | +17.4 |
 
 The synthesized netlist of the whole design (`make synth` on the current RTL) passes the top-level cases `idr_p`, `regs` and `crop` from unknown state and leaves reset with every control output known (`make gate`, `make gate GATE_SEED=1` and `make gate GATE_SEED=4`).
 
