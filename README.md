@@ -110,7 +110,7 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | Line coverage of the RTL | 99.2% | `make coverage` |
 | Branch coverage of the RTL | 98.6% | `make coverage` |
 
-Every unit passes the layout at both corners with every net routed, no router DRC violation and no short found by extraction (`make pnr UNIT=...`), and the routed netlist of each is proved equal to its RTL by the equivalence checker (`make equiv UNIT=...`). The table below gives the figures of those runs (the cells and registers after synthesis from their synthesis step), all on the current RTL, configuration and constraints, the metal 5 strips of `syn/macro_pins.tcl` and the wider hold margin of `gv_bsw` included. The rows of `gv_nbr`, `gv_rowbuf`, `gv_wdma` and `gv_tq`, whose sources have not changed since, come from runs before the picture record gained its analysed field, which these units do not use. The rows of `gv_issue`, `gv_pre`, `gv_rc`, `gv_ime`, `gv_recq`, `gv_s3`, `gv_bsw` and `gv_cavlc` come from runs on the current RTL, whose MB record carries the unanalysed flag. Every other row comes from a run before the record gained that flag, which `gv_fme` and `gv_intra` pass on without using it.
+Every unit passes the layout at both corners with every net routed, no router DRC violation and no short found by extraction (`make pnr UNIT=...`), and the routed netlist of each is proved equal to its RTL by the equivalence checker (`make equiv UNIT=...`). The table below gives the figures of those runs (the cells and registers after synthesis from their synthesis step), all on the current RTL, configuration and constraints, the metal 5 strips of `syn/macro_pins.tcl` and the wider hold margin of `gv_bsw` included. The rows of `gv_nbr`, `gv_rowbuf`, `gv_wdma` and `gv_tq`, whose sources have not changed since, come from runs before the picture record gained its analysed field, which these units do not use. The rows of `gv_issue`, `gv_pre`, `gv_rc`, `gv_ime`, `gv_recq`, `gv_s3`, `gv_bsw`, `gv_cavlc` and `gv_intra` come from runs on the current RTL, whose MB record carries the unanalysed flag. Every other row comes from a run before the record gained that flag, which `gv_fme` passes on without using it.
 
 | Unit | Cells after synthesis | Registers | Standard cells after layout | RAM macros | Standard cell area (um²) | Worst setup slack, slow corner (ps) | Worst hold slack, fast corner (ps) |
 |---|---|---|---|---|---|---|---|
@@ -126,7 +126,7 @@ Every unit passes the layout at both corners with every net routed, no router DR
 | `gv_recq` | 12,144 | 3,251 | 17,039 | 8 | 2,011 | +468.4 | +4.7 |
 | `gv_cavlc` | 19,138 | 4,775 | 23,791 | 4 | 3,087 | +524.7 | +6.2 |
 | `gv_regs` | 24,626 | 6,758 | 30,037 | 0 | 4,135 | +399.2 | +5.8 |
-| `gv_intra` | 29,752 | 7,494 | 34,541 | 0 | 4,802 | +337.3 | +9.7 |
+| `gv_intra` | 29,748 | 7,496 | 34,322 | 0 | 4,777 | +357.1 | +8.3 |
 | `gv_rc` | 32,886 | 9,151 | 37,114 | 0 | 5,321 | +319.0 | +7.5 |
 | `gv_pre` | 33,926 | 8,018 | 39,194 | 0 | 5,258 | +345.1 | +5.1 |
 | `gv_tq` | 45,085 | 10,654 | 52,926 | 8 | 7,365 | +300.7 | +10.4 |
