@@ -110,7 +110,7 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | Line coverage of the RTL | 99.2% | `make coverage` |
 | Branch coverage of the RTL | 98.6% | `make coverage` |
 
-Every unit passes the layout at both corners with every net routed, no router DRC violation and no short found by extraction (`make pnr UNIT=...`), and the routed netlist of each is proved equal to its RTL by the equivalence checker (`make equiv UNIT=...`). The table below gives the figures of those runs (the cells and registers after synthesis from their synthesis step), all on the current RTL, configuration and constraints, the metal 5 strips of `syn/macro_pins.tcl` and the wider hold margin of `gv_bsw` included. The rows of `gv_nbr`, `gv_rowbuf`, `gv_wdma` and `gv_tq`, whose sources have not changed since, come from runs before the picture record gained its analysed field, which these units do not use. The rows of `gv_issue`, `gv_pre`, `gv_rc`, `gv_ime`, `gv_recq`, `gv_s3`, `gv_bsw`, `gv_cavlc` and `gv_intra` come from runs on the current RTL, whose MB record carries the unanalysed flag. Every other row comes from a run before the record gained that flag, which `gv_fme` passes on without using it.
+Every unit passes the layout at both corners with every net routed, no router DRC violation and no short found by extraction (`make pnr UNIT=...`), and the routed netlist of each is proved equal to its RTL by the equivalence checker (`make equiv UNIT=...`). The table below gives the figures of those runs (the cells and registers after synthesis from their synthesis step), all on the current RTL, configuration and constraints, the metal 5 strips of `syn/macro_pins.tcl` and the wider hold margin of `gv_bsw` included. The rows of `gv_nbr`, `gv_rowbuf`, `gv_wdma` and `gv_tq`, whose sources have not changed since, come from runs before the picture record gained its analysed field, which these units do not use. The rows of `gv_issue`, `gv_pre`, `gv_rc`, `gv_ime`, `gv_recq`, `gv_s3`, `gv_bsw`, `gv_cavlc`, `gv_intra` and `gv_fme` come from runs on the current RTL, whose MB record carries the unanalysed flag. Every other row comes from a run before the record gained that flag, and none of those units carries the record.
 
 | Unit | Cells after synthesis | Registers | Standard cells after layout | RAM macros | Standard cell area (um²) | Worst setup slack, slow corner (ps) | Worst hold slack, fast corner (ps) |
 |---|---|---|---|---|---|---|---|
@@ -132,7 +132,7 @@ Every unit passes the layout at both corners with every net routed, no router DR
 | `gv_tq` | 45,085 | 10,654 | 52,926 | 8 | 7,365 | +300.7 | +10.4 |
 | `gv_dbf` | 41,587 | 8,971 | 54,403 | 6 | 6,812 | +518.9 | +18.6 |
 | `gv_refwin` | 29,357 | 2,383 | 56,083 | 48 | 5,328 | +197.9 | +15.4 |
-| `gv_fme` | 63,611 | 17,426 | 75,846 | 2 | 10,732 | +346.2 | +18.0 |
+| `gv_fme` | 63,599 | 17,428 | 77,025 | 2 | 10,804 | +343.5 | +15.8 |
 | `gv_s3` | 104,468 | 24,217 | 121,542 | 12 | 16,749 | +359.1 | +17.4 |
 
 The synthesized netlist of the whole design (`make synth` on the current RTL) passes the top-level cases `idr_p`, `regs` and `crop` from unknown state and leaves reset with every control output known (`make gate`, `make gate GATE_SEED=1` and `make gate GATE_SEED=4`).
