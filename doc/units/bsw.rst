@@ -620,9 +620,10 @@ Synthesis
 ---------
 
 Synthesis of the unit for ASAP7 at the slow corner and 1667 ps (``make synth
-SYNTH_TOP=gv_bsw``), with the four RAM macros as library cells, gives 11,078
-cells, 2,426 of them registers, and meets the clock with a worst setup slack
-of +167 ps, on a path from the writer's state into the packer's accumulator.
+SYNTH_TOP=gv_bsw``), with the four RAM macros as library cells, gives 11,021
+cells, 2,427 of them registers, and meets the clock with a worst setup slack
+of +136 ps, on a path from the ring's write pointer input into the byte cap
+check.
 One macro holds the staging buffer and three the ring's beat buffer.
 
 The picture and slice byte counts are updated in a block of their own at every
