@@ -51,7 +51,8 @@ enum {
   P_RECON_WRITE_ERROR,
   P_MMAP_WRITE_ERROR,
   P_FAILED_BEAT,
-  P_COUNT = P_FAILED_BEAT + 4
+  P_RC_IDR = P_FAILED_BEAT + 4,
+  P_COUNT
 };
 
 /* result words read back by tb_top_model_field */
@@ -189,6 +190,7 @@ int tb_top_model_encode(int stream, const int *params, const char *source) {
   job.job_src_luma = (uint32_t)params[P_JOB_SRC_LUMA];
   job.job_src_chroma = (uint32_t)params[P_JOB_SRC_CHROMA];
   job.job_ctrl = (uint32_t)params[P_JOB_CTRL];
+  job.rc_idr = (uint32_t)params[P_RC_IDR];
   job.src_luma = luma;
   job.src_chroma = chroma;
   job.roi_mask = roi_masks[stream];
@@ -243,6 +245,7 @@ int tb_top_model_check(const int *params) {
   job.job_src_luma = (uint32_t)params[P_JOB_SRC_LUMA];
   job.job_src_chroma = (uint32_t)params[P_JOB_SRC_CHROMA];
   job.job_ctrl = (uint32_t)params[P_JOB_CTRL];
+  job.rc_idr = (uint32_t)params[P_RC_IDR];
   return gv_model_check(&job);
 }
 
