@@ -85,4 +85,9 @@ package gv_rc_pkg;
   // rows 0 and 1 take the picture QP, row r + 2 is set at the end of row r
   localparam int unsigned RowLead = 2;
   localparam int unsigned QpSlots = 4;
+  // row table of a stream: entries in units of 2^e bits, their sum over a
+  // picture, the picture budget Bp in bits and the shift e
+  localparam int unsigned RowEntryW = 16;
+  localparam int unsigned TableSumW = RowEntryW + MbYW;
+  localparam int unsigned BudgetW = 31;
 endpackage
