@@ -52,6 +52,8 @@ module gv_issue_chk
   endclocking
   default disable iff (!rst_n);
 
+  localparam int DecideLead = 7;
+
   logic s1_fire;
   logic s2_fire;
   logic s1_adv_fire;
@@ -305,6 +307,17 @@ module gv_issue_chk
   else
     gv_chk_pkg::fail(
         $sformatf("%m: a_interlock, MB %0d issued with %0d committed", s1_rec.mb_addr, committed));
+
+  // A row QP is asked for only once the MB that decides it (DecideLead MBs
+  // before the row's first MB) has committed, so a replay never needs an
+  // answer that waits for the replayed MBs.
+  a_qp_lag :
+  assert property (qp_req_valid && !$past(
+      qp_req_valid
+  ) |-> int'(qp_row) * int'(cols) - DecideLead < committed)
+  else
+    gv_chk_pkg::fail($sformatf(
+                     "%m: a_qp_lag, row %0d asked for with %0d committed", qp_row, committed));
 
   // window advances: one per MB, and only while the stage is idle
   a_s1_adv_idle :

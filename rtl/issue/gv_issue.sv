@@ -83,9 +83,11 @@ module gv_issue
   logic signed  [ SAddrW-1:0] c_addr_q;
   logic                       c_load_q;
 
+  // first MB of the row of the next MB to issue
+  logic         [MbAddrW-1:0] row_start_q;
+
   // next MB to commit
   logic         [MbAddrW-1:0] com_addr_q;
-  logic         [MbRowsW-1:0] com_y_q;
 
   // record being issued
   gv_mb_rec_t                 rec_q;
@@ -252,6 +254,7 @@ module gv_issue
       cur_y_q <= '0;
       c_addr_q <= '0;
       c_load_q <= 1'b0;
+      row_start_q <= '0;
       read_mask_q <= '0;
       rd_pend_q <= 1'b0;
       rd_slot_q <= '0;
@@ -267,6 +270,7 @@ module gv_issue
         ) - $signed(
             {{(SAddrW - MbXW) {1'b0}}, mb_cols_q}
         ) + 1'b1;
+        row_start_q <= cur_addr_q - MbAddrW'(cur_x_q);
       end
 
       case (state)
@@ -314,6 +318,7 @@ module gv_issue
             if (last_col) begin
               cur_x_q <= '0;
               cur_y_q <= cur_y_q + 1'b1;
+              row_start_q <= row_start_q + MbAddrW'(mb_cols_q);
             end else begin
               cur_x_q <= cur_x_q + 1'b1;
             end
@@ -378,23 +383,16 @@ module gv_issue
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       com_addr_q <= '0;
-      com_y_q <= '0;
     end else begin
       if (commit.valid) begin
         case (commit.commit.kind)
           COMMIT_OK: begin
             if (commit.commit.rec.mb_addr == com_addr_q) begin
               com_addr_q <= com_addr_q + 1'b1;
-              if (commit.commit.rec.mb_x == mb_cols_q - 1'b1) begin
-                com_y_q <= MbRowsW'(commit.commit.rec.mb_y) + 1'b1;
-              end else begin
-                com_y_q <= MbRowsW'(commit.commit.rec.mb_y);
-              end
             end
           end
           COMMIT_REPLAY_CAP, COMMIT_REPLAY_PCM: begin
             com_addr_q <= commit.commit.rec.mb_addr;
-            com_y_q <= MbRowsW'(commit.commit.rec.mb_y);
           end
           default: begin
           end
@@ -402,7 +400,6 @@ module gv_issue
       end
       if (run_start) begin
         com_addr_q <= run_mb_addr;
-        com_y_q <= MbRowsW'(run_mb_y);
       end
     end
   end
@@ -464,18 +461,21 @@ module gv_issue
   );
 
   gv_issue_qp u_qp (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .restart   (run_start || flush.flush),
-      .active    ((state != IS_IDLE) && !stop),
-      .mb_rows   (mb_rows_q),
-      .row       (cur_y_q),
-      .row_done  (s1_fire && last_col),
-      .commit_row(com_y_q),
-      .qp        (row_qp_value),
-      .qp_valid  (row_qp_valid),
-      .busy      (qp_busy),
-      .row_qp    (row_qp)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .restart    (run_start || flush.flush),
+      .hold       (c_load_q || replay_report),
+      .active     ((state != IS_IDLE) && !stop),
+      .mb_cols    (mb_cols_q),
+      .mb_rows    (mb_rows_q),
+      .row        (cur_y_q),
+      .row_start  (row_start_q),
+      .row_done   (s1_fire && last_col),
+      .commit_addr(com_addr_q),
+      .qp         (row_qp_value),
+      .qp_valid   (row_qp_valid),
+      .busy       (qp_busy),
+      .row_qp     (row_qp)
   );
 
   gv_issue_s2 #(

@@ -12,8 +12,10 @@ module tb_issue;
   localparam int unsigned ImeBufferDepth = 2;
   localparam int unsigned DownstreamDepth = 4;
   localparam int unsigned AdvCooldown = 2;
-  localparam int unsigned RowLead = 2;
-  localparam int unsigned MaxAcctLag = 6;
+  // rate control decides row n at the commit of MB n * cols - DecideLead and
+  // answers up to MaxDecideLag cycles later
+  localparam int DecideLead = 7;
+  localparam int unsigned MaxDecideLag = 120;
   localparam int unsigned StoreColumns = MaxMbCols;
   localparam int unsigned EndIdleCycles = 200;
 
@@ -126,7 +128,8 @@ module tb_issue;
   typedef struct {
     longint      due;
     int unsigned picture;
-  } row_end_t;
+    int          row;
+  } decision_t;
 
   typedef enum {
     SEQ_GAP,
@@ -205,8 +208,8 @@ module tb_issue;
   int unsigned src_delay = 0;
   logic rc_active = 1'b0;
   int unsigned rc_picture = 0;
-  int rc_rows_ended = 0;
-  row_end_t row_ends[$];
+  int rc_rows_final = 0;
+  decision_t decisions[$];
   logic s3_due = 1'b0;
   int unsigned same_cycle_reads = 0;
   int s3_column = 0;
@@ -388,7 +391,7 @@ module tb_issue;
     // the rate control answers for this picture from now on
     rc_active = 1'b1;
     rc_picture = picture_id;
-    rc_rows_ended = 0;
+    rc_rows_final = (DecideLead - 1) / cols + 1;
     slice_first = 0;
     drive_run_start(0, 1'b1, 1'b0);
   endtask
@@ -482,7 +485,7 @@ module tb_issue;
     win_held = 1'b0;
     src_active = 1'b0;
     rc_active = 1'b0;
-    row_ends.delete();
+    decisions.delete();
     column_known = '0;
     s3_due = 1'b0;
     request_seen = 1'b0;
@@ -496,7 +499,10 @@ module tb_issue;
         if (pictures_started >= NumPictures) return;
         if (seq_wait > 0) begin
           seq_wait--;
-        end else if (!ime_busy && ime_buffer.size() == 0 && s1_contexts.size() == 0) begin
+        end else if (!ime_busy && ime_buffer.size() == 0 && s1_contexts.size() == 0 &&
+                     !rowqp_if.req_valid) begin
+          // rate control answers every row of a picture after its end and
+          // before the next setup, so a request left by an abort is answered
           new_picture();
           seq_state = SEQ_RUN;
         end
@@ -535,8 +541,9 @@ module tb_issue;
           flush_if.flush = 1'b1;
           pictures_aborted++;
           pictures_done++;
+          rc_rows_final = MaxMbRows;
           seq_state = SEQ_GAP;
-          seq_wait  = pick(0, 10);
+          seq_wait = pick(0, 10);
         end
       end
       default: begin
@@ -577,8 +584,8 @@ module tb_issue;
     s1_bad = (win_started && s1_pos >= 0 && s1_pos < total) ? bad_s1[s1_pos] : chance(50);
     s2_bad = (win_started && s2_pos >= 0 && s2_pos < total) ? bad_s2[s2_pos] : chance(50);
 
-    // rate control: a row is final once the row two above it has ended
-    rowqp_if.req_ready = rc_active && (int'(rowqp_if.row) < rc_rows_ended + int'(RowLead));
+    // rate control: a row is final once the MB that decides it has committed
+    rowqp_if.req_ready = rc_active && (int'(rowqp_if.row) < rc_rows_final);
     rowqp_if.qp = QpW'(qp_table[rowqp_if.row]);
 
     // S3 reads of the neighbour store, now and then of the column being
@@ -992,8 +999,10 @@ module tb_issue;
           committed_motion[committed] = '{column_entry.inter, column_entry.mv_x, column_entry.mv_y};
           committed++;
         end
-        if (commit_entry.picture == picture_id && int'(commit_if.commit.rec.mb_x) == cols - 1) begin
-          row_ends.push_back('{cycle + pick(0, MaxAcctLag), commit_entry.picture});
+        if (commit_entry.picture == picture_id &&
+            (int'(commit_if.commit.rec.mb_addr) + DecideLead) % cols == 0) begin
+          decisions.push_back('{cycle + pick(0, MaxDecideLag), commit_entry.picture,
+                              (int'(commit_if.commit.rec.mb_addr) + DecideLead) / cols});
         end
         if (commit_entry.picture == picture_id && committed == total && seq_state == SEQ_RUN) begin
           pictures_done++;
@@ -1010,10 +1019,12 @@ module tb_issue;
       end
     end
 
-    // rate control accounting, behind the commits
-    while (row_ends.size() != 0 && row_ends[0].due <= cycle) begin
-      if (row_ends[0].picture == rc_picture) rc_rows_ended++;
-      void'(row_ends.pop_front());
+    // rate control decisions, behind the commits and in their order
+    while (decisions.size() != 0 && decisions[0].due <= cycle) begin
+      if (decisions[0].picture == rc_picture && decisions[0].row >= rc_rows_final) begin
+        rc_rows_final = decisions[0].row + 1;
+      end
+      void'(decisions.pop_front());
     end
 
     if (flush_if.flush && (s1_adv_valid || s2_adv_valid)) stale_banks++;
@@ -1087,8 +1098,8 @@ module tb_issue;
 
   task automatic dump_state();
     $display(
-        "tb_issue: sequencer %s, next MB %0d of %0d, %0d committed, %0d downstream, rows ended %0d, idle %b",
-        seq_state.name(), next_issue, total, committed, downstream.size(), rc_rows_ended, idle);
+        "tb_issue: sequencer %s, next MB %0d of %0d, %0d committed, %0d downstream, rows final %0d, idle %b",
+        seq_state.name(), next_issue, total, committed, downstream.size(), rc_rows_final, idle);
     $display("tb_issue: S1 advance %b, window at %0d of %0d, row request %b for %0d, %0d columns",
              s1_adv_valid, s1_pos, win_total, rowqp_if.req_valid, rowqp_if.row, cols);
   endtask
