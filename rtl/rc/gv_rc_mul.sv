@@ -14,7 +14,7 @@ module gv_rc_mul #(
   localparam int unsigned BDigitW = 4;
   localparam int unsigned ADigits = (AW + ADigitW - 1) / ADigitW;
   localparam int unsigned BDigits = (BW + BDigitW - 1) / BDigitW;
-  localparam int unsigned Rows = 8;
+  localparam int unsigned Rows = (BDigits > 4) ? 2 * BDigits : 8;
   localparam int unsigned LowW = PW / 2;
   localparam int unsigned HighW = PW - LowW;
 
@@ -94,7 +94,7 @@ module gv_rc_mul #(
       merge_sum = save_sum(sum_1, carry_1, row[3]);
       merge_carry = save_carry(sum_1, carry_1, row[3]);
     end
-  end else begin : g_eight_rows
+  end else if (BDigits <= 4) begin : g_eight_rows
     word_t sum_1[2];
     word_t carry_1[2];
     word_t sum_2[2];
@@ -115,6 +115,36 @@ module gv_rc_mul #(
       carry_3 = save_carry(sum_2[0], carry_2[0], sum_2[1]);
       merge_sum = save_sum(sum_3, carry_3, carry_2[1]);
       merge_carry = save_carry(sum_3, carry_3, carry_2[1]);
+    end
+  end else begin : g_ten_rows
+    word_t sum_1[3];
+    word_t carry_1[3];
+    word_t sum_2[2];
+    word_t carry_2[2];
+    word_t sum_3;
+    word_t carry_3;
+    word_t sum_4;
+    word_t carry_4;
+
+    if (BDigits != 5) begin : g_too_wide
+      $error("gv_rc_mul takes at most five digits of b");
+    end
+
+    always_comb begin
+      for (int group = 0; group < 3; group++) begin
+        sum_1[group] = save_sum(row[3*group], row[3*group+1], row[3*group+2]);
+        carry_1[group] = save_carry(row[3*group], row[3*group+1], row[3*group+2]);
+      end
+      sum_2[0] = save_sum(sum_1[0], carry_1[0], sum_1[1]);
+      carry_2[0] = save_carry(sum_1[0], carry_1[0], sum_1[1]);
+      sum_2[1] = save_sum(carry_1[1], sum_1[2], carry_1[2]);
+      carry_2[1] = save_carry(carry_1[1], sum_1[2], carry_1[2]);
+      sum_3 = save_sum(sum_2[0], carry_2[0], sum_2[1]);
+      carry_3 = save_carry(sum_2[0], carry_2[0], sum_2[1]);
+      sum_4 = save_sum(sum_3, carry_3, carry_2[1]);
+      carry_4 = save_carry(sum_3, carry_3, carry_2[1]);
+      merge_sum = save_sum(sum_4, carry_4, row[9]);
+      merge_carry = save_carry(sum_4, carry_4, row[9]);
     end
   end
 
