@@ -6,9 +6,9 @@ bind gv_rc gv_rc_chk u_rc_chk (
     .pic(pic_in.pic),
     .acct_valid(acct.valid),
     .acct_stream(acct.stream),
-    .acct_row_end(acct.row_end),
+    .acct_mb_valid(acct.mb_valid),
+    .acct_mb_addr(acct.mb_addr),
     .acct_pic_end(acct.pic_end),
-    .acct_bits(acct.bits),
     .req_valid(row_qp.req_valid),
     .req_ready(row_qp.req_ready),
     .row(row_qp.row),
@@ -20,9 +20,6 @@ bind gv_rc gv_rc_chk u_rc_chk (
     .state_stream(state_stream),
     .state_none(state_none),
     .state_out(state_out),
-    .table_busy((|u_table.mul_valid) || u_table.sum_valid || u_table.scale_valid || u_table.ended),
-    .decide_valid(u_row.in_valid),
-    .decide_row(u_row.in_row),
-    .decide_share(u_row.in_share),
-    .share_total(u_row.share_total)
+    .decide_push(decide_go),
+    .decide_room(decide_room)
 );

@@ -2,42 +2,32 @@ module gv_rc_chk
   import gv_pkg::*;
   import gv_rc_pkg::*;
 #(
-    localparam int unsigned MaxAnswerWait = 32
+    localparam int unsigned MaxAnswerWait = 200
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             pic_valid,
-    input logic                             pic_ready,
-    input gv_pic_t                          pic,
-    input logic                             acct_valid,
-    input stream_e                          acct_stream,
-    input logic                             acct_row_end,
-    input logic                             acct_pic_end,
-    input logic             [AcctBitsW-1:0] acct_bits,
-    input logic                             req_valid,
-    input logic                             req_ready,
-    input logic             [     MbYW-1:0] row,
-    input logic             [      QpW-1:0] qp,
-    input gv_stream_state_t                 state_in,
-    input logic                             pic_over,
-    input logic                             state_valid,
-    input logic                             state_ready,
-    input stream_e                          state_stream,
-    input logic                             state_none,
-    input gv_stream_state_t                 state_out,
-    input logic                             table_busy,
-    input logic                             decide_valid,
-    input logic             [     MbYW-1:0] decide_row,
-    input logic             [   ShareW-1:0] decide_share,
-    input logic             [   ShareW-1:0] share_total
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           pic_valid,
+    input logic                           pic_ready,
+    input gv_pic_t                        pic,
+    input logic                           acct_valid,
+    input stream_e                        acct_stream,
+    input logic                           acct_mb_valid,
+    input logic             [MbAddrW-1:0] acct_mb_addr,
+    input logic                           acct_pic_end,
+    input logic                           req_valid,
+    input logic                           req_ready,
+    input logic             [   MbYW-1:0] row,
+    input logic             [    QpW-1:0] qp,
+    input gv_stream_state_t               state_in,
+    input logic                           pic_over,
+    input logic                           state_valid,
+    input logic                           state_ready,
+    input stream_e                        state_stream,
+    input logic                           state_none,
+    input gv_stream_state_t               state_out,
+    input logic                           decide_push,
+    input logic                           decide_room
 );
-
-  localparam int RowLead = 2;
-
-  // row budget band in 32nds, and the least offset from the picture QP beyond it
-  localparam longint unsigned BandLow = 28;
-  localparam longint unsigned BandHigh = 36;
-  localparam int BeyondOffset = 2;
 
   // picture in flight, from the setup handshake and the accounting events
   logic                             active;
@@ -47,26 +37,16 @@ module gv_rc_chk
   logic                             owed;
   gv_pic_t                          setup;
   gv_stream_state_t                 start_state;
-  int unsigned                      rows_ended;
   int unsigned                      wait_cycles;
+  logic             [MaxMbRows-1:0] decided;
   logic             [MaxMbRows-1:0] answered;
   logic             [      QpW-1:0] answered_qp [MaxMbRows];
-
-  // bits up to each row end, and where they lay against the row's budget
-  longint unsigned                  pic_bits;
-  longint unsigned                  bits_at_end [MaxMbRows];
-  logic             [MaxMbRows-1:0] judged;
-  logic             [MaxMbRows-1:0] over_band;
-  logic             [MaxMbRows-1:0] under_band;
-  longint unsigned                  target_eff;
-  longint unsigned                  committed;
-  longint unsigned                  budget;
 
   logic                             pic_fire;
   logic                             acct_own;
   logic                             answer;
   logic                             state_fire;
-  logic                             held_flat;
+  logic                             steered;
   gv_stream_state_t                 carried;
   gv_stream_state_t                 returned;
 
@@ -74,7 +54,48 @@ module gv_rc_chk
   assign acct_own = active && acct_valid && acct_stream == setup.stream && !pic_fire;
   assign answer = req_valid && req_ready;
   assign state_fire = state_valid && state_ready;
-  assign held_flat = !setup.cfg.rc_enable || setup.pic_type == PIC_P_SKIP;
+  assign steered = setup.cfg.rc_enable && setup.pic_type != PIC_P_SKIP;
+
+  // plan of the picture: k, the decision column, the fractional QP and its
+  // integer part
+  int cols;
+  int rows;
+  int lead_rows;
+  int column;
+  int q6;
+  int pic_qp;
+  int fraction;
+  int decided_row;
+
+  function automatic int clip(input int value);
+    if (value < int'(setup.cfg.qp_min)) return int'(setup.cfg.qp_min);
+    if (value > int'(setup.cfg.qp_max)) return int'(setup.cfg.qp_max);
+    return value;
+  endfunction
+
+  function automatic int plan_of(input int at_row);
+    int phase = at_row % 6;
+    return clip(pic_qp + ((phase + 1) * fraction) / 6 - (phase * fraction) / 6);
+  endfunction
+
+  always_comb begin
+    cols = int'(setup.mb_cols);
+    rows = int'(setup.mb_rows);
+    lead_rows = (cols >= int'(DecideLead)) ? 1 : 2;
+    column = lead_rows * cols - int'(DecideLead);
+    q6 = start_state.ref_valid ? int'(start_state.qp6) : 6 * clip(int'(setup.qp));
+    if (q6 < 6 * int'(setup.cfg.qp_min)) q6 = 6 * int'(setup.cfg.qp_min);
+    if (q6 > 6 * int'(setup.cfg.qp_max)) q6 = 6 * int'(setup.cfg.qp_max);
+    pic_qp = q6 / 6;
+    fraction = q6 % 6;
+    // row decided by the MB of this event, or -1
+    decided_row = -1;
+    if (acct_mb_valid && int'(acct_mb_addr) >= column && cols > 0 &&
+        (int'(acct_mb_addr) - column) % cols == 0) begin
+      decided_row = (int'(acct_mb_addr) - column) / cols + lead_rows;
+      if (decided_row >= rows) decided_row = -1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -83,8 +104,8 @@ module gv_rc_chk
       ended <= 1'b0;
       over <= 1'b0;
       owed <= 1'b0;
-      rows_ended <= 0;
       wait_cycles <= 0;
+      decided <= '0;
       answered <= '0;
     end else begin
       if (pic_fire) begin
@@ -94,17 +115,11 @@ module gv_rc_chk
         over <= 1'b0;
         setup <= pic;
         start_state <= state_in;
-        rows_ended <= 0;
+        decided <= '0;
         answered <= '0;
-        pic_bits <= 0;
-        judged <= '0;
       end else if (acct_own) begin
-        pic_bits <= pic_bits + longint'(acct_bits);
-        if (acct_row_end) begin
-          rows_ended <= rows_ended + 1;
-          if (rows_ended < MaxMbRows) begin
-            bits_at_end[rows_ended] <= pic_bits + longint'(acct_bits);
-          end
+        if (decided_row >= 0) begin
+          decided[decided_row] <= 1'b1;
         end
         if (acct_pic_end) begin
           active <= 1'b0;
@@ -123,19 +138,12 @@ module gv_rc_chk
         owed <= 1'b0;
       end
 
-      // the band of the row decided at this row end
-      if (decide_valid && !pic_fire && int'(decide_row) + RowLead < MaxMbRows) begin
-        judged[int'(decide_row)+RowLead] <= 1'b1;
-        over_band[int'(decide_row)+RowLead] <= committed >= BandHigh * budget;
-        under_band[int'(decide_row)+RowLead] <= committed < BandLow * budget;
-      end
-
       if (answer && !pic_fire && int'(row) < MaxMbRows) begin
         answered[row] <= 1'b1;
         answered_qp[row] <= qp;
       end
 
-      if (req_valid && !req_ready && seen && int'(row) < int'(rows_ended) + RowLead) begin
+      if (req_valid && !req_ready && seen && final_due) begin
         wait_cycles <= wait_cycles + 1;
       end else begin
         wait_cycles <= 0;
@@ -143,34 +151,26 @@ module gv_rc_chk
     end
   end
 
+  // a row may be answered once its QP is final: rows below k at once, every
+  // other row after the event of its decision MB, and every row after pic_end
+  logic final_due;
+
+  assign final_due = !steered || int'(row) < lead_rows || decided[row] || ended;
+
   // the fields rate control leaves alone
   always_comb begin
     carried = start_state;
     returned = state_out;
-    carried.prev_qp = '0;
-    carried.prev_bytes = '0;
+    carried.qp6 = '0;
     carried.bucket_level = '0;
     carried.scene_change = 1'b0;
     carried.skip_next = 1'b0;
     carried.prev_still = 1'b0;
-    returned.prev_qp = '0;
-    returned.prev_bytes = '0;
+    returned.qp6 = '0;
     returned.bucket_level = '0;
     returned.scene_change = 1'b0;
     returned.skip_next = 1'b0;
     returned.prev_still = 1'b0;
-  end
-
-  // V and W of the row rule at the decided row end, from the setup, the
-  // accounted bits and the row shares in use
-  always_comb begin
-    target_eff = longint'(start_state.bucket_level) >> 3;
-    if (target_eff > (longint'(setup.cfg.rc_target) >> 5)) begin
-      target_eff = longint'(setup.cfg.rc_target) >> 5;
-    end
-    target_eff = longint'(setup.cfg.rc_target) - target_eff;
-    committed = 32 * bits_at_end[decide_row] * longint'(share_total);
-    budget = 8 * target_eff * longint'(decide_share);
   end
 
   // quiet in reset
@@ -190,17 +190,24 @@ module gv_rc_chk
   ))
   else gv_chk_pkg::fail($sformatf("%m: row QP request changed before it was answered"));
 
-  // two-row lag, and a bounded wait once the lag allows the answer
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && answer |-> seen && int'(row) < int'(rows_ended) + RowLead)
-  else gv_chk_pkg::fail($sformatf("%m: row %0d answered with %0d rows ended", row, rows_ended));
+  // lag of the decision MB, and a bounded wait once the row is due
+  a_row_lag :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && answer |-> seen && final_due)
+  else
+    gv_chk_pkg::fail($sformatf("%m: row %0d answered before its decision MB, %0d columns", row, cols
+                     ));
 
+  a_row_wait :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> wait_cycles < MaxAnswerWait)
   else
-    gv_chk_pkg::fail(
-        $sformatf("%m: row %0d held %0d cycles with %0d rows ended", row, wait_cycles, rows_ended));
+    gv_chk_pkg::fail($sformatf("%m: row %0d held %0d cycles after it was due", row, wait_cycles));
 
-  // row QPs inside the limits, stepped by at most the row step
+  // no decision is lost for want of room
+  a_decide_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && decide_push |-> decide_room)
+  else gv_chk_pkg::fail($sformatf("%m: decision queue full"));
+
+  // row QPs inside the limits and the range around the picture QP
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && answer && setup.cfg.rc_enable |->
       qp >= setup.cfg.qp_min && qp <= setup.cfg.qp_max)
@@ -215,11 +222,41 @@ module gv_rc_chk
     gv_chk_pkg::fail($sformatf(
                      "%m: row %0d QP %0d with rate control off, job QP %0d", row, qp, setup.qp));
 
+  a_row_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && answer && row != '0 && answered[row-1] |->
-      (held_flat || row == MbYW'(1) ? qp == answered_qp[row-1] :
-       (qp <= answered_qp[row-1] + setup.cfg.qp_row_step) &&
-       (qp + setup.cfg.qp_row_step >= answered_qp[row-1])))
+      rst_n && answer && steered |->
+      int'(qp) >= pic_qp - int'(RowRange) && int'(qp) <= pic_qp + 1 + int'(RowRange))
+  else
+    gv_chk_pkg::fail(
+        $sformatf("%m: row %0d QP %0d outside the range around picture QP %0d", row, qp, pic_qp));
+
+  // rows without a decision take their plan, and a skip-only picture the
+  // picture QP
+  a_row_plan :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && answer && steered && (int'(row) < lead_rows || (ended && !decided[row])) |->
+      int'(qp) == plan_of(
+      int'(row)
+  ))
+  else
+    gv_chk_pkg::fail(
+        $sformatf("%m: row %0d QP %0d without a decision, planned %0d", row, qp, plan_of(int'(row))
+        ));
+
+  a_row_skip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && answer && setup.cfg.rc_enable && setup.pic_type == PIC_P_SKIP |->
+      int'(qp) == clip(
+      pic_qp
+  ))
+  else gv_chk_pkg::fail($sformatf("%m: row %0d QP %0d of a skip-only picture", row, qp));
+
+  // a decided row lies within the row step of the row above
+  a_row_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && answer && steered && row != '0 && decided[row] && answered[row-1] |->
+      (qp <= answered_qp[row-1] + setup.cfg.qp_row_step) &&
+      (qp + setup.cfg.qp_row_step >= answered_qp[row-1]))
   else
     gv_chk_pkg::fail($sformatf(
                      "%m: row %0d QP %0d after %0d, row step %0d",
@@ -229,78 +266,22 @@ module gv_rc_chk
                      setup.cfg.qp_row_step
                      ));
 
-  // Inside 7/8 to 9/8 of the budget at its row end a row lies within 1 of the
-  // picture QP, which rows 0 and 1 carry, or has moved toward it by exactly the
-  // row step. No limit cuts such a step, because the picture QP lies inside.
-  a_row_band :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && answer && answered[0] && row > MbYW'(1) && answered[row-1] && !held_flat &&
-      judged[row] && !over_band[row] && !under_band[row] |->
-      ((qp <= answered_qp[0] + 1) && (qp + 1 >= answered_qp[0])) ||
-      (qp + setup.cfg.qp_row_step == answered_qp[row-1] && qp > answered_qp[0] + 1) ||
-      (qp == answered_qp[row-1] + setup.cfg.qp_row_step && qp + 1 < answered_qp[0]))
-  else
-    gv_chk_pkg::fail($sformatf(
-                     "%m: row %0d QP %0d inside the band after %0d, picture QP %0d, row step %0d",
-                     row,
-                     qp,
-                     answered_qp[row-1],
-                     answered_qp[0],
-                     setup.cfg.qp_row_step
-                     ));
-
-  // Beyond the band the offset is at least 2 in size, so the row reaches 2
-  // from the picture QP, or moves by the row step toward it, or stops at the
-  // limit on that side.
-  a_row_over :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && answer && answered[0] && row > MbYW'(1) && answered[row-1] && !held_flat &&
-      judged[row] && over_band[row] |->
-      (int'(qp) >= int'(answered_qp[0]) + BeyondOffset) ||
-      (qp == answered_qp[row-1] + setup.cfg.qp_row_step) || (qp == setup.cfg.qp_max))
-  else
-    gv_chk_pkg::fail($sformatf(
-                     "%m: row %0d QP %0d over the band after %0d, picture QP %0d, row step %0d",
-                     row,
-                     qp,
-                     answered_qp[row-1],
-                     answered_qp[0],
-                     setup.cfg.qp_row_step
-                     ));
-
-  a_row_under :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && answer && answered[0] && row > MbYW'(1) && answered[row-1] && !held_flat &&
-      judged[row] && under_band[row] |->
-      (int'(qp) + BeyondOffset <= int'(answered_qp[0])) ||
-      (qp + setup.cfg.qp_row_step == answered_qp[row-1]) || (qp == setup.cfg.qp_min))
-  else
-    gv_chk_pkg::fail($sformatf(
-                     "%m: row %0d QP %0d under the band after %0d, picture QP %0d, row step %0d",
-                     row,
-                     qp,
-                     answered_qp[row-1],
-                     answered_qp[0],
-                     setup.cfg.qp_row_step
-                     ));
-
-  c_row_band_step :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      answer && answered[0] && row > MbYW'(1) && answered[row-1] && !held_flat && judged[row] &&
-      !over_band[row] && !under_band[row] && (qp > answered_qp[0] + 1 || qp + 1 < answered_qp[0]));
-
-  c_row_over :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      answer && row > MbYW'(1) && !held_flat && judged[row] && over_band[row]);
-
-  c_row_under :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      answer && row > MbYW'(1) && !held_flat && judged[row] && under_band[row]);
-
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && answer && answered[row] |-> qp == answered_qp[row])
   else
     gv_chk_pkg::fail($sformatf("%m: row %0d answered %0d, before %0d", row, qp, answered_qp[row]));
+
+  c_row_up :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      answer && steered && decided[row] && int'(qp) >= pic_qp + 3);
+
+  c_row_down :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      answer && steered && decided[row] && int'(qp) + 3 <= pic_qp);
+
+  c_two_rows :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      answer && steered && decided[row] && lead_rows == 2);
 
   // report held until the sequencer takes it
   a_state_hold :
@@ -325,11 +306,6 @@ module gv_rc_chk
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && pic_fire |-> !owed || state_fire)
   else
     gv_chk_pkg::fail($sformatf("%m: picture set up before the report of the one before was taken"));
-
-  // the row table of the picture before is complete when the next is set up
-  a_table_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && pic_fire |-> !table_busy)
-  else gv_chk_pkg::fail($sformatf("%m: picture set up while the row table is written"));
 
   a_over_once :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && pic_over |-> seen && !over)
@@ -360,10 +336,27 @@ module gv_rc_chk
                      setup.pic_type
                      ));
 
+  // the fractional QP moves only after a P picture with a reference, and stays
+  // inside the limits
+  a_state_qp6 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && state_valid && !state_none && setup.cfg.rc_enable |->
+      (!start_state.ref_valid ? int'(state_out.qp6) == q6 :
+       setup.pic_type != PIC_P ? state_out.qp6 == start_state.qp6 :
+       state_out.qp6 == start_state.qp6 ||
+       (int'(state_out.qp6) >= 6 * int'(setup.cfg.qp_min) &&
+        int'(state_out.qp6) <= 6 * int'(setup.cfg.qp_max))))
+  else
+    gv_chk_pkg::fail(
+        $sformatf(
+        "%m: fractional QP %0d after %0d, type %0d", state_out.qp6, start_state.qp6, setup.pic_type
+        ));
+
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && state_valid && !state_none && !setup.cfg.rc_enable |->
-      state_out.prev_qp == setup.qp && state_out.bucket_level == start_state.bucket_level &&
-      !state_out.scene_change && !state_out.skip_next && !state_out.prev_still)
+      int'(state_out.qp6) == 6 * int'(setup.qp) &&
+      state_out.bucket_level == start_state.bucket_level && !state_out.scene_change &&
+      !state_out.skip_next && !state_out.prev_still)
   else gv_chk_pkg::fail($sformatf("%m: state report with rate control off changed the bucket"));
 
 endmodule

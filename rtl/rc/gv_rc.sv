@@ -17,26 +17,47 @@ module gv_rc
     output gv_stream_state_t state_out
 );
 
-  localparam int unsigned SlotW = $clog2(QpSlots);
+  localparam int unsigned SlotCount = 4;
+  localparam int unsigned SlotW = $clog2(SlotCount);
+  localparam int unsigned SixthScale = 171;
+  localparam int unsigned SixthShift = 10;
+  localparam int unsigned PhaseW = 3;
+  localparam int unsigned DecideW = MbYW + BitsW;
+  localparam int unsigned DecideDepth = 4;
+
+  // rows planned one QP above the picture QP, by fraction and row modulo 6
+  localparam logic [5:0] PlanUp[6] = '{
+      6'b000000,
+      6'b100000,
+      6'b100100,
+      6'b101010,
+      6'b110110,
+      6'b111110
+  };
 
   // picture setup, held from the handshake to the next one
-  logic                           pic_fire;
-  logic                           active;
-  stream_e                        stream;
-  pic_type_e                      pic_type;
-  logic             [    QpW-1:0] job_qp;
-  logic             [MbRowsW-1:0] mb_rows;
-  logic                           rc_enable;
-  logic             [    QpW-1:0] qp_min;
-  logic             [    QpW-1:0] qp_max;
-  logic             [  StepW-1:0] row_step;
-  logic             [TargetW-1:0] target;
-  logic             [BucketW-1:0] bucket_size;
-  logic             [  HighW-1:0] bucket_high;
-  logic             [ SceneW-1:0] scene_threshold;
-  gv_stream_state_t               start_state;
-  logic                           analysed;
-  logic                           after_idr;
+  logic                             pic_fire;
+  logic                             active;
+  stream_e                          stream;
+  pic_type_e                        pic_type;
+  logic             [      QpW-1:0] job_qp;
+  logic             [     MbXW-1:0] mb_cols;
+  logic             [  MbRowsW-1:0] mb_rows;
+  logic                             rc_enable;
+  logic             [      QpW-1:0] qp_min;
+  logic             [      QpW-1:0] qp_max;
+  logic             [    StepW-1:0] row_step;
+  logic             [  TargetW-1:0] target;
+  logic             [IdrRatioW-1:0] idr_ratio;
+  logic             [  BucketW-1:0] bucket_size;
+  logic             [    HighW-1:0] bucket_high;
+  logic             [   SceneW-1:0] scene_threshold;
+  gv_stream_state_t                 start_state;
+  logic                             analysed;
+  logic                             after_idr;
+  logic                             two_rows;
+  logic             [     MbXW-1:0] decide_column;
+  logic                             pic_start;
 
   assign pic_fire = pic_in.valid && pic_in.ready;
 
@@ -45,28 +66,29 @@ module gv_rc
       stream <= pic_in.pic.stream;
       pic_type <= pic_in.pic.pic_type;
       job_qp <= pic_in.pic.qp;
+      mb_cols <= pic_in.pic.mb_cols;
       mb_rows <= pic_in.pic.mb_rows;
       rc_enable <= pic_in.pic.cfg.rc_enable;
       qp_min <= pic_in.pic.cfg.qp_min;
       qp_max <= pic_in.pic.cfg.qp_max;
       row_step <= pic_in.pic.cfg.qp_row_step;
       target <= pic_in.pic.cfg.rc_target;
+      idr_ratio <= pic_in.pic.cfg.rc_idr_ratio;
       bucket_size <= pic_in.pic.cfg.rc_bucket_size;
       bucket_high <= pic_in.pic.cfg.rc_bucket_high;
       scene_threshold <= pic_in.pic.cfg.scene_threshold;
       start_state <= state_in;
       analysed <= pic_in.pic.analysed;
       after_idr <= state_in.pics_since_idr == '0;
+      // row n is decided at MB (n - k) * W + c, with k = 2 below 7 columns
+      two_rows <= pic_in.pic.mb_cols < MbXW'(DecideLead);
+      if (pic_in.pic.mb_cols < MbXW'(DecideLead)) begin
+        decide_column <= (pic_in.pic.mb_cols << 1) - MbXW'(DecideLead);
+      end else begin
+        decide_column <= pic_in.pic.mb_cols - MbXW'(DecideLead);
+      end
     end
   end
-
-  // picture QP
-  logic               pic_start;
-  logic               pic_done;
-  logic               qp_done;
-  logic [    QpW-1:0] pic_qp;
-  logic [TargetW-1:0] target_eff;
-  logic               qp_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -76,35 +98,89 @@ module gv_rc
     end
   end
 
-  gv_rc_pic u_pic (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (pic_start),
-      .rc_enable   (rc_enable),
-      .pic_type    (pic_type),
-      .job_qp      (job_qp),
-      .qp_min      (qp_min),
-      .qp_max      (qp_max),
-      .target      (target),
-      .ref_valid   (start_state.ref_valid),
-      .after_idr   (after_idr),
-      .prev_still  (start_state.prev_still),
-      .prev_qp     (start_state.prev_qp),
-      .prev_bytes  (start_state.prev_bytes),
-      .bucket_level(start_state.bucket_level),
-      .done        (pic_done),
-      .qp          (pic_qp),
-      .target_eff  (target_eff)
-  );
+  // rows are steered only with rate control on, and never in a skip-only picture
+  logic steer;
+  logic table_writes;
 
-  // a picture QP that is done in the cycle after the next setup belongs to the
-  // picture before
-  assign qp_done = pic_done && !pic_start;
+  assign steer = rc_enable && pic_type != PIC_P_SKIP;
+  assign table_writes = steer;
+
+  // picture plan
+  logic                 plan_done;
+  logic                 plan_ready;
+  logic [     Qp6W-1:0] q6;
+  logic [      QpW-1:0] pic_qp;
+  logic [          2:0] fraction;
+  logic [UnitBitsW-1:0] budget;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || pic_fire) begin
+      plan_ready <= 1'b0;
+    end else if (plan_done) begin
+      plan_ready <= 1'b1;
+    end
+  end
+
+  function automatic logic [QpW-1:0] clip(input logic [QpW:0] value);
+    if (value < (QpW + 1)'(qp_min)) begin
+      return qp_min;
+    end else if (value > (QpW + 1)'(qp_max)) begin
+      return qp_max;
+    end
+    return QpW'(value);
+  endfunction
+
+  // planned QP of a row: f of every six rows one above the picture QP
+  function automatic logic [QpW-1:0] plan_of(input logic [MbYW-1:0] row);
+    logic [MbYW+SixthShift-1:0] scaled;
+    logic [MbYW-1:0] sixth;
+    logic [PhaseW-1:0] phase;
+    logic [5:0] mask;
+    scaled = (MbYW + SixthShift)'(row) * (MbYW + SixthShift)'(SixthScale);
+    sixth  = MbYW'(scaled >> SixthShift);
+    phase  = PhaseW'(row - sixth * MbYW'(6));
+    mask   = PlanUp[fraction];
+    return clip((QpW + 1)'(pic_qp) + (QpW + 1)'(mask[phase]));
+  endfunction
+
+  // final row QPs: rows below k and undecided rows after the picture end take
+  // their plan, decided rows one of four slots
+  logic [    QpW-1:0] slot_qp       [SlotCount];
+  logic [MbRowsW-1:0] decided_next;
+  logic [MbRowsW-1:0] event_next;
+  logic               ended;
+  logic [MbRowsW-1:0] first_decided;
+
+  assign first_decided = two_rows ? MbRowsW'(2) : MbRowsW'(1);
+
+  function automatic logic [QpW-1:0] qp_of(input logic [MbYW-1:0] row);
+    if (!rc_enable) begin
+      return job_qp;
+    end else if (pic_type == PIC_P_SKIP) begin
+      return clip((QpW + 1)'(pic_qp));
+    end else if (MbRowsW'(row) >= first_decided && MbRowsW'(row) < decided_next) begin
+      return slot_qp[row[SlotW-1:0]];
+    end
+    return plan_of(row);
+  endfunction
+
+  function automatic logic final_row(input logic [MbYW-1:0] row);
+    return plan_ready && (!steer || MbRowsW'(row) < decided_next ||
+                          (ended && MbRowsW'(row) >= event_next));
+  endfunction
+
+  // the rows of a picture are answered until the next setup, so a request left
+  // by an early close is never stranded
+  assign row_qp.req_ready = rst_n && final_row(row_qp.row);
+  assign row_qp.qp = qp_of(row_qp.row);
 
   // accounting events and commits, registered at the ports; those of the
   // setup cycle belong to no picture
   logic                    event_valid;
   stream_e                 event_stream;
+  logic                    event_mb_valid;
+  logic    [  MbAddrW-1:0] event_mb_addr;
+  logic    [     MbYW-1:0] event_mb_y;
   logic                    event_row_end;
   logic                    event_pic_end;
   logic    [AcctBitsW-1:0] event_bits;
@@ -124,9 +200,21 @@ module gv_rc
     end
   end
 
+  always_ff @(posedge clk) begin
+    event_stream <= acct.stream;
+    event_mb_valid <= acct.mb_valid;
+    event_mb_addr <= acct.mb_addr;
+    event_mb_y <= acct.mb_y;
+    event_row_end <= acct.row_end;
+    event_pic_end <= acct.pic_end;
+    event_bits <= acct.bits;
+    counted_stream <= commit.commit.rec.stream;
+    counted_sad <= commit.commit.rec.zero_sad;
+    counted_still <= commit.commit.rec.still;
+  end
+
   // the sequencer's end of the picture comes after the writer's last event of it
   logic over_q;
-  logic none_go;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -136,16 +224,6 @@ module gv_rc
     end
   end
 
-  always_ff @(posedge clk) begin
-    event_stream <= acct.stream;
-    event_row_end <= acct.row_end;
-    event_pic_end <= acct.pic_end;
-    event_bits <= acct.bits;
-    counted_stream <= commit.commit.rec.stream;
-    counted_sad <= commit.commit.rec.zero_sad;
-    counted_still <= commit.commit.rec.still;
-  end
-
   // accounting of the picture's own stream
   logic                 acct_own;
   logic [    BitsW-1:0] pic_bits;
@@ -153,19 +231,13 @@ module gv_rc
   logic                 bits_carry;
   logic [BitsHighW-1:0] bits_high;
   logic [  MbRowsW-1:0] rows_ended;
-  logic                 row_event;
-  logic                 row_event_decide;
-  logic [     MbYW-1:0] row_event_row;
-  logic                 complete_event;
-  logic                 end_pending;
-  logic                 end_go;
+  logic                 complete;
+  logic                 end_seen;
+  logic                 none_seen;
 
   // The next picture is set up only after this one has ended, so active is
   // already low in the cycle of a setup.
   assign acct_own = active && event_valid && event_stream == stream;
-
-  // a picture that the writer ended without a pic_end event has no rate state
-  assign none_go  = over_q && active && !(acct_own && event_pic_end);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -174,22 +246,17 @@ module gv_rc
       bits_low <= '0;
       bits_carry <= 1'b0;
       bits_high <= '0;
-      row_event <= 1'b0;
-      complete_event <= 1'b0;
-      end_pending <= 1'b0;
-      end_go <= 1'b0;
+      end_seen <= 1'b0;
+      none_seen <= 1'b0;
     end else begin
-      row_event <= 1'b0;
-      complete_event <= 1'b0;
-      end_go <= 1'b0;
-
+      end_seen  <= 1'b0;
+      none_seen <= 1'b0;
       if (pic_fire) begin
         active <= 1'b1;
         rows_ended <= '0;
         bits_low <= '0;
         bits_carry <= 1'b0;
         bits_high <= '0;
-        end_pending <= 1'b0;
       end else begin
         bits_high  <= bits_high + BitsHighW'(bits_carry);
         bits_carry <= 1'b0;
@@ -197,24 +264,17 @@ module gv_rc
           {bits_carry, bits_low} <= (BitsLowW + 1)'(bits_low) + (BitsLowW + 1)'(event_bits);
           if (event_row_end && rows_ended < mb_rows) begin
             rows_ended <= rows_ended + 1'b1;
-            row_event  <= 1'b1;
           end
           if (event_pic_end) begin
-            complete_event <= (rows_ended + MbRowsW'(event_row_end)) == mb_rows;
-            active <= 1'b0;
-            end_pending <= !qp_ready;
-            end_go <= qp_ready;
+            active   <= 1'b0;
+            end_seen <= 1'b1;
           end
         end
-        if (none_go) begin
-          active <= 1'b0;
-        end
 
-        // the report waits for the picture QP, which a picture closed at
-        // once can end before
-        if (end_pending && qp_ready) begin
-          end_pending <= 1'b0;
-          end_go <= 1'b1;
+        // a picture that the writer ended without a pic_end event has no rate state
+        if (over_q && active && !(acct_own && event_pic_end)) begin
+          active <= 1'b0;
+          none_seen <= 1'b1;
         end
       end
     end
@@ -223,9 +283,10 @@ module gv_rc
   // The bit count is kept as a low part and a pending carry, so that the
   // accumulator has no 32-bit carry chain. The sum is exact in every cycle.
   assign pic_bits = {bits_high + BitsHighW'(bits_carry), bits_low};
+  assign complete = rows_ended == mb_rows;
 
   // bits of the current row, kept the same way and restarted by the event
-  // after a row end, so that the row table needs no wide subtraction
+  // after a row end
   logic [    BitsW-1:0] row_bits;
   logic [ BitsLowW-1:0] row_low;
   logic                 row_carry;
@@ -254,71 +315,242 @@ module gv_rc
 
   assign row_bits = {row_high + BitsHighW'(row_carry), row_low};
 
-  always_ff @(posedge clk) begin
-    if (acct_own && event_row_end) begin
-      row_event_row <= MbYW'(rows_ended);
-      row_event_decide <= (rows_ended + MbRowsW'(RowLead)) < mb_rows;
-    end
-  end
+  // The MB in the decision column of row j gives the head bits of row j and
+  // decides row j + k. Both are taken a cycle after the event, when the sums
+  // include it.
+  logic [MbAddrW-1:0] head_addr;
+  logic [MbRowsW-1:0] head_row;
+  logic               head_go;
+  logic               tail_go;
+  logic               decide_go;
+  logic [   MbYW-1:0] event_row;
+  logic               head_event;
 
-  // row end with the bits up to it, then with its share of the budget
-  logic             row_go;
-  logic             row_go_decide;
-  logic [ MbYW-1:0] row_go_row;
-  logic [BitsW-1:0] row_go_bits;
-  logic [BitsW-1:0] row_go_own_bits;
-  logic             row_in;
-  logic [ MbYW-1:0] row_in_row;
-  logic [BitsW-1:0] row_in_bits;
+  assign head_event = acct_own && event_mb_valid && event_mb_addr == head_addr &&
+      head_row < mb_rows;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || pic_fire) begin
-      row_go <= 1'b0;
-      row_in <= 1'b0;
+    if (!rst_n) begin
+      head_go   <= 1'b0;
+      tail_go   <= 1'b0;
+      decide_go <= 1'b0;
     end else begin
-      row_go <= row_event;
-      row_in <= row_go && row_go_decide;
+      head_go   <= head_event && table_writes;
+      tail_go   <= acct_own && event_row_end && table_writes;
+      decide_go <= head_event && steer && (head_row + first_decided < mb_rows);
     end
   end
 
   always_ff @(posedge clk) begin
-    row_go_row <= row_event_row;
-    row_go_decide <= row_event_decide;
-    row_go_bits <= pic_bits;
-    row_go_own_bits <= row_bits;
-    row_in_row <= row_go_row;
-    row_in_bits <= row_go_bits;
+    if (pic_start) begin
+      head_addr <= MbAddrW'(decide_column);
+      head_row  <= '0;
+    end else if (head_event) begin
+      head_addr <= head_addr + MbAddrW'(mb_cols);
+      head_row  <= head_row + 1'b1;
+    end
+    if (acct_own) begin
+      event_row <= event_mb_y;
+    end
+  end
+
+  // Decisions waiting for the engine, with the bits up to their MB. The MB
+  // issue holds S1 until row n - 1 is decided before the decision MB of row
+  // n + 1 can commit, so at most two wait and the room is only checked.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                 decide_room;
+  logic [$clog2(DecideDepth + 1) - 1:0] decide_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                 decide_ready;
+  logic                                 decide_valid;
+  logic [                  DecideW-1:0] decide_data;
+  logic [                     MbYW-1:0] decide_row;
+  logic [                    BitsW-1:0] decide_bits;
+
+  gv_fifo #(
+      .Width(DecideW),
+      .Depth(DecideDepth)
+  ) u_decide_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (pic_fire),
+      .in_valid (decide_go),
+      .in_ready (decide_room),
+      .in_data  ({MbYW'(event_next), pic_bits}),
+      .out_valid(decide_valid),
+      .out_ready(decide_ready),
+      .out_data (decide_data),
+      .count    (decide_count)
+  );
+
+  assign {decide_row, decide_bits} = decide_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || pic_start) begin
+      event_next <= first_decided;
+      ended <= 1'b0;
+    end else begin
+      if (decide_go) begin
+        event_next <= event_next + 1'b1;
+      end
+      if (end_seen) begin
+        ended <= 1'b1;
+      end
+    end
+  end
+
+  // engine
+  logic                 engine_idle;
+  logic                 loop_go;
+  logic                 loop_done;
+  logic [     Qp6W-1:0] loop_qp6;
+  logic [     MbYW-1:0] look_row;
+  logic                 decided;
+  logic [     MbYW-1:0] decided_row;
+  logic [      QpW-1:0] decided_qp;
+  logic                 table_ready;
+  logic [     Qp6W-1:0] table_q6;
+  logic [TableSumW-1:0] table_total;
+  logic                 read_valid;
+  logic [     MbYW-1:0] read_row;
+  logic                 read_done;
+  logic [RowEntryW-1:0] read_head;
+  logic [RowEntryW-1:0] read_total;
+  logic [RowQpSumW-1:0] row_qp_sum;
+
+  gv_rc_engine u_engine (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (pic_start),
+      .idr         (pic_type == PIC_IDR),
+      .ref_valid   (start_state.ref_valid),
+      .job_qp      (job_qp),
+      .qp_min      (qp_min),
+      .qp_max      (qp_max),
+      .row_step    (row_step),
+      .target      (target),
+      .idr_ratio   (idr_ratio),
+      .bucket_level(start_state.bucket_level),
+      .state_qp6   (start_state.qp6),
+      .two_rows    (two_rows),
+      .plan_done   (plan_done),
+      .q6          (q6),
+      .pic_qp      (pic_qp),
+      .fraction    (fraction),
+      .budget      (budget),
+      .table_ready (table_ready),
+      .table_q6    (table_q6),
+      .table_total (table_total),
+      .read_valid  (read_valid),
+      .read_row    (read_row),
+      .read_done   (read_done),
+      .read_head   (read_head),
+      .read_total  (read_total),
+      .decide_valid(decide_valid),
+      .decide_ready(decide_ready),
+      .decide_row  (decide_row),
+      .decide_bits (decide_bits),
+      .look_row    (look_row),
+      .look_qp     (qp_of(look_row)),
+      .look_plan   (plan_of(look_row)),
+      .decided     (decided),
+      .decided_row (decided_row),
+      .decided_qp  (decided_qp),
+      .loop_go     (loop_go),
+      .row_qp_sum  (row_qp_sum),
+      .mb_rows     (mb_rows),
+      .pic_bytes   (PicBytesW'(pic_bits >> 3)),
+      .loop_done   (loop_done),
+      .loop_qp6    (loop_qp6),
+      .idle        (engine_idle)
+  );
+
+  // decided rows
+  always_ff @(posedge clk) begin
+    if (!rst_n || pic_start) begin
+      decided_next <= first_decided;
+    end else if (decided) begin
+      decided_next <= MbRowsW'(decided_row) + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decided) begin
+      slot_qp[decided_row[SlotW-1:0]] <= decided_qp;
+    end
+  end
+
+  // QP of the row of the last event, for the row table and the sum of the
+  // row QPs of a complete picture
+  logic [QpW-1:0] event_qp;
+  logic           acct_own_q;
+  logic           tail_row_end;
+
+  assign event_qp = qp_of(event_row);
+
+  always_ff @(posedge clk) begin
+    if (pic_start) begin
+      row_qp_sum <= '0;
+    end else if (acct_own_q && tail_row_end) begin
+      row_qp_sum <= row_qp_sum + RowQpSumW'(event_qp);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acct_own_q <= 1'b0;
+    end else begin
+      acct_own_q <= acct_own;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tail_row_end <= event_row_end;
   end
 
   // row table of the stream
-  logic [ShareW-1:0] share_total;
-  logic [ShareW-1:0] share;
-  logic [   QpW-1:0] row_go_qp;
-  logic              setup_writes;
-  logic              setup_usable;
-
-  assign setup_writes = pic_in.pic.cfg.rc_enable && pic_in.pic.pic_type != PIC_P_SKIP;
-  assign setup_usable = setup_writes && state_in.ref_valid;
+  logic table_busy;
+  // verilator lint_off UNUSEDSIGNAL
+  logic table_flat;
+  // verilator lint_on UNUSEDSIGNAL
+  logic finish;
+  logic finish_accept;
+  logic finish_spoil;
 
   gv_rc_table u_table (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .setup       (pic_fire),
-      .setup_stream(pic_in.pic.stream),
-      .setup_rows  (pic_in.pic.mb_rows),
-      .setup_target(pic_in.pic.cfg.rc_target),
-      .setup_writes(setup_writes),
-      .setup_usable(setup_usable),
-      .share_total (share_total),
-      .read        (row_event),
-      .read_row    (row_event_row),
-      .share       (share),
-      .row_valid   (row_go),
-      .row_index   (row_go_row),
-      .row_bits    (row_go_own_bits),
-      .row_qp      (row_go_qp),
-      .pic_qp      (pic_qp),
-      .complete    (complete_event)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .setup        (plan_done),
+      .setup_stream (stream),
+      .setup_cols   (mb_cols),
+      .setup_rows   (mb_rows),
+      .setup_column (decide_column),
+      .setup_target (target),
+      .setup_budget (BudgetW'(budget)),
+      .setup_q6     (q6),
+      .setup_writes (table_writes),
+      .setup_flat   (pic_type == PIC_IDR && !analysed),
+      .ready        (table_ready),
+      .flat         (table_flat),
+      .table_q6     (table_q6),
+      .total        (table_total),
+      .read_valid   (read_valid),
+      .read_row     (read_row),
+      .read_done    (read_done),
+      .read_head    (read_head),
+      .read_total   (read_total),
+      .head_valid   (head_go),
+      .head_row     (event_row),
+      .head_bits    (row_bits),
+      .head_qp      (event_qp),
+      .tail_valid   (tail_go),
+      .tail_row     (event_row),
+      .tail_bits    (row_bits),
+      .tail_qp      (event_qp),
+      .finish       (finish),
+      .finish_accept(finish_accept),
+      .finish_spoil (finish_spoil),
+      .busy         (table_busy)
   );
 
   // zero-vector SAD sum of the committed MBs, counted as pre-analysis does,
@@ -353,83 +585,107 @@ module gv_rc
 
   assign sad_sum = {sad_high + SadHighW'(sad_carry), sad_low};
 
-  // row QP
-  logic            row_done;
-  logic [MbYW-1:0] row_done_row;
-  logic [ QpW-1:0] row_done_qp;
-  logic            hold;
+  // Picture end: the flags first, then every decision whose event came, the
+  // picture loop and the row table, then the report. The end waits two cycles
+  // for the sums, the last head and tail and the last decision to settle.
+  typedef enum logic [2:0] {
+    END_IDLE,
+    END_SETTLE,
+    END_DRAIN,
+    END_LOOP,
+    END_TABLE,
+    END_REPORT
+  } end_state_e;
 
-  assign hold = !rc_enable || pic_type == PIC_P_SKIP;
+  end_state_e            end_state;
+  logic                  end_go;
+  logic                  flags_valid;
+  logic                  hold;
+  logic                  mostly_still;
+  logic                  normal;
+  logic                  report_go;
+  logic       [Qp6W-1:0] report_qp6;
+  logic                  none_pending;
+  logic                  none_go;
 
-  gv_rc_row u_row (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (pic_fire),
-      .load       (qp_done),
-      .hold       (hold),
-      .pic_qp     (pic_qp),
-      .qp_min     (qp_min),
-      .qp_max     (qp_max),
-      .row_step   (row_step),
-      .share_total(share_total),
-      .target_eff (target_eff),
-      .in_valid   (row_in),
-      .in_row     (row_in_row),
-      .in_share   (share),
-      .in_bits    (row_in_bits),
-      .out_valid  (row_done),
-      .out_row    (row_done_row),
-      .out_qp     (row_done_qp)
-  );
-
-  // final row QPs, one slot per row modulo 4
-  logic [MbRowsW-1:0] rows_final;
-  logic [    QpW-1:0] slot_qp    [QpSlots];
+  // a complete P picture coded normally and not held moves the loop and the table
+  assign normal = steer && complete && pic_type == PIC_P && !hold;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      qp_ready   <= 1'b0;
-      rows_final <= '0;
-    end else if (pic_fire) begin
-      qp_ready   <= 1'b0;
-      rows_final <= '0;
-    end else if (qp_done) begin
-      qp_ready   <= 1'b1;
-      rows_final <= (mb_rows < MbRowsW'(RowLead)) ? mb_rows : MbRowsW'(RowLead);
-    end else if (row_done) begin
-      rows_final <= MbRowsW'(row_done_row) + 1'b1;
+    if (!rst_n || pic_fire) begin
+      end_state <= END_IDLE;
+      end_go <= 1'b0;
+    end else begin
+      end_go <= 1'b0;
+      unique case (end_state)
+        END_IDLE: begin
+          if (end_seen) begin
+            end_state <= END_SETTLE;
+          end
+        end
+        END_SETTLE: begin
+          end_state <= END_DRAIN;
+          end_go <= 1'b1;
+        end
+        END_DRAIN: begin
+          if (flags_valid && plan_ready && !decide_valid && !decide_go && engine_idle) begin
+            end_state <= normal ? END_LOOP : END_TABLE;
+          end
+        end
+        END_LOOP: begin
+          if (loop_done) begin
+            end_state <= END_TABLE;
+          end
+        end
+        END_TABLE: begin
+          end_state <= END_REPORT;
+        end
+        END_REPORT: begin
+          if (!table_busy) begin
+            end_state <= END_IDLE;
+          end
+        end
+        default: end_state <= END_IDLE;
+      endcase
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (qp_done) begin
-      slot_qp[0] <= pic_qp;
-      slot_qp[1] <= pic_qp;
-    end else if (row_done) begin
-      slot_qp[row_done_row[SlotW-1:0]] <= row_done_qp;
+  assign loop_go = (end_state == END_DRAIN) && flags_valid && plan_ready && !decide_valid &&
+      !decide_go && engine_idle && normal;
+  assign finish = end_state == END_TABLE;
+  assign finish_accept = normal && !mostly_still;
+  assign finish_spoil = normal && mostly_still;
+  assign report_go = (end_state == END_REPORT) && !table_busy;
+
+  // fractional QP returned
+  always_comb begin
+    if (!rc_enable) begin
+      report_qp6 = Qp6W'(job_qp) * Qp6W'(6);
+    end else if (!start_state.ref_valid) begin
+      report_qp6 = q6;
+    end else if (normal && mostly_still && loop_qp6 < q6) begin
+      report_qp6 = q6;
+    end else if (normal) begin
+      report_qp6 = loop_qp6;
+    end else begin
+      report_qp6 = start_state.qp6;
     end
   end
 
-  // sum of the row offsets from the picture QP, for the reference QP
-  logic signed [RowSumW-1:0] offset_sum;
-
+  // a report without state waits for the plan, so that the row table has seen
+  // the setup before the next one can come
   always_ff @(posedge clk) begin
-    if (pic_start) begin
-      offset_sum <= '0;
-    end else if (row_done) begin
-      offset_sum <= offset_sum + RowSumW'($signed({1'b0, row_done_qp}) - $signed({1'b0, pic_qp}));
+    if (!rst_n || pic_fire) begin
+      none_pending <= 1'b0;
+    end else if (none_seen) begin
+      none_pending <= 1'b1;
+    end else if (none_go) begin
+      none_pending <= 1'b0;
     end
   end
 
-  // the rows of a picture are answered until the next setup, so a request left
-  // by an early close is never stranded
-  assign row_qp.req_ready = rst_n && qp_ready && (MbRowsW'(row_qp.row) < rows_final);
-  assign row_qp.qp = slot_qp[row_qp.row[SlotW-1:0]];
+  assign none_go = none_pending && plan_ready;
 
-  // QP of the row that ended
-  assign row_go_qp = slot_qp[row_go_row[SlotW-1:0]];
-
-  // rate state at picture end
   gv_rc_end u_end (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -438,14 +694,9 @@ module gv_rc
       .rc_enable      (rc_enable),
       .pic_type       (pic_type),
       .stream         (stream),
-      .complete       (rows_ended == mb_rows),
+      .complete       (complete),
       .analysed       (analysed),
       .after_idr      (after_idr),
-      .pic_qp         (pic_qp),
-      .offset_sum     (offset_sum),
-      .mb_rows        (mb_rows),
-      .qp_min         (qp_min),
-      .qp_max         (qp_max),
       .pic_bits       (pic_bits),
       .sad_sum        (sad_sum),
       .sad_count      (sad_count),
@@ -455,6 +706,11 @@ module gv_rc
       .bucket_high    (bucket_high),
       .scene_threshold(scene_threshold),
       .state_in       (start_state),
+      .flags_valid    (flags_valid),
+      .hold           (hold),
+      .mostly_still   (mostly_still),
+      .report_go      (report_go),
+      .report_qp6     (report_qp6),
       .state_valid    (state_valid),
       .state_ready    (state_ready),
       .state_stream   (state_stream),

@@ -12,11 +12,6 @@ module gv_rc_end
     input  logic                             complete,
     input  logic                             analysed,
     input  logic                             after_idr,
-    input  logic             [      QpW-1:0] pic_qp,
-    input  logic signed      [  RowSumW-1:0] offset_sum,
-    input  logic             [  MbRowsW-1:0] mb_rows,
-    input  logic             [      QpW-1:0] qp_min,
-    input  logic             [      QpW-1:0] qp_max,
     input  logic             [    BitsW-1:0] pic_bits,
     input  logic             [  SadSumW-1:0] sad_sum,
     input  logic             [SadCountW-1:0] sad_count,
@@ -26,6 +21,11 @@ module gv_rc_end
     input  logic             [    HighW-1:0] bucket_high,
     input  logic             [   SceneW-1:0] scene_threshold,
     input  gv_stream_state_t                 state_in,
+    output logic                             flags_valid,
+    output logic                             hold,
+    output logic                             mostly_still,
+    input  logic                             report_go,
+    input  logic             [     Qp6W-1:0] report_qp6,
     output logic                             state_valid,
     input  logic                             state_ready,
     output stream_e                          state_stream,
@@ -39,16 +39,6 @@ module gv_rc_end
   localparam int unsigned MarkW = BucketW + HighW;
   localparam int unsigned SceneProductW = SceneW + SadCountW;
   localparam int unsigned Stages = 7;
-  localparam int unsigned MeanW = $clog2(MeanMax + 1);
-  localparam int unsigned WalkSteps = $clog2(MeanMax);
-  localparam int unsigned TwiceW = RowSumW + 1;
-  localparam int unsigned WalkW = MbRowsW + WalkSteps + 1;
-  localparam int unsigned ReferenceStage = WalkSteps + 1;
-
-  // the walk and the clip must be done before the report is formed
-  if (ReferenceStage + 1 > Stages - 1) begin : g_walk_too_long
-    $error("rounded mean walk of %0d steps does not fit the report pipeline", WalkSteps);
-  end
 
   // report context, taken at go and carried to the output
   typedef enum logic [1:0] {
@@ -63,11 +53,6 @@ module gv_rc_end
   logic                             p_picture;
   logic                             analysed_q;
   logic                             after_idr_q;
-  logic             [      QpW-1:0] pic_qp_q;
-  logic signed      [  RowSumW-1:0] offset_sum_q;
-  logic             [  MbRowsW-1:0] rows_q;
-  logic             [      QpW-1:0] qp_min_q;
-  logic             [      QpW-1:0] qp_max_q;
   logic             [         31:0] bytes;
   logic             [  BucketW-1:0] bucket_size_q;
   logic             [    HighW-1:0] bucket_high_q;
@@ -126,11 +111,6 @@ module gv_rc_end
       p_picture <= pic_type == PIC_P;
       analysed_q <= analysed;
       after_idr_q <= after_idr;
-      pic_qp_q <= pic_qp;
-      offset_sum_q <= offset_sum;
-      rows_q <= mb_rows;
-      qp_min_q <= qp_min;
-      qp_max_q <= qp_max;
       bytes <= pic_bits >> 3;
       bucket_size_q <= bucket_size;
       bucket_high_q <= bucket_high;
@@ -253,7 +233,6 @@ module gv_rc_end
   end
 
   // mostly still: more than half of the counted MBs were decided still
-  logic mostly_still;
 
   always_ff @(posedge clk) begin
     if (valid[0]) begin
@@ -261,72 +240,8 @@ module gv_rc_end
     end
   end
 
-  // Reference QP: the mean row offset rounded half away from zero. With
-  // x = 2|K| + R the mean is x / 2R rounded down and capped at MeanMax, which
-  // a restoring walk finds one quotient bit per cycle, from the top. x has a
-  // register of its own, because an adder shared with the walk's subtraction
-  // puts the load select in front of both carry chains. The walk matters only
-  // below the cap, where x is less than 2R times 2^WalkSteps, so it keeps the
-  // low WalkW bits of x.
-  logic                        negative;
-  logic        [   TwiceW-1:0] start_x;
-  logic        [    WalkW-1:0] walk_x;
-  logic        [    WalkW-1:0] remainder;
-  logic        [    WalkW-1:0] divisor;
-  logic                        take;
-  logic                        capped;
-  logic        [WalkSteps-1:0] quotient;
-  logic        [    MeanW-1:0] mean;
-  logic signed [     SQpW-1:0] mean_qp;
-  logic        [      QpW-1:0] reference_qp;
-
-  assign walk_x = valid[1] ? WalkW'(start_x) : remainder;
-  assign take   = walk_x >= divisor;
-  assign mean   = capped ? MeanW'(MeanMax) : MeanW'(quotient);
-
-  always_ff @(posedge clk) begin
-    if (valid[0]) begin
-      negative <= offset_sum_q < 0;
-      start_x  <= (TwiceW'(offset_sum_q < 0 ? -offset_sum_q : offset_sum_q) << 1) + TwiceW'(rows_q);
-      divisor  <= WalkW'(rows_q) << WalkSteps;
-    end else if (|valid[WalkSteps:1]) begin
-      divisor <= divisor >> 1;
-    end
-    if (|valid[WalkSteps:1]) begin
-      quotient  <= {quotient[WalkSteps-2:0], take};
-      remainder <= take ? walk_x - divisor : walk_x;
-    end
-    if (valid[1]) begin
-      capped <= start_x >= TwiceW'(rows_q) * TwiceW'(2 * MeanMax);
-    end
-  end
-
-  // a mostly still picture never lowers its reference below its QP
-  always_comb begin
-    if (negative && mostly_still) begin
-      mean_qp = $signed(SQpW'(pic_qp_q));
-    end else if (negative) begin
-      mean_qp = $signed(SQpW'(pic_qp_q)) - $signed(SQpW'(mean));
-    end else begin
-      mean_qp = $signed(SQpW'(pic_qp_q)) + $signed(SQpW'(mean));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid[ReferenceStage]) begin
-      if (mean_qp < $signed(SQpW'(qp_min_q))) begin
-        reference_qp <= qp_min_q;
-      end else if (mean_qp > $signed(SQpW'(qp_max_q))) begin
-        reference_qp <= qp_max_q;
-      end else begin
-        reference_qp <= QpW'(mean_qp);
-      end
-    end
-  end
-
-  // a P picture of a scene change keeps the reference of the picture QP
-  logic hold;
-
+  // a P picture of a scene change moves neither the fractional QP nor the
+  // row table
   assign hold = p_picture && scene_sad && !state_q.scene_change && !after_idr_q;
 
   // returned state
@@ -339,20 +254,19 @@ module gv_rc_end
     report = state_q;
     unique case (kind)
       REPORT_OFF: begin
-        report.prev_qp = pic_qp_q;
-        report.prev_bytes = bytes;
+        report.qp6 = report_qp6;
         report.scene_change = 1'b0;
         report.skip_next = 1'b0;
         report.prev_still = 1'b0;
       end
       REPORT_KEEP: begin
+        report.qp6 = report_qp6;
         report.bucket_level = level;
         report.skip_next = 1'b0;
       end
       default: begin
+        report.qp6 = report_qp6;
         if (!hold) begin
-          report.prev_qp = p_picture ? reference_qp : pic_qp_q;
-          report.prev_bytes = bytes;
           report.prev_still = mostly_still;
         end
         report.bucket_level = level;
@@ -362,11 +276,28 @@ module gv_rc_end
     endcase
   end
 
-  // held until the sequencer takes it
+  // The flags wait for the fractional QP and the row table, and the report is
+  // then held until the sequencer takes it.
+  logic flags_ready;
+  logic report_fire;
+
+  assign report_fire = flags_ready && report_go;
+  assign flags_valid = flags_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || go) begin
+      flags_ready <= 1'b0;
+    end else if (valid[Stages-1]) begin
+      flags_ready <= 1'b1;
+    end else if (report_fire) begin
+      flags_ready <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       report_valid <= 1'b0;
-    end else if (valid[Stages-1] || none) begin
+    end else if (report_fire || none) begin
       report_valid <= 1'b1;
     end else if (state_ready) begin
       report_valid <= 1'b0;
@@ -374,7 +305,7 @@ module gv_rc_end
   end
 
   always_ff @(posedge clk) begin
-    if (valid[Stages-1]) begin
+    if (report_fire) begin
       report_stream <= stream_q;
       report_none <= 1'b0;
       state_out <= report;

@@ -132,7 +132,7 @@ module gv_rc_mul #(
 
     always_comb begin
       for (int group = 0; group < 3; group++) begin
-        sum_1[group] = save_sum(row[3*group], row[3*group+1], row[3*group+2]);
+        sum_1[group]   = save_sum(row[3*group], row[3*group+1], row[3*group+2]);
         carry_1[group] = save_carry(row[3*group], row[3*group+1], row[3*group+2]);
       end
       sum_2[0] = save_sum(sum_1[0], carry_1[0], sum_1[1]);
