@@ -97,6 +97,12 @@ module gv_rc_chk
     end
   end
 
+  // a row may be answered once its QP is final: rows below k at once, every
+  // other row after the event of its decision MB, and every row after pic_end
+  logic final_due;
+
+  assign final_due = !steered || int'(row) < lead_rows || decided[row] || ended;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active <= 1'b0;
@@ -151,11 +157,6 @@ module gv_rc_chk
     end
   end
 
-  // a row may be answered once its QP is final: rows below k at once, every
-  // other row after the event of its decision MB, and every row after pic_end
-  logic final_due;
-
-  assign final_due = !steered || int'(row) < lead_rows || decided[row] || ended;
 
   // the fields rate control leaves alone
   always_comb begin

@@ -106,12 +106,12 @@ module gv_rc
   assign table_writes = steer;
 
   // picture plan
-  logic                 plan_done;
-  logic                 plan_ready;
-  logic [     Qp6W-1:0] q6;
-  logic [      QpW-1:0] pic_qp;
-  logic [          2:0] fraction;
-  logic [UnitBitsW-1:0] budget;
+  logic               plan_done;
+  logic               plan_ready;
+  logic [   Qp6W-1:0] q6;
+  logic [    QpW-1:0] pic_qp;
+  logic [        2:0] fraction;
+  logic [BudgetW-1:0] budget_bits;
 
   always_ff @(posedge clk) begin
     if (!rst_n || pic_fire) begin
@@ -437,7 +437,7 @@ module gv_rc
       .q6          (q6),
       .pic_qp      (pic_qp),
       .fraction    (fraction),
-      .budget      (budget),
+      .budget_bits (budget_bits),
       .table_ready (table_ready),
       .table_q6    (table_q6),
       .table_total (table_total),
@@ -526,10 +526,11 @@ module gv_rc
       .setup_rows   (mb_rows),
       .setup_column (decide_column),
       .setup_target (target),
-      .setup_budget (BudgetW'(budget)),
+      .setup_budget (budget_bits),
       .setup_q6     (q6),
       .setup_writes (table_writes),
-      .setup_flat   (pic_type == PIC_IDR && !analysed),
+      .setup_flat   (1'b0),
+      .setup_clear  (pic_type == PIC_IDR && !analysed),
       .ready        (table_ready),
       .flat         (table_flat),
       .table_q6     (table_q6),

@@ -20,7 +20,7 @@ module gv_rc_engine
     output logic      [       Qp6W-1:0] q6,
     output logic      [        QpW-1:0] pic_qp,
     output logic      [            2:0] fraction,
-    output logic      [  UnitBitsW-1:0] budget,
+    output logic      [    BudgetW-1:0] budget_bits,
     input  logic                        table_ready,
     input  logic      [       Qp6W-1:0] table_q6,
     input  logic      [  TableSumW-1:0] table_total,
@@ -206,6 +206,7 @@ module gv_rc_engine
   logic                                two_rows_q;
 
   // picture plan
+  logic          [      UnitBitsW-1:0] budget;
   logic          [     UnitShiftW-1:0] unit_shift;
   logic          [        TargetW-1:0] target_eff;
   logic          [        TargetW-1:0] drain;
@@ -681,6 +682,8 @@ module gv_rc_engine
       plan_done <= (state == EN_SET_BU) && !start;
     end
   end
+
+  assign budget_bits = BudgetW'(pic_target) << 3;
 
   // decision datapath
   assign row_j0 = two_rows_q ? row_n - MbYW'(2) : row_n - MbYW'(1);

@@ -164,8 +164,7 @@ module gv_seq
   logic             [     SadW-1:0] pre_floor_q;
   logic             [         31:0] pre_sad_sum_q;
   logic                             pic_wake_q;
-  logic             [      QpW-1:0] rc_prev_qp_q;
-  logic             [         31:0] rc_prev_bytes_q;
+  logic             [     Qp6W-1:0] rc_qp6_q;
   logic             [         31:0] rc_bucket_q;
   logic                             rc_scene_q;
   logic                             rc_skip_q;
@@ -605,8 +604,7 @@ module gv_seq
     end
     if (rc_take) begin
       rc_none_q <= rc_state_none;
-      rc_prev_qp_q <= rc_state_out.prev_qp;
-      rc_prev_bytes_q <= rc_state_out.prev_bytes;
+      rc_qp6_q <= rc_state_out.qp6;
       rc_bucket_q <= rc_state_out.bucket_level;
       rc_scene_q <= rc_state_out.scene_change;
       rc_skip_q <= rc_state_out.skip_next;
@@ -656,15 +654,13 @@ module gv_seq
       next_state.mmap_prev_base  = job_q.cfg.mmap_base;
     end
     if (!rc_none_q) begin
-      next_state.prev_qp = rc_prev_qp_q;
-      next_state.prev_bytes = rc_prev_bytes_q;
+      next_state.qp6 = rc_qp6_q;
       next_state.bucket_level = rc_bucket_q;
       next_state.scene_change = rc_scene_q;
       next_state.skip_next = rc_skip_q;
       next_state.prev_still = rc_still_q;
     end else begin
-      next_state.prev_qp = job_q.qp;
-      next_state.prev_bytes = done_bytes_q;
+      next_state.qp6 = Qp6W'(job_q.qp) * Qp6W'(6);
     end
   end
 

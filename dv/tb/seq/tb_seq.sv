@@ -475,15 +475,13 @@ module tb_seq;
       next.mmap_prev_base  = hj.job.cfg.mmap_base;
     end
     if (!h_rc_none) begin
-      next.prev_qp = h_rc_report.prev_qp;
-      next.prev_bytes = h_rc_report.prev_bytes;
+      next.qp6 = h_rc_report.qp6;
       next.bucket_level = h_rc_report.bucket_level;
       next.scene_change = h_rc_report.scene_change;
       next.skip_next = h_rc_report.skip_next;
       next.prev_still = h_rc_report.prev_still;
     end else begin
-      next.prev_qp = hj.job.qp;
-      next.prev_bytes = h_done_bytes;
+      next.qp6 = Qp6W'(6 * int'(hj.job.qp));
     end
     return next;
   endfunction
@@ -1406,8 +1404,7 @@ module tb_seq;
         r_valid = 1'b1;
         r_out   = random_bits#(gv_stream_state_t)::draw();
         if (!r_none) begin
-          r_out.prev_qp = w_pic.qp;
-          r_out.prev_bytes = $urandom;
+          r_out.qp6 = Qp6W'(6 * int'(w_pic.qp));
           if (chance(50)) begin
             r_out.bucket_level = w_rc_base.bucket_level;
             r_out.scene_change = w_rc_base.scene_change;
