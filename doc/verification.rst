@@ -1233,32 +1233,36 @@ planned QP.
      - Checks beyond the above
    * - 90
      - ``rate_narrow``
-     - ten ``pan_step`` pictures of the content generator at 64x160 (4 MBs
-       wide, decision MB in column 1 two rows up), then six at 96x112 (6
-       MBs wide, decision MB the last of the row two up) after a change of
-       size, target 500 bytes
-     - the picture after the change of size is IDR
+     - ``pan_step`` pictures of the content generator, target 500 bytes: ten
+       at 64x160 (decision MB in column 1 two rows up), then six at 96x112
+       (the last MB of the row two up) and six at 112x96 (the first MB of
+       the row above), each size after a change of size
+     - the first picture of each size is IDR
    * - 91
      - ``rate_cap_decision``
-     - eight ``pan_step`` pictures at 176x144 with noise 8, target 6,000
-       bytes, SLICE_CAP swept over 800, 850, 900 and 950 from picture to
-       picture
-     - the model replays at least one decision MB (column 4 of a row that
-       has a row below it) for the cap, and the case prints the replays
+     - eight ``pan_step`` pictures with noise 8 at 176x144 (target 6,000
+       bytes) and eight at 64x160 (target 3,000 bytes), SLICE_CAP swept over
+       800, 850, 900 and 950 from picture to picture
+     - at each size the model replays at least one decision MB (column 4,
+       or column 1 at 64x160, of a row that decides another) for the cap,
+       and the case prints the replays
    * - 92
      - ``rate_abort_row``
-     - ``pan_step`` at 176x144, target 2,000 bytes, four P pictures aborted
-       at times aimed two columns before and after the decision MB of a
-       random row, each followed by two pictures
-     - at least one abort lands inside a row, the picture after an abort is
-       IDR and the next one P
+     - ``pan_step`` at 176x144 (target 2,000 bytes) and at 64x160 (target
+       3,000 bytes), four P pictures at each size aborted at times aimed two
+       columns before and after the decision MB of a random row, each
+       followed by two pictures
+     - at each size at least one abort lands inside a row, the picture after
+       an abort is IDR and the next one P
    * - 93
      - ``rate_ring_row``
-     - ``pan_step`` at 176x144, target 2,000 bytes, SLICE_CAP 800, then a P
-       picture whose ring room is held at 64 + 800 + 666 bytes by RING_RDPTR,
-       and again with 250 bytes more (up to four times) until the ring runs
+     - ``pan_step`` at 176x144 (target 2,000 bytes) and at 64x160 (target
+       3,000 bytes), SLICE_CAP 800, then a P picture whose ring room is held
+       by RING_RDPTR at 864 bytes and a third of the target, and again with
+       an eighth of the target more (up to four times) until the ring runs
        out inside a row
-     - RING_FULL inside a row, the picture after it IDR and the next one P
+     - at each size RING_FULL inside a row, the picture after it IDR and the
+       next one P
    * - 94
      - ``rate_interleave``
      - eight ``pan_step`` pictures on the main stream at 176x144 (target

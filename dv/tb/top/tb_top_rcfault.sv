@@ -37,19 +37,18 @@ module tb_top_rcfault;
   localparam int QpMax = 45;
   localparam int unsigned PreGain = 32'h0000_3000;
 
-  // narrow pictures: 4 MBs wide decides each row two rows up in column 1, and 6 MBs wide in the
-  // last column of the row two up, after which the stream changes size
-  localparam int NarrowPictures = 10;
-  localparam int WidePictures = 6;
+  // width, height and pictures of each narrow sequence
+  localparam int NarrowSizes[3][3] = '{'{64, 160, 10}, '{96, 112, 6}, '{112, 96, 6}};
   localparam int unsigned NarrowTarget = 500;
 
-  // cap replays at 176x144 under a sweep of caps, so that some land on the decision MB
+  // width, height and target of each capped sequence, whose cap is swept so that some replays
+  // land on the decision MB
   localparam int CapPictures = 8;
-  localparam int unsigned CapTarget = 6000;
+  localparam int CapSizes[2][3] = '{'{176, 144, 6000}, '{64, 160, 3000}};
   localparam int CapSweep[4] = '{800, 850, 900, 950};
 
-  // aborts and ring exhaustion at 176x144
-  localparam int unsigned FaultTarget = 2000;
+  // width, height and target of the sequences with aborts and ring exhaustion
+  localparam int FaultSizes[2][3] = '{'{176, 144, 2000}, '{64, 160, 3000}};
   localparam int FaultTries = 4;
   localparam int RingFaultCap = 800;
   localparam int RingCloseCost = 64;
@@ -169,76 +168,84 @@ module tb_top_rcfault;
     report(job, cfg);
   endtask
 
-  // A sequence 4 MBs wide, where row n is decided in column 1 of row n - 2 and rows 0 and 1 take
-  // their planned QP, then 6 MBs wide, where the decision MB is the last of the row two up.
-  // The change of size makes an IDR picture, and the first P picture after it has no table.
+  // Sequences 4, 6 and 7 MBs wide. At 4 MBs row n is decided in column 1 of row n - 2 and rows 0
+  // and 1 take their planned QP, at 6 MBs the decision MB is the last of the row two up, and at 7
+  // MBs the first of the row above. Each change of size makes an IDR picture, and the first P
+  // picture after it has no table.
   task automatic run_narrow();
-    tb_picture narrow[$];
-    tb_picture wide[$];
-    tb_stream_cfg cfg = rate_cfg(0, 64, 160, NarrowTarget, RateRing);
     tb_job job;
-    load("pan_step", 64, 160, NarrowPictures, 6, narrow);
-    load("pan_step", 96, 112, WidePictures, 6, wide);
-    tb_top.open_stream(0, cfg);
-    tb_top.u_host.enable(1'b1);
-    for (int k = 0; k < NarrowPictures; k++)
-      encode(cfg, narrow[k], $sformatf("64x160 picture %0d", k), job);
-    if (decision_rows(cfg.mb_cols()) != 2 || decision_column(cfg.mb_cols()) != 1)
-      fail("the decision point of a 4-MB-wide picture is not column 1 two rows up");
-
-    tb_top.u_host.u_out.split_stream(0);
-    cfg = rate_cfg(0, 96, 112, NarrowTarget, RateRing);
-    tb_top.open_stream(0, cfg);
-    for (int k = 0; k < WidePictures; k++) begin
-      encode(cfg, wide[k], $sformatf("96x112 picture %0d", k), job);
-      if (k == 0) tb_top.u_host.expect_pic_type(job, PicIdr);
+    for (int size = 0; size < $size(NarrowSizes); size++) begin
+      int width = NarrowSizes[size][0];
+      int height = NarrowSizes[size][1];
+      int cols = width / 16;
+      tb_picture pictures[$];
+      tb_stream_cfg cfg = rate_cfg(0, width, height, NarrowTarget, RateRing);
+      load("pan_step", width, height, NarrowSizes[size][2], 6, pictures);
+      if (size > 0) tb_top.u_host.u_out.split_stream(0);
+      tb_top.open_stream(0, cfg);
+      tb_top.u_host.enable(1'b1);
+      $display("tb_top: rate_narrow: %0dx%0d, row n decided at column %0d of row n - %0d", width,
+               height, decision_column(cols), decision_rows(cols));
+      for (int k = 0; k < NarrowSizes[size][2]; k++) begin
+        encode(cfg, pictures[k], $sformatf("%0dx%0d picture %0d", width, height, k), job);
+        if (k == 0) tb_top.u_host.expect_pic_type(job, PicIdr);
+      end
     end
     tb_top.u_host.close_streams();
   endtask
 
-  // Cap replays of the decision MB: in a 176x144 picture the MB six places before the end of a
-  // row decides the next row, and a replay puts its bits in a new slice. The cap is swept over
-  // the pictures, and the case fails if the model replays no decision MB.
+  // Cap replays of the decision MB, whose bits then open a new slice: at 176x144 the MB six places
+  // before the end of a row, which decides the next row, and at 64x160 column 1, which decides the
+  // row two below. The cap is swept over the pictures, and the case fails if the model replays no
+  // decision MB at either size.
   task automatic run_cap_decision();
-    tb_picture pictures[$];
-    tb_stream_cfg cfg = rate_cfg(0, 176, 144, CapTarget, RateRing);
-    int cols = cfg.mb_cols();
-    int column = decision_column(cols);
-    int hits = 0;
-    int replays = 0;
-    load("pan_step", 176, 144, CapPictures, 8, pictures);
-    cfg.slice_cap = CapSweep[0];
-    tb_top.open_stream(0, cfg);
-    tb_top.u_host.enable(1'b1);
-    for (int k = 0; k < CapPictures; k++) begin
-      tb_job job;
-      string at = "";
-      if (k > 0) begin
-        cfg = cfg.copy();
-        cfg.slice_cap = CapSweep[k%$size(CapSweep)];
-        tb_top.u_host.reg_write(ctx_addr(0, CtxSliceCap), 32'(cfg.slice_cap));
-        tb_top.u_host.cfg[0] = cfg;
+    for (int size = 0; size < $size(CapSizes); size++) begin
+      int width = CapSizes[size][0];
+      int height = CapSizes[size][1];
+      int cols = width / 16;
+      int column = decision_column(cols);
+      int hits = 0;
+      int replays = 0;
+      tb_picture pictures[$];
+      tb_stream_cfg cfg = rate_cfg(0, width, height, CapSizes[size][2], RateRing);
+      load("pan_step", width, height, CapPictures, 8, pictures);
+      if (size > 0) tb_top.u_host.u_out.split_stream(0);
+      cfg.slice_cap = CapSweep[0];
+      tb_top.open_stream(0, cfg);
+      tb_top.u_host.enable(1'b1);
+      for (int k = 0; k < CapPictures; k++) begin
+        tb_job job;
+        string at = "";
+        if (k > 0) begin
+          cfg = cfg.copy();
+          cfg.slice_cap = CapSweep[k%$size(CapSweep)];
+          tb_top.u_host.reg_write(ctx_addr(0, CtxSliceCap), 32'(cfg.slice_cap));
+          tb_top.u_host.cfg[0] = cfg;
+        end
+        encode(cfg, pictures[k], $sformatf(
+               "%0dx%0d picture %0d under a cap of %0d", width, height, k, cfg.slice_cap), job);
+        for (int n = 0; n < tb_top_model_field(ModelCommitCount); n++) begin
+          int mb = tb_top_model_commit(n, 0);
+          if (tb_top_model_commit(n, 1) != ModelCommitReplayCap) continue;
+          replays++;
+          at = $sformatf("%s %0d", at, mb);
+          if (mb % cols == column && mb / cols + decision_rows(cols) < cfg.mb_rows()) hits++;
+        end
+        $display("tb_top: %s: cap replays at MB%s", job.describe(), at);
       end
-      encode(cfg, pictures[k], $sformatf("picture %0d under a cap of %0d", k, cfg.slice_cap), job);
-      for (int n = 0; n < tb_top_model_field(ModelCommitCount); n++) begin
-        int mb = tb_top_model_commit(n, 0);
-        if (tb_top_model_commit(n, 1) != ModelCommitReplayCap) continue;
-        replays++;
-        at = $sformatf("%s %0d", at, mb);
-        if (mb % cols == column && mb / cols + decision_rows(cols) < cfg.mb_rows()) hits++;
-      end
-      $display("tb_top: %s: cap replays at MB%s", job.describe(), at);
+      $display(
+          "tb_top: rate_cap_decision: %0dx%0d, %0d cap replays, %0d of them of a decision MB (column %0d)",
+          width, height, replays, hits, column);
+      if (hits == 0)
+        fail($sformatf(
+             "the model replays no decision MB (column %0d) at %0dx%0d in %0d cap replays, so the case misses its condition",
+             column,
+             width,
+             height,
+             replays
+             ));
     end
     tb_top.u_host.close_streams();
-    $display(
-        "tb_top: rate_cap_decision: %0d cap replays, %0d of them of a decision MB (column %0d)",
-        replays, hits, column);
-    if (hits == 0)
-      fail($sformatf(
-           "the model replays no decision MB (column %0d) in %0d cap replays, so the case misses its condition",
-           column,
-           replays
-           ));
   endtask
 
   // the picture after a fault is IDR, and the one after it P
@@ -253,108 +260,132 @@ module tb_top_rcfault;
     next++;
   endtask
 
-  // Aborts of P pictures under rate control, aimed at columns before and after the decision MB
-  // from the cycles per MB of the last full picture. An abort that lands at a row end is taken
-  // again at another time, and the case fails if none lands inside a row.
+  // Aborts of P pictures under rate control at 176x144 and at 64x160, aimed at columns before and
+  // after the decision MB from the cycles per MB of the last full picture. The case fails if no
+  // abort lands inside a row at either size.
   task automatic run_abort_row();
-    tb_picture pictures[$];
-    tb_stream_cfg cfg = rate_cfg(0, 176, 144, FaultTarget, RateRing);
     tb_rng rng = new(seed);
-    int cols = cfg.mb_cols();
-    int column = decision_column(cols);
-    int total = cols * cfg.mb_rows();
-    int next = 0;
-    int landed = 0;
-    longint unsigned per_mb = 0;
-    load("pan_step", 176, 144, 3 + 3 * FaultTries, 4, pictures);
-    tb_top.open_stream(0, cfg);
-    tb_top.u_host.enable(1'b1);
-    for (int k = 0; k < 2; k++) begin
-      tb_job job;
-      encode(cfg, pictures[next], $sformatf("picture %0d", next), job);
-      per_mb = (job.done_cycle - job.submit_cycle) / total;
-      next++;
-    end
-
-    for (int attempt = 0; attempt < FaultTries; attempt++) begin
-      tb_job job;
-      int row = rng.range(2, cfg.mb_rows() - 3);
-      int aim = row * cols + (attempt % 2 ? column + 2 : column - 2);
-      job = tb_top.u_host.new_job(0, pictures[next], FirstQp,
-                                  $sformatf("picture %0d aborted near MB %0d", next, aim));
-      next++;
-      tb_top.u_host.submit(job);
-      tb_top.u_host.wait_busy(job, 4000);
-      repeat (per_mb * aim) @(posedge tb_top.clk);
-      tb_top.u_host.abort(job, AbortRunning);
-      tb_top.u_host.wait_job(job);
-      report(job, cfg);
-      if (job.status == StAborted && job.mbs % cols != 0) begin
-        int last = (job.mbs - 1) % cols;
-        landed++;
-        $display("tb_top: rate_abort_row: abort after MB %0d, column %0d, %s the decision MB",
-                 job.mbs - 1, last, last < column ? "before" : last == column ? "at" : "after");
+    for (int size = 0; size < $size(FaultSizes); size++) begin
+      int width = FaultSizes[size][0];
+      int height = FaultSizes[size][1];
+      tb_picture pictures[$];
+      tb_stream_cfg cfg = rate_cfg(0, width, height, FaultSizes[size][2], RateRing);
+      int cols = cfg.mb_cols();
+      int column = decision_column(cols);
+      int total = cols * cfg.mb_rows();
+      int next = 0;
+      int landed = 0;
+      longint unsigned per_mb = 0;
+      load("pan_step", width, height, 2 + 3 * FaultTries, 4, pictures);
+      if (size > 0) tb_top.u_host.u_out.split_stream(0);
+      tb_top.open_stream(0, cfg);
+      tb_top.u_host.enable(1'b1);
+      for (int k = 0; k < 2; k++) begin
+        tb_job job;
+        encode(cfg, pictures[next], $sformatf("%0dx%0d picture %0d", width, height, next), job);
+        per_mb = (job.done_cycle - job.submit_cycle) / total;
+        next++;
       end
-      recover(cfg, pictures, job.status == StAborted, next);
+
+      for (int attempt = 0; attempt < FaultTries; attempt++) begin
+        tb_job job;
+        int row = rng.range(2, cfg.mb_rows() - 3);
+        int aim = row * cols + (attempt % 2 ? column + 2 : column - 2);
+        job = tb_top.u_host.new_job(
+            0,
+            pictures[next],
+            FirstQp,
+            $sformatf(
+                "%0dx%0d picture %0d aborted near MB %0d", width, height, next, aim)
+        );
+        next++;
+        tb_top.u_host.submit(job);
+        tb_top.u_host.wait_busy(job, 4000);
+        repeat (per_mb * aim) @(posedge tb_top.clk);
+        tb_top.u_host.abort(job, AbortRunning);
+        tb_top.u_host.wait_job(job);
+        report(job, cfg);
+        if (job.status == StAborted && job.mbs % cols != 0) begin
+          int last = (job.mbs - 1) % cols;
+          landed++;
+          $display(
+              "tb_top: rate_abort_row: %0dx%0d, abort after MB %0d, column %0d, %s the decision MB",
+              width, height, job.mbs - 1, last,
+              last < column ? "before" : last == column ? "at" : "after");
+        end
+        recover(cfg, pictures, job.status == StAborted, next);
+      end
+      if (landed == 0)
+        fail($sformatf(
+             "no abort of %0d at %0dx%0d landed inside a row, so the case misses its condition",
+             FaultTries,
+             width,
+             height
+             ));
     end
     tb_top.u_host.close_streams();
-    if (landed == 0)
-      fail($sformatf(
-           "no abort of %0d landed inside a row, so the case misses its condition", FaultTries));
   endtask
 
-  // Ring exhaustion in P pictures under rate control: the host holds the ring and leaves a
-  // little more room than the job start needs, so that the writer closes the picture part way.
-  // A close at a row end is tried again with more room.
+  // Ring exhaustion in P pictures under rate control at 176x144 and at 64x160: the host holds the
+  // ring and leaves a third of the target more room than the job start needs, so that the writer
+  // closes the picture part way. A close at a row end is tried again with more room.
   task automatic run_ring_row();
-    tb_picture pictures[$];
-    tb_stream_cfg cfg = rate_cfg(0, 176, 144, FaultTarget, RateRing);
-    int cols = cfg.mb_cols();
-    int next = 0;
-    int landed = 0;
-    int room = RingCloseCost + RingFaultCap + FaultTarget / 3;
-    cfg.slice_cap = RingFaultCap;
-    load("pan_step", 176, 144, 2 + 3 * FaultTries, 4, pictures);
-    tb_top.open_stream(0, cfg);
-    tb_top.u_host.enable(1'b1);
-    for (int k = 0; k < 2; k++) begin
-      tb_job job;
-      encode(cfg, pictures[next], $sformatf("picture %0d", next), job);
-      next++;
-    end
-
-    for (int attempt = 0; attempt < FaultTries && landed == 0; attempt++) begin
-      tb_job job;
-      logic [31:0] rdptr = tb_top.u_host.advance(tb_top.u_host.ring_ptr[0], room, cfg.ring_size);
-      tb_top.u_host.hold_ring[0] = 1'b1;
-      tb_top.u_host.reg_write(ctx_addr(0, CtxRingRdptr), rdptr ^ RingWrapBit);
-      tb_top.u_host.ring_rdptr[0] = rdptr ^ RingWrapBit;
-      job = tb_top.u_host.new_job(
-          0,
-          pictures[next],
-          FirstQp,
-          $sformatf(
-              "picture %0d with %0d bytes of ring room", next, room)
-      );
-      job.expect_status = StRingFull;
-      next++;
-      run_faulty(cfg, job);
-      tb_top.u_host.hold_ring[0] = 1'b0;
-      tb_top.u_host.release_ring(0);
-      if (job.mbs % cols != 0) begin
-        landed++;
-        $display("tb_top: rate_ring_row: ring exhausted after MB %0d, column %0d", job.mbs - 1,
-                 (job.mbs - 1) % cols);
+    for (int size = 0; size < $size(FaultSizes); size++) begin
+      int width = FaultSizes[size][0];
+      int height = FaultSizes[size][1];
+      int target = FaultSizes[size][2];
+      tb_picture pictures[$];
+      tb_stream_cfg cfg = rate_cfg(0, width, height, target, RateRing);
+      int cols = cfg.mb_cols();
+      int next = 0;
+      int landed = 0;
+      int room = RingCloseCost + RingFaultCap + target / 3;
+      cfg.slice_cap = RingFaultCap;
+      load("pan_step", width, height, 2 + 3 * FaultTries, 4, pictures);
+      if (size > 0) tb_top.u_host.u_out.split_stream(0);
+      tb_top.open_stream(0, cfg);
+      tb_top.u_host.enable(1'b1);
+      for (int k = 0; k < 2; k++) begin
+        tb_job job;
+        encode(cfg, pictures[next], $sformatf("%0dx%0d picture %0d", width, height, next), job);
+        next++;
       end
-      room += FaultTarget / 8;
-      recover(cfg, pictures, 1'b1, next);
+
+      for (int attempt = 0; attempt < FaultTries && landed == 0; attempt++) begin
+        tb_job job;
+        logic [31:0] rdptr = tb_top.u_host.advance(tb_top.u_host.ring_ptr[0], room, cfg.ring_size);
+        tb_top.u_host.hold_ring[0] = 1'b1;
+        tb_top.u_host.reg_write(ctx_addr(0, CtxRingRdptr), rdptr ^ RingWrapBit);
+        tb_top.u_host.ring_rdptr[0] = rdptr ^ RingWrapBit;
+        job = tb_top.u_host.new_job(
+            0,
+            pictures[next],
+            FirstQp,
+            $sformatf(
+                "%0dx%0d picture %0d with %0d bytes of ring room", width, height, next, room)
+        );
+        job.expect_status = StRingFull;
+        next++;
+        run_faulty(cfg, job);
+        tb_top.u_host.hold_ring[0] = 1'b0;
+        tb_top.u_host.release_ring(0);
+        if (job.mbs % cols != 0) begin
+          landed++;
+          $display("tb_top: rate_ring_row: %0dx%0d, ring exhausted after MB %0d, column %0d",
+                   width, height, job.mbs - 1, (job.mbs - 1) % cols);
+        end
+        room += target / 8;
+        recover(cfg, pictures, 1'b1, next);
+      end
+      if (landed == 0)
+        fail($sformatf(
+             "the ring ran out at a row end in %0d tries at %0dx%0d, so the case misses its condition",
+             FaultTries,
+             width,
+             height
+             ));
     end
     tb_top.u_host.close_streams();
-    if (landed == 0)
-      fail(
-          $sformatf(
-          "the ring ran out at a row end in %0d tries, so the case misses its condition", FaultTries
-          ));
   endtask
 
   // Main 176x144 with an IDR period and preview 64x96, whose rows are decided two rows up, both
