@@ -1211,13 +1211,16 @@ All of these cases run in ``make test-top``. The longest, ``vga``, takes
 Rate control faults and corners
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The cases of ``tb_top_rcfault`` (seeds 90 to 94) put the row loop of
+The cases of ``tb_top_rcfault`` (seeds 90 to 95) put the row loop of
 :doc:`units/rc` where its decision point meets a picture edge, a slice cap
 replay or an early close. Every picture is compared with the model and
 decoded by ffmpeg as in every other case. Rate control runs with the
 settings of the rate cases (a first QP of 30, a bucket of eight targets,
 BUCKET_HIGH 80, SCENE_THRESHOLD 2000, QP 10 to 45, a row step of 1 and still
-detection off) and with the motion map on. Each picture's line in the log
+detection off) and with the motion map on. Reads take 20 to 150 cycles and
+the memory refuses a write address or beat in 30% of cycles, so that
+decisions, row QP requests and commits meet at other cycles than with an
+ideal memory. Each picture's line in the log
 gives the model's picture QP and row QPs. The decision MB of a row lies
 seven MBs before the first MB of the row that it decides, so a picture 4 to
 6 MBs wide decides each row two rows up, and rows 0 and 1 take their
@@ -1270,6 +1273,13 @@ planned QP.
        the preview at 64x96 (target 400 bytes, row step 2), queued
        alternately, two of each stream in the queue
      - both streams equal the model with their own rate state
+   * - 95
+     - ``rate_idr_ratio``
+     - seven ``pan_step`` pictures with noise 8 at 176x32 (two MB rows),
+       target 2,000 bytes, IDR_PERIOD 3 and IDR_RATIO 63, so that a row of
+       the flat table of the first IDR picture holds more than 65,535 bits,
+       then after RESET_STATE seven more at IDR_RATIO 4
+     - every picture equal to the model
 
 Coverage
 --------

@@ -25,6 +25,12 @@ module tb_top_rcfault;
   localparam int ModelMbRowQp = 7;
   localparam int FirstQp = 30;
 
+  // Reads take 20 to 150 cycles and the memory refuses a write address or beat in 30% of cycles,
+  // so that decisions, row QP requests and commits meet at other cycles than with an ideal memory.
+  localparam int ReadLatencyMin = 20;
+  localparam int ReadLatencyMax = 150;
+  localparam int WriteBackpressure = 30;
+
   // the decision MB of a row lies this many MBs before the first MB of the row it decides
   localparam int DecisionDistance = 7;
 
@@ -55,16 +61,24 @@ module tb_top_rcfault;
 
   // two streams of different width, interleaved four deep
   localparam int StreamPictures = 8;
+
+  // IDR targets at both ends of IDR_RATIO
+  localparam int IdrPictures = 7;
+  localparam int IdrPeriod = 3;
+  localparam int unsigned IdrTarget = 2000;
+  localparam int IdrRatioMax = 63;
+  localparam int IdrRatioMin = 4;
   localparam int unsigned MainTarget = 1500;
   localparam int unsigned PreviewTarget = 400;
   localparam int MainIdrPeriod = 5;
 
-  string names[5] = '{
+  string names[6] = '{
       "rate_narrow",
       "rate_cap_decision",
       "rate_abort_row",
       "rate_ring_row",
-      "rate_interleave"
+      "rate_interleave",
+      "rate_idr_ratio"
   };
 
   int seed = 1;
@@ -388,6 +402,32 @@ module tb_top_rcfault;
     tb_top.u_host.close_streams();
   endtask
 
+  // A picture of two MB rows with the largest and the smallest IDR target. At IDR_RATIO 63 the
+  // flat table of the first IDR picture gives a whole row more than 65,535 bits (W * U), and the
+  // periodic IDR pictures plan from the table of the P picture before them.
+  task automatic run_idr_ratio();
+    tb_picture pictures[$];
+    tb_stream_cfg cfg = rate_cfg(0, 176, 32, IdrTarget, RateRing);
+    tb_job job;
+    load("pan_step", 176, 32, 2 * IdrPictures, 8, pictures);
+    cfg.idr_period = IdrPeriod;
+    tb_top.u_host.enable(1'b1);
+    for (int pass = 0; pass < 2; pass++) begin
+      cfg = cfg.copy();
+      cfg.rc_idr = pass ? IdrRatioMin : IdrRatioMax;
+      if (pass) begin
+        tb_top.u_host.close_streams();
+        tb_top.u_host.reg_write(ctx_addr(0, CtxStreamCmd), 32'h1);
+        tb_top.u_host.forget_stream(0);
+      end
+      tb_top.open_stream(0, cfg);
+      for (int k = 0; k < IdrPictures; k++)
+      encode(cfg, pictures[pass*IdrPictures+k], $sformatf(
+             "picture %0d at IDR_RATIO %0d", k, cfg.rc_idr), job);
+    end
+    tb_top.u_host.close_streams();
+  endtask
+
   // Main 176x144 with an IDR period and preview 64x96, whose rows are decided two rows up, both
   // under rate control with jobs of both streams queued four deep.
   task automatic run_interleave();
@@ -419,12 +459,16 @@ module tb_top_rcfault;
 
   task automatic run(input string name, input int run_seed);
     seed = run_seed;
+    tb_top.u_host.u_mem.set_read_latency(ReadLatencyMin, ReadLatencyMax);
+    tb_top.u_host.u_mem.set_b_latency(1, ReadLatencyMin);
+    tb_top.u_host.u_mem.set_write_backpressure(WriteBackpressure);
     case (name)
       "rate_narrow": run_narrow();
       "rate_cap_decision": run_cap_decision();
       "rate_abort_row": run_abort_row();
       "rate_ring_row": run_ring_row();
       "rate_interleave": run_interleave();
+      "rate_idr_ratio": run_idr_ratio();
       default: fail($sformatf("no rate control fault case named %s", name));
     endcase
   endtask
