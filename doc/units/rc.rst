@@ -96,6 +96,9 @@ The constants of the rules are:
    * - Floor share
      - 1/4
      - Floor of a row table entry, of the table's mean per MB
+   * - IDR_RATIO
+     - 6
+     - Reset value of RC_IDR.IDR_RATIO, an IDR target of 1.5 ``T``
 
 Rate control is on when ``cfg.rc_enable`` (MODE.RC_EN) is set. The rules of
 this section up to Rate control off apply only then.
@@ -198,11 +201,12 @@ little, because a later stage is the bottleneck whenever the buffers are
 full.
 
 At the decision of row ``n``, with ``j0 = n - k`` the row of the decision
-MB, the bits of the picture are predicted from the row table in use (Row
-table): ``H'[j]`` and ``Tt'[j]`` are its floored entries (the bits of row
-``j`` up to column ``c``, and of the whole row), and ``q6t`` the fractional
-QP of the picture they were taken from. A row coded at QP ``q`` is predicted
-to cost ``wt(entry, q6t - 6 * q)`` (Weights):
+MB, the bits of the picture are predicted from the table that the picture
+uses (section Row table): ``H'[j]`` and ``Tt'[j]`` are its floored entries
+(the bits of row ``j`` up to column ``c``, and of the whole row), and
+``q6t`` the fractional QP of the picture they were taken from. A row coded
+at QP ``q`` is predicted to cost ``wt(entry, q6t - 6 * q)`` (section
+Weights):
 
 .. code-block:: none
 
@@ -288,6 +292,21 @@ and lies within ``-(RG + 1)`` and ``RG + 1``:
      - 91
      - 72
      - 57
+
+A row of a picture that is mostly still so far is never planned lower.
+With ``Nz(d)`` and ``Ns(d)`` the MB count and still count of the scene
+statistics (section Scene change and still pictures) taken over the commits
+of MBs with an address up to and including the decision MB ``d``:
+
+.. code-block:: none
+
+   if 2 * Ns(d) > Nz(d):  o = max(o, 0)
+
+The commit of ``d`` itself counts whether its broadcast comes before, with or
+after the accounting event of ``d``, so the decision waits for it. The size of
+still MBs does not depend on their QP, and rows lowered under a static porch
+would buy nothing. ``Nz(d)`` is 0 in a picture that is not analysed, which
+leaves ``o`` as it is.
 
 The QP of row ``n`` is then clamped three times, in this order:
 
@@ -390,20 +409,34 @@ unit ``et`` (4 bits) of the bank in use. The banks are kept behind the RAM
 wrapper, and the rest in registers. Reset clears both valid flags, and
 nothing else but the rules below changes them.
 
-Every row end of a picture that is not skip-only writes row ``j`` of the
-spare bank, with ``b1`` the bits of the row accounted up to and including
-the event of its MB in column ``c``, and ``b2`` those up to and including
-the event of its last MB (both counted from the event after the last MB of
-row ``j - 1``, or from the start of the picture):
+Every row of a picture with rate control on that is not skip-only writes
+row ``j`` of the spare bank. With ``A0`` the value of ``A`` at the event of
+MB ``j * W - 1`` (0 for row 0), ``b1`` is ``A - A0`` at the event of MB
+``j * W + c`` and ``b2`` is ``A - A0`` at the event of MB ``j * W + W - 1``:
 
 .. code-block:: none
 
-   H[j]  = min(wte(min(b1, 2^24 - 1), 6 * q(j) - q6), 65535)
-   Tt[j] = min(wte(min(b2, 2^24 - 1), 6 * q(j) - q6), 65535)
+   h = min(wte(min(b1, 2^24 - 1), 6 * q(j) - q6), 65535)
+   t = min(wte(min(b2, 2^24 - 1), 6 * q(j) - q6), 65535)
+
+When the picture uses the table in use (below), each entry is the mean of
+its own value and the entry of the bank in use (``Hu[j]``, ``Tu[j]``, not
+floored) brought to the picture's ``q6``. A picture on the flat table writes
+its own values:
+
+.. code-block:: none
+
+   H[j]  = min((h + wt(Hu[j], q6t - q6)) >> 1, 65535)     table in use
+         = h                                               flat table
+   Tt[j] = min((t + wt(Tu[j], q6t - q6)) >> 1, 65535)     table in use
+         = t                                               flat table
 
 ``H[j]`` is written at the event of the MB in column ``c`` and ``Tt[j]`` at
 the event of the last MB of the row. A picture reads only the bank in use,
-so its own entries never reach its decisions.
+so its own entries never reach its decisions. The mean halves the weight of
+one picture's rows, because new content that enters a row after its
+decision point (a bright edge sliding into the bottom row, say) costs that
+picture alone and would otherwise lower every row of the next.
 
 A picture with rate control on that is not skip-only uses the table when
 at its setup the valid flag is set, ``Rt = R``, ``Wt = W`` and
@@ -553,7 +586,11 @@ fills. The bucket level becomes:
    Lb = min(max(s.bucket_level + Pb - T, 0), B)      (signed)
 
 IDR pictures enter the bucket against ``T`` like P pictures, so their excess
-over the P target is paid back by the P pictures that follow. A P picture
+over the P target is paid back by the P pictures that follow. The pull of a
+32nd of the target pays back at most about 1.8 targets over 60 pictures, and
+less as the level falls, so the reset value of IDR_RATIO keeps the excess of
+an IDR picture at half a target, which leaves room for two IDR pictures and
+an illumination step within 5% of a 60-picture total. A P picture
 that is complete and not skip-only asks for a skip-only picture next when
 the level passes the high mark:
 
@@ -699,7 +736,7 @@ quantity in more bits, and it must give the same results.
      - 0 to 306
 
 The multiplies of a decision are the weights (``v`` below 2^24 by a 15-bit
-mantissa), the three products of ``Z1`` and ``V1`` (24 by 18 bits) and the
+mantissa, also for each blended table entry), the three products of ``Z1`` and ``V1`` (24 by 18 bits) and the
 ladder (``Z`` below 2^24 by an 11-bit factor). The picture loop multiplies
 ``Te`` by a 10-bit factor. The divisions ``qm6``, ``Fu`` and ``U`` are exact
 integer divisions.
