@@ -1088,7 +1088,7 @@ picture, unless the table says otherwise.
 Content and parameter limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These cases take seeds 80 to 99 and run pictures whose content, size or job
+These cases take seeds 80 to 89 and run pictures whose content, size or job
 parameters lie at the specification's limits. Each picture after such a
 limit is checked like any other, so a case also shows that the stream goes
 on. The large pictures take their sources from 1 MB slots of their own.
