@@ -1275,10 +1275,12 @@ planned QP.
      - both streams equal the model with their own rate state
    * - 95
      - ``rate_idr_ratio``
-     - seven ``pan_step`` pictures with noise 8 at 176x32 (two MB rows),
-       target 2,000 bytes, IDR_PERIOD 3 and IDR_RATIO 63, so that a row of
-       the flat table of the first IDR picture holds more than 65,535 bits,
-       then after RESET_STATE seven more at IDR_RATIO 4
+     - seven ``random_noise`` pictures at 640x32 (two MB rows), target
+       1,400 bytes, a row step of 6, IDR_PERIOD 3 and IDR_RATIO 63, so that
+       the first IDR picture codes near its target on a flat table whose
+       entries pass 65,535 bits, and the P pictures fill the bucket and are
+       followed by skip-only pictures, then after RESET_STATE seven more at
+       IDR_RATIO 4
      - every picture equal to the model
 
 Coverage

@@ -65,7 +65,8 @@ module tb_top_rcfault;
   // IDR targets at both ends of IDR_RATIO
   localparam int IdrPictures = 7;
   localparam int IdrPeriod = 3;
-  localparam int unsigned IdrTarget = 2000;
+  localparam int unsigned IdrTarget = 1400;
+  localparam int IdrRowStep = 6;
   localparam int IdrRatioMax = 63;
   localparam int IdrRatioMin = 4;
   localparam int unsigned MainTarget = 1500;
@@ -402,15 +403,17 @@ module tb_top_rcfault;
     tb_top.u_host.close_streams();
   endtask
 
-  // A picture of two MB rows with the largest and the smallest IDR target. At IDR_RATIO 63 the
-  // flat table of the first IDR picture gives a whole row more than 65,535 bits (W * U), and the
-  // periodic IDR pictures plan from the table of the P picture before them.
+  // Noise in a picture of two MB rows with the largest and the smallest IDR target, and a row step
+  // of 6, so that the offset of row 1 is not held by the step. At IDR_RATIO 63 the first IDR
+  // picture codes near its target on the flat table, whose entries (W * U and (c + 1) * U) pass
+  // 65,535 bits. The P pictures fill the bucket, so skip-only pictures follow them.
   task automatic run_idr_ratio();
     tb_picture pictures[$];
-    tb_stream_cfg cfg = rate_cfg(0, 176, 32, IdrTarget, RateRing);
+    tb_stream_cfg cfg = rate_cfg(0, 640, 32, IdrTarget, RateRing);
     tb_job job;
-    load("pan_step", 176, 32, 2 * IdrPictures, 8, pictures);
+    load("random_noise", 640, 32, 2 * IdrPictures, 8, pictures);
     cfg.idr_period = IdrPeriod;
+    cfg.row_step   = IdrRowStep;
     tb_top.u_host.enable(1'b1);
     for (int pass = 0; pass < 2; pass++) begin
       cfg = cfg.copy();
