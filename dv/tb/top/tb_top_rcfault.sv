@@ -61,6 +61,9 @@ module tb_top_rcfault;
 
   // two streams of different width, interleaved four deep
   localparam int StreamPictures = 8;
+  localparam int unsigned MainTarget = 1500;
+  localparam int unsigned PreviewTarget = 400;
+  localparam int MainIdrPeriod = 5;
 
   // IDR targets at both ends of IDR_RATIO
   localparam int IdrPictures = 7;
@@ -69,9 +72,6 @@ module tb_top_rcfault;
   localparam int IdrRowStep = 6;
   localparam int IdrRatioMax = 63;
   localparam int IdrRatioMin = 4;
-  localparam int unsigned MainTarget = 1500;
-  localparam int unsigned PreviewTarget = 400;
-  localparam int MainIdrPeriod = 5;
 
   string names[6] = '{
       "rate_narrow",
