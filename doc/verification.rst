@@ -1249,8 +1249,8 @@ planned QP.
      - the first picture of each size is IDR
    * - 91
      - ``rate_cap_decision``
-     - eight ``pan_step`` pictures with noise 8 at 176x144 (target 6,000
-       bytes) and eight at 64x160 (target 3,000 bytes), SLICE_CAP swept over
+     - twelve ``pan_step`` pictures with noise 8 at 176x144 (target 6,000
+       bytes) and twelve at 64x160 (target 3,000 bytes), SLICE_CAP swept over
        800, 850, 900 and 950 from picture to picture
      - at each size the model replays at least one decision MB (column 4,
        or column 1 at 64x160, of a row that decides another) for the cap,

@@ -49,7 +49,7 @@ module tb_top_rcfault;
 
   // width, height and target of each capped sequence, whose cap is swept so that some replays
   // land on the decision MB
-  localparam int CapPictures = 8;
+  localparam int CapPictures = 12;
   localparam int CapSizes[2][3] = '{'{176, 144, 6000}, '{64, 160, 3000}};
   localparam int CapSweep[4] = '{800, 850, 900, 950};
 
