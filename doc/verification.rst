@@ -1289,6 +1289,14 @@ planned QP.
        IDR_RATIO 4
      - every picture equal to the model
 
+All six cases equal the model on the rate control of the new rules and
+decode in ffmpeg, each run alone in the simulator (``make test-top``, seeds
+90 to 95). Case 91 replays 9 decision MBs at 176x144 and 6 at 64x160, case
+92 lands four aborts inside a row at 176x144 and two at 64x160, and case 93
+runs the ring out after column 4 at 176x144 and column 0 at 64x160. They
+take 490,000 to 1,500,000 cycles each and are marked ``sim-only``, so
+Verilator does not run them and ``make coverage`` does not count them.
+
 Coverage
 --------
 
