@@ -1094,7 +1094,7 @@ picture, unless the table says otherwise.
 Content and parameter limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These cases take seeds 80 to 99 and run pictures whose content, size or job
+These cases take seeds 80 to 89 and run pictures whose content, size or job
 parameters lie at the specification's limits. Each picture after such a
 limit is checked like any other, so a case also shows that the stream goes
 on. The large pictures take their sources from 1 MB slots of their own.
@@ -1217,13 +1217,16 @@ All of these cases run in ``make test-top``. The longest, ``vga``, takes
 Rate control faults and corners
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The cases of ``tb_top_rcfault`` (seeds 90 to 94) put the row loop of
+The cases of ``tb_top_rcfault`` (seeds 90 to 95) put the row loop of
 :doc:`units/rc` where its decision point meets a picture edge, a slice cap
 replay or an early close. Every picture is compared with the model and
 decoded by ffmpeg as in every other case. Rate control runs with the
 settings of the rate cases (a first QP of 30, a bucket of eight targets,
 BUCKET_HIGH 80, SCENE_THRESHOLD 2000, QP 10 to 45, a row step of 1 and still
-detection off) and with the motion map on. Each picture's line in the log
+detection off) and with the motion map on. Reads take 20 to 150 cycles and
+the memory refuses a write address or beat in 30% of cycles, so that
+decisions, row QP requests and commits meet at other cycles than with an
+ideal memory. Each picture's line in the log
 gives the model's picture QP and row QPs. The decision MB of a row lies
 seven MBs before the first MB of the row that it decides, so a picture 4 to
 6 MBs wide decides each row two rows up, and rows 0 and 1 take their
@@ -1239,32 +1242,36 @@ planned QP.
      - Checks beyond the above
    * - 90
      - ``rate_narrow``
-     - ten ``pan_step`` pictures of the content generator at 64x160 (4 MBs
-       wide, decision MB in column 1 two rows up), then six at 96x112 (6
-       MBs wide, decision MB the last of the row two up) after a change of
-       size, target 500 bytes
-     - the picture after the change of size is IDR
+     - ``pan_step`` pictures of the content generator, target 500 bytes: ten
+       at 64x160 (decision MB in column 1 two rows up), then six at 96x112
+       (the last MB of the row two up) and six at 112x96 (the first MB of
+       the row above), each size after a change of size
+     - the first picture of each size is IDR
    * - 91
      - ``rate_cap_decision``
-     - eight ``pan_step`` pictures at 176x144 with noise 8, target 6,000
-       bytes, SLICE_CAP swept over 800, 850, 900 and 950 from picture to
-       picture
-     - the model replays at least one decision MB (column 4 of a row that
-       has a row below it) for the cap, and the case prints the replays
+     - twelve ``pan_step`` pictures with noise 8 at 176x144 (target 6,000
+       bytes) and twelve at 64x160 (target 3,000 bytes), SLICE_CAP swept over
+       800, 850, 900 and 950 from picture to picture
+     - at each size the model replays at least one decision MB (column 4,
+       or column 1 at 64x160, of a row that decides another) for the cap,
+       and the case prints the replays
    * - 92
      - ``rate_abort_row``
-     - ``pan_step`` at 176x144, target 2,000 bytes, four P pictures aborted
-       at times aimed two columns before and after the decision MB of a
-       random row, each followed by two pictures
-     - at least one abort lands inside a row, the picture after an abort is
-       IDR and the next one P
+     - ``pan_step`` at 176x144 (target 2,000 bytes) and at 64x160 (target
+       3,000 bytes), four P pictures at each size aborted at times aimed two
+       columns before and after the decision MB of a random row, each
+       followed by two pictures
+     - at each size at least one abort lands inside a row, the picture after
+       an abort is IDR and the next one P
    * - 93
      - ``rate_ring_row``
-     - ``pan_step`` at 176x144, target 2,000 bytes, SLICE_CAP 800, then a P
-       picture whose ring room is held at 64 + 800 + 666 bytes by RING_RDPTR,
-       and again with 250 bytes more (up to four times) until the ring runs
+     - ``pan_step`` at 176x144 (target 2,000 bytes) and at 64x160 (target
+       3,000 bytes), SLICE_CAP 800, then a P picture whose ring room is held
+       by RING_RDPTR at 864 bytes and a third of the target, and again with
+       an eighth of the target more (up to four times) until the ring runs
        out inside a row
-     - RING_FULL inside a row, the picture after it IDR and the next one P
+     - at each size RING_FULL inside a row, the picture after it IDR and the
+       next one P
    * - 94
      - ``rate_interleave``
      - eight ``pan_step`` pictures on the main stream at 176x144 (target
@@ -1272,6 +1279,23 @@ planned QP.
        the preview at 64x96 (target 400 bytes, row step 2), queued
        alternately, two of each stream in the queue
      - both streams equal the model with their own rate state
+   * - 95
+     - ``rate_idr_ratio``
+     - seven ``random_noise`` pictures at 640x32 (two MB rows), target
+       1,400 bytes, a row step of 6, IDR_PERIOD 3 and IDR_RATIO 63, so that
+       the first IDR picture codes near its target on a flat table whose
+       entries pass 65,535 bits, and the P pictures fill the bucket and are
+       followed by skip-only pictures, then after RESET_STATE seven more at
+       IDR_RATIO 4
+     - every picture equal to the model
+
+All six cases equal the model on the rate control of the new rules and
+decode in ffmpeg, each run alone in the simulator (``make test-top``, seeds
+90 to 95). Case 91 replays 9 decision MBs at 176x144 and 6 at 64x160, case
+92 lands four aborts inside a row at 176x144 and two at 64x160, and case 93
+runs the ring out after column 4 at 176x144 and column 0 at 64x160. They
+take 490,000 to 1,500,000 cycles each and are marked ``sim-only``, so
+Verilator does not run them and ``make coverage`` does not count them.
 
 Coverage
 --------
