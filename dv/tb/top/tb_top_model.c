@@ -2,6 +2,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "../../model/gv_enc_internal.h"
 #include "../../model/gv_enc_model.h"
 
 #ifdef __cplusplus
@@ -51,7 +52,8 @@ enum {
   P_RECON_WRITE_ERROR,
   P_MMAP_WRITE_ERROR,
   P_FAILED_BEAT,
-  P_COUNT = P_FAILED_BEAT + 4
+  P_RC_IDR = P_FAILED_BEAT + 4,
+  P_COUNT
 };
 
 /* result words read back by tb_top_model_field */
@@ -80,7 +82,12 @@ enum {
   R_COMMIT_COUNT,
   R_PIC_QP,
   R_MMAP_PREV,
-  R_MMAP_HISTORY
+  R_MMAP_HISTORY,
+  R_RC_TARGET,
+  R_QP6_BEFORE,
+  R_QP6_AFTER,
+  R_QP6_PLAN,
+  R_ROW_OFFSET
 };
 
 /* fields of tb_top_model_mb */
@@ -146,9 +153,31 @@ void tb_top_model_mmap_read_error(int stream, int first_row, int rows) {
   mmap_failed[stream].count = rows;
 }
 
+/* rate figures of the last job, from the model's rate control and the stream state */
+static struct {
+  int target;
+  int qp6_before;
+  int qp6_after;
+  int qp6_plan;
+  int row_offset;
+} rate;
+
+static void rate_figures(const gv_model_stream_t *stream, const gv_model_state_t *before) {
+  const gv_enc_rc_t *rc = &stream->rc;
+  int rows = result.coded_height / 16;
+  memset(&rate, 0, sizeof(rate));
+  rate.target = (int)rc->target;
+  rate.qp6_before = before->qp6;
+  rate.qp6_after = stream->state.qp6;
+  rate.qp6_plan = rc->q6;
+  for (int row = 0; result.row_qp && row < rows && row < GV_ENC_ROWS_MAX; row++)
+    rate.row_offset += result.row_qp[row] - rc->planned[row];
+}
+
 /* returns the completion status of the job, or -1 when the model could not run it */
 int tb_top_model_encode(int stream, const int *params, const char *source) {
   gv_model_job_t job;
+  gv_model_state_t before;
   uint8_t *luma;
   uint8_t *chroma;
   int width = params[P_SIZE] & 0xfff;
@@ -212,12 +241,15 @@ int tb_top_model_encode(int stream, const int *params, const char *source) {
   job.pre_cold = hist_regs_set[stream] ? pre_cold[stream] : GV_MODEL_PRE_COLD_RESET;
   job.mmap_prev = mmap_image_set[stream] ? mmap_images[stream] : NULL;
   job.mmap_read_failed = mmap_failed[stream];
+  job.rc_idr = (uint32_t)params[P_RC_IDR];
   mmap_image_set[stream] = 0;
   mmap_failed[stream].count = 0;
 
   if (!streams[stream]) streams[stream] = gv_model_stream_new();
+  gv_model_stream_get_state(streams[stream], &before);
   status = gv_model_encode(streams[stream], &job, &result);
   have_result = 1;
+  if (status >= 0) rate_figures(streams[stream], &before);
   free(luma);
   free(chroma);
   return status;
@@ -240,6 +272,7 @@ int tb_top_model_check(const int *params) {
   job.mode = (uint32_t)params[P_MODE];
   job.qp_limits = (uint32_t)params[P_QP_LIMITS];
   job.rc_ctrl = (uint32_t)params[P_RC_CTRL];
+  job.rc_idr = (uint32_t)params[P_RC_IDR];
   job.job_src_luma = (uint32_t)params[P_JOB_SRC_LUMA];
   job.job_src_chroma = (uint32_t)params[P_JOB_SRC_CHROMA];
   job.job_ctrl = (uint32_t)params[P_JOB_CTRL];
@@ -274,6 +307,11 @@ int tb_top_model_field(int index) {
     case R_PIC_QP: return result.pic_qp;
     case R_MMAP_PREV: return (int)result.mmap_prev;
     case R_MMAP_HISTORY: return result.mmap_history;
+    case R_RC_TARGET: return rate.target;
+    case R_QP6_BEFORE: return rate.qp6_before;
+    case R_QP6_AFTER: return rate.qp6_after;
+    case R_QP6_PLAN: return rate.qp6_plan;
+    case R_ROW_OFFSET: return rate.row_offset;
     default: return -1;
   }
 }

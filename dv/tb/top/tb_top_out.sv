@@ -402,6 +402,7 @@ module tb_top_out;
     params[41] = int'(failed_beat[63:32]);
     params[42] = int'(failed_beat[95:64]);
     params[43] = int'(failed_beat[127:96]);
+    params[44] = int'(c.rc_idr);
   endfunction
 
   function automatic void model_field(input tb_job job, input string name, input int seen,

@@ -1,7 +1,7 @@
 package tb_top_pkg;
 
   // job words handed to the C model, in the order of tb_top_model.c
-  localparam int ModelParams = 44;
+  localparam int ModelParams = 45;
 
   // global registers
   localparam logic [11:0] RegId = 12'h000;
