@@ -14,7 +14,7 @@ module tb_top_rate;
   );
 
   localparam int FirstSeed = 36;
-  localparam int Cases = 9;
+  localparam int Cases = 12;
   localparam int Pictures = 60;
   localparam int VgaPictures = 24;
   localparam longint unsigned VgaRunCycles = 20_000_000;
@@ -22,9 +22,16 @@ module tb_top_rate;
   localparam int FirstQp = 30;
   localparam int unsigned RateRing = 32'h0002_0000;
   localparam int unsigned VgaRing = 32'h0010_0000;
+  localparam int ModelPicType = 1;
+  localparam int ModelBytes = 4;
   localparam int ModelPicQp = 22;
   localparam int ModelCommitCount = 21;
   localparam int ModelCommitReplayCap = 1;
+  localparam int ModelRcTarget = 25;
+  localparam int ModelQp6Before = 26;
+  localparam int ModelQp6After = 27;
+  localparam int ModelQp6Plan = 28;
+  localparam int ModelRowOffset = 29;
 
   // a target and cap at which the model replays the first and the last MB of a row, in the IDR
   // picture and in P pictures
@@ -38,6 +45,9 @@ module tb_top_rate;
   // targets of the requirements, in percent
   localparam int PictureBand = 15;
   localparam int TotalBand = 5;
+
+  // pictures after the step whose mean row offset may lie beyond one QP
+  localparam int OffsetRunLimit = 2;
 
   // rate settings of the measurement: bucket of eight targets, high mark 80%, scene threshold
   // 2000, QP 10 to 45 with row steps of 1, and still detection off so that rate control steers
@@ -61,9 +71,28 @@ module tb_top_rate;
     int unsigned target;
     int step_at;
     int slice_cap;
+    int idr_period;
+    int idr_ratio;
+    int bucket_targets;
+    int bucket_high;
     bit product_settings;
     bit held_to_band;
+    bit held_to_total;
+    bit step_checked;
+    bit skip_expected;
   } scenario_t;
+
+  // what the model reports of one picture
+  typedef struct {
+    int pic_type;
+    int bytes;
+    int target;
+    int qp6_plan;
+    int qp6_before;
+    int qp6_after;
+    int row_offset;
+    int error;
+  } picture_t;
 
   int seed = 1;
 
@@ -82,6 +111,9 @@ module tb_top_rate;
       6: return "rate_texture";
       7: return "rate_porch_light_on";
       8: return "rate_cap_rows";
+      9: return "rate_scene_skip";
+      10: return "rate_idr_period";
+      11: return "rate_right_detail";
       default: return "unknown";
     endcase
   endfunction
@@ -92,48 +124,56 @@ module tb_top_rate;
     return 1'b0;
   endfunction
 
-  function automatic scenario_t numpy(input string folder, input string name, input int width,
-                                      input int height, input real sigma, input int unsigned target,
-                                      input int pictures);
+  function automatic scenario_t settings(input string folder, input string name, input int width,
+                                         input int height, input int unsigned target,
+                                         input int pictures, input int step_at);
     scenario_t scenario;
     string size = $sformatf("%0dx%0d", width, height);
-    scenario.command = $sformatf(
-        "python3 dv/tests/cases/gen_cases.py %s --size %s --frames %0d --step-at %0d --case %s --sigma %0.0f",
-        folder,
-        size,
-        pictures,
-        pictures / 2,
-        name,
-        sigma
-    );
     scenario.path = {folder, "/", name, "_", size, ".nv12"};
     scenario.width = width;
     scenario.height = height;
     scenario.pictures = pictures;
     scenario.target = target;
-    scenario.step_at = pictures / 2;
+    scenario.step_at = step_at;
     scenario.slice_cap = 0;
+    scenario.idr_period = 0;
+    scenario.idr_ratio = int'(RcIdrReset);
+    scenario.bucket_targets = BucketTargets;
+    scenario.bucket_high = BucketHigh;
     scenario.product_settings = 1'b0;
     scenario.held_to_band = 1'b1;
+    scenario.held_to_total = 1'b1;
+    scenario.step_checked = 1'b0;
+    scenario.skip_expected = 1'b0;
+    return scenario;
+  endfunction
+
+  // the step at picture step_at, half way unless given
+  function automatic scenario_t numpy(input string folder, input string name, input int width,
+                                      input int height, input real sigma, input int unsigned target,
+                                      input int pictures, input int step_at = -1);
+    scenario_t scenario;
+    if (step_at < 0) step_at = pictures / 2;
+    scenario = settings(folder, name, width, height, target, pictures, step_at);
+    scenario.command = $sformatf(
+        "python3 dv/tests/cases/gen_cases.py %s --size %0dx%0d --frames %0d --step-at %0d --case %s --sigma %0.0f",
+        folder,
+        width,
+        height,
+        pictures,
+        step_at,
+        name,
+        sigma
+    );
     return scenario;
   endfunction
 
   function automatic scenario_t lavfi(input string folder, input string name, input int width,
                                       input int height, input int unsigned target,
                                       input int step_at);
-    scenario_t scenario;
-    string size = $sformatf("%0dx%0d", width, height);
-    scenario.command =
-        $sformatf("sh dv/tests/cases/lavfi_cases.sh %s %s %0d", folder, size, Pictures);
-    scenario.path = {folder, "/", name, "_", size, ".nv12"};
-    scenario.width = width;
-    scenario.height = height;
-    scenario.pictures = Pictures;
-    scenario.target = target;
-    scenario.step_at = step_at;
-    scenario.slice_cap = 0;
-    scenario.product_settings = 1'b0;
-    scenario.held_to_band = 1'b1;
+    scenario_t scenario = settings(folder, name, width, height, target, Pictures, step_at);
+    scenario.command = $sformatf("sh dv/tests/cases/lavfi_cases.sh %s %0dx%0d %0d", folder, width,
+                                 height, Pictures);
     return scenario;
   endfunction
 
@@ -160,12 +200,26 @@ module tb_top_rate;
       scenario.slice_cap = 1200;
       scenario.product_settings = 1'b1;
     end else if (name == "rate_porch_light_on") begin
-      // a static porch codes far below its target by design, so only the caps and the step
-      // picture are held to a figure
+      // a static porch codes far below its target by design, so the band and the total are not
+      // held, but the step picture and the one after it are
       scenario = lavfi(folder, "lavfi_porch_light_on", 176, 144, 700, 20);
       scenario.slice_cap = 1200;
       scenario.product_settings = 1'b1;
       scenario.held_to_band = 1'b0;
+      scenario.held_to_total = 1'b0;
+      scenario.step_checked = 1'b1;
+    end else if (name == "rate_scene_skip") begin
+      // a bucket of two targets, so that the picture of the step passes the high mark
+      scenario = numpy(folder, "pan_step", 176, 144, 4, 700, Pictures);
+      scenario.bucket_targets = 2;
+      scenario.bucket_high = 50;
+      scenario.skip_expected = 1'b1;
+    end else if (name == "rate_idr_period") begin
+      // the step at picture 40, away from the IDR pictures at 0 and 30
+      scenario = numpy(folder, "pan_step", 176, 144, 4, 700, Pictures, 40);
+      scenario.idr_period = 30;
+    end else if (name == "rate_right_detail") begin
+      scenario = numpy(folder, "right_detail", 176, 144, 4, 500, Pictures);
     end else if (name == "rate_cap_rows") begin
       scenario = numpy(folder, "illumination_off", 176, 144, 4, CapRowsTarget, CapRowsPictures);
       scenario.slice_cap = CapRowsCap;
@@ -217,6 +271,23 @@ module tb_top_rate;
     return value < 0 ? -value : value;
   endfunction
 
+  // a sum over the rows as their mean in tenths, rounded half away from zero
+  function automatic int tenths_of(input int sum, input int rows);
+    int tenths = (20 * magnitude(sum) + rows) / (2 * rows);
+    return sum < 0 ? -tenths : tenths;
+  endfunction
+
+  function automatic string mean_of(input int sum, input int rows);
+    int tenths = tenths_of(sum, rows);
+    return $sformatf(
+        "%s%0d.%0d", pick(tenths < 0, "-", "+"), magnitude(tenths) / 10, magnitude(tenths) % 10
+    );
+  endfunction
+
+  function automatic string qp6_of(input int qp6);
+    return $sformatf("%0d (QP %0d + %0d/6)", qp6, qp6 / 6, qp6 % 6);
+  endfunction
+
   // rate settings of the main stream
   function automatic tb_stream_cfg rate_cfg(input scenario_t scenario);
     tb_stream_cfg cfg = tb_top.stream_cfg(
@@ -224,9 +295,11 @@ module tb_top_rate;
     );
     cfg.mode = 1 << ModeRcEn;
     cfg.slice_cap = scenario.slice_cap;
+    cfg.idr_period = scenario.idr_period;
     cfg.rc_target = scenario.target;
-    cfg.rc_bucket = BucketTargets * scenario.target;
-    cfg.rc_ctrl = BucketHigh | SceneThreshold << 16;
+    cfg.rc_bucket = scenario.bucket_targets * scenario.target;
+    cfg.rc_ctrl = scenario.bucket_high | SceneThreshold << 16;
+    cfg.rc_idr = scenario.idr_ratio;
     cfg.qp_min = QpMin;
     cfg.qp_max = QpMax;
     cfg.row_step = RowStep;
@@ -237,17 +310,41 @@ module tb_top_rate;
     return cfg;
   endfunction
 
+  // a picture as the model coded it; the run fails where the RTL's picture differs
+  function automatic picture_t model_picture();
+    picture_t pic;
+    pic.pic_type = tb_top_model_field(ModelPicType);
+    pic.bytes = tb_top_model_field(ModelBytes);
+    pic.target = tb_top_model_field(ModelRcTarget);
+    pic.qp6_plan = tb_top_model_field(ModelQp6Plan);
+    pic.qp6_before = tb_top_model_field(ModelQp6Before);
+    pic.qp6_after = tb_top_model_field(ModelQp6After);
+    pic.row_offset = tb_top_model_field(ModelRowOffset);
+    pic.error = error_of(pic.bytes, pic.target);
+    return pic;
+  endfunction
+
+  function automatic string size_of(input picture_t pic);
+    return $sformatf("%0d bytes against %0d (%s)", pic.bytes, pic.target, percent(pic.error));
+  endfunction
+
   // the step on the main stream, every picture compared with the model
   task automatic case_rate(input string name, input scenario_t scenario);
     tb_picture pictures[$];
     tb_stream_cfg cfg = rate_cfg(scenario);
+    picture_t coded[$];
+    int rows = cfg.mb_rows();
     longint total = 0;
     int worst = 0;
     int worst_picture = -1;
     int total_error;
-    int unsigned bucket = BucketTargets * scenario.target;
     string qps = "";
     int skip_after = -1;
+    int run_length = 0;
+    int longest_run = 0;
+    int longest_end = -1;
+    int previous_change = 0;
+    string alternations = "";
 
     load_content(scenario, pictures);
     if (scenario.width > 176) tb_top.max_run_cycles = VgaRunCycles;
@@ -256,70 +353,117 @@ module tb_top_rate;
 
     for (int k = 0; k < scenario.pictures; k++) begin
       tb_job job;
-      int error;
-      int qp;
+      picture_t pic;
       logic [31:0] level;
       tb_top.encode(0, pictures[k], FirstQp, 1'b0, $sformatf("%s picture %0d", name, k), job);
-      qp = tb_top_model_field(ModelPicQp);
+      pic = model_picture();
+      coded.push_back(pic);
       tb_top.u_host.reg_read(ctx_addr(0, CtxBucketLevel), level);
-      error = error_of(job.bytes, scenario.target);
-      $display("tb_top: %s picture %0d type %0d QP %0d: %0d bytes, %s, bucket %0d", name, k,
-               job.pic_type, qp, job.bytes, percent(error), level);
-      total += job.bytes;
+      $display("tb_top: rate %s picture %0d %s: %s, qp6 %s to %0d, mean row offset %s, bucket %0d",
+               name, k, pic_type_name(pic.pic_type), size_of(pic), qp6_of(pic.qp6_plan),
+               pic.qp6_after, mean_of(pic.row_offset, rows), level);
+      total += pic.bytes;
+
       if (k >= scenario.step_at) begin
-        qps = $sformatf("%s %0d%s", qps, qp, job.pic_type == PicSkipOnly ? "s" : "");
-        if (job.pic_type == PicSkipOnly && skip_after < 0) skip_after = k;
+        qps = $sformatf("%s %0d%s", qps, pic.qp6_after, pick(pic.pic_type == PicSkipOnly, "s", ""));
+        if (pic.pic_type == PicSkipOnly && skip_after < 0) skip_after = k;
       end
-      if (k == scenario.step_at) begin
-        $display(
-            "tb_top: rate %s: step picture %0d is %0d bytes against a target of %0d (%s), bucket %0d of %0d after it",
-            name, k, job.bytes, scenario.target, percent(error), level, bucket);
-        if (!scenario.held_to_band && 100 * level > BucketHigh * bucket)
-          fail($sformatf(
-               "%s: the step picture leaves the bucket at %0d, over %0d%% of %0d",
-               name,
-               level,
-               BucketHigh,
-               bucket
-               ));
+      if (k > scenario.step_at) begin
+        run_length = magnitude(tenths_of(pic.row_offset, rows)) > 10 ? run_length + 1 : 0;
+        if (run_length > longest_run) begin
+          longest_run = run_length;
+          longest_end = k;
+        end
       end
-      if (k >= scenario.step_at + Settle && magnitude(error) > magnitude(worst)) begin
-        worst = error;
+      if (k == scenario.step_at && scenario.step_checked && 100 * level >
+          scenario.bucket_high * cfg.rc_bucket)
+        fail($sformatf(
+             "%s: the step picture leaves the bucket at %0d, over %0d%% of %0d",
+             name,
+             level,
+             scenario.bucket_high,
+             cfg.rc_bucket
+             ));
+      if (k >= scenario.step_at + Settle && magnitude(pic.error) > magnitude(worst)) begin
+        worst = pic.error;
         worst_picture = k;
+      end
+
+      // steps of the picture loop, which must not swing up and down by more than 1 QP
+      if (k >= scenario.step_at + Settle) begin
+        int change = pic.qp6_after - pic.qp6_before;
+        bit swing = magnitude(change) > 6 && magnitude(previous_change) > 6;
+        if (swing && (change > 0) != (previous_change > 0))
+          alternations = $sformatf("%s %0d", alternations, k);
+        previous_change = change;
       end
     end
     tb_top.u_host.close_streams();
 
     total_error = error_of(total, longint'(scenario.target) * scenario.pictures);
-    $display("tb_top: rate %s: picture QPs from the step at %0d on:%s", name, scenario.step_at,
-             qps);
+    $display("tb_top: rate %s: qp6 after the pictures from %0d on:%s", name, scenario.step_at, qps);
+    $display("tb_top: rate %s: worst picture from %0d on %s (picture %0d), %0d pictures total %s",
+             name, scenario.step_at + Settle, percent(worst), worst_picture, scenario.pictures,
+             percent(total_error));
+    $display(
+        "tb_top: rate %s: longest run of pictures after %0d with a mean row offset beyond 1 QP: %0d%s",
+        name, scenario.step_at, longest_run, pick(longest_run > 0, $sformatf(" (to picture %0d)",
+                                                                             longest_end), ""));
+    $display("tb_top: rate %s: qp6 steps beyond 1 QP up and down from %0d on:%s", name,
+             scenario.step_at + Settle, pick(alternations == "", " none", alternations));
+    if (scenario.step_at > 0 && scenario.step_at + 1 < scenario.pictures)
+      $display(
+          "tb_top: rate %s: step picture %0d %s, picture %0d %s",
+          name,
+          scenario.step_at,
+          size_of(
+              coded[scenario.step_at]
+          ),
+          scenario.step_at + 1,
+          size_of(
+              coded[scenario.step_at+1]
+          )
+      );
     if (skip_after >= 0)
       $display(
-          "tb_top: rate %s: first skip-only picture after the step is picture %0d", name, skip_after
+          "tb_top: rate %s: first skip-only picture from the step on is picture %0d",
+          name,
+          skip_after
       );
-    else $display("tb_top: rate %s: no skip-only picture after the step", name);
-    $display("tb_top: rate %s: worst picture from %0d on %s (picture %0d), total %s", name,
-             scenario.step_at + Settle, percent(worst), worst_picture, percent(total_error));
+    else $display("tb_top: rate %s: no skip-only picture from the step on", name);
     $display("TB_METRIC: %s_worst_hundredths=%0d", name, worst);
     $display("TB_METRIC: %s_total_hundredths=%0d", name, total_error);
-    if (!scenario.held_to_band) begin
-      if (skip_after >= 0)
-        fail($sformatf("%s: picture %0d after the step is skip-only", name, skip_after));
-      return;
-    end
-    if (magnitude(worst) > 100 * PictureBand)
+    $display("TB_METRIC: %s_offset_run=%0d", name, longest_run);
+
+    if (longest_run > OffsetRunLimit)
       fail($sformatf(
-           "%s: picture %0d is %s from the target of %0d bytes, more than %0d%% after the step",
+           "%s: %0d pictures in a row to picture %0d have a mean row offset beyond 1 QP, more than %0d",
+           name,
+           longest_run,
+           longest_end,
+           OffsetRunLimit
+           ));
+    if (alternations != "")
+      fail($sformatf(
+           "%s: the picture QP swings by more than 1 QP up and down at pictures%s",
+           name,
+           alternations
+           ));
+    if (scenario.held_to_band && magnitude(worst) > 100 * PictureBand)
+      fail($sformatf(
+           "%s: picture %0d is %s from its target of %0d bytes, more than %0d%% after the step",
            name,
            worst_picture,
            percent(
                worst
            ),
-           scenario.target,
+           coded[worst_picture].target,
            PictureBand
            ));
     // the total of the requirements is taken over 60 pictures
-    if (scenario.pictures == Pictures && magnitude(total_error) > 100 * TotalBand)
+    if (scenario.held_to_total && scenario.pictures == Pictures && magnitude(
+            total_error
+        ) > 100 * TotalBand)
       fail($sformatf(
            "%s: %0d pictures total %s from the target, more than %0d%%",
            name,
@@ -329,6 +473,81 @@ module tb_top_rate;
            ),
            TotalBand
            ));
+    if (scenario.step_checked) check_step(name, scenario, coded, skip_after);
+    if (scenario.skip_expected) check_skip(name, scenario, coded, skip_after);
+    if (scenario.idr_period != 0) report_idr(name, coded);
+  endtask
+
+  // the light switching on over a still porch is caught inside its own picture; the porch codes
+  // below its target when it is still again, so only the upper edge of the band applies
+  task automatic check_step(input string name, input scenario_t scenario, input picture_t coded[$],
+                            input int skip_after);
+    for (int k = scenario.step_at; k <= scenario.step_at + 1; k++)
+      if (coded[k].error > 100 * PictureBand)
+        fail($sformatf(
+             "%s: picture %0d (step at %0d) is %s, more than %0d%% over its target",
+             name,
+             k,
+             scenario.step_at,
+             size_of(
+                 coded[k]
+             ),
+             PictureBand
+             ));
+    if (skip_after >= 0)
+      fail($sformatf("%s: picture %0d after the step is skip-only", name, skip_after));
+  endtask
+
+  // a skip-only picture after a scene change moves no picture QP, and the picture after it
+  // lands in the band
+  task automatic check_skip(input string name, input scenario_t scenario, input picture_t coded[$],
+                            input int skip_after);
+    if (skip_after < 0 || skip_after + 1 >= scenario.pictures) begin
+      fail($sformatf(
+           "%s: no skip-only picture from the step at %0d on, so the case misses its condition",
+           name,
+           scenario.step_at
+           ));
+      return;
+    end
+    $display("tb_top: rate %s: skip-only picture %0d at qp6 %0d leaves %0d, picture %0d %s", name,
+             skip_after, coded[skip_after].qp6_before, coded[skip_after].qp6_after, skip_after + 1,
+             size_of(coded[skip_after+1]));
+    if (coded[skip_after].qp6_after != coded[skip_after].qp6_before)
+      fail($sformatf(
+           "%s: skip-only picture %0d moves qp6 from %0d to %0d",
+           name,
+           skip_after,
+           coded[skip_after].qp6_before,
+           coded[skip_after].qp6_after
+           ));
+    if (magnitude(coded[skip_after+1].error) > 100 * PictureBand)
+      fail($sformatf(
+           "%s: picture %0d after the skip-only picture is %s, more than %0d%% from its target",
+           name,
+           skip_after + 1,
+           size_of(
+               coded[skip_after+1]
+           ),
+           PictureBand
+           ));
+  endtask
+
+  // the picture QP around every IDR picture, which only the first one sets
+  task automatic report_idr(input string name, input picture_t coded[$]);
+    foreach (coded[k]) begin
+      if (coded[k].pic_type != PicIdr) continue;
+      $display("tb_top: rate %s: IDR picture %0d %s, qp6 %0d before it and %0d after it", name, k,
+               size_of(coded[k]), coded[k].qp6_before, coded[k].qp6_after);
+      if (k > 0 && coded[k].qp6_after != coded[k].qp6_before)
+        fail($sformatf(
+             "%s: IDR picture %0d moves qp6 from %0d to %0d",
+             name,
+             k,
+             coded[k].qp6_before,
+             coded[k].qp6_after
+             ));
+    end
   endtask
 
   // Cap replays of the first and the last MB of a row, whose slice trailer and new slice header
