@@ -233,11 +233,13 @@ module gv_rc
   logic [  MbRowsW-1:0] rows_ended;
   logic                 complete;
   logic                 end_seen;
-  logic                 none_seen;
+  logic                 none_now;
 
   // The next picture is set up only after this one has ended, so active is
-  // already low in the cycle of a setup.
+  // already low in the cycle of a setup. A picture that the writer ended
+  // without a pic_end event has no rate state.
   assign acct_own = active && event_valid && event_stream == stream;
+  assign none_now = over_q && active && !(acct_own && event_pic_end);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -247,10 +249,8 @@ module gv_rc
       bits_carry <= 1'b0;
       bits_high <= '0;
       end_seen <= 1'b0;
-      none_seen <= 1'b0;
     end else begin
-      end_seen  <= 1'b0;
-      none_seen <= 1'b0;
+      end_seen <= 1'b0;
       if (pic_fire) begin
         active <= 1'b1;
         rows_ended <= '0;
@@ -271,10 +271,8 @@ module gv_rc
           end
         end
 
-        // a picture that the writer ended without a pic_end event has no rate state
-        if (over_q && active && !(acct_own && event_pic_end)) begin
+        if (none_now) begin
           active <= 1'b0;
-          none_seen <= 1'b1;
         end
       end
     end
@@ -673,19 +671,19 @@ module gv_rc
     end
   end
 
-  // a report without state waits for the plan, so that the row table has seen
-  // the setup before the next one can come
+  // A report without state waits for the plan, so that the row table has seen
+  // the setup before the next one can come.
   always_ff @(posedge clk) begin
     if (!rst_n || pic_fire) begin
       none_pending <= 1'b0;
-    end else if (none_seen) begin
+    end else if (none_now && !plan_ready) begin
       none_pending <= 1'b1;
     end else if (none_go) begin
       none_pending <= 1'b0;
     end
   end
 
-  assign none_go = none_pending && plan_ready;
+  assign none_go = (none_now || none_pending) && plan_ready;
 
   gv_rc_end u_end (
       .clk            (clk),
