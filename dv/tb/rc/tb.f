@@ -3,6 +3,8 @@
 dv/checkers/gv_chk_pkg.sv
 dv/checkers/gv_rc_chk.sv
 dv/checkers/gv_rc_bind.sv
+dv/checkers/gv_rc_table_chk.sv
+dv/checkers/gv_rc_table_bind.sv
 dv/common/gv_tb_pkg.sv
 dv/tb/rc/tb_rc_dpi.sv
 dv/tb/rc/tb_rc.sv

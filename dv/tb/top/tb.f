@@ -47,6 +47,8 @@ dv/checkers/gv_bsw_chk.sv
 dv/checkers/gv_bsw_bind.sv
 dv/checkers/gv_rc_chk.sv
 dv/checkers/gv_rc_bind.sv
+dv/checkers/gv_rc_table_chk.sv
+dv/checkers/gv_rc_table_bind.sv
 dv/checkers/gv_dbf_chk.sv
 dv/checkers/gv_dbf_bind.sv
 -f dv/tb/top/bench.f
