@@ -38,45 +38,18 @@ module gv_rc_table
     output logic                    busy
 );
 
-  localparam int unsigned UnitW = 4;
   localparam int unsigned WeightShiftW = 5;
   localparam int unsigned LenW = $clog2(TargetW + 1);
   localparam int unsigned EntryMax = (1 << RowEntryW) - 1;
   localparam int unsigned WordW = 2 * RowEntryW;
   localparam int unsigned TableAddrW = 2 + MbYW;
 
-  // weight 2^(x/18) of a row offset x in sixths of a QP, clamped to the
-  // span, as a mantissa 2^14 * 2^(m/18) and an octave g with x = 18g + m
-  localparam int unsigned SixthSteps = 18;
-  localparam int unsigned OffsetSpan = 90;
-  localparam int unsigned OctaveBias = OffsetSpan / SixthSteps;
-  localparam int unsigned Octaves = 2 * OctaveBias + 1;
-  localparam int unsigned MantissaW = 15;
-  localparam int unsigned MantissaFracW = 14;
-  localparam logic [MantissaW-1:0] Mantissa[SixthSteps] = '{
-      15'd16384,
-      15'd17027,
-      15'd17696,
-      15'd18390,
-      15'd19112,
-      15'd19863,
-      15'd20643,
-      15'd21453,
-      15'd22295,
-      15'd23170,
-      15'd24080,
-      15'd25025,
-      15'd26008,
-      15'd27029,
-      15'd28090,
-      15'd29193,
-      15'd30339,
-      15'd31530
-  };
+  // weight of a row offset x in sixths of a QP, x = 18g + m with octave g
+  localparam int unsigned OctaveBias = WeightClamp / WeightSteps;
   localparam int unsigned OffsetW = Qp6W + 2;
-  localparam int unsigned PositionW = $clog2(2 * OffsetSpan + 1);
-  localparam int unsigned OctaveW = $clog2(Octaves);
-  localparam int unsigned StepIndexW = $clog2(SixthSteps);
+  localparam int unsigned PositionW = $clog2(2 * WeightClamp + 1);
+  localparam int unsigned OctaveW = $clog2(WeightOctaves);
+  localparam int unsigned StepIndexW = $clog2(WeightSteps);
 
   // weight multiply: row bits, saturated, times the mantissa
   localparam int unsigned RowBitsW = 24;
@@ -101,10 +74,10 @@ module gv_rc_table
                                                               input logic [Qp6W-1:0] q6);
     logic signed [OffsetW-1:0] offset;
     offset = $signed(OffsetW'(qp) * OffsetW'(6)) - $signed(OffsetW'(q6));
-    if (offset < -$signed(OffsetW'(OffsetSpan))) begin
-      offset = -$signed(OffsetW'(OffsetSpan));
-    end else if (offset > $signed(OffsetW'(OffsetSpan))) begin
-      offset = $signed(OffsetW'(OffsetSpan));
+    if (offset < -$signed(OffsetW'(WeightClamp))) begin
+      offset = -$signed(OffsetW'(WeightClamp));
+    end else if (offset > $signed(OffsetW'(WeightClamp))) begin
+      offset = $signed(OffsetW'(WeightClamp));
     end
     return offset;
   endfunction
@@ -115,7 +88,7 @@ module gv_rc_table
   logic    [      MbXW-1:0] table_cols      [NumStreams];
   logic    [   MbRowsW-1:0] table_rows      [NumStreams];
   logic    [      Qp6W-1:0] table_q6_of     [NumStreams];
-  logic    [     UnitW-1:0] table_unit      [NumStreams];
+  logic    [UnitShiftW-1:0] table_unit      [NumStreams];
   entry_t                   table_row_floor [NumStreams];
   entry_t                   table_head_floor[NumStreams];
   logic    [ TableSumW-1:0] table_sum       [NumStreams];
@@ -131,7 +104,7 @@ module gv_rc_table
   logic                     writes;
   logic                     flat_asked;
   logic                     read_bank;
-  logic    [     UnitW-1:0] unit_shift;
+  logic    [UnitShiftW-1:0] unit_shift;
   logic    [   MbAddrW-1:0] cells;
   entry_t                   head_floor;
   entry_t                   row_floor;
@@ -171,7 +144,7 @@ module gv_rc_table
       DividendW'(budget_shifted);
 
   always_ff @(posedge clk) begin
-    unit_shift <= (target_len > LenW'(13)) ? UnitW'(target_len - LenW'(13)) : '0;
+    unit_shift <= (target_len > LenW'(13)) ? UnitShiftW'(target_len - LenW'(13)) : '0;
   end
 
   // row writes: the head of a row waits beside its tail, head first
@@ -232,21 +205,21 @@ module gv_rc_table
   always_comb begin
     issue_offset = issue_tail ? tail_pending_offset : head_pending_offset;
     issue_bits = issue_tail ? tail_pending_bits : head_pending_bits;
-    position = PositionW'(issue_offset + $signed(OffsetW'(OffsetSpan)));
+    position = PositionW'(issue_offset + $signed(OffsetW'(WeightClamp)));
     octave = '0;
-    for (int index = 1; index < Octaves; index++) begin
-      if (position >= PositionW'(index * SixthSteps)) begin
+    for (int index = 1; index < WeightOctaves; index++) begin
+      if (position >= PositionW'(index * WeightSteps)) begin
         octave = OctaveW'(index);
       end
     end
-    step_index = StepIndexW'(position - PositionW'(octave) * PositionW'(SixthSteps));
+    step_index = StepIndexW'(position - PositionW'(octave) * PositionW'(WeightSteps));
     mantissa   = Mantissa[0];
-    for (int index = 1; index < SixthSteps; index++) begin
+    for (int index = 1; index < WeightSteps; index++) begin
       if (step_index == StepIndexW'(index)) begin
         mantissa = Mantissa[index];
       end
     end
-    issue_shift = WeightShiftW'(MantissaFracW + OctaveBias) + WeightShiftW'(unit_shift) -
+    issue_shift = WeightShiftW'(WeightFracW + OctaveBias) + WeightShiftW'(unit_shift) -
         WeightShiftW'(octave);
   end
 
