@@ -522,6 +522,141 @@ complete picture is set in the cycle in which its report rises at the
 earliest, so a setup in the cycle of the report sees it. The last entry may
 still be written in that cycle, which the new picture does not read.
 
+Row table storage
+-----------------
+
+``gv_rc_table`` holds the row tables of both streams. The entries lie in one
+``gv_ram_1r1w`` of 512 words of 32 bits, addressed by stream, bank and row,
+and each word holds ``H[j]`` in its upper and ``Tt[j]`` in its lower 16 bits.
+The wrapper maps it to four register-file macros of 128 words of 64 bits. A
+picture writes only the spare bank of its stream and its decisions read only
+the bank that was in use at its setup, so an entry is never read and written
+in one picture. The rest of each table is kept in registers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 10 56
+
+   * - Register
+     - Bits
+     - Reset
+     - Content
+   * - ``table_valid``
+     - 1
+     - 0
+     - Valid flag
+   * - ``table_bank``
+     - 1
+     - 0
+     - Bank in use
+   * - ``table_rows``, ``table_cols``
+     - 8, 8
+     - none
+     - ``Rt`` and ``Wt``
+   * - ``table_q6_of``, ``table_unit``
+     - 9, 4
+     - none
+     - ``q6t`` and ``et``
+   * - ``table_row_floor``, ``table_head_floor``
+     - 16, 16
+     - none
+     - ``W * Fu`` and ``(c + 1) * Fu``
+   * - ``table_sum``
+     - 23
+     - none
+     - Sum of ``Tt'[j]`` over the ``Rt`` rows
+
+The registers without reset are read only under a set valid flag, and every
+one of them is written by the accept that sets it.
+
+Row writes
+~~~~~~~~~~
+
+The head (bits up to column ``c``) and the tail (bits of the whole row) of a
+row each wait in a register of their own, and the head is issued first, so a
+head and a tail of one event go through one after the other. The offset
+``6 q(j) - q6`` is formed and clamped as the row is taken. Its octave and
+mantissa index come from comparisons of ``x + 90`` with the multiples of 18,
+and the bits, clamped to 24 bits, are multiplied by the 15-bit mantissa in a
+multiplier with an input stage (four cycles). The product is shifted right by
+``19 + e`` less the octave (9 to 30 places) in the next stage and clamped to
+16 bits after it. A head entry is held in a register until the tail of its
+row, which writes the word. The sum ``St`` of the tail entries is kept as
+they are written.
+
+Setup and accept
+~~~~~~~~~~~~~~~~
+
+A small sequential datapath forms every other product and quotient, with
+shift-add products by an 8-bit factor (8 cycles) and restoring walks of 23
+quotient bits (23 cycles). After a setup it forms ``N = W * R``, then
+``U = Bu div N``, ``min(W * U, 65535)``, ``min((c + 1) * U, 65535)`` and
+``R`` times the first, the flat table's total. It then selects the table of
+the stream or the flat table and raises ``ready``, 56 cycles after the setup
+in either case. The floored entries are formed at each read as the larger of
+the entry and the stored floor.
+
+A picture end is taken once the row writes have drained. A spoilt picture
+clears the valid flag and a discarded one changes nothing. An accepted
+picture forms ``Fu = St div (4 N)``, ``W * Fu`` and ``(c + 1) * Fu``, then
+reads its ``R`` rows from the spare bank and sums ``max(Tt[j], W * Fu)``.
+The bank becomes the one in use, and the flag, ``Rt``, ``Wt``, ``q6t``,
+``et``, the floors and the sum are set, all in the cycle after the last sum.
+Decision reads take the read port before the walk, so a late decision of the
+picture delays the accept and is never delayed by it.
+
+Timing of the table
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Path
+     - Cycles
+   * - ``setup`` to ``ready``
+     - 56
+   * - ``read_valid`` to ``read_done``
+     - 3
+   * - ``tail_valid`` to the word written in the spare bank
+     - 7
+   * - ``finish`` (discard or spoil) to ``busy`` low
+     - at most 8
+   * - ``finish`` with ``finish_accept`` to ``busy`` low
+     - ``R`` + 52 at most, without decision reads
+
+``busy`` is high in the cycle of ``finish``, while rows are in the write
+pipeline, from a setup to ``ready`` and until an accept is done. A setup
+must not come while it is high. ``read_head`` and ``read_total`` hold from
+``read_done`` until the next read.
+
+The bound checker ``gv_rc_table_chk`` holds these properties:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Rule
+   * - Bank in use
+     - No write goes to the bank in use, every write goes to the spare bank
+       of the picture, and decision reads go to the bank in use at the setup
+   * - Bank swap
+     - The bank in use changes, and a valid flag is set, only after an
+       accept, and only for the picture's stream
+   * - Handshakes
+     - No setup while ``busy``, decision reads only while ``ready`` and one
+       at a time, a tail only after the head of its row, an accept only after
+       every row was written
+   * - Latencies
+     - ``ready`` 56 cycles after a setup, ``read_done`` 3 cycles after a
+       read, and ``busy`` low within 600 cycles of a picture end
+
+Synthesis of the table alone (``make synth SYNTH_TOP=gv_rc_table``) gives
+5,352 cells, 1,222 of them registers, and an area of 1,875 um\ :sup:`2`, of
+which the four macros take 1,101 um\ :sup:`2`. The worst slack by ideal
+clocks is +159 ps, on the shift-add product into the clamped flat head.
+
 Row QP
 ------
 
