@@ -646,8 +646,9 @@ The bound checker ``gv_rc_table_chk`` holds these properties:
        accept, and only for the picture's stream
    * - Handshakes
      - No setup while ``busy``, decision reads only while ``ready`` and one
-       at a time, a tail only after the head of its row, an accept only after
-       every row was written
+       at a time, no row write in the cycle of a setup or the cycle after it,
+       a tail only after the head of its row, a picture end only after a
+       setup, and an accept only after every row was written
    * - Latencies
      - ``ready`` 56 cycles after a setup, ``read_done`` 3 cycles after a
        read, and ``busy`` low within 600 cycles of a picture end

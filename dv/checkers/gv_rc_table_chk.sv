@@ -118,6 +118,14 @@ module gv_rc_table_chk
   assert property (read_valid |=> !read_valid [* (ReadLatency - 1)])
   else $error("decision read while another is in flight");
 
+  a_finish_started :
+  assert property (finish |-> started && !setup)
+  else $error("picture end without a setup");
+
+  a_rows_after_setup :
+  assert property (setup |-> !(head_valid || tail_valid) ##1 !(head_valid || tail_valid))
+  else $error("row write within a cycle of the setup");
+
   a_finish_kind :
   assert property (finish |-> !(finish_accept && finish_spoil))
   else $error("finish both accepts and spoils");
