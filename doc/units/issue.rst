@@ -163,12 +163,25 @@ Row QP
 ------
 
 The unit asks for the QP of each row of the run once, and holds two rows at a
-time. The row of the next MB is asked for once the row two above it has
-committed, and the row after it is asked for once the row above the next MB
-has committed, so the QP of a new row is normally at hand when its first MB
-passes the interlock. A request is held until it is answered, as the
-interface requires. When a flush or a run start finds a request pending, its
-answer is dropped and the next request waits for it.
+time. Rate control decides row ``n`` at the commit of MB ``n * mb_cols - 7``
+(Rate control, section Row decisions), so row ``n`` is asked for only once
+the next MB to commit is at or past ``n * mb_cols - 6``. The row of the next
+MB is asked for when it is not held, and the row after it once the current
+row is held and its decision MB has committed. S1 waits at the first MB of a
+row until that row's QP is held.
+
+A request is held until it is answered, as the interface requires. When a
+flush or a run start finds a request pending, its answer is dropped and the
+next request waits for it. A request made before its decision MB committed
+could wait for an MB that a replay must issue again, and it would then block
+the request of the replayed row, so the interlock of the request is what
+keeps a replay from hanging. The comparison with the commit pointer is
+registered, and it is cleared in the cycle of a run start, a flush, a replay
+report, a row change of S1 and while the first row address of a run is
+formed, so a late result is never too permissive. At four MBs wide the
+decision MB of row ``n`` lies in column 1 of row ``n - 2``, behind the MB
+that the neighbour interlock already waits for, so the row QP adds no wait
+there.
 
 Neighbours
 ----------
@@ -369,6 +382,9 @@ the ports, with its own run position and commit pointer:
    * - interlock
      - MB j is issued only when ``j - mb_cols + 1`` is below the next MB to
        commit
+   * - row QP lag
+     - row ``n`` is asked for only when ``n * mb_cols - 7`` is below the next
+       MB to commit
    * - advances
      - an advance completes only while its stage is idle, never while an MB
        is offered to that stage, and once per MB in a run with a window
@@ -400,8 +416,9 @@ stages around them:
   refetch, with random values on the bad inputs where they have no meaning,
 * a writer that commits in order after a random latency, with random MB
   types, vectors and coefficient counts, and now and then a cap or PCM replay,
-* rate control that answers once the row two above has ended, with a random
-  accounting lag,
+* rate control that answers a row up to 120 cycles after the commit of its
+  decision MB, and every row of an aborted picture before the next picture
+  starts,
 * a sequencer that flushes and restarts after each replay, aborts some
   pictures with ``run_stop`` and a flush, and starts some pictures while the
   previous one still commits.

@@ -424,120 +424,100 @@ Timing
 
 The unit registers the accounting events and the commits at its ports and
 drops those of the cycle of a setup handshake, which belong to no picture.
-Every latency below is counted from the cycle in which the event is on the
-port.
+Every latency below is counted from the cycle in which the event, the
+handshake or the pulse is on the port.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 44 56
 
    * - Result
      - Available
-   * - QP of rows 0 and 1
-     - 14 cycles after the setup handshake
-   * - QP of row ``r + 2``
-     - 15 cycles after the accounting event that ends row ``r``
+   * - QP of the rows below ``k``, and of every row with rate control off
+       or in a skip-only picture
+     - 10 cycles after the setup handshake
+   * - QP of a decided row ``n``
+     - 55 cycles (``k`` = 1) or 60 cycles (``k`` = 2) after the engine
+       takes the decision, which is 58 or 63 cycles after the event of the
+       decision MB when the engine is idle
+   * - QP of a row without a decision event before ``pic_end``
+     - 3 cycles after the ``pic_end`` event, once every waiting decision is
+       made
+   * - Row table ready for the first decision of a picture
+     - 65 cycles after the setup handshake
    * - Report with state
-     - ``state_valid`` 10 cycles after the ``pic_end`` event, or 23 cycles
-       after the setup handshake when that is later
+     - 16 cycles after the ``pic_end`` event for a picture that moves
+       neither the fractional QP nor the row table, and 113 + ``R`` cycles
+       for a complete P picture coded normally that sets the table. Waiting
+       decisions are made first
    * - Report without state
-     - ``state_valid`` 2 cycles after ``pic_over``
-   * - Row table entry ``c[r]``
-     - Written 10 cycles after the accounting event that ends row ``r``
-   * - Row table flag, count and total
-     - Set 10 cycles after the later of the event that ends the last row and
-       the ``pic_end`` event
+     - 2 cycles after ``pic_over``, or 11 cycles after the setup handshake
+       when that is later
 
-The picture QP is found by walking both lists of the step table, one raise
-and one lower factor per cycle, through two multipliers of the effective
-target by an 8-bit factor. Row ``r + 2`` is set
-by a pipeline that takes one row end per cycle, the row table is written by
-another, and the state is formed by an eight-stage pipeline. The rounded mean
-``e`` of the reference QP is found inside that pipeline by a restoring walk
-over ``x = 2|K| + R``, which takes one quotient bit a cycle against ``2R``
-shifted left by 3, 2, 1 and 0, while ``x`` is compared once with ``32R`` for
-the cap. The walk takes four cycles and keeps only the bits of ``x`` below
-the cap. ``x`` has a register of its own, because synthesis otherwise shares
-one adder between the load and the walk and puts the load select in front of
-its carry chain.
+A decision is queued two cycles after the event of its decision MB, with
+the bits of the picture up to and including that event, and the engine takes
+it in the first cycle from the event's third on in which the engine is idle
+and the row table is ready. The engine is idle again in the cycle in which
+the decided row becomes final, so a waiting decision is taken in that cycle.
+The queue holds four decisions. Because an MB is accounted only after the
+QP of its row was answered, at most ``k`` decisions can wait.
 
-Every multiplier has three register stages. The first forms the products of
-8-bit digits of the wider operand and 4-bit digits of the narrower one. The
-products of one narrow digit and of every other wide digit do not overlap, so
-they are packed into at most eight rows, which the second stage reduces to
-two by carry-save adders before it adds their low halves. The third stage
-adds the high halves and the carry, with the upper half of that sum formed
-for both carries from its lower half. The two row multipliers and the weight
-multiplier of the row table have an input stage in front, which registers the
-narrow operand once for each digit of the wide one to cut its fan-out.
+The engine is a sequential datapath around one multiplier of 24 by 18 bits
+with an input register and three pipeline stages. A decision reads the
+floored entries of rows ``j0`` and, when ``k`` is 2, ``n - 1`` from the row
+table (three cycles each), issues the five weight products back to back,
+adds the sums of the prediction, normalises ``a1``, ``b1``, ``Rem``, ``Pt``
+and ``Pu`` by their bit length, issues the three products of ``Z1`` and
+``V1``, subtracts them in two halves, normalises ``Z`` and ``V`` and issues
+the fourteen products of the ladder, one a cycle. Every ladder product is
+compared with ``256 V`` in the cycle after it leaves the multiplier, and the
+hits are counted in the next, so the compare and the count have separate
+cycles. ``Pc`` and ``Sn`` are running sums, extended by one row per decision
+in the order of the rows, so a decision reads at most two rows of the table.
+The weight of ``x`` sixths is found without a divider as ``(x + 90) * 57 >>
+10``, which equals ``(x + 90) div 18`` for every clamped ``x``, and ``q6 div
+6`` as ``q6 * 171 >> 10``, exact up to 306. The same multiplier forms
+``T * I`` at setup and the picture loop's products of ``Te`` at picture end.
+The picture loop walks ``(12 Kq + R) div 2R`` by nine restoring steps and
+then issues the 36 products of its ladder. The bucket level, the high mark,
+the scene test and the still count keep their own short pipeline, which
+forms the flags of the picture 12 cycles after the ``pic_end`` event.
 
-The row pipeline compares the committed bits with all fourteen factors of
-the row offset ladder at once, so it takes one row end per cycle. It gives
-each factor its own copy of the budget, forms the multiple from three 12-bit
-pieces of the budget, adds the pieces over two stages, and compares the
-multiple with four times the committed bits in two halves. The offset is the
-number of factors reached less 5, the number of lower factors. The picture QP
-less 5, and that sum plus and minus the row step, are formed beside the
-count, so the stage after the compare holds one popcount and one add. The
-sums of the state pipeline (bucket level, 100 times the level and both SAD
-differences) are split at their middle bit over two register stages, while
-its comparisons are single-stage. The picture's bit count, the bits of the
-current row and the SAD sum are each kept as a 20-bit low part, a pending
-carry and a high part, and are registered whole before they are used. The
-bits of the row restart with the first event after a row end, so the row
-table needs no subtraction. The bucket level less the target and the product
-of the bucket size and the high mark depend only on the setup, so they are
-formed while the picture is coded.
-
-The weight of the row table is applied in the cycle after the row end. The
-position ``k + 24`` of the clamped offset is split into an octave and a step
-of the mantissa by multiplying it by 171 and dropping 10 bits, which equals a
-division by 6 for every value up to 48. The bits of the row are shifted left
-by the octave (``g + 4``, 0 to 8) into 40 bits, multiplied by the 5-bit
-mantissa, and the product is taken from its bit 8 up. This keeps every bit that the rule's
-shift right keeps, so the sum is exact. The weighted sum ``Y`` is kept as a
-low part, a pending carry and a high part like the bit count, and the entry
-is shifted and saturated in the two stages after it. The share ``N(r)`` read
-at the row end follows the row down the pipeline one stage behind its bits,
-``3 N(r) + 2`` is formed beside the shift, and a shaped picture writes the
-smoothed entry.
-
-Entry ``r`` of the row table is read in the cycle after the event that ends
-row ``r`` is registered, and the picture writes its own entry ``r`` later,
-so the read always sees the entry of the picture before. The sums and the row
-table's pipeline are cleared one cycle after the setup handshake, because
-its ``valid`` arrives late at the port. No event of the new picture reaches
-them before that.
+The unit keeps the QPs of the last four decided rows and forms the planned
+QP of any other row from its row number, with ``r mod 6`` found as ``r - 6 *
+(r * 171 >> 10)``. The sum ``Kq`` of the row QPs is added at each row end
+from the QP of the ending row.
 
 Every picture set up gets one report, which is held with its stream and
 data until ``state_ready``. The next setup handshake must not come before the
 cycle in which that report is taken. The sequencer waits for the report
 before it writes the stream state back, and takes the next job only after
 that. ``pic_over`` must come after the picture's ``pic_end`` event or in its
-cycle, and it is then ignored. The writer's ``pic_end`` event comes before
-its picture end report, and the sequencer pulses ``pre_pic_end`` at least
-four cycles after taking that report. A setup handshake abandons the picture
-QP of the picture before when it is not yet known. The row table of a
-complete picture is set in the cycle in which its report rises at the
-earliest, so a setup in the cycle of the report sees it. The last entry may
-still be written in that cycle, which the new picture does not read.
+cycle, and it is then ignored. A report with state comes only once the row
+table has finished with the picture, so the next picture never meets a bank
+swap or a floor walk in progress. A report without state waits for the plan,
+so the row table has seen the setup of every picture.
 
 Row QP
 ------
 
 A stage asks for the QP of MB row ``r`` by driving ``req_valid`` and ``row``,
 held until ``req_ready``. ``qp`` is valid with ``req_ready``. The answer comes
-once the QP of row ``r`` is final, which is never before ``r - 2`` rows of
-the picture have ended (rows 0 and 1 need none). A row ends with the
-accounting event of its last MB (``row_end``).
+once the QP of row ``r`` is final: at once for the rows below ``k``, after
+the accounting event of its decision MB for every other row (section Row
+decisions), and for every row after the picture's ``pic_end`` event. A row
+ends with the accounting event of its last MB (``row_end``).
 
 The unit answers for the rows of the last picture set up until the next setup
 handshake, also after its ``pic_end`` event, so that a request left over by an
-early close is answered. It keeps the QPs of four rows, so a request must
-name a row at or after the first row that has not ended, which the commit
-interlock of the MB issue guarantees also for a request made again after a
-replay. A request for row 0 made before the first setup after reset waits
-for that setup.
+early close is answered. It keeps the QPs of the last four decided rows, so a
+request must name a row no more than three rows above the last decided row.
+The MB issue asks for row ``n`` only once the decision MB of row ``n`` has
+committed, and it holds S1 at the first MB of every row until that row is
+answered. A request therefore never waits on an MB that has not been issued,
+and no MB is accounted before its row was answered, which bounds the
+decisions waiting for the engine. A request for row 0 made before the first
+setup after reset waits for that setup.
 
 .. list-table::
    :header-rows: 1
@@ -562,26 +542,18 @@ for that setup.
 Reset
 -----
 
-Reset clears the picture, the pipelines, the row counts and the valid flags
-of both row tables. ``req_ready`` and
-``state_valid`` are gated with ``rst_n``, so they are low from the first cycle
-of reset. The setup fields, the sums and the pipeline data registers are not
-reset, because they are written before they are read, and neither are the
-row table entries, counts and totals, which are read only under a set flag.
+Reset clears the picture, the engine's state, the decision queue, the end
+sequence, the row counts and the valid flags of both row tables.
+``req_ready`` and ``state_valid`` are gated with ``rst_n``, so they are low
+from the first cycle of reset. The setup fields, the sums, the row QP slots
+and the engine's data registers are not reset, because they are written
+before they are read, and neither are the row table entries, which are read
+only under a set flag.
 
 Synthesis
 ---------
 
-Synthesis of the unit alone for ASAP7 (RVT cells) at the slow corner and a
-1,667 ps clock, with 500 ps input and output delays on every port, gives
-32,878 cells, 9,124 of them registers, and an area of 5,039
-um\ :sup:`2` (``make synth SYNTH_TOP=gv_rc``). The 3,072 bits of the row
-table are flip-flops, because the RAM wrapper keeps arrays of up to 4,096
-bits in flip-flops. The worst slack by ideal clocks is +92.8 ps, and
-the synthesis estimate of the layout meets the clock with 170 ps to spare.
-The latest paths, by ideal clocks and in the layout estimate, end in the
-pieces of the budget multiple by the largest factor (615) of the row
-pipeline.
+SYNTHESIS_PLACEHOLDER
 
 Verification
 ------------
@@ -599,37 +571,36 @@ The bound checker ``gv_rc_chk`` holds these properties.
    * - Handshakes
      - The picture setup and the row request are held until taken
    * - Lag
-     - A row is answered only after ``r - 2`` rows have ended, and a request
-       that the lag allows is answered within 32 cycles
-   * - Limits
+     - A row is answered only when it is final: at once below ``k``, after
+       the event of its decision MB, or after ``pic_end``. A request for a
+       final row is answered within 200 cycles
+   * - Decision queue
+     - No decision is queued while the queue is full
+   * - Limits and range
      - With rate control on every row QP lies within ``qp_min`` and
-       ``qp_max``, and with it off every row QP is the job's QP
+       ``qp_max`` and within ``RG`` below and ``RG + 1`` above the picture
+       QP, and with it off every row QP is the job's QP
+   * - Plan
+     - Rows below ``k`` and rows without a decision event before
+       ``pic_end`` take their planned QP, and every row of a skip-only
+       picture takes ``clip(Qi)``
    * - Row steps
-     - Rows 0 and 1 have the same QP, and every later row differs from the
-       row above by at most ``qp_row_step``, or not at all in a skip-only
-       picture or with rate control off. A row answered twice has one QP
-   * - Row band
-     - The checker sums the accounted bits up to each row end and forms
-       ``V`` and ``W`` from them, from the effective target of the setup and
-       state, and from the shares ``N(r)`` and ``N`` that the row pipeline
-       takes. When ``28 W <= V < 36 W`` at the end of row ``r``, row
-       ``r + 2`` lies within 1 of row 0, or has moved toward it from the row
-       above by exactly ``qp_row_step``. When ``V >= 36 W`` it lies at least 2
-       above row 0, or ``qp_row_step`` above the row above, or at
-       ``qp_max``, and when ``V < 28 W`` the same holds downward with
-       ``qp_min``
+     - A decided row differs from the row above by at most
+       ``qp_row_step``, and a row answered twice has one QP
    * - State report
      - One report per picture set up, for its stream and held until taken,
        with state only after its ``pic_end`` event and without state only
        after a ``pic_over`` that had none. Every field that rate control does
-       not own is unchanged, the level lies within the bucket, ``skip_next``
-       follows only a P picture, and with rate control off the bucket is
+       not own is unchanged, the level lies within the bucket and
+       ``skip_next`` follows only a P picture. The fractional QP is ``q6``
+       when the stream had no reference, unchanged after an IDR or
+       skip-only picture, and otherwise unchanged or within the limits. With
+       rate control off it is six times the job's QP, the bucket is
        unchanged and ``scene_change``, ``skip_next`` and ``prev_still`` are
        clear
    * - Picture end order
-     - No setup handshake while a report is owed or the row table of the
-       picture before is still being written, one ``pic_over`` per picture,
-       and no ``pic_end`` event after it
+     - No setup handshake while a report is owed, one ``pic_over`` per
+       picture, and no ``pic_end`` event after it
 
 The testbench ``tb_rc`` checks every row QP, every readiness cycle and every
 returned state against the C reference of the rules above, called through
