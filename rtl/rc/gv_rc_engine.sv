@@ -64,8 +64,6 @@ module gv_rc_engine
   localparam int unsigned CompareW = PicBytesW + 8;
   localparam int unsigned CountW = 5;
   localparam int unsigned StepCountW = 6;
-  localparam int unsigned RowIndexW = $clog2(RowLadderLen);
-  localparam int unsigned LoopIndexW = $clog2(LoopLadderLen);
   localparam int unsigned QuotientW = Qp6W;
   localparam int unsigned WalkW = RowQpSumW + 4;
   localparam int unsigned OctaveScale = 57;
@@ -158,6 +156,35 @@ module gv_rc_engine
       return high;
     end
     return QpW'(value);
+  endfunction
+
+  // factors of the ladders, raise factors first
+  function automatic logic [RowFactorW-1:0] row_factor(input logic [StepCountW-1:0] index);
+    logic [RowFactorW-1:0] factor;
+    factor = '0;
+    for (int entry = 0; entry < int'(RowLadderLen); entry++) begin
+      if (index == StepCountW'(entry)) begin
+        factor = RowRaise[entry];
+      end
+      if (index == StepCountW'(entry + RowLadderLen)) begin
+        factor = RowLower[entry];
+      end
+    end
+    return factor;
+  endfunction
+
+  function automatic logic [LoopFactorW-1:0] loop_factor(input logic [StepCountW-1:0] index);
+    logic [LoopFactorW-1:0] factor;
+    factor = '0;
+    for (int entry = 0; entry < int'(LoopLadderLen); entry++) begin
+      if (index == StepCountW'(entry)) begin
+        factor = LoopRaise[entry];
+      end
+      if (index == StepCountW'(entry + LoopLadderLen)) begin
+        factor = LoopLower[entry];
+      end
+    end
+    return factor;
   endfunction
 
   // mantissa and right shift of the weight of x sixths of a QP
@@ -405,23 +432,13 @@ module gv_rc_engine
       end
       EN_DEC_LADDER: begin
         mul_a = solve_z;
-        if (step < StepCountW'(RowLadderLen)) begin
-          mul_b = MulBW'(RowRaise[RowIndexW'(step)]);
-          issue_tag = TAG_RAISE;
-        end else begin
-          mul_b = MulBW'(RowLower[RowIndexW'(step-StepCountW'(RowLadderLen))]);
-          issue_tag = TAG_LOWER;
-        end
+        mul_b = MulBW'(row_factor(step));
+        issue_tag = (step < StepCountW'(RowLadderLen)) ? TAG_RAISE : TAG_LOWER;
       end
       EN_LOOP_LADDER: begin
         mul_a = MulAW'(target_eff);
-        if (step < StepCountW'(LoopLadderLen)) begin
-          mul_b = MulBW'(LoopRaise[LoopIndexW'(step)]);
-          issue_tag = TAG_RAISE;
-        end else begin
-          mul_b = MulBW'(LoopLower[LoopIndexW'(step-StepCountW'(LoopLadderLen))]);
-          issue_tag = TAG_LOWER;
-        end
+        mul_b = MulBW'(loop_factor(step));
+        issue_tag = (step < StepCountW'(LoopLadderLen)) ? TAG_RAISE : TAG_LOWER;
       end
       default: begin
       end
