@@ -106,12 +106,18 @@ module gv_rc
   assign table_writes = steer;
 
   // picture plan
-  logic               plan_done;
-  logic               plan_ready;
-  logic [   Qp6W-1:0] q6;
-  logic [    QpW-1:0] pic_qp;
-  logic [        2:0] fraction;
-  logic [BudgetW-1:0] budget_bits;
+  logic                  plan_done;
+  logic                  plan_ready;
+  logic [      Qp6W-1:0] q6;
+  logic [      Qp6W-1:0] q6_low;
+  logic [      Qp6W-1:0] q6_high;
+  logic [       QpW-1:0] pic_qp;
+  logic [           2:0] fraction;
+  logic [UnitShiftW-1:0] unit_shift;
+  logic [ UnitBitsW-1:0] budget;
+  logic [ UnitBitsW-1:0] minimum_units;
+  logic [   TargetW-1:0] target_eff;
+  logic [   BudgetW-1:0] budget_bits;
 
   always_ff @(posedge clk) begin
     if (!rst_n || pic_fire) begin
@@ -416,51 +422,74 @@ module gv_rc
   logic [RowEntryW-1:0] read_total;
   logic [RowQpSumW-1:0] row_qp_sum;
 
+  gv_rc_plan u_plan (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (pic_start),
+      .idr          (pic_type == PIC_IDR),
+      .ref_valid    (start_state.ref_valid),
+      .job_qp       (job_qp),
+      .qp_min       (qp_min),
+      .qp_max       (qp_max),
+      .target       (target),
+      .idr_ratio    (idr_ratio),
+      .bucket_level (start_state.bucket_level),
+      .state_qp6    (start_state.qp6),
+      .plan_done    (plan_done),
+      .q6           (q6),
+      .q6_low       (q6_low),
+      .q6_high      (q6_high),
+      .pic_qp       (pic_qp),
+      .fraction     (fraction),
+      .unit_shift   (unit_shift),
+      .budget       (budget),
+      .minimum_units(minimum_units),
+      .target_eff   (target_eff),
+      .budget_bits  (budget_bits)
+  );
+
   gv_rc_engine u_engine (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (pic_start),
-      .idr         (pic_type == PIC_IDR),
-      .ref_valid   (start_state.ref_valid),
-      .job_qp      (job_qp),
-      .qp_min      (qp_min),
-      .qp_max      (qp_max),
-      .row_step    (row_step),
-      .target      (target),
-      .idr_ratio   (idr_ratio),
-      .bucket_level(start_state.bucket_level),
-      .state_qp6   (start_state.qp6),
-      .two_rows    (two_rows),
-      .plan_done   (plan_done),
-      .q6          (q6),
-      .pic_qp      (pic_qp),
-      .fraction    (fraction),
-      .budget_bits (budget_bits),
-      .table_ready (table_ready),
-      .table_q6    (table_q6),
-      .table_total (table_total),
-      .read_valid  (read_valid),
-      .read_row    (read_row),
-      .read_done   (read_done),
-      .read_head   (read_head),
-      .read_total  (read_total),
-      .decide_valid(decide_valid),
-      .decide_ready(decide_ready),
-      .decide_row  (decide_row),
-      .decide_bits (decide_bits),
-      .look_row    (look_row),
-      .look_qp     (qp_of(look_row)),
-      .look_plan   (plan_of(look_row)),
-      .decided     (decided),
-      .decided_row (decided_row),
-      .decided_qp  (decided_qp),
-      .loop_go     (loop_go),
-      .row_qp_sum  (row_qp_sum),
-      .mb_rows     (mb_rows),
-      .pic_bytes   (PicBytesW'(pic_bits >> 3)),
-      .loop_done   (loop_done),
-      .loop_qp6    (loop_qp6),
-      .idle        (engine_idle)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (pic_start),
+      .qp_min       (qp_min),
+      .qp_max       (qp_max),
+      .row_step     (row_step),
+      .two_rows     (two_rows),
+      .plan_valid   (plan_ready),
+      .q6           (q6),
+      .q6_low       (q6_low),
+      .q6_high      (q6_high),
+      .pic_qp       (pic_qp),
+      .unit_shift   (unit_shift),
+      .budget       (budget),
+      .minimum_units(minimum_units),
+      .target_eff   (target_eff),
+      .table_ready  (table_ready),
+      .table_q6     (table_q6),
+      .table_total  (table_total),
+      .read_valid   (read_valid),
+      .read_row     (read_row),
+      .read_done    (read_done),
+      .read_head    (read_head),
+      .read_total   (read_total),
+      .decide_valid (decide_valid),
+      .decide_ready (decide_ready),
+      .decide_row   (decide_row),
+      .decide_bits  (decide_bits),
+      .look_row     (look_row),
+      .look_qp      (qp_of(look_row)),
+      .look_plan    (plan_of(look_row)),
+      .decided      (decided),
+      .decided_row  (decided_row),
+      .decided_qp   (decided_qp),
+      .loop_go      (loop_go),
+      .row_qp_sum   (row_qp_sum),
+      .mb_rows      (mb_rows),
+      .pic_bytes    (PicBytesW'(pic_bits >> 3)),
+      .loop_done    (loop_done),
+      .loop_qp6     (loop_qp6),
+      .idle         (engine_idle)
   );
 
   // decided rows

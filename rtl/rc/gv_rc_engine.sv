@@ -5,22 +5,19 @@ module gv_rc_engine
     input  logic                        clk,
     input  logic                        rst_n,
     input  logic                        start,
-    input  logic                        idr,
-    input  logic                        ref_valid,
-    input  logic      [        QpW-1:0] job_qp,
     input  logic      [        QpW-1:0] qp_min,
     input  logic      [        QpW-1:0] qp_max,
     input  logic      [      StepW-1:0] row_step,
-    input  logic      [    TargetW-1:0] target,
-    input  logic      [  IdrRatioW-1:0] idr_ratio,
-    input  logic      [BucketLevelW-1:0] bucket_level,
-    input  logic      [       Qp6W-1:0] state_qp6,
     input  logic                        two_rows,
-    output logic                        plan_done,
-    output logic      [       Qp6W-1:0] q6,
-    output logic      [        QpW-1:0] pic_qp,
-    output logic      [            2:0] fraction,
-    output logic      [    BudgetW-1:0] budget_bits,
+    input  logic                        plan_valid,
+    input  logic      [       Qp6W-1:0] q6,
+    input  logic      [       Qp6W-1:0] q6_low,
+    input  logic      [       Qp6W-1:0] q6_high,
+    input  logic      [        QpW-1:0] pic_qp,
+    input  logic      [ UnitShiftW-1:0] unit_shift,
+    input  logic      [  UnitBitsW-1:0] budget,
+    input  logic      [  UnitBitsW-1:0] minimum_units,
+    input  logic      [    TargetW-1:0] target_eff,
     input  logic                        table_ready,
     input  logic      [       Qp6W-1:0] table_q6,
     input  logic      [  TableSumW-1:0] table_total,
@@ -68,18 +65,9 @@ module gv_rc_engine
   localparam int unsigned WalkW = RowQpSumW + 4;
   localparam int unsigned OctaveScale = 57;
   localparam int unsigned OctaveShift = 10;
-  localparam int unsigned SixthScale = 171;
-  localparam int unsigned SixthShift = 10;
 
   typedef enum logic [5:0] {
     EN_IDLE,
-    EN_SET_LOAD,
-    EN_SET_TE,
-    EN_SET_Q6,
-    EN_SET_QI,
-    EN_SET_F,
-    EN_SET_TP,
-    EN_SET_BU,
     EN_DEC_PLAN,
     EN_DEC_J0,
     EN_DEC_PREV,
@@ -115,7 +103,6 @@ module gv_rc_engine
   // what to do with a product when it leaves the multiplier
   typedef enum logic [3:0] {
     TAG_NONE,
-    TAG_IDR_TARGET,
     TAG_HEAD,
     TAG_REST,
     TAG_ROW,
@@ -218,31 +205,6 @@ module gv_rc_engine
     result.shift = ShiftW'(WeightFracW + WeightClamp / WeightSteps) - ShiftW'(octave);
     return result;
   endfunction
-
-  // picture setup, kept from the start
-  logic                                idr_q;
-  logic                                ref_valid_q;
-  logic          [            QpW-1:0] job_qp_q;
-  logic          [            QpW-1:0] qp_min_q;
-  logic          [            QpW-1:0] qp_max_q;
-  logic          [          StepW-1:0] row_step_q;
-  logic          [        TargetW-1:0] target_q;
-  logic          [      IdrRatioW-1:0] idr_ratio_q;
-  logic          [   BucketLevelW-1:0] bucket_level_q;
-  logic          [           Qp6W-1:0] state_qp6_q;
-  logic                                two_rows_q;
-
-  // picture plan
-  logic          [      UnitBitsW-1:0] budget;
-  logic          [     UnitShiftW-1:0] unit_shift;
-  logic          [        TargetW-1:0] target_eff;
-  logic          [        TargetW-1:0] drain;
-  logic          [     TargetPicW-1:0] idr_target;
-  logic          [     TargetPicW-1:0] pic_target;
-  logic          [           Qp6W-1:0] q6_low;
-  logic          [           Qp6W-1:0] q6_high;
-  logic          [      UnitBitsW-1:0] minimum_units;
-  logic                                plan_valid;
 
   // decision
   logic          [           MbYW-1:0] row_n;
@@ -372,11 +334,6 @@ module gv_rc_engine
     issue_tag = TAG_NONE;
     issue_shift = '0;
     unique case (state)
-      EN_SET_LOAD: begin
-        mul_a = MulAW'(target_q);
-        mul_b = MulBW'(idr_ratio_q);
-        issue_tag = TAG_IDR_TARGET;
-      end
       EN_DEC_WEIGH: begin
         unique case (step)
           StepCountW'(0): begin
@@ -448,7 +405,6 @@ module gv_rc_engine
   // products back from the multiplier
   always_ff @(posedge clk) begin
     unique case (tag_pipe[MulLatency-1])
-      TAG_IDR_TARGET: idr_target <= TargetPicW'(product >> 2);
       TAG_HEAD: weighted_head <= product_shifted;
       TAG_REST: weighted_rest <= product_shifted;
       TAG_ROW: weighted_row <= product_shifted;
@@ -518,11 +474,9 @@ module gv_rc_engine
     if (!rst_n) begin
       state <= EN_IDLE;
       step <= '0;
-      plan_valid <= 1'b0;
     end else if (start) begin
-      state <= EN_SET_LOAD;
+      state <= EN_IDLE;
       step <= '0;
-      plan_valid <= 1'b0;
     end else begin
       if (!step_last) begin
         step <= step + 1'b1;
@@ -537,22 +491,12 @@ module gv_rc_engine
             state <= EN_DEC_PLAN;
           end
         end
-        EN_SET_LOAD: state <= EN_SET_TE;
-        EN_SET_TE: state <= EN_SET_Q6;
-        EN_SET_Q6: state <= EN_SET_QI;
-        EN_SET_QI: state <= EN_SET_F;
-        EN_SET_F: state <= EN_SET_TP;
-        EN_SET_TP: state <= EN_SET_BU;
-        EN_SET_BU: begin
-          state <= EN_IDLE;
-          plan_valid <= 1'b1;
-        end
         EN_DEC_PLAN: state <= EN_DEC_J0;
         EN_DEC_J0: state <= EN_DEC_PREV;
         EN_DEC_PREV: state <= EN_DEC_HEAD;
         EN_DEC_HEAD: begin
           if (read_done) begin
-            state <= two_rows_q ? EN_DEC_READ : EN_DEC_USED;
+            state <= two_rows ? EN_DEC_READ : EN_DEC_USED;
           end
         end
         EN_DEC_READ: state <= EN_DEC_ABOVE;
@@ -626,84 +570,8 @@ module gv_rc_engine
     end
   end
 
-  // picture plan
-  always_ff @(posedge clk) begin
-    if (start) begin
-      idr_q <= idr;
-      ref_valid_q <= ref_valid;
-      job_qp_q <= job_qp;
-      qp_min_q <= qp_min;
-      qp_max_q <= qp_max;
-      row_step_q <= row_step;
-      target_q <= target;
-      idr_ratio_q <= idr_ratio;
-      bucket_level_q <= bucket_level;
-      state_qp6_q <= state_qp6;
-      two_rows_q <= two_rows;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    unique case (state)
-      EN_SET_LOAD: begin
-        if ((bucket_level_q >> DrainShift) > BucketLevelW'(target_q >> DrainCapShift)) begin
-          drain <= target_q >> DrainCapShift;
-        end else begin
-          drain <= TargetW'(bucket_level_q >> DrainShift);
-        end
-        // e = max(len(8T) - 16, 0)
-        unit_shift <= '0;
-        for (int index = 0; index < int'(TargetW); index++) begin
-          if (target_q[index] && (index + 4 > int'(UnitBitsTop))) begin
-            unit_shift <= UnitShiftW'(index + 4 - int'(UnitBitsTop));
-          end
-        end
-        q6_low <= Qp6W'(qp_min_q) * Qp6W'(6);
-        q6_high <= Qp6W'(qp_max_q) * Qp6W'(6);
-        if (ref_valid_q) begin
-          q6 <= state_qp6_q;
-        end else begin
-          q6 <= Qp6W'(clip(SQpW'(job_qp_q), qp_min_q, qp_max_q)) * Qp6W'(6);
-        end
-      end
-      EN_SET_TE: begin
-        target_eff <= target_q - drain;
-        if (q6 < q6_low) begin
-          q6 <= q6_low;
-        end else if (q6 > q6_high) begin
-          q6 <= q6_high;
-        end
-      end
-      EN_SET_Q6: begin
-        pic_qp <= QpW'(((Qp6W + SixthShift)'(q6) * (Qp6W + SixthShift)'(SixthScale)) >> SixthShift);
-      end
-      EN_SET_QI: begin
-        fraction <= 3'(q6 - Qp6W'(pic_qp) * Qp6W'(6));
-      end
-      EN_SET_TP: begin
-        pic_target <= idr_q ? idr_target : TargetPicW'(target_eff);
-      end
-      EN_SET_BU: begin
-        budget <= UnitBitsW'(((TargetPicW + 3)'(pic_target) << 3) >> unit_shift);
-        minimum_units <= UnitBitsW'((((TargetPicW + 3)'(pic_target) << 3) >> unit_shift) >> 3);
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      plan_done <= 1'b0;
-    end else begin
-      plan_done <= (state == EN_SET_BU) && !start;
-    end
-  end
-
-  assign budget_bits = BudgetW'(pic_target) << 3;
-
   // decision datapath
-  assign row_j0 = two_rows_q ? row_n - MbYW'(2) : row_n - MbYW'(1);
+  assign row_j0 = two_rows ? row_n - MbYW'(2) : row_n - MbYW'(1);
 
   always_comb begin
     unique case (state)
@@ -725,7 +593,7 @@ module gv_rc_engine
       EN_DEC_PLAN: begin
         plan_n <= look_plan;
         // every row from k on is decided in order, so row k starts the sums
-        first <= row_n == (two_rows_q ? MbYW'(2) : MbYW'(1));
+        first <= row_n == (two_rows ? MbYW'(2) : MbYW'(1));
         units <= bits >> unit_shift;
       end
       EN_DEC_J0: begin
@@ -755,7 +623,7 @@ module gv_rc_engine
       end
       EN_DEC_USED: begin
         if (first) begin
-          used <= (two_rows_q ? TableSumW'(total) : '0) + TableSumW'(above_total);
+          used <= (two_rows ? TableSumW'(total) : '0) + TableSumW'(above_total);
         end else begin
           used <= used_before + TableSumW'(above_total);
         end
@@ -770,7 +638,7 @@ module gv_rc_engine
       end
       EN_DEC_SUM: begin
         predicted <= (first ? '0 : committed_rows) + SumW'(weighted_head);
-        tail <= SumW'(weighted_rest) + (two_rows_q ? SumW'(weighted_above) : '0);
+        tail <= SumW'(weighted_rest) + (two_rows ? SumW'(weighted_above) : '0);
       end
       EN_DEC_RATIO: begin
         ratio_b1 <= predicted + SumW'(minimum_units);
@@ -845,8 +713,8 @@ module gv_rc_engine
   logic signed [SQpW-1:0] step_high;
   logic signed [SQpW-1:0] stepped;
 
-  assign step_low = $signed(SQpW'(qp_above)) - $signed(SQpW'(row_step_q));
-  assign step_high = $signed(SQpW'(qp_above)) + $signed(SQpW'(row_step_q));
+  assign step_low = $signed(SQpW'(qp_above)) - $signed(SQpW'(row_step));
+  assign step_high = $signed(SQpW'(qp_above)) + $signed(SQpW'(row_step));
 
   always_comb begin
     if (ranged < step_low) begin
@@ -860,7 +728,7 @@ module gv_rc_engine
 
   assign decided = (state == EN_DEC_STEP) && !start;
   assign decided_row = row_n;
-  assign decided_qp = clip(stepped, qp_min_q, qp_max_q);
+  assign decided_qp = clip(stepped, qp_min, qp_max);
 
   // picture loop: qm6 = (12 Kq + R) div 2R by a restoring walk, then the size
   // ladder against the effective target
