@@ -435,7 +435,7 @@ handshake or the pulse is on the port.
      - Available
    * - QP of the rows below ``k``, and of every row with rate control off
        or in a skip-only picture
-     - 10 cycles after the setup handshake
+     - 9 cycles after the setup handshake
    * - QP of a decided row ``n``
      - 55 cycles (``k`` = 1) or 60 cycles (``k`` = 2) after the engine
        takes the decision, which is 58 or 63 cycles after the event of the
@@ -444,14 +444,14 @@ handshake or the pulse is on the port.
      - 3 cycles after the ``pic_end`` event, once every waiting decision is
        made
    * - Row table ready for the first decision of a picture
-     - 65 cycles after the setup handshake
+     - 64 cycles after the setup handshake
    * - Report with state
      - 16 cycles after the ``pic_end`` event for a picture that moves
        neither the fractional QP nor the row table, and 113 + ``R`` cycles
        for a complete P picture coded normally that sets the table. Waiting
        decisions are made first
    * - Report without state
-     - 2 cycles after ``pic_over``, or 11 cycles after the setup handshake
+     - 2 cycles after ``pic_over``, or 10 cycles after the setup handshake
        when that is later
 
 A decision is queued two cycles after the event of its decision MB, with
@@ -476,8 +476,10 @@ cycles. ``Pc`` and ``Sn`` are running sums, extended by one row per decision
 in the order of the rows, so a decision reads at most two rows of the table.
 The weight of ``x`` sixths is found without a divider as ``(x + 90) * 57 >>
 10``, which equals ``(x + 90) div 18`` for every clamped ``x``, and ``q6 div
-6`` as ``q6 * 171 >> 10``, exact up to 306. The same multiplier forms
-``T * I`` at setup and the picture loop's products of ``Te`` at picture end.
+6`` as ``q6 * 171 >> 10``, exact up to 306. The same multiplier forms the
+picture loop's products of ``Te`` at picture end. The plan of a picture is
+formed in the seven cycles after the setup handshake by its own small
+datapath, which adds ``T * I`` two bits of ``I`` a cycle.
 The picture loop walks ``(12 Kq + R) div 2R`` by nine restoring steps and
 then issues the 36 products of its ladder. The bucket level, the high mark,
 the scene test and the still count keep their own short pipeline, which
