@@ -96,6 +96,9 @@ The constants of the rules are:
    * - Floor share
      - 1/4
      - Floor of a row table entry, of the table's mean per MB
+   * - IDR_RATIO
+     - 6
+     - Reset value of RC_IDR.IDR_RATIO, an IDR target of 1.5 ``T``
 
 Rate control is on when ``cfg.rc_enable`` (MODE.RC_EN) is set. The rules of
 this section up to Rate control off apply only then.
@@ -198,11 +201,12 @@ little, because a later stage is the bottleneck whenever the buffers are
 full.
 
 At the decision of row ``n``, with ``j0 = n - k`` the row of the decision
-MB, the bits of the picture are predicted from the row table in use (Row
-table): ``H'[j]`` and ``Tt'[j]`` are its floored entries (the bits of row
-``j`` up to column ``c``, and of the whole row), and ``q6t`` the fractional
-QP of the picture they were taken from. A row coded at QP ``q`` is predicted
-to cost ``wt(entry, q6t - 6 * q)`` (Weights):
+MB, the bits of the picture are predicted from the table that the picture
+uses (section Row table): ``H'[j]`` and ``Tt'[j]`` are its floored entries
+(the bits of row ``j`` up to column ``c``, and of the whole row), and
+``q6t`` the fractional QP of the picture they were taken from. A row coded
+at QP ``q`` is predicted to cost ``wt(entry, q6t - 6 * q)`` (section
+Weights):
 
 .. code-block:: none
 
@@ -405,11 +409,10 @@ unit ``et`` (4 bits) of the bank in use. The banks are kept behind the RAM
 wrapper, and the rest in registers. Reset clears both valid flags, and
 nothing else but the rules below changes them.
 
-Every row end of a picture that is not skip-only writes row ``j`` of the
-spare bank, with ``b1`` the bits of the row accounted up to and including
-the event of its MB in column ``c``, and ``b2`` those up to and including
-the event of its last MB (both counted from the event after the last MB of
-row ``j - 1``, or from the start of the picture):
+Every row of a picture with rate control on that is not skip-only writes
+row ``j`` of the spare bank. With ``A0`` the value of ``A`` at the event of
+MB ``j * W - 1`` (0 for row 0), ``b1`` is ``A - A0`` at the event of MB
+``j * W + c`` and ``b2`` is ``A - A0`` at the event of MB ``j * W + W - 1``:
 
 .. code-block:: none
 
@@ -454,7 +457,13 @@ picture's own QP:
 .. code-block:: none
 
    U      = Bu div N
-   Tt'[j] = W * U,  H'[j] = (c + 1) * U,  q6t = q6
+   Tt'[j] = min(W * U, 65535)
+   H'[j]  = min((c + 1) * U, 65535)
+   q6t    = q6
+
+The clamp keeps every entry in 16 bits. It acts only on an IDR picture with
+a large IDR_RATIO and few rows, because ``W * U`` of a P picture is below
+2^16.
 
 The table is changed at the ``pic_end`` event of a picture with rate control
 on, and only by a complete P picture (``pic.pic_type`` is ``PIC_P``) for
@@ -468,7 +477,8 @@ which ``hold`` is clear (Scene change and still pictures):
 
 The setup of an IDR picture with ``pic.analysed`` clear (the first picture of
 the stream or a change of geometry) also clears the flag, whether rate
-control is on or not. IDR pictures, skip-only pictures, pictures closed
+control is on or not. The clear comes before the picture's own check, so
+that picture uses the flat table. IDR pictures, skip-only pictures, pictures closed
 early and pictures for which ``hold`` is set leave the table in use as it
 was. An intra table would make every P picture after an IDR picture read as
 far below its prediction.
@@ -583,7 +593,11 @@ fills. The bucket level becomes:
    Lb = min(max(s.bucket_level + Pb - T, 0), B)      (signed)
 
 IDR pictures enter the bucket against ``T`` like P pictures, so their excess
-over the P target is paid back by the P pictures that follow. A P picture
+over the P target is paid back by the P pictures that follow. The pull of a
+32nd of the target pays back at most about 1.8 targets over 60 pictures, and
+less as the level falls, so the reset value of IDR_RATIO keeps the excess of
+an IDR picture at half a target, which leaves room for two IDR pictures and
+an illumination step within 5% of a 60-picture total. A P picture
 that is complete and not skip-only asks for a skip-only picture next when
 the level passes the high mark:
 
