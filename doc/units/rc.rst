@@ -572,9 +572,9 @@ the stream or the flat table and raises ``ready``, 56 cycles after the setup
 in either case. The floored entries are formed at each read as the larger of
 the entry and the stored floor.
 
-A picture end is taken once the row writes have drained. A spoilt picture
-clears the valid flag and a discarded one changes nothing. An accepted
-picture forms ``Fu = St div (4 N)``, ``W * Fu`` and ``(c + 1) * Fu``, then
+A spoilt picture clears the valid flag at its ``finish``, and a discarded one
+changes nothing. An accepted picture waits for its row writes to drain and
+then forms ``Fu = St div (4 N)``, ``W * Fu`` and ``(c + 1) * Fu``, then
 reads its ``R`` rows from the spare bank and sums ``max(Tt[j], W * Fu)``.
 The bank becomes the one in use, and the flag, ``Rt``, ``Wt``, ``q6t``,
 ``et``, the floors and the sum are set, all in the cycle after the last sum.
@@ -602,8 +602,9 @@ Timing of the table
      - ``R`` + 52 at most, without decision reads
 
 ``busy`` is high in the cycle of ``finish``, while rows are in the write
-pipeline, from a setup to ``ready`` and until an accept is done. A setup
-must not come while it is high. ``read_head`` and ``read_total`` hold from
+pipeline and until an accept is done. A setup must not come while it is
+high. A setup may come before the setup before it is ready (a picture that
+ends at once), and the flat table and the selection then start again. ``read_head`` and ``read_total`` hold from
 ``read_done`` until the next read.
 
 The bound checker ``gv_rc_table_chk`` holds these properties:

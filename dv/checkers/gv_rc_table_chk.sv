@@ -180,9 +180,17 @@ module gv_rc_table_chk
   assert property (read_done |-> $past(read_valid, ReadLatency))
   else $error("decision answer without a read");
 
+  a_ready_low :
+  assert property (setup |=> !ready)
+  else $error("table ready in the cycle after a setup");
+
   a_ready_latency :
-  assert property (setup |=> !ready [* (ReadyLatency - 1)] ##1 ready)
+  assert property (setup ##1 !setup [* (ReadyLatency - 1)] |=> ready)
   else $error("table not ready %0d cycles after setup", ReadyLatency);
+
+  a_ready_rise :
+  assert property ($rose(ready) |-> $past(setup, ReadyLatency))
+  else $error("table ready other than %0d cycles after a setup", ReadyLatency);
 
   a_finish_progress :
   assert property (finish |-> ##[0:AcceptBound] !busy)

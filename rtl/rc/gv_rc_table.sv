@@ -319,15 +319,8 @@ module gv_rc_table
 
   assign write_busy = head_pending || tail_pending || (|mul_valid) || scaled_valid || write_valid;
 
-  // picture end, taken once the writes have drained
-  typedef enum logic [1:0] {
-    END_DISCARD,
-    END_SPOIL,
-    END_ACCEPT
-  } end_e;
-
-  logic end_pending;
-  end_e end_kind;
+  // an accept waits for the writes to drain, a spoil clears the flag at once
+  logic accept_pending;
 
   // setup and accept steps
   typedef enum logic [3:0] {
@@ -406,12 +399,15 @@ module gv_rc_table
     if (!rst_n) begin
       step <= STEP_IDLE;
       ready <= 1'b0;
-      end_pending <= 1'b0;
+      accept_pending <= 1'b0;
       table_valid <= '0;
       table_bank <= '0;
     end else begin
-      if (finish) begin
-        end_pending <= 1'b1;
+      if (finish && finish_accept) begin
+        accept_pending <= 1'b1;
+      end
+      if (finish && finish_spoil && !finish_accept) begin
+        table_valid[stream] <= 1'b0;
       end
 
       if (setup) begin
@@ -423,15 +419,8 @@ module gv_rc_table
       end else begin
         unique case (step)
           STEP_IDLE: begin
-            if (end_pending && !write_busy) begin
-              if (end_kind == END_ACCEPT) begin
-                step <= STEP_FLOOR;
-              end else begin
-                end_pending <= 1'b0;
-              end
-              if (end_kind == END_SPOIL) begin
-                table_valid[stream] <= 1'b0;
-              end
+            if (accept_pending && !write_busy) begin
+              step <= STEP_FLOOR;
             end
           end
           STEP_CELLS: if (last) step <= STEP_UNIT;
@@ -455,24 +444,12 @@ module gv_rc_table
           default: begin
             if (!walk_pending) begin
               step <= STEP_IDLE;
-              end_pending <= 1'b0;
+              accept_pending <= 1'b0;
               table_valid[stream] <= 1'b1;
               table_bank[stream] <= !read_bank;
             end
           end
         endcase
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (finish) begin
-      if (finish_accept) begin
-        end_kind <= END_ACCEPT;
-      end else if (finish_spoil) begin
-        end_kind <= END_SPOIL;
-      end else begin
-        end_kind <= END_DISCARD;
       end
     end
   end
@@ -500,7 +477,7 @@ module gv_rc_table
     end else begin
       unique case (step)
         STEP_IDLE: begin
-          if (end_pending) begin
+          if (accept_pending) begin
             count <= CountW'(DividendW - 1);
             dividend <= raw_sum;
             divisor <= DivisorW'(cells) << 2;
@@ -653,6 +630,8 @@ module gv_rc_table
     end
   end
 
-  assign busy = finish || end_pending || write_busy || step != STEP_IDLE;
+  // A picture that ends at once can be followed by a setup before the last
+  // one is ready, which then starts again, so planning does not count here.
+  assign busy = finish || accept_pending || write_busy;
 
 endmodule
