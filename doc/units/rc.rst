@@ -548,17 +548,29 @@ one of them is written by the accept that sets it.
 Row writes
 ~~~~~~~~~~
 
-The head (bits up to column ``c``) and the tail (bits of the whole row) of a
-row each wait in a register of their own, and the head is issued first, so a
-head and a tail of one event go through one after the other. The offset
-``6 q(j) - q6`` is formed and clamped as the row is taken. Its octave and
-mantissa index come from comparisons of ``x + 90`` with the multiples of 18,
-and the bits, clamped to 24 bits, are multiplied by the 15-bit mantissa in a
-multiplier with an input stage (four cycles). The product is shifted right by
-``19 + e`` less the octave (9 to 30 places) in the next stage and clamped to
-16 bits after it. A head entry is held in a register until the tail of its
-row, which writes the word. The sum ``St`` of the tail entries is kept as
-they are written.
+Heads (bits up to column ``c``) and tails (bits of the whole row) enter a
+queue of eight row writes, a head before the tail of the same event. The
+offset ``6 q(j) - q6`` is formed and clamped as a row is taken, and its
+octave and mantissa index come from comparisons of ``x + 90`` with the
+multiples of 18 before it enters the queue. The bits, clamped to 24 bits,
+are multiplied by the 15-bit mantissa in a multiplier with an input stage
+(four cycles). The product is shifted right by ``19 + e`` less the octave (9
+to 30 places) in the next stage and clamped to 16 bits after it.
+
+A picture on the table in use reads the word of row ``j`` of that bank when
+the head of row ``j`` reaches the front of the queue. Both of its entries
+are weighted by the picture's ``q6t - q6``, which is split into its octave
+and mantissa two cycles after the setup. The weighted entry of the bank in
+use is issued in the cycle before the row's own bits, so the two products
+leave the multiplier one cycle apart and the mean is formed in the stage
+after the own entry is clamped. A head entry is held in a register until the
+tail of its row, which writes the word. The sum ``St`` of the tail entries is
+kept as they are written.
+
+A row takes at most nine cycles of the sequence (a read of the bank in use,
+then two products for the head and two for the tail). The rows of a picture
+therefore must not come faster than that on average, which the row QP
+interlock of the MB issue guarantees with a wide margin.
 
 Setup and accept
 ~~~~~~~~~~~~~~~~
@@ -578,8 +590,8 @@ then forms ``Fu = St div (4 N)``, ``W * Fu`` and ``(c + 1) * Fu``, then
 reads its ``R`` rows from the spare bank and sums ``max(Tt[j], W * Fu)``.
 The bank becomes the one in use, and the flag, ``Rt``, ``Wt``, ``q6t``,
 ``et``, the floors and the sum are set, all in the cycle after the last sum.
-Decision reads take the read port before the walk, so a late decision of the
-picture delays the accept and is never delayed by it.
+Decision reads take the read port first, then the reads of the bank in use
+for the mean, then the walk, so a decision read always takes three cycles.
 
 Timing of the table
 ~~~~~~~~~~~~~~~~~~~
@@ -594,12 +606,13 @@ Timing of the table
      - 56
    * - ``read_valid`` to ``read_done``
      - 3
-   * - ``tail_valid`` to the word written in the spare bank
-     - 7
+   * - ``tail_valid`` to the word written in the spare bank (end of the
+       cycle), queue empty
+     - 9 on the flat table, 10 on the table in use
    * - ``finish`` (discard or spoil) to ``busy`` low
      - at most 8
    * - ``finish`` with ``finish_accept`` to ``busy`` low
-     - ``R`` + 52 at most, without decision reads
+     - ``R`` + 55 at most, without decision reads
 
 ``busy`` is high in the cycle of ``finish``, while rows are in the write
 pipeline and until an accept is done. A setup must not come while it is
@@ -624,16 +637,17 @@ The bound checker ``gv_rc_table_chk`` holds these properties:
    * - Handshakes
      - No setup while ``busy``, decision reads only while ``ready`` and one
        at a time, no row write in the cycle of a setup or the cycle after it,
-       a tail only after the head of its row, a picture end only after a
-       setup, and an accept only after every row was written
+       no more row writes than the queue holds, a tail only after the head
+       of its row, a picture end only after a setup, and an accept only
+       after every row was written
    * - Latencies
      - ``ready`` 56 cycles after a setup, ``read_done`` 3 cycles after a
        read, and ``busy`` low within 600 cycles of a picture end
 
 Synthesis of the table alone (``make synth SYNTH_TOP=gv_rc_table``) gives
-5,352 cells, 1,222 of them registers, and an area of 1,875 um\ :sup:`2`, of
+7,329 cells, 1,683 of them registers, and an area of 2,162 um\ :sup:`2`, of
 which the four macros take 1,101 um\ :sup:`2`. The worst slack by ideal
-clocks is +159 ps, on the shift-add product into the clamped flat head.
+clocks is +196 ps, on the sum ``St`` of the tail entries.
 
 Row QP
 ------

@@ -1,4 +1,6 @@
-bind gv_rc_table gv_rc_table_chk u_table_chk (
+bind gv_rc_table gv_rc_table_chk #(
+    .QueueDepth(QueueDepth)
+) u_table_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .setup        (setup),
@@ -18,8 +20,10 @@ bind gv_rc_table gv_rc_table_chk u_table_chk (
     .finish_accept(finish_accept),
     .finish_spoil (finish_spoil),
     .busy         (busy),
-    .head_pending (head_pending),
-    .tail_pending (tail_pending),
+    .head_taken   (head_taken),
+    .tail_taken   (tail_taken),
+    .queue_count  (queue_count),
+    .pop          (pop),
     .write_valid  (write_valid),
     .write_addr   (write_addr),
     .ram_read     (ram_read),

@@ -2,39 +2,43 @@ module gv_rc_table_chk
   import gv_pkg::*;
   import gv_rc_pkg::*;
 #(
+    parameter  int unsigned QueueDepth   = 4,
+    localparam int unsigned QueueCountW  = $clog2(QueueDepth) + 1,
     localparam int unsigned TableAddrW   = 2 + MbYW,
     localparam int unsigned ReadLatency  = 3,
     localparam int unsigned ReadyLatency = 56,
     localparam int unsigned AcceptBound  = 600
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     setup,
-    input stream_e                  setup_stream,
-    input logic    [   MbRowsW-1:0] setup_rows,
-    input logic                     setup_writes,
-    input logic                     ready,
-    input logic                     flat,
-    input logic                     read_valid,
-    input logic    [      MbYW-1:0] read_row,
-    input logic                     read_done,
-    input logic                     head_valid,
-    input logic    [      MbYW-1:0] head_row,
-    input logic                     tail_valid,
-    input logic    [      MbYW-1:0] tail_row,
-    input logic                     finish,
-    input logic                     finish_accept,
-    input logic                     finish_spoil,
-    input logic                     busy,
-    input logic                     head_pending,
-    input logic                     tail_pending,
-    input logic                     write_valid,
-    input logic    [TableAddrW-1:0] write_addr,
-    input logic                     ram_read,
-    input logic                     ram_read_walk,
-    input logic    [TableAddrW-1:0] ram_read_addr,
-    input logic    [NumStreams-1:0] table_bank,
-    input logic    [NumStreams-1:0] table_valid
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      setup,
+    input stream_e                   setup_stream,
+    input logic    [    MbRowsW-1:0] setup_rows,
+    input logic                      setup_writes,
+    input logic                      ready,
+    input logic                      flat,
+    input logic                      read_valid,
+    input logic    [       MbYW-1:0] read_row,
+    input logic                      read_done,
+    input logic                      head_valid,
+    input logic    [       MbYW-1:0] head_row,
+    input logic                      tail_valid,
+    input logic    [       MbYW-1:0] tail_row,
+    input logic                      finish,
+    input logic                      finish_accept,
+    input logic                      finish_spoil,
+    input logic                      busy,
+    input logic                      head_taken,
+    input logic                      tail_taken,
+    input logic    [QueueCountW-1:0] queue_count,
+    input logic                      pop,
+    input logic                      write_valid,
+    input logic    [ TableAddrW-1:0] write_addr,
+    input logic                      ram_read,
+    input logic                      ram_read_walk,
+    input logic    [ TableAddrW-1:0] ram_read_addr,
+    input logic    [ NumStreams-1:0] table_bank,
+    input logic    [ NumStreams-1:0] table_valid
 );
 
   default clocking cb @(posedge clk);
@@ -139,9 +143,10 @@ module gv_rc_table_chk
                                            (head_seen && last_head_row == tail_row))
   else $error("tail of row %0d without its head", tail_row);
 
-  a_tail_room :
-  assert property (tail_valid && writes |-> !(tail_pending && head_pending))
-  else $error("tail of row %0d arrives while the previous tail waits", tail_row);
+  a_queue_room :
+  assert property (int'(queue_count) + int'(head_taken) + int'(tail_taken) - int'(pop) <=
+                   int'(QueueDepth))
+  else $error("row writes overflow the queue of %0d", QueueDepth);
 
   // bank in use: never written, and the only bank that decisions read
   a_write_spare :

@@ -51,8 +51,13 @@ module gv_rc_table
   localparam int unsigned OctaveW = $clog2(WeightOctaves);
   localparam int unsigned StepIndexW = $clog2(WeightSteps);
 
-  // weight multiply: row bits, saturated, times the mantissa
+  // weight multiply: row bits, saturated, or an entry of the bank in use,
+  // times the mantissa
   localparam int unsigned RowBitsW = 24;
+  localparam int unsigned BlendW = RowEntryW + MantissaW - (WeightFracW - OctaveBias);
+  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned QueuePtrW = $clog2(QueueDepth);
+  localparam int unsigned QueueCountW = QueuePtrW + 1;
   localparam int unsigned WeightedW = RowBitsW + MantissaW;
   localparam int unsigned MulLatency = 4;
 
@@ -70,16 +75,47 @@ module gv_rc_table
     return (value > ProductW'(EntryMax)) ? entry_t'(EntryMax) : entry_t'(value);
   endfunction
 
-  function automatic logic signed [OffsetW-1:0] weight_offset(input logic [QpW-1:0] qp,
-                                                              input logic [Qp6W-1:0] q6);
+  // x = a - b sixths of a QP, clamped, and its octave and mantissa step
+  function automatic logic signed [OffsetW-1:0] weight_offset(input logic [Qp6W-1:0] a,
+                                                              input logic [Qp6W-1:0] b);
     logic signed [OffsetW-1:0] offset;
-    offset = $signed(OffsetW'(qp) * OffsetW'(6)) - $signed(OffsetW'(q6));
+    offset = $signed(OffsetW'(a)) - $signed(OffsetW'(b));
     if (offset < -$signed(OffsetW'(WeightClamp))) begin
       offset = -$signed(OffsetW'(WeightClamp));
     end else if (offset > $signed(OffsetW'(WeightClamp))) begin
       offset = $signed(OffsetW'(WeightClamp));
     end
     return offset;
+  endfunction
+
+  function automatic logic [OctaveW-1:0] weight_octave(input logic signed [OffsetW-1:0] offset);
+    logic [PositionW-1:0] position;
+    logic [  OctaveW-1:0] octave;
+    position = PositionW'(offset + $signed(OffsetW'(WeightClamp)));
+    octave   = '0;
+    for (int index = 1; index < WeightOctaves; index++) begin
+      if (position >= PositionW'(index * WeightSteps)) begin
+        octave = OctaveW'(index);
+      end
+    end
+    return octave;
+  endfunction
+
+  function automatic logic [MantissaW-1:0] mantissa_of(input logic [StepIndexW-1:0] step);
+    logic [MantissaW-1:0] mantissa;
+    mantissa = Mantissa[0];
+    for (int index = 1; index < WeightSteps; index++) begin
+      if (step == StepIndexW'(index)) begin
+        mantissa = Mantissa[index];
+      end
+    end
+    return mantissa;
+  endfunction
+
+  function automatic logic [StepIndexW-1:0] weight_step(input logic signed [OffsetW-1:0] offset);
+    logic [PositionW-1:0] position;
+    position = PositionW'(offset + $signed(OffsetW'(WeightClamp)));
+    return StepIndexW'(position - PositionW'(weight_octave(offset)) * PositionW'(WeightSteps));
   endfunction
 
   // table of each stream: bank in use, its geometry, QP and floors
@@ -147,80 +183,190 @@ module gv_rc_table
     unit_shift <= (target_len > LenW'(13)) ? UnitShiftW'(target_len - LenW'(13)) : '0;
   end
 
-  // row writes: the head of a row waits beside its tail, head first
-  logic                       head_pending;
-  logic        [    MbYW-1:0] head_pending_row;
-  logic        [RowBitsW-1:0] head_pending_bits;
-  logic signed [ OffsetW-1:0] head_pending_offset;
-  logic                       tail_pending;
-  logic        [    MbYW-1:0] tail_pending_row;
-  logic        [RowBitsW-1:0] tail_pending_bits;
-  logic signed [ OffsetW-1:0] tail_pending_offset;
-  logic                       issue;
-  logic                       issue_tail;
+  // use of the table in use, known two cycles after the setup
+  logic                        usable;
+  logic                        use_table;
+  logic        [          1:0] setup_delay;
+  logic signed [  OffsetW-1:0] blend_offset;
+  logic        [  OctaveW-1:0] blend_octave;
+  logic        [MantissaW-1:0] blend_mantissa;
 
-  assign issue = head_pending || tail_pending;
-  assign issue_tail = !head_pending;
+  assign usable = !flat_asked && table_valid[stream] && table_rows[stream] == rows &&
+      table_cols[stream] == cols && table_unit[stream] == unit_shift;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      setup_delay <= '0;
+    end else begin
+      setup_delay <= {setup_delay[0], setup};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (setup_delay[1]) begin
+      use_table <= usable;
+      blend_octave <= weight_octave(blend_offset);
+      blend_mantissa <= mantissa_of(weight_step(blend_offset));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (setup_delay[0]) begin
+      blend_offset <= weight_offset(table_q6_of[stream], q6);
+    end
+  end
+
+  // row writes, taken in order: head then tail of each row
+  typedef struct packed {
+    logic                  tail;
+    logic [MbYW-1:0]       row;
+    logic [RowBitsW-1:0]   bits;
+    logic [OctaveW-1:0]    octave;
+    logic [StepIndexW-1:0] step;
+  } row_write_t;
+
+  logic                       head_taken;
+  logic                       tail_taken;
+  logic        [    MbYW-1:0] head_taken_row;
+  logic        [    MbYW-1:0] tail_taken_row;
+  logic        [RowBitsW-1:0] head_taken_bits;
+  logic        [RowBitsW-1:0] tail_taken_bits;
+  logic signed [ OffsetW-1:0] head_taken_offset;
+  logic signed [ OffsetW-1:0] tail_taken_offset;
 
   always_ff @(posedge clk) begin
     if (!rst_n || setup) begin
-      head_pending <= 1'b0;
-      tail_pending <= 1'b0;
+      head_taken <= 1'b0;
+      tail_taken <= 1'b0;
     end else begin
-      if (head_valid && writes) begin
-        head_pending <= 1'b1;
-      end else if (head_pending) begin
-        head_pending <= 1'b0;
-      end
-      if (tail_valid && writes) begin
-        tail_pending <= 1'b1;
-      end else if (tail_pending && !head_pending) begin
-        tail_pending <= 1'b0;
-      end
+      head_taken <= head_valid && writes;
+      tail_taken <= tail_valid && writes;
     end
   end
 
   always_ff @(posedge clk) begin
     if (head_valid) begin
-      head_pending_row <= head_row;
-      head_pending_bits <= (head_bits > BitsW'((1 << RowBitsW) - 1)) ? '1 : RowBitsW'(head_bits);
-      head_pending_offset <= weight_offset(head_qp, q6);
+      head_taken_row <= head_row;
+      head_taken_bits <= (head_bits > BitsW'((1 << RowBitsW) - 1)) ? '1 : RowBitsW'(head_bits);
+      head_taken_offset <= weight_offset(Qp6W'(head_qp) * Qp6W'(6), q6);
     end
     if (tail_valid) begin
-      tail_pending_row <= tail_row;
-      tail_pending_bits <= (tail_bits > BitsW'((1 << RowBitsW) - 1)) ? '1 : RowBitsW'(tail_bits);
-      tail_pending_offset <= weight_offset(tail_qp, q6);
+      tail_taken_row <= tail_row;
+      tail_taken_bits <= (tail_bits > BitsW'((1 << RowBitsW) - 1)) ? '1 : RowBitsW'(tail_bits);
+      tail_taken_offset <= weight_offset(Qp6W'(tail_qp) * Qp6W'(6), q6);
     end
   end
 
-  // mantissa and octave of the issued row
-  logic signed [     OffsetW-1:0] issue_offset;
-  logic        [    RowBitsW-1:0] issue_bits;
-  logic        [   PositionW-1:0] position;
-  logic        [     OctaveW-1:0] octave;
-  logic        [  StepIndexW-1:0] step_index;
-  logic        [   MantissaW-1:0] mantissa;
-  logic        [WeightShiftW-1:0] issue_shift;
+  row_write_t                   queue       [QueueDepth];
+  logic       [  QueuePtrW-1:0] queue_read;
+  logic       [  QueuePtrW-1:0] queue_write;
+  logic       [QueueCountW-1:0] queue_count;
+  row_write_t                   front;
+  logic                         pop;
+
+  assign front = queue[queue_read];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || setup) begin
+      queue_read  <= '0;
+      queue_write <= '0;
+      queue_count <= '0;
+    end else begin
+      queue_read <= queue_read + QueuePtrW'(pop);
+      queue_write <= queue_write + QueuePtrW'(head_taken) + QueuePtrW'(tail_taken);
+      queue_count <= queue_count + QueueCountW'(head_taken) + QueueCountW'(tail_taken) -
+          QueueCountW'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_taken) begin
+      queue[queue_write] <= '{
+          tail: 1'b0,
+          row: head_taken_row,
+          bits: head_taken_bits,
+          octave: weight_octave(head_taken_offset),
+          step: weight_step(head_taken_offset)
+      };
+    end
+    if (tail_taken) begin
+      queue[queue_write+QueuePtrW'(head_taken)] <= '{
+          tail: 1'b1,
+          row: tail_taken_row,
+          bits: tail_taken_bits,
+          octave: weight_octave(tail_taken_offset),
+          step: weight_step(tail_taken_offset)
+      };
+    end
+  end
+
+  // Entries of a picture on the table in use are blended with the word of
+  // that bank: its weighted entry goes through the multiplier in the cycle
+  // before the row's own bits, so the two come out one cycle apart.
+  logic               queue_any;
+  logic   [WordW-1:0] ram_read_data;
+  logic               data_blend;
+  logic               word_valid;
+  logic               word_reading;
+  logic   [ MbYW-1:0] word_row;
+  entry_t             word_head;
+  entry_t             word_total;
+  logic               word_hit;
+  logic               blend_read;
+  logic               blend_issued;
+  logic               issue_blend;
+  logic               issue_own;
+
+  assign queue_any = queue_count != '0;
+  assign word_hit = word_valid && word_row == front.row;
+  assign blend_read = use_table && queue_any && !word_hit && !word_reading && !read_valid;
+  assign issue_blend = use_table && queue_any && word_hit && !blend_issued;
+  assign issue_own = queue_any && (!use_table || (word_hit && blend_issued));
+  assign pop = issue_own;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || setup) begin
+      blend_issued <= 1'b0;
+      word_valid   <= 1'b0;
+      word_reading <= 1'b0;
+    end else begin
+      blend_issued <= issue_blend;
+      if (blend_read) begin
+        word_valid   <= 1'b0;
+        word_reading <= 1'b1;
+      end else if (data_blend) begin
+        word_valid   <= 1'b1;
+        word_reading <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (blend_read) begin
+      word_row <= front.row;
+    end
+    if (data_blend) begin
+      word_head  <= ram_read_data[WordW-1:RowEntryW];
+      word_total <= ram_read_data[RowEntryW-1:0];
+    end
+  end
+
+  // multiplier operands
+  logic [    RowBitsW-1:0] issue_bits;
+  logic [   MantissaW-1:0] issue_mantissa;
+  logic [WeightShiftW-1:0] issue_shift;
 
   always_comb begin
-    issue_offset = issue_tail ? tail_pending_offset : head_pending_offset;
-    issue_bits = issue_tail ? tail_pending_bits : head_pending_bits;
-    position = PositionW'(issue_offset + $signed(OffsetW'(WeightClamp)));
-    octave = '0;
-    for (int index = 1; index < WeightOctaves; index++) begin
-      if (position >= PositionW'(index * WeightSteps)) begin
-        octave = OctaveW'(index);
-      end
+    if (issue_blend) begin
+      issue_bits = RowBitsW'(front.tail ? word_total : word_head);
+      issue_mantissa = blend_mantissa;
+      issue_shift = WeightShiftW'(WeightFracW + OctaveBias) - WeightShiftW'(blend_octave);
+    end else begin
+      issue_bits = front.bits;
+      issue_mantissa = mantissa_of(front.step);
+      issue_shift = WeightShiftW'(WeightFracW + OctaveBias) + WeightShiftW'(unit_shift) -
+          WeightShiftW'(front.octave);
     end
-    step_index = StepIndexW'(position - PositionW'(octave) * PositionW'(WeightSteps));
-    mantissa   = Mantissa[0];
-    for (int index = 1; index < WeightSteps; index++) begin
-      if (step_index == StepIndexW'(index)) begin
-        mantissa = Mantissa[index];
-      end
-    end
-    issue_shift = WeightShiftW'(WeightFracW + OctaveBias) + WeightShiftW'(unit_shift) -
-        WeightShiftW'(octave);
   end
 
   logic [WeightedW-1:0] weighted;
@@ -232,11 +378,12 @@ module gv_rc_table
   ) u_weight_mul (
       .clk    (clk),
       .a      (issue_bits),
-      .b      (mantissa),
+      .b      (issue_mantissa),
       .product(weighted)
   );
 
   logic [  MulLatency-1:0] mul_valid;
+  logic [  MulLatency-1:0] mul_blend;
   logic [  MulLatency-1:0] mul_tail;
   logic [        MbYW-1:0] mul_row   [MulLatency];
   logic [WeightShiftW-1:0] mul_shift [MulLatency];
@@ -245,13 +392,14 @@ module gv_rc_table
     if (!rst_n || setup) begin
       mul_valid <= '0;
     end else begin
-      mul_valid <= {mul_valid[MulLatency-2:0], issue};
+      mul_valid <= {mul_valid[MulLatency-2:0], issue_blend || issue_own};
     end
   end
 
   always_ff @(posedge clk) begin
-    mul_tail <= {mul_tail[MulLatency-2:0], issue_tail};
-    mul_row[0] <= issue_tail ? tail_pending_row : head_pending_row;
+    mul_blend <= {mul_blend[MulLatency-2:0], issue_blend};
+    mul_tail <= {mul_tail[MulLatency-2:0], front.tail};
+    mul_row[0] <= front.row;
     mul_shift[0] <= issue_shift;
     for (int stage = 1; stage < MulLatency; stage++) begin
       mul_row[stage]   <= mul_row[stage-1];
@@ -259,14 +407,12 @@ module gv_rc_table
     end
   end
 
-  // entry: the weighted bits shifted down by the unit and the octave, saturated
-  logic                   scaled_valid;
-  logic                   scaled_tail;
-  logic   [     MbYW-1:0] scaled_row;
-  logic   [WeightedW-1:0] scaled;
-  entry_t                 entry;
-  entry_t                 head_entry;
-  logic   [TableSumW-1:0] raw_sum;
+  // products shifted down by the unit and the octave
+  logic                 scaled_valid;
+  logic                 scaled_blend;
+  logic                 scaled_tail;
+  logic [     MbYW-1:0] scaled_row;
+  logic [WeightedW-1:0] scaled;
 
   always_ff @(posedge clk) begin
     if (!rst_n || setup) begin
@@ -277,12 +423,46 @@ module gv_rc_table
   end
 
   always_ff @(posedge clk) begin
+    scaled_blend <= mul_blend[MulLatency-1];
     scaled_tail <= mul_tail[MulLatency-1];
     scaled_row <= mul_row[MulLatency-1];
     scaled <= weighted >> mul_shift[MulLatency-1];
   end
 
-  assign entry = (scaled > WeightedW'(EntryMax)) ? entry_t'(EntryMax) : entry_t'(scaled);
+  // own entry clamped, blend kept whole for the mean
+  logic                own_valid;
+  logic                own_tail;
+  logic   [  MbYW-1:0] own_row;
+  entry_t              own_entry;
+  logic   [BlendW-1:0] blend_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || setup) begin
+      own_valid <= 1'b0;
+    end else begin
+      own_valid <= scaled_valid && !scaled_blend;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scaled_valid && scaled_blend) begin
+      blend_entry <= BlendW'(scaled);
+    end
+    if (scaled_valid && !scaled_blend) begin
+      own_tail  <= scaled_tail;
+      own_row   <= scaled_row;
+      own_entry <= (scaled > WeightedW'(EntryMax)) ? entry_t'(EntryMax) : entry_t'(scaled);
+    end
+  end
+
+  logic   [     BlendW:0] blend_sum;
+  entry_t                 entry;
+  entry_t                 head_entry;
+  logic   [TableSumW-1:0] raw_sum;
+
+  assign blend_sum = ((BlendW + 1)'(own_entry) + (BlendW + 1)'(blend_entry)) >> 1;
+  assign entry = !use_table ? own_entry :
+      (blend_sum > (BlendW + 1)'(EntryMax)) ? entry_t'(EntryMax) : entry_t'(blend_sum);
 
   // the spare bank takes head and tail of a row as one word
   logic                  write_valid;
@@ -293,16 +473,16 @@ module gv_rc_table
     if (!rst_n || setup) begin
       write_valid <= 1'b0;
     end else begin
-      write_valid <= scaled_valid && scaled_tail;
+      write_valid <= own_valid && own_tail;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (scaled_valid && !scaled_tail) begin
+    if (own_valid && !own_tail) begin
       head_entry <= entry;
     end
-    if (scaled_valid && scaled_tail) begin
-      write_addr <= {stream, !read_bank, scaled_row};
+    if (own_valid && own_tail) begin
+      write_addr <= {stream, !read_bank, own_row};
       write_data <= {head_entry, entry};
     end
   end
@@ -310,14 +490,15 @@ module gv_rc_table
   always_ff @(posedge clk) begin
     if (setup) begin
       raw_sum <= '0;
-    end else if (scaled_valid && scaled_tail) begin
+    end else if (own_valid && own_tail) begin
       raw_sum <= raw_sum + TableSumW'(entry);
     end
   end
 
   logic write_busy;
 
-  assign write_busy = head_pending || tail_pending || (|mul_valid) || scaled_valid || write_valid;
+  assign write_busy = head_taken || tail_taken || queue_any || (|mul_valid) || scaled_valid ||
+      own_valid || write_valid;
 
   // an accept waits for the writes to drain, a spoil clears the flag at once
   logic accept_pending;
@@ -358,7 +539,6 @@ module gv_rc_table
   entry_t                     flat_head;
   entry_t                     new_row_floor;
   entry_t                     new_head_floor;
-  logic                       usable;
 
   assign last = count == '0;
   assign walking = step == STEP_UNIT || step == STEP_FLOOR;
@@ -374,16 +554,14 @@ module gv_rc_table
     product_next = factor[0] ? product + multiplicand : product;
   end
 
-  assign usable = !flat_asked && table_valid[stream] && table_rows[stream] == rows &&
-      table_cols[stream] == cols && table_unit[stream] == unit_shift;
-
-  // reads: decisions first, the floor walk in the free cycles
+  // reads: decisions first, then the words to blend, the floor walk in the
+  // free cycles
   logic                    walk_issue;
   logic   [      MbYW-1:0] walk_row;
   logic                    ram_read;
   logic                    ram_read_walk;
+  logic                    ram_read_blend;
   logic   [TableAddrW-1:0] ram_read_addr;
-  logic   [     WordW-1:0] ram_read_data;
   logic                    data_decision;
   logic                    data_walk;
   logic                    floored_valid;
@@ -391,7 +569,7 @@ module gv_rc_table
   logic   [ TableSumW-1:0] walk_sum;
   logic                    walk_pending;
 
-  assign walk_issue   = step == STEP_WALK && !read_valid;
+  assign walk_issue   = step == STEP_WALK && !read_valid && !blend_read;
   assign walk_pending = (ram_read && ram_read_walk) || data_walk || floored_valid;
 
   // control
@@ -543,9 +721,9 @@ module gv_rc_table
   // view of the picture: its table, or the flat one
   always_ff @(posedge clk) begin
     if (step == STEP_FLAT_SUM && last && !setup) begin
-      flat <= !usable;
-      table_q6 <= usable ? table_q6_of[stream] : q6;
-      total <= usable ? table_sum[stream] : TableSumW'(product_next);
+      flat <= !use_table;
+      table_q6 <= use_table ? table_q6_of[stream] : q6;
+      total <= use_table ? table_sum[stream] : TableSumW'(product_next);
       head_floor <= table_head_floor[stream];
       row_floor <= table_row_floor[stream];
     end
@@ -596,12 +774,14 @@ module gv_rc_table
     if (!rst_n) begin
       ram_read <= 1'b0;
       data_decision <= 1'b0;
+      data_blend <= 1'b0;
       data_walk <= 1'b0;
       floored_valid <= 1'b0;
       read_done <= 1'b0;
     end else begin
-      ram_read <= read_valid || walk_issue;
-      data_decision <= ram_read && !ram_read_walk;
+      ram_read <= read_valid || blend_read || walk_issue;
+      data_decision <= ram_read && !ram_read_walk && !ram_read_blend;
+      data_blend <= ram_read && ram_read_blend;
       data_walk <= ram_read && ram_read_walk;
       floored_valid <= data_walk;
       read_done <= data_decision;
@@ -609,8 +789,15 @@ module gv_rc_table
   end
 
   always_ff @(posedge clk) begin
-    ram_read_walk <= !read_valid;
-    ram_read_addr <= read_valid ? {stream, read_bank, read_row} : {stream, !read_bank, walk_row};
+    ram_read_walk  <= !read_valid && !blend_read;
+    ram_read_blend <= !read_valid && blend_read;
+    if (read_valid) begin
+      ram_read_addr <= {stream, read_bank, read_row};
+    end else if (blend_read) begin
+      ram_read_addr <= {stream, read_bank, front.row};
+    end else begin
+      ram_read_addr <= {stream, !read_bank, walk_row};
+    end
   end
 
   // floored entries
