@@ -3,23 +3,32 @@
 #include <stdint.h>
 #include <string.h>
 
-enum { MAX_ROWS = 128, STREAMS = 2, ENTRY_MAX = 4095, TOTAL_MIN = 32, MEAN_MAX = 16, SPAN = 24 };
+typedef __int128 wide;
 
-/* picture step in 64ths, row offsets in 32nds */
-static const int step_raise[] = {73, 96, 136, 192};
-static const int step_lower[] = {57, 44, 32, 22};
-static const int row_raise[] = {34, 36, 54, 81, 122, 182, 273, 410, 615};
-static const int row_lower[] = {30, 28, 19, 12, 8};
+enum { MAX_ROWS = 128, STREAMS = 2, RANGE = 6, WEIGHT_CLAMP = 90, ENTRY_MAX = 65535 };
 
-/* row weights 16 * 2^(j / 6) */
-static const uint64_t weight[] = {16, 18, 20, 23, 25, 29};
+/* weight mantissas 2^14 * 2^(i / 18) */
+static const int64_t mantissa[18] = {16384, 17027, 17696, 18390, 19112, 19863,
+                                     20643, 21453, 22295, 23170, 24080, 25025,
+                                     26008, 27029, 28090, 29193, 30339, 31530};
+
+/* row offset ladder, 256 * 2^(+-(2i - 1) / 6) */
+static const int64_t offset_up[RANGE + 1] = {287, 362, 456, 575, 724, 912, 1149};
+static const int64_t offset_down[RANGE + 1] = {228, 181, 144, 114, 91, 72, 57};
+
+/* picture loop ladder, 256 * 2^(+-(2i - 1) / 18) */
+static const int64_t size_up[18] = {266, 287, 310, 335, 362, 391, 422, 456, 493,
+                                    532, 575, 621, 670, 724, 782, 845, 912, 985};
+static const int64_t size_down[18] = {246, 228, 211, 196, 181, 168, 155, 144, 133,
+                                      123, 114, 106, 98,  91,  84,  78,  72,  67};
 
 struct config {
   int rc_enable;
-  uint64_t target;
-  uint64_t bucket_size;
-  uint64_t bucket_high;
-  uint64_t scene_threshold;
+  int64_t target;
+  int64_t bucket_size;
+  int64_t bucket_high;
+  int64_t idr_ratio;
+  int64_t scene_threshold;
   int64_t qp_min;
   int64_t qp_max;
   int64_t row_step;
@@ -27,61 +36,86 @@ struct config {
 
 struct state {
   int ref_valid;
-  uint32_t pics_since_idr;
-  int64_t prev_qp;
-  uint64_t prev_bytes;
-  uint64_t prev_sad_sum;
-  uint64_t bucket_level;
+  int64_t pics_since_idr;
+  int64_t qp6;
+  int64_t prev_sad_sum;
+  int64_t bucket_level;
   int scene_change;
   int prev_still;
 };
 
+struct bank {
+  int64_t head[MAX_ROWS];
+  int64_t total[MAX_ROWS];
+};
+
 struct table {
+  struct bank bank[2];
+  int in_use;
   int valid;
-  int rows;
-  uint64_t total;
-  uint64_t entry[MAX_ROWS];
+  int64_t rows;
+  int64_t cols;
+  int64_t q6;
+  int64_t unit;
+};
+
+struct picture {
+  int pic_type;
+  int64_t pic_qp;
+  int stream;
+  int64_t cols;
+  int64_t rows;
+  int analysed;
+  int rate;
+  int decides;
+  int64_t p_target;
+  int64_t target;
+  int64_t unit;
+  int64_t budget;
+  int64_t minimum;
+  int64_t q6;
+  int64_t qi;
+  int64_t fraction;
+  int64_t lead;
+  int64_t column;
+
+  /* entries the decisions read */
+  int shaped;
+  int64_t table_q6;
+  int64_t head[MAX_ROWS];
+  int64_t total[MAX_ROWS];
+  int64_t floored;
+
+  int64_t plan[MAX_ROWS];
+  int64_t row_qp[MAX_ROWS];
+  int cause[MAX_ROWS];
+  int64_t offset[MAX_ROWS];
+  int clamps[MAX_ROWS];
+
+  int64_t bits;
+  int64_t row_start;
+  int64_t last_mb;
+  int64_t sad_sum;
+  int64_t sad_count;
+  int64_t still_count;
+  int ended;
+  int64_t info[GV_RC_INFO_COUNT];
+  int64_t result[GV_RC_RES_COUNT];
 };
 
 static struct config cfg;
 static struct state st;
 static struct table tables[STREAMS];
+static struct picture pic = {.ended = 1};
 
-static struct {
-  int pic_type;
-  int pic_qp;
-  int stream;
-  int rows;
-  int64_t qp;
-  uint64_t target;
-  int analysed;
-  int shaped;
-  int writes_table;
-  int shift;
-  uint64_t share[MAX_ROWS];
-  uint64_t share_total;
-  int row_qp[MAX_ROWS];
-  int rows_final;
-  int rows_ended;
-  uint64_t bits;
-  uint64_t row_start_bits;
-  uint64_t weighted;
-  uint32_t sad_sum;
-  uint64_t sad_count;
-  uint64_t still_count;
-  int64_t step;
-  int ended;
-  int64_t result[GV_RC_RES_COUNT];
-} pic;
+static int64_t min64(int64_t a, int64_t b) { return a < b ? a : b; }
+static int64_t max64(int64_t a, int64_t b) { return a > b ? a : b; }
 
 static int64_t clip(int64_t qp) {
   if (qp < cfg.qp_min) return cfg.qp_min;
   if (qp > cfg.qp_max) return cfg.qp_max;
   return qp;
 }
-
-static int64_t min64(int64_t a, int64_t b) { return a < b ? a : b; }
-static int64_t max64(int64_t a, int64_t b) { return a > b ? a : b; }
 
 static int bit_length(uint64_t x) {
   int length = 0;
@@ -92,242 +126,423 @@ static int bit_length(uint64_t x) {
   return length;
 }
 
-void gv_rc_ref_reset(void) {
-  for (int s = 0; s < STREAMS; s++) tables[s].valid = 0;
+/* floor division by a positive divisor */
+static int64_t floor_div(int64_t x, int64_t y) { return x >= 0 ? x / y : -((-x + y - 1) / y); }
+
+/* v weighted by 2^(x / 18), then shifted right by extra bits */
+static int64_t weigh(int64_t v, int64_t x, int64_t extra) {
+  int64_t clamped = min64(max64(x, -WEIGHT_CLAMP), WEIGHT_CLAMP);
+  int64_t octave = floor_div(clamped, 18);
+  wide product = (wide)v * mantissa[clamped - 18 * octave];
+  return (int64_t)(product >> (14 + extra - octave));
 }
 
-void gv_rc_ref_config(int rc_enable, int target, int bucket_size, int bucket_high,
+static int64_t wt(int64_t v, int64_t x) { return weigh(v, x, 0); }
+
+/* smallest shift that brings every value below 2^bits */
+static int fit_shift(const wide *values, int count, int bits) {
+  int shift = 0;
+  for (;;) {
+    int fits = 1;
+    for (int i = 0; i < count; i++)
+      if ((values[i] >> shift) >= ((wide)1 << bits)) fits = 0;
+    if (fits) return shift;
+    shift++;
+  }
+}
+
+void gv_rc_ref_reset(void) {
+  for (int s = 0; s < STREAMS; s++) tables[s].valid = 0;
+  memset(&pic, 0, sizeof(pic));
+  pic.ended = 1;
+}
+
+void gv_rc_ref_config(int rc_enable, int target, int bucket_size, int bucket_high, int idr_ratio,
                       int scene_threshold, int qp_min, int qp_max, int row_step) {
   cfg.rc_enable = rc_enable != 0;
   cfg.target = (uint32_t)target;
   cfg.bucket_size = (uint32_t)bucket_size;
   cfg.bucket_high = (uint32_t)bucket_high;
+  cfg.idr_ratio = (uint32_t)idr_ratio;
   cfg.scene_threshold = (uint32_t)scene_threshold;
-  cfg.qp_min = qp_min;
-  cfg.qp_max = qp_max;
-  cfg.row_step = row_step;
+  cfg.qp_min = (uint32_t)qp_min;
+  cfg.qp_max = (uint32_t)qp_max;
+  cfg.row_step = (uint32_t)row_step;
 }
 
-void gv_rc_ref_state(int ref_valid, int pics_since_idr, int prev_qp, int prev_bytes,
-                     int prev_sad_sum, int bucket_level, int scene_change, int prev_still) {
+void gv_rc_ref_state(int ref_valid, int pics_since_idr, int qp6, int prev_sad_sum,
+                     int bucket_level, int scene_change, int prev_still) {
   st.ref_valid = ref_valid != 0;
   st.pics_since_idr = (uint32_t)pics_since_idr;
-  st.prev_qp = prev_qp;
-  st.prev_bytes = (uint32_t)prev_bytes;
+  st.qp6 = (uint32_t)qp6;
   st.prev_sad_sum = (uint32_t)prev_sad_sum;
   st.bucket_level = (uint32_t)bucket_level;
   st.scene_change = scene_change != 0;
   st.prev_still = prev_still != 0;
 }
 
-/* signed count: entries of raise that hold minus entries of lower that hold */
-static int64_t table_count(uint64_t value, uint64_t base, const int *raise, int raise_len,
-                           const int *lower, int lower_len) {
-  int64_t count = 0;
-  for (int i = 0; i < raise_len; i++)
-    if (value >= (uint64_t)raise[i] * base) count++;
-  for (int i = 0; i < lower_len; i++)
-    if (value < (uint64_t)lower[i] * base) count--;
-  return count;
+/* the entries the decisions of the picture read: the floored table in use,
+   or the flat table */
+static void read_table(void) {
+  struct table *t = &tables[pic.stream];
+  struct bank *b = &t->bank[t->in_use];
+  int64_t sum = 0;
+  int64_t floor_unit;
+  int64_t share;
+
+  pic.shaped = t->valid && t->rows == pic.rows && t->cols == pic.cols && t->unit == pic.unit;
+  if (pic.shaped) {
+    for (int j = 0; j < pic.rows; j++) sum += b->total[j];
+    floor_unit = sum / (4 * pic.cols * pic.rows);
+    for (int j = 0; j < pic.rows; j++) {
+      pic.total[j] = max64(b->total[j], pic.cols * floor_unit);
+      pic.head[j] = max64(b->head[j], (pic.column + 1) * floor_unit);
+      pic.floored += pic.total[j] != b->total[j] || pic.head[j] != b->head[j];
+    }
+    pic.table_q6 = t->q6;
+  } else {
+    share = pic.budget / (pic.cols * pic.rows);
+    for (int j = 0; j < pic.rows; j++) {
+      pic.total[j] = pic.cols * share;
+      pic.head[j] = (pic.column + 1) * share;
+    }
+    pic.table_q6 = pic.q6;
+  }
 }
 
-static int64_t picture_qp(void) {
-  int64_t step;
-
-  if (!cfg.rc_enable) return pic.pic_qp;
-  if (pic.pic_type == GV_RC_PIC_P_SKIP) return clip(st.prev_qp);
-  if (!st.ref_valid) return clip(pic.pic_qp);
-  if (st.pics_since_idr == 0) return clip(st.prev_qp);
-  step = table_count(64 * st.prev_bytes, pic.target, step_raise, 4, step_lower, 4);
-  pic.step = step;
-  if (st.prev_still && step < 0) step = 0;
-  return clip(st.prev_qp + step);
-}
-
-int gv_rc_ref_start(int pic_type, int pic_qp, int stream, int mb_rows) {
-  uint64_t drain;
-  struct table *t;
+void gv_rc_ref_start(int pic_type, int pic_qp, int stream, int mb_cols, int mb_rows,
+                     int analysed) {
+  int64_t m;
 
   memset(&pic, 0, sizeof(pic));
   pic.pic_type = pic_type;
-  pic.pic_qp = pic_qp;
+  pic.pic_qp = (uint32_t)pic_qp;
   pic.stream = stream & 1;
+  pic.cols = mb_cols;
   pic.rows = mb_rows < MAX_ROWS ? mb_rows : MAX_ROWS;
-  t = &tables[pic.stream];
-
-  drain = st.bucket_level >> 3;
-  if (drain > (cfg.target >> 5)) drain = cfg.target >> 5;
-  pic.target = cfg.target - drain;
-  pic.qp = picture_qp();
-  pic.analysed = pic_type == GV_RC_PIC_P || (pic_type == GV_RC_PIC_IDR && st.ref_valid);
-
-  /* row shares from the table as it is now, or even over the rows */
-  pic.writes_table = cfg.rc_enable && pic_type != GV_RC_PIC_P_SKIP;
-  pic.shaped = pic.writes_table && st.ref_valid && t->valid && t->rows == mb_rows &&
-               t->total >= TOTAL_MIN;
-  for (int row = 0; row < pic.rows; row++)
-    pic.share[row] = pic.shaped ? t->entry[row] : (uint64_t)(row + 1);
-  pic.share_total = pic.shaped ? t->total : (uint64_t)mb_rows;
-  pic.shift = bit_length(cfg.target) - 6;
-  if (pic.shift < 0) pic.shift = 0;
-
-  for (int row = 0; row < 2 && row < pic.rows; row++) pic.row_qp[row] = (int)pic.qp;
-  pic.rows_final = pic.rows < 2 ? pic.rows : 2;
+  pic.analysed = analysed != 0;
+  pic.rate = cfg.rc_enable;
+  pic.decides = pic.rate && pic_type != GV_RC_PIC_P_SKIP;
+  pic.last_mb = -1;
   for (int i = 0; i < GV_RC_RES_COUNT; i++) pic.result[i] = -1;
-  return (int)pic.qp;
-}
 
-static int hold_rows(void) { return !cfg.rc_enable || pic.pic_type == GV_RC_PIC_P_SKIP; }
+  /* an IDR picture that is not analysed starts the stream's table over */
+  if (pic_type == GV_RC_PIC_IDR && !pic.analysed) tables[pic.stream].valid = 0;
 
-/* QP of row + 2 at the end of row */
-static void decide_row(int row) {
-  int64_t offset;
-  int64_t above;
-  int64_t limited;
-  uint64_t committed = 32 * pic.bits * pic.share_total;
-  uint64_t budget = 8 * pic.target * pic.share[row];
+  /* targets */
+  pic.p_target = cfg.target - min64(st.bucket_level >> 3, cfg.target >> 5);
+  pic.target = pic_type == GV_RC_PIC_IDR ? (cfg.target * cfg.idr_ratio) >> 2 : pic.p_target;
+  pic.unit = max64(bit_length((uint64_t)(8 * cfg.target)) - 16, 0);
+  pic.budget = (8 * pic.target) >> pic.unit;
+  pic.minimum = pic.budget >> 3;
 
-  if (row + 2 >= pic.rows) return;
-  above = pic.row_qp[row + 1];
-  if (hold_rows()) {
-    pic.row_qp[row + 2] = (int)pic.qp;
-  } else {
-    offset = table_count(committed, budget, row_raise, 9, row_lower, 5);
-    limited = min64(max64(pic.qp + offset, above - cfg.row_step), above + cfg.row_step);
-    pic.row_qp[row + 2] = (int)clip(limited);
+  /* plan */
+  pic.q6 = st.ref_valid ? st.qp6 : 6 * clip(pic.pic_qp);
+  pic.q6 = min64(max64(pic.q6, 6 * cfg.qp_min), 6 * cfg.qp_max);
+  pic.qi = pic.q6 / 6;
+  pic.fraction = pic.q6 % 6;
+  pic.lead = pic.cols >= 7 ? 1 : 2;
+  pic.column = pic.lead * pic.cols - 7;
+  for (int r = 0; r < pic.rows; r++) {
+    m = r % 6;
+    if (!pic.rate)
+      pic.plan[r] = pic.pic_qp;
+    else if (pic_type == GV_RC_PIC_P_SKIP)
+      pic.plan[r] = clip(pic.qi);
+    else
+      pic.plan[r] = clip(pic.qi + ((m + 1) * pic.fraction) / 6 - (m * pic.fraction) / 6);
   }
-  pic.rows_final = row + 3;
+
+  /* rows without a decision MB */
+  for (int r = 0; r < pic.rows; r++) {
+    if (pic.decides && r >= pic.lead) continue;
+    pic.row_qp[r] = pic.plan[r];
+    pic.cause[r] = GV_RC_ROW_PLAN;
+  }
+
+  if (pic.decides) read_table();
+
+  pic.info[GV_RC_INFO_Q6] = pic.q6;
+  pic.info[GV_RC_INFO_QI] = pic.qi;
+  pic.info[GV_RC_INFO_FRACTION] = pic.fraction;
+  pic.info[GV_RC_INFO_TARGET] = pic.target;
+  pic.info[GV_RC_INFO_LEAD] = pic.lead;
+  pic.info[GV_RC_INFO_COLUMN] = pic.column;
+  pic.info[GV_RC_INFO_TABLE] = pic.shaped;
+  pic.info[GV_RC_INFO_FLOORED] = pic.floored;
 }
 
-/* entry of the row in the stream's table */
-static void write_entry(int row) {
+/* the offset o of row n from the bits committed so far */
+static int64_t row_offset(int64_t n) {
+  int64_t j0 = n - pic.lead;
+  int64_t committed = 0;
+  int64_t tail;
+  int64_t rest = 0;
+  int64_t undecided;
+  int64_t spent = pic.bits >> pic.unit;
+  int64_t left = pic.budget - spent;
+  wide values[3];
+  int64_t a, b, r, t, v;
+  wide z1, v1;
+  int64_t z, vv;
+  int64_t offset = 0;
+  int shift;
+
+  for (int64_t j = 0; j < j0; j++) committed += wt(pic.total[j], pic.table_q6 - 6 * pic.row_qp[j]);
+  committed += wt(pic.head[j0], pic.table_q6 - 6 * pic.row_qp[j0]);
+  tail = wt(pic.total[j0] - pic.head[j0], pic.table_q6 - 6 * pic.row_qp[j0]);
+  if (pic.lead == 2) tail += wt(pic.total[n - 1], pic.table_q6 - 6 * pic.row_qp[n - 1]);
+  for (int64_t j = n; j < pic.rows; j++) rest += pic.total[j];
+  undecided = wt(rest, pic.table_q6 - pic.q6);
+
+  if (left <= 0) return RANGE + 1;
+
+  values[0] = spent + pic.minimum;
+  values[1] = committed + pic.minimum;
+  shift = fit_shift(values, 2, 18);
+  a = (int64_t)(values[0] >> shift);
+  b = (int64_t)(values[1] >> shift);
+
+  values[0] = left;
+  values[1] = tail;
+  values[2] = undecided;
+  shift = fit_shift(values, 3, 24);
+  r = left >> shift;
+  t = tail >> shift;
+  v = undecided >> shift;
+
+  z1 = (wide)r * b - (wide)t * a;
+  v1 = (wide)v * a;
+  if (z1 <= 0) return RANGE + 1;
+
+  values[0] = z1;
+  values[1] = v1;
+  shift = fit_shift(values, 2, 24);
+  z = (int64_t)(z1 >> shift);
+  vv = (int64_t)(v1 >> shift);
+  for (int i = 0; i <= RANGE; i++) {
+    if (256 * vv >= offset_up[i] * z) offset++;
+    if (256 * vv < offset_down[i] * z) offset--;
+  }
+  return offset;
+}
+
+static void decide(int64_t n) {
+  int64_t offset = row_offset(n);
+  int64_t above = pic.row_qp[n - 1];
+  int64_t wanted = pic.plan[n] + offset;
+  int64_t u = min64(max64(wanted, pic.qi - RANGE), pic.qi + 1 + RANGE);
+  int clamps = 0;
+
+  if (u != wanted) clamps |= GV_RC_CLAMP_RANGE;
+  wanted = u;
+  u = min64(max64(u, above - cfg.row_step), above + cfg.row_step);
+  if (u != wanted) clamps |= GV_RC_CLAMP_STEP;
+  if (clip(u) != u) clamps |= GV_RC_CLAMP_LIMIT;
+  if ((pic.bits >> pic.unit) >= pic.budget) clamps |= GV_RC_CLAMP_NO_ROOM;
+  pic.row_qp[n] = clip(u);
+  pic.offset[n] = offset;
+  pic.clamps[n] = clamps;
+  pic.cause[n] = GV_RC_ROW_DECIDED;
+}
+
+/* row entries of the spare bank, in units, at the row's QP brought to q6 */
+static int64_t entry(int64_t bits, int64_t row) {
+  int64_t v = min64(bits, (1 << 24) - 1);
+  return min64(weigh(v, 6 * pic.row_qp[row] - pic.q6, pic.unit), ENTRY_MAX);
+}
+
+static void write_entries(int64_t addr) {
   struct table *t = &tables[pic.stream];
-  uint64_t row_bits = pic.bits - pic.row_start_bits;
-  int64_t k = pic.row_qp[row] - pic.qp;
-  int64_t octave;
-  uint64_t product;
-  uint64_t entry;
+  struct bank *spare = &t->bank[!t->in_use];
+  int64_t row = addr / pic.cols;
+  int64_t column = addr % pic.cols;
 
-  if (!pic.writes_table) return;
-  if (row == 0) t->valid = 0;
-  k = min64(max64(k, -SPAN), SPAN);
-  octave = (k + 6 * SPAN) / 6 - SPAN;
-  product = row_bits * weight[k - 6 * octave];
-  product = octave >= 0 ? (product << octave) >> 4 : product >> (4 - octave);
-  pic.weighted = (pic.weighted + product) & 0xffffffffffull;
-  entry = pic.weighted >> pic.shift;
-  if (entry > ENTRY_MAX) entry = ENTRY_MAX;
+  if (column == pic.column) spare->head[row] = entry(pic.bits - pic.row_start, row);
+  if (column == pic.cols - 1) {
+    spare->total[row] = entry(pic.bits - pic.row_start, row);
+    pic.row_start = pic.bits;
+  }
+}
 
-  /* a shaped picture moves the entry a quarter of the way to its own */
-  if (pic.shaped) entry = (entry + 3 * pic.share[row] + 2) >> 2;
-  t->entry[row] = entry;
+/* mean of q(r) - p(r) in tenths, rounded half away from zero */
+static int64_t mean_offset(void) {
+  int64_t sum = 0;
+  int64_t magnitude;
+  for (int r = 0; r < pic.rows; r++) sum += pic.row_qp[r] - pic.plan[r];
+  magnitude = (20 * (sum < 0 ? -sum : sum) + pic.rows) / (2 * pic.rows);
+  return sum < 0 ? -magnitude : magnitude;
+}
+
+static int64_t size_step(int64_t bytes) {
+  int64_t step = 0;
+  for (int i = 0; i < 18; i++) {
+    if (256 * bytes >= size_up[i] * pic.p_target) step++;
+    if (256 * bytes < size_down[i] * pic.p_target) step--;
+  }
+  return step;
 }
 
 static void picture_end(void) {
-  uint64_t bytes = pic.bits >> 3;
-  int64_t level = (int64_t)st.bucket_level + (int64_t)bytes - (int64_t)cfg.target;
-  int complete = pic.rows_ended == pic.rows;
-  int p_picture = pic.pic_type == GV_RC_PIC_P;
-  int scene_change;
-  int hold;
-  int64_t offsets = 0;
-  int64_t mean = 0;
-  int mostly_still;
-  uint64_t sad_diff;
-  int64_t *res = pic.result;
   struct table *t = &tables[pic.stream];
+  int64_t bytes = pic.bits >> 3;
+  int64_t level = min64(max64(st.bucket_level + bytes - cfg.target, 0), cfg.bucket_size);
+  int complete = pic.last_mb == pic.cols * pic.rows - 1;
+  int p_picture = pic.pic_type == GV_RC_PIC_P;
+  int64_t difference = pic.sad_sum > st.prev_sad_sum ? pic.sad_sum - st.prev_sad_sum
+                                                     : st.prev_sad_sum - pic.sad_sum;
+  int scene_change = pic.analysed && cfg.scene_threshold != 0 &&
+                     difference > cfg.scene_threshold * pic.sad_count;
+  int hold = p_picture && scene_change && !st.scene_change && st.pics_since_idr != 0;
+  int mostly_still = pic.analysed && 2 * pic.still_count > pic.sad_count;
+  int64_t *res = pic.result;
+  int64_t sum = 0;
+  int64_t mean;
+  int64_t step;
+  int64_t next;
 
-  level = min64(max64(level, 0), (int64_t)cfg.bucket_size);
-  sad_diff = pic.sad_sum > st.prev_sad_sum ? pic.sad_sum - st.prev_sad_sum
-                                           : st.prev_sad_sum - pic.sad_sum;
-  scene_change = pic.analysed && cfg.scene_threshold != 0 &&
-                 sad_diff > cfg.scene_threshold * pic.sad_count;
-  hold = p_picture && scene_change && !st.scene_change && st.pics_since_idr != 0;
-  mostly_still = pic.analysed && 2 * pic.still_count > pic.sad_count;
-
-  if (pic.writes_table && complete) {
-    t->valid = 1;
-    t->rows = pic.rows;
-    t->total = t->entry[pic.rows - 1];
+  /* rows not decided take their plan */
+  for (int r = 0; r < pic.rows; r++) {
+    if (pic.cause[r] != GV_RC_ROW_OPEN) continue;
+    pic.row_qp[r] = pic.plan[r];
+    pic.cause[r] = GV_RC_ROW_END;
   }
 
-  res[GV_RC_RES_PIC_QP] = pic.qp;
-  res[GV_RC_RES_TARGET] = (int64_t)pic.target;
-  res[GV_RC_RES_BUCKET_LEVEL] = level;
-  res[GV_RC_RES_SKIP_NEXT] = 0;
-  res[GV_RC_RES_STEP] = pic.step;
-  res[GV_RC_RES_MEAN] = 0;
-  res[GV_RC_RES_PREV_STILL] = st.prev_still;
-  if (!cfg.rc_enable) {
-    res[GV_RC_RES_PREV_STILL] = 0;
-    res[GV_RC_RES_PREV_QP] = pic.qp;
-    res[GV_RC_RES_PREV_BYTES] = (int64_t)(uint32_t)bytes;
-    res[GV_RC_RES_BUCKET_LEVEL] = (int64_t)st.bucket_level;
-    res[GV_RC_RES_SCENE_CHANGE] = 0;
-  } else if (pic.pic_type == GV_RC_PIC_P_SKIP || !complete) {
-    res[GV_RC_RES_PREV_QP] = st.prev_qp;
-    res[GV_RC_RES_PREV_BYTES] = (int64_t)st.prev_bytes;
-    res[GV_RC_RES_SCENE_CHANGE] = st.scene_change;
-  } else {
-    if (hold) {
-      res[GV_RC_RES_PREV_QP] = st.prev_qp;
-      res[GV_RC_RES_PREV_BYTES] = (int64_t)st.prev_bytes;
-    } else {
-      /* reference QP: the mean row offset rounded half away from zero, never lowered by a
-         mostly still picture */
-      for (int row = 0; row < pic.rows; row++) offsets += pic.row_qp[row] - pic.qp;
-      for (int64_t j = 1; j <= MEAN_MAX; j++) {
-        if (2 * offsets >= (2 * j - 1) * pic.rows) mean = j;
-        if (-2 * offsets >= (2 * j - 1) * pic.rows) mean = -j;
-      }
-      res[GV_RC_RES_MEAN] = mean;
-      if (mostly_still && mean < 0) mean = 0;
-      res[GV_RC_RES_PREV_QP] = p_picture ? clip(pic.qp + mean) : pic.qp;
-      res[GV_RC_RES_PREV_BYTES] = (int64_t)(uint32_t)bytes;
-      res[GV_RC_RES_PREV_STILL] = mostly_still;
-    }
-    res[GV_RC_RES_SCENE_CHANGE] = scene_change;
-    res[GV_RC_RES_SKIP_NEXT] = p_picture && cfg.bucket_high != 0 &&
-                               100 * (uint64_t)level > cfg.bucket_high * cfg.bucket_size;
-  }
+  pic.info[GV_RC_INFO_COMPLETE] = complete;
+  pic.info[GV_RC_INFO_MEAN10] = mean_offset();
   pic.ended = 1;
+
+  if (!pic.rate) {
+    res[GV_RC_RES_QP6] = 6 * pic.pic_qp;
+    res[GV_RC_RES_BUCKET_LEVEL] = st.bucket_level;
+    res[GV_RC_RES_SCENE_CHANGE] = 0;
+    res[GV_RC_RES_SKIP_NEXT] = 0;
+    res[GV_RC_RES_PREV_STILL] = 0;
+    return;
+  }
+
+  pic.info[GV_RC_INFO_HOLD] = hold;
+  pic.info[GV_RC_INFO_STILL] = mostly_still;
+  res[GV_RC_RES_BUCKET_LEVEL] = level;
+  res[GV_RC_RES_QP6] = st.qp6;
+  res[GV_RC_RES_PREV_STILL] = st.prev_still;
+  res[GV_RC_RES_SCENE_CHANGE] = st.scene_change;
+  res[GV_RC_RES_SKIP_NEXT] = 0;
+
+  if (complete && pic.pic_type != GV_RC_PIC_P_SKIP) {
+    res[GV_RC_RES_SCENE_CHANGE] = hold ? 1 : scene_change;
+    if (p_picture)
+      res[GV_RC_RES_SKIP_NEXT] = cfg.bucket_high != 0 && 100 * level > cfg.bucket_high * cfg.bucket_size;
+    if (!hold) res[GV_RC_RES_PREV_STILL] = mostly_still;
+  }
+
+  /* picture loop and row table, from a complete P picture that is not held */
+  if (complete && p_picture && !hold) {
+    for (int r = 0; r < pic.rows; r++) sum += pic.row_qp[r];
+    mean = (12 * sum + pic.rows) / (2 * pic.rows);
+    step = size_step(bytes);
+    next = min64(max64(mean + step, 6 * cfg.qp_min), 6 * cfg.qp_max);
+    if (mostly_still && next < pic.q6) {
+      next = pic.q6;
+      pic.info[GV_RC_INFO_STILL_HELD] = 1;
+    }
+    res[GV_RC_RES_QP6] = next;
+    pic.info[GV_RC_INFO_SIZE_STEP] = step;
+
+    if (mostly_still) {
+      pic.info[GV_RC_INFO_DROPPED] = t->valid;
+      t->valid = 0;
+    } else {
+      t->in_use = !t->in_use;
+      t->valid = 1;
+      t->rows = pic.rows;
+      t->cols = pic.cols;
+      t->q6 = pic.q6;
+      t->unit = pic.unit;
+      pic.info[GV_RC_INFO_ACCEPTED] = 1;
+    }
+  }
+  if (!st.ref_valid) res[GV_RC_RES_QP6] = pic.q6;
 }
 
-void gv_rc_ref_acct(int bits, int row_end_flag, int pic_end) {
-  if (pic.ended) return;
-  pic.bits = (pic.bits + (uint32_t)bits) & 0xffffffffu;
-  if (row_end_flag && pic.rows_ended < pic.rows) {
-    decide_row(pic.rows_ended);
-    write_entry(pic.rows_ended);
-    pic.row_start_bits = pic.bits;
-    pic.rows_ended++;
+int gv_rc_ref_acct(int bits, int mb_valid, int mb_addr, int row_end, int pic_end) {
+  int64_t addr = (uint32_t)mb_addr;
+  int64_t decided = -1;
+  int64_t n;
+
+  (void)row_end;
+  if (pic.ended) return -1;
+  pic.bits = (pic.bits + (uint32_t)bits) & 0xffffffffll;
+
+  if (mb_valid && addr < pic.cols * pic.rows) {
+    pic.last_mb = addr;
+    if (pic.decides) {
+      write_entries(addr);
+
+      /* the decision MB of row n lies k rows up, in column c */
+      n = addr / pic.cols + pic.lead;
+      if (addr % pic.cols == pic.column && n < pic.rows && pic.cause[n] == GV_RC_ROW_OPEN) {
+        decide(n);
+        decided = n;
+      }
+    }
   }
   if (pic_end) picture_end();
+  return (int)decided;
+}
+
+int gv_rc_ref_probe(int bits, int mb_valid, int mb_addr, int row_end, int pic_end) {
+  static struct picture saved_pic;
+  static struct table saved_tables[STREAMS];
+  int decided;
+  int answer = GV_RC_PROBE_NONE;
+
+  if (pic.ended) return answer;
+  saved_pic = pic;
+  memcpy(saved_tables, tables, sizeof(tables));
+  decided = gv_rc_ref_acct(bits, mb_valid, mb_addr, row_end, pic_end);
+  if (decided >= 0)
+    answer = (int)pic.offset[decided];
+  else if (pic_end && pic.info[GV_RC_INFO_COMPLETE] && pic.rate &&
+           pic.pic_type == GV_RC_PIC_P && !pic.info[GV_RC_INFO_HOLD])
+    answer = (int)pic.info[GV_RC_INFO_SIZE_STEP];
+  pic = saved_pic;
+  memcpy(tables, saved_tables, sizeof(tables));
+  return answer;
 }
 
 void gv_rc_ref_commit(int kind, int filler, int stream, int zero_sad, int still) {
   if (pic.ended || !pic.analysed) return;
   if (kind != GV_RC_COMMIT_OK || filler || stream != pic.stream) return;
-  pic.sad_sum += (uint32_t)zero_sad;
+  pic.sad_sum = (pic.sad_sum + (uint32_t)zero_sad) & 0xffffffffll;
   pic.sad_count++;
   pic.still_count += still != 0;
 }
 
+static int row_known(int row) { return row >= 0 && row < pic.rows; }
+
 int gv_rc_ref_row_qp(int row) {
-  if (row < 0 || row >= pic.rows_final) return -1;
-  return pic.row_qp[row];
+  if (!row_known(row) || pic.cause[row] == GV_RC_ROW_OPEN) return -1;
+  return (int)pic.row_qp[row];
 }
 
-int gv_rc_ref_rows_final(void) { return pic.rows_final; }
+int gv_rc_ref_row_cause(int row) { return row_known(row) ? pic.cause[row] : GV_RC_ROW_OPEN; }
 
-int gv_rc_ref_shaped(void) { return pic.shaped; }
+int gv_rc_ref_row_plan(int row) { return row_known(row) ? (int)pic.plan[row] : -1; }
 
-int gv_rc_ref_share(int row) {
-  if (row < 0 || row >= pic.rows) return -1;
-  return (int)pic.share[row];
+int gv_rc_ref_row_offset(int row) { return row_known(row) ? (int)pic.offset[row] : 0; }
+
+int gv_rc_ref_row_clamps(int row) { return row_known(row) ? pic.clamps[row] : 0; }
+
+int gv_rc_ref_decision_addr(int row) {
+  if (!row_known(row) || !pic.decides || row < pic.lead) return -1;
+  return (int)((row - pic.lead) * pic.cols + pic.column);
 }
 
-int gv_rc_ref_share_total(void) { return (int)pic.share_total; }
+int gv_rc_ref_info(int field) {
+  if (field < 0 || field >= GV_RC_INFO_COUNT) return -1;
+  return (int)pic.info[field];
+}
 
 int gv_rc_ref_result(int field) {
   if (field < 0 || field >= GV_RC_RES_COUNT || !pic.ended) return -1;

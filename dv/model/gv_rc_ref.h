@@ -9,52 +9,82 @@ extern "C" {
 enum { GV_RC_PIC_IDR = 0, GV_RC_PIC_P = 1, GV_RC_PIC_P_SKIP = 2 };
 enum { GV_RC_COMMIT_OK = 0 };
 
-/* fields of gv_rc_ref_result */
+/* fields of the returned state */
 enum {
-  GV_RC_RES_PREV_QP = 0,
-  GV_RC_RES_PREV_BYTES,
+  GV_RC_RES_QP6 = 0,
   GV_RC_RES_BUCKET_LEVEL,
   GV_RC_RES_SCENE_CHANGE,
   GV_RC_RES_SKIP_NEXT,
-  GV_RC_RES_PIC_QP,
-  GV_RC_RES_TARGET,
   GV_RC_RES_PREV_STILL,
-  GV_RC_RES_STEP,
-  GV_RC_RES_MEAN,
   GV_RC_RES_COUNT
 };
 
-/* reset of the unit, which clears the valid flags of both row tables */
+/* facts of the picture, for coverage and reports */
+enum {
+  GV_RC_INFO_Q6 = 0,     /* fractional picture QP after the clip */
+  GV_RC_INFO_QI,         /* integer part */
+  GV_RC_INFO_FRACTION,   /* sixths above it */
+  GV_RC_INFO_TARGET,     /* Te or Ti in bytes */
+  GV_RC_INFO_LEAD,       /* k, rows between the decision row and the decided row */
+  GV_RC_INFO_COLUMN,     /* c, the decision column */
+  GV_RC_INFO_TABLE,      /* 1 when the stream's table is used, 0 for the flat table */
+  GV_RC_INFO_FLOORED,    /* table entries raised by a floor */
+  GV_RC_INFO_HOLD,       /* hold, at picture end */
+  GV_RC_INFO_STILL,      /* mostly still, at picture end */
+  GV_RC_INFO_COMPLETE,   /* every row ended before pic_end */
+  GV_RC_INFO_ACCEPTED,   /* the spare bank became the table in use */
+  GV_RC_INFO_DROPPED,    /* the table in use became unusable */
+  GV_RC_INFO_MEAN10,     /* mean of q(r) - p(r) in tenths, rounded half away from zero */
+  GV_RC_INFO_SIZE_STEP,  /* d6 of the picture loop */
+  GV_RC_INFO_STILL_HELD, /* a mostly still picture kept qp6 from falling */
+  GV_RC_INFO_COUNT
+};
+
+/* how a row QP became final */
+enum { GV_RC_ROW_OPEN = 0, GV_RC_ROW_PLAN, GV_RC_ROW_DECIDED, GV_RC_ROW_END };
+
+/* clamps that acted on a decided row, bits of gv_rc_ref_row_clamps */
+enum { GV_RC_PROBE_NONE = -1000 };
+
+enum { GV_RC_CLAMP_RANGE = 1, GV_RC_CLAMP_STEP = 2, GV_RC_CLAMP_LIMIT = 4, GV_RC_CLAMP_NO_ROOM = 8 };
+
 void gv_rc_ref_reset(void);
 
-/* stream configuration and state of the next picture, 32-bit fields as
-   their bit patterns */
-void gv_rc_ref_config(int rc_enable, int target, int bucket_size, int bucket_high,
+/* stream configuration and state of the next picture, 32-bit fields as their
+   bit patterns */
+void gv_rc_ref_config(int rc_enable, int target, int bucket_size, int bucket_high, int idr_ratio,
                       int scene_threshold, int qp_min, int qp_max, int row_step);
-void gv_rc_ref_state(int ref_valid, int pics_since_idr, int prev_qp, int prev_bytes,
-                     int prev_sad_sum, int bucket_level, int scene_change, int prev_still);
+void gv_rc_ref_state(int ref_valid, int pics_since_idr, int qp6, int prev_sad_sum,
+                     int bucket_level, int scene_change, int prev_still);
 
-/* picture setup, returns the picture QP */
-int gv_rc_ref_start(int pic_type, int pic_qp, int stream, int mb_rows);
+/* setup handshake */
+void gv_rc_ref_start(int pic_type, int pic_qp, int stream, int mb_cols, int mb_rows,
+                     int analysed);
 
-/* events of the picture in arrival order, a commit of the cycle of the
-   picture end before that event */
-void gv_rc_ref_acct(int bits, int row_end, int pic_end);
+/* events of the picture in arrival order, the commits of a cycle before its
+   accounting event; an event returns the row it decided, or -1 */
+int gv_rc_ref_acct(int bits, int mb_valid, int mb_addr, int row_end, int pic_end);
+
+/* what the event would give, the picture left as it was: the offset o of the
+   row it would decide, else the size step of the picture loop at a pic_end,
+   else GV_RC_PROBE_NONE */
+int gv_rc_ref_probe(int bits, int mb_valid, int mb_addr, int row_end, int pic_end);
 void gv_rc_ref_commit(int kind, int filler, int stream, int zero_sad, int still);
 
-/* QP of a row, -1 while it is not final */
+/* row QP once final, -1 before; the way it became final; the offset o and
+   the clamps of a decided row */
 int gv_rc_ref_row_qp(int row);
+int gv_rc_ref_row_cause(int row);
+int gv_rc_ref_row_plan(int row);
+int gv_rc_ref_row_offset(int row);
+int gv_rc_ref_row_clamps(int row);
 
-/* number of rows whose QP is final */
-int gv_rc_ref_rows_final(void);
+/* MB address whose event decides the row, -1 for a row without one */
+int gv_rc_ref_decision_addr(int row);
 
-/* the picture's row shares N(r) and N, and whether they come from the table */
-int gv_rc_ref_share(int row);
-int gv_rc_ref_share_total(void);
-int gv_rc_ref_shaped(void);
+int gv_rc_ref_info(int field);
 
-/* returned state after the picture end, -1 before it; GV_RC_RES_STEP is the picture step before
-   a still reference holds it, GV_RC_RES_MEAN the rounded mean row offset before the same */
+/* returned state, -1 before the pic_end event */
 int gv_rc_ref_result(int field);
 
 #ifdef __cplusplus

@@ -3,46 +3,80 @@ module tb_rc;
   import tb_rc_dpi::*;
   import gv_tb_pkg::*;
 
-  localparam int unsigned WatchdogCycles = 4000000;
-  localparam int unsigned NumPictures = 300;
+  localparam int unsigned WatchdogCycles = 8000000;
+  localparam int unsigned NumPictures = 320;
   localparam int unsigned MinCols = 4;
+  localparam int unsigned NarrowCols = 12;
   localparam int unsigned MaxCols = 160;
   localparam int unsigned MinRows = 2;
+  localparam int unsigned SmallRows = 16;
   localparam int unsigned MaxRows = 128;
-  localparam int unsigned SmallCols = 12;
-  localparam int unsigned SmallRows = 12;
-  localparam int unsigned RowLead = 2;
   localparam int unsigned QpLimit = 51;
   localparam int unsigned MaxEventBits = 19'h7ffff;
+  localparam int unsigned MinIdrRatio = 4;
+  localparam int unsigned MaxIdrRatio = 63;
+  localparam int unsigned MaxRowStep = 7;
   localparam int unsigned InitResetCycles = 5;
   localparam int unsigned MaxResetCycles = 4;
   localparam int unsigned MaxSetupGap = 4;
-  localparam int unsigned StepFactors = 8;
-  localparam int unsigned SweepPictures = 2 * StepFactors;
+  localparam int unsigned MaxOverWait = 40;
+  localparam int unsigned FillerBits = 8;
 
-  // steady pictures whose sizes at two neighbouring QPs lie on both sides of
-  // a band edge, first the upper edge and then the lower one: 8 bytes of
-  // picture for each 7 of target above it and 87 for each 100 below it
-  localparam int unsigned SettlePictures = 30;
-  localparam int unsigned SettleEnd = SweepPictures + 2 * SettlePictures;
-  localparam int unsigned SettleFinal = 6;
-  localparam real SettleAbove = 1.16;
-  localparam real SettleBelow = 0.87;
+  // decision point: the four stages and a margin of two
+  localparam int unsigned Lookahead = 6;
+  localparam int unsigned Distance = Lookahead + 1;
 
   // latencies of the unit document, counted from the cycle of the event
-  localparam int unsigned QpReadyCycles = 14;
-  localparam int unsigned RowReadyCycles = 15;
+  localparam int unsigned PlanCycles = 14;
+  localparam int unsigned DecideCycles = 100;
+  localparam int unsigned DecideEarliest = 2;
+  localparam int unsigned EndRowCycles = 4;
   localparam int unsigned StateCycles = 10;
+  localparam int unsigned StateLatest = 600;
   localparam int unsigned NoneCycles = 2;
-  localparam int unsigned MaxOverWait = 40;
 
-  // ways a picture ends
+  // steady content: a step at the fourth picture, every picture from the
+  // fifth after it within 15% of the target
+  localparam int unsigned SteadyPictures = 16;
+  localparam int unsigned SteadyStep = 4;
+  localparam int unsigned SteadySettle = 5;
+  localparam int unsigned SteadyBand = 15;
+
   typedef enum int {
     END_COMPLETE,
     END_EARLY,
     END_AT_ONCE,
     END_NONE
   } end_e;
+
+  typedef enum int {
+    CONTENT_NORMAL,
+    CONTENT_SKIP,
+    CONTENT_RIGHT,
+    CONTENT_BRIGHT,
+    CONTENT_STEADY
+  } content_e;
+
+  // directed pictures of the main stream, ahead of the random ones
+  typedef enum int {
+    STEP_RANDOM,
+    STEP_TABLE,
+    STEP_ALL_SKIP,
+    STEP_ALL_STILL,
+    STEP_FULL,
+    STEP_HOLD,
+    STEP_SKIP_ONLY,
+    STEP_AFTER_SKIP,
+    STEP_IDR,
+    STEP_IDR_CLOSE,
+    STEP_PERIODIC,
+    STEP_RIGHT,
+    STEP_FRACTION,
+    STEP_STEP_CLAMP,
+    STEP_RANGE_CLAMP,
+    STEP_LIMIT_CLAMP,
+    STEP_STEADY
+  } step_e;
 
   logic             clk = 1'b0;
   logic             rst_n = 1'b0;
@@ -88,13 +122,23 @@ module tb_rc;
   int unsigned stream_cols[NumStreams];
   int unsigned stream_rows[NumStreams];
   real complexity[NumStreams];
+  real per_qp[NumStreams];
   int unsigned sad_level[NumStreams];
-  int unsigned lit_pictures[NumStreams];
+  step_e last_step[NumStreams];
+  step_e previous_step;
+  pic_type_e last_type[NumStreams];
+
+  // directed steps still to run, and the first step of each group
+  step_e plan[$];
+  logic plan_head[$];
+  int unsigned plan_fraction = 0;
 
   // picture in flight
   gv_pic_t picture;
+  step_e picture_step;
+  content_e content;
   end_e picture_end;
-  int unsigned end_after_mbs;
+  int unsigned end_after;
   int unsigned pictures_started = 0;
   int unsigned pictures_done = 0;
   int unsigned setup_gap = 0;
@@ -102,23 +146,26 @@ module tb_rc;
   int unsigned event_percent = 100;
   int unsigned handshake_cycle = 0;
   longint unsigned counted_sad_sum = 0;
-  longint unsigned counted_mbs = 0;
   longint unsigned bits_sent = 0;
-  int unsigned aimed = 0;
-  logic analysed = 1'b0;
-  logic resized = 1'b0;
+  int unsigned still_percent = 0;
+  logic scene_jump = 1'b0;
+  logic aim_allowed = 1'b0;
   logic stale_picture = 1'b0;
   logic picture_seen = 1'b0;
 
-  // expected behaviour from the reference model
+  // expected readiness of every row, from the reference
   logic model_active = 1'b0;
-  int model_qp = 0;
   int unsigned model_rows_ended = 0;
-  int unsigned ready_rows = 0;
-  int unsigned ready_rows_at[$];
-  int unsigned ready_cycle_at[$];
+  logic row_final[MaxRows];
+  int unsigned row_early[MaxRows];
+  int unsigned row_late[MaxRows];
+  int expected_qp[MaxRows];
+
+  // expected report
   logic expect_state = 1'b0;
-  int unsigned state_cycle = 0;
+  logic state_seen = 1'b0;
+  int unsigned state_early = 0;
+  int unsigned state_late = 0;
   stream_e expected_stream;
   gv_stream_state_t expected_state;
   logic expected_none = 1'b0;
@@ -149,35 +196,62 @@ module tb_rc;
   int unsigned mbs_sent = 0;
   logic all_sent = 1'b1;
   logic header_pending = 1'b0;
+  logic replay_pending = 1'b0;
+  logic replay_header = 1'b0;
   int unsigned foreign_events = 0;
 
   // coverage of the rules
   int unsigned rc_pictures = 0;
-  int unsigned shaped_pictures = 0;
   int unsigned skip_pictures = 0;
   int unsigned idr_pictures = 0;
-  int unsigned resized_pictures = 0;
+  int unsigned idr_ratio_pictures = 0;
+  int unsigned unanalysed_pictures = 0;
   int unsigned early_pictures = 0;
+  int unsigned filler_closes = 0;
   int unsigned scene_reports = 0;
   int unsigned skip_reports = 0;
-  int unsigned row_changes = 0;
-  int unsigned rows_beyond_up = 0;
-  int unsigned rows_beyond_down = 0;
-  int unsigned still_references = 0;
-  int unsigned held_steps = 0;
+  int unsigned holds = 0;
+  int unsigned hold_skip_normal = 0;
+  logic held_before_skip = 1'b0;
+  int unsigned skip_after_idr = 0;
+  int unsigned narrow_decisions = 0;
+  int unsigned wide_decisions = 0;
+  int unsigned decisions = 0;
+  int unsigned plan_rows = 0;
+  int unsigned end_rows = 0;
+  int unsigned offsets_up = 0;
+  int unsigned offsets_down = 0;
+  int unsigned no_room = 0;
+  int unsigned range_clamps = 0;
+  int unsigned step_clamps = 0;
+  int unsigned limit_clamps = 0;
+  int unsigned fractions_seen = 0;
+  int unsigned table_pictures = 0;
+  int unsigned flat_pictures = 0;
+  int unsigned floored_pictures = 0;
+  int unsigned accepted = 0;
+  int unsigned dropped = 0;
+  int unsigned all_skip_then_full = 0;
+  int unsigned still_then_full = 0;
+  int unsigned right_pictures = 0;
+  int unsigned still_holds = 0;
   int unsigned wide_means = 0;
-  int unsigned held_means = 0;
-  int unsigned settled_phases = 0;
+  int unsigned size_steps_up = 0;
+  int unsigned size_steps_down = 0;
+  int unsigned replays = 0;
+  int unsigned decision_replays = 0;
+  int unsigned aimed_offsets = 0;
+  int unsigned aimed_steps = 0;
+  int unsigned aimed_marks = 0;
+  int unsigned resets = 0;
+  int unsigned steady_checked = 0;
 
-  // still MBs of the picture, in percent of its commits
-  int unsigned still_percent = 0;
-
-  // steady phase: bits of an MB at the phase's QP, and the picture QPs
-  logic steady = 1'b0;
+  // steady content: bits of an MB at the phase's QP, and the picture sizes
   int unsigned steady_bits = 0;
   int unsigned steady_qp = 0;
-  int settle_qp[$];
-  longint unsigned settle_bytes = 0;
+  int unsigned steady_index = 0;
+  longint unsigned steady_bytes[$];
+  longint unsigned steady_targets[$];
 
   // mid-picture reset
   int unsigned reset_picture = 0;
@@ -185,70 +259,86 @@ module tb_rc;
   int unsigned reset_hold = InitResetCycles;
   logic reset_done = 1'b0;
 
-  // effective target of a stream state, as the unit document defines it
-  function automatic longint unsigned target_of(input gv_stream_cfg_t cfg,
-                                                input gv_stream_state_t state);
-    longint unsigned drain;
-    drain = longint'(state.bucket_level) >> 3;
-    if (drain > (longint'(cfg.rc_target) >> 5)) drain = longint'(cfg.rc_target) >> 5;
-    return longint'(cfg.rc_target) - drain;
-  endfunction
-
-  // factors of the picture step in 64ths, raise entries first
-  function automatic int unsigned step_factor(input int unsigned index);
-    int unsigned factors[StepFactors] = '{73, 96, 136, 192, 57, 44, 32, 22};
-    return factors[index];
-  endfunction
-
-  // factors of the row offsets in 32nds, the band edges twice as often
-  function automatic int unsigned row_factor();
-    int unsigned factors[$] = '{28, 28, 30, 34, 36, 36, 54, 81, 122, 182, 273, 410, 615, 19, 12, 8};
-    return factors[$urandom%factors.size()];
-  endfunction
-
-  // a size next to a boundary: the least value that reaches factor * base /
-  // divisor, or one less
-  function automatic longint unsigned boundary(
-      input longint unsigned factor, input longint unsigned base, input longint unsigned divisor);
-    longint unsigned value;
-    value = (factor * base + divisor - 1) / divisor;
-    if (value > 0 && chance(50)) value--;
-    return value;
-  endfunction
-
   task automatic report(input string text);
     errors++;
     $display("ERROR at cycle %0d: %s", cycle, text);
   endtask
 
+  task automatic check_cover(input string name, input int unsigned count);
+    $display("tb_rc: cover %-28s %0d", name, count);
+    if (count == 0) report($sformatf("cover point %s was never reached", name));
+  endtask
+
   task automatic finish_test();
     errors += gv_chk_pkg::failures;
-    $display("tb_rc: %0d pictures started, %0d reported, %0d with rate control, %0d skip-only,",
-             pictures_started, pictures_done, rc_pictures, skip_pictures);
-    $display(
-        "tb_rc: %0d IDR, %0d closed early, %0d scene changes, %0d skip requests, %0d row QP changes",
-        idr_pictures, early_pictures, scene_reports, skip_reports, row_changes);
-    $display("tb_rc: %0d IDR pictures with a reference of another geometry", resized_pictures);
-    $display(
-        "tb_rc: %0d row requests (%0d wait cycles, %0d repeated, %0d early), %0d foreign events",
-        requests, request_waits, repeats, early_requests, foreign_events);
-    $display("tb_rc: %0d values aimed at a boundary, %0d reports without state, %0d cycles held",
-             aimed, none_reports, held_reports);
-    $display("tb_rc: %0d pictures with row shares from the table", shaped_pictures);
-    $display("tb_rc: %0d rows two or more above the picture QP, %0d two or more below",
-             rows_beyond_up, rows_beyond_down);
-    $display(
-        "tb_rc: %0d still references, %0d steps held by one, %0d mean offsets beyond 1, %0d held",
-        still_references, held_steps, wide_means, held_means);
-    $display("tb_rc: %0d of 2 steady phases settled", settled_phases);
-    if (rc_pictures == 0 || skip_pictures == 0 || early_pictures == 0 || scene_reports == 0 ||
-        row_changes == 0 || none_reports == 0 || held_reports == 0 || shaped_pictures == 0 ||
-        rows_beyond_up == 0 || rows_beyond_down == 0 || still_references == 0 ||
-        held_steps == 0 || wide_means == 0 || held_means == 0 || resized_pictures == 0) begin
-      report("a rule was never exercised");
-    end
-    if (settled_phases != 2) report("a steady phase was not checked");
+    $display("tb_rc: %0d pictures started, %0d reported, %0d requests (%0d wait cycles)",
+             pictures_started, pictures_done, requests, request_waits);
+    check_cover("rate control", rc_pictures);
+    check_cover("skip-only", skip_pictures);
+    check_cover("IDR", idr_pictures);
+    check_cover("IDR ratio other than 8", idr_ratio_pictures);
+    check_cover("IDR not analysed", unanalysed_pictures);
+    check_cover("closed early", early_pictures);
+    check_cover("closed by fillers", filler_closes);
+    check_cover("reports without state", none_reports);
+    check_cover("reports held", held_reports);
+    check_cover("scene changes", scene_reports);
+    check_cover("skip requests", skip_reports);
+    check_cover("holds", holds);
+    check_cover("hold, skip-only, normal", hold_skip_normal);
+    check_cover("decisions", decisions);
+    check_cover("decisions two rows ahead", narrow_decisions);
+    check_cover("decisions one row ahead", wide_decisions);
+    check_cover("rows planned", plan_rows);
+    check_cover("rows taken at picture end", end_rows);
+    check_cover("offsets up", offsets_up);
+    check_cover("offsets down", offsets_down);
+    check_cover("no room left", no_room);
+    check_cover("range clamps", range_clamps);
+    check_cover("step clamps", step_clamps);
+    check_cover("limit clamps", limit_clamps);
+    check_cover("every fraction", fractions_seen == 6'h3f ? 1 : 0);
+    check_cover("pictures on a table", table_pictures);
+    check_cover("pictures on the flat table", flat_pictures);
+    check_cover("pictures with floored rows", floored_pictures);
+    check_cover("tables accepted", accepted);
+    check_cover("tables dropped", dropped);
+    check_cover("all-skip table, full picture", all_skip_then_full);
+    check_cover("still table, full picture", still_then_full);
+    check_cover("detail on the right", right_pictures);
+    check_cover("still pictures holding qp6", still_holds);
+    check_cover("mean row offsets beyond 1", wide_means);
+    check_cover("size steps up", size_steps_up);
+    check_cover("size steps down", size_steps_down);
+    check_cover("replays", replays);
+    check_cover("replays at decision MBs", decision_replays);
+    check_cover("offsets aimed", aimed_offsets);
+    check_cover("size steps aimed", aimed_steps);
+    check_cover("marks aimed", aimed_marks);
+    check_cover("repeated requests", repeats);
+    check_cover("requests before setup", early_requests);
+    check_cover("foreign events", foreign_events);
+    check_cover("resets", resets);
+    check_cover("steady phases", steady_checked);
     gv_tb_pkg::end_run(errors);
+  endtask
+
+  function automatic int unsigned mbs_of(input stream_e stream);
+    return stream_cols[stream] * stream_rows[stream];
+  endfunction
+
+  // stream geometry: mostly narrow, so decision points fall in earlier rows
+  task automatic new_geometry(input stream_e stream);
+    if (chance(70)) begin
+      stream_cols[stream] = pick(MinCols, NarrowCols);
+      stream_rows[stream] = pick(MinRows, SmallRows);
+    end else if (chance(90)) begin
+      stream_cols[stream] = pick(MinCols, 40);
+      stream_rows[stream] = pick(MinRows, 30);
+    end else begin
+      stream_cols[stream] = pick(MinCols, MaxCols);
+      stream_rows[stream] = pick(MinRows, MaxRows);
+    end
   endtask
 
   // stream configuration: limits, target, bucket and thresholds
@@ -273,31 +363,24 @@ module tb_rc;
       cfg.qp_max = QpW'(pick(int'(cfg.qp_min), QpLimit));
     end
     cfg.qp_row_step = 3'($urandom);
+    kind = $urandom % 4;
+    cfg.rc_idr_ratio = (kind == 0) ?
+        6'd8 : (kind == 1) ? 6'(MinIdrRatio) : 6'(pick(MinIdrRatio, MaxIdrRatio));
 
-    if (chance(50)) begin
-      stream_cols[stream] = pick(MinCols, SmallCols);
-      stream_rows[stream] = pick(MinRows, SmallRows);
-    end else if (chance(90)) begin
-      stream_cols[stream] = pick(MinCols, 40);
-      stream_rows[stream] = pick(MinRows, 30);
-    end else begin
-      stream_cols[stream] = pick(MinCols, MaxCols);
-      stream_rows[stream] = pick(MinRows, MaxRows);
-    end
-    mbs  = stream_cols[stream] * stream_rows[stream];
+    new_geometry(stream);
+    mbs  = mbs_of(stream);
 
     // the target fits some QP inside the limits, now and then none
     kind = $urandom % 16;
     if (kind == 0) begin
-      cfg.rc_target = '0;
+      cfg.rc_target = 24'(pick(0, 63));
     end else if (kind == 1) begin
       cfg.rc_target = 24'($urandom);
-    end else if (kind == 2) begin
-      cfg.rc_target = 24'(pick(1, 63));
     end else begin
       cfg.rc_target = 24'(mbs * pick(20, 600) / 8 + 1);
     end
     complexity[stream] = real'(pick(10, 4000));
+    per_qp[stream] = 1.08 + real'(pick(0, 42)) / 100.0;
 
     kind = $urandom % 8;
     if (kind == 0) begin
@@ -315,66 +398,205 @@ module tb_rc;
     stream_cfg[stream] = cfg;
   endtask
 
+  // a configuration for the directed steps: rate control on, wide limits, a
+  // target that a QP in the middle of the range meets
+  task automatic directed_config();
+    gv_stream_cfg_t cfg;
+    int unsigned mbs;
+    new_config(STREAM_MAIN);
+    cfg = stream_cfg[STREAM_MAIN];
+    stream_cols[STREAM_MAIN] = pick(MinCols, NarrowCols);
+    stream_rows[STREAM_MAIN] = pick(4, SmallRows);
+    mbs = mbs_of(STREAM_MAIN);
+    cfg.rc_enable = 1'b1;
+    cfg.qp_min = QpW'(pick(0, 10));
+    cfg.qp_max = QpW'(pick(40, QpLimit));
+    cfg.qp_row_step = 3'(pick(1, MaxRowStep));
+    complexity[STREAM_MAIN] = real'(pick(200, 2000));
+    cfg.rc_target =
+        24'(int'(real'(mbs) * complexity[STREAM_MAIN] / 8.0 * real'(pick(30, 300)) / 100.0) + 1);
+    cfg.rc_bucket_size = 28'(int'(cfg.rc_target) * pick(2, 8));
+    cfg.rc_bucket_high = 7'(pick(50, 90));
+    cfg.scene_threshold = 16'(pick(50, 400));
+    sad_level[STREAM_MAIN] = pick(100, 1000);
+    stream_cfg[STREAM_MAIN] = cfg;
+  endtask
+
+  // the directed steps of a seed, in a random order of their groups
+  task automatic plan_steps();
+    int unsigned order[$];
+    order = '{0, 1, 2, 3, 4, 5, 6};
+    order.shuffle();
+    foreach (order[i]) begin
+      plan_head.push_back(1'b1);
+      case (order[i])
+        0: plan = {plan, STEP_TABLE, STEP_ALL_SKIP, STEP_FULL, STEP_ALL_STILL, STEP_FULL};
+        1: plan = {plan, STEP_TABLE, STEP_HOLD, STEP_SKIP_ONLY, STEP_AFTER_SKIP, STEP_TABLE};
+        2: begin
+          plan = {plan, STEP_IDR, STEP_PERIODIC, STEP_PERIODIC, STEP_IDR_CLOSE};
+          plan = {plan, STEP_PERIODIC, STEP_PERIODIC, STEP_IDR};
+        end
+        3: plan = {plan, STEP_RIGHT, STEP_RIGHT, STEP_RIGHT, STEP_RIGHT};
+        4: for (int k = 0; k < 6; k++) plan.push_back(STEP_FRACTION);
+        5: plan = {plan, STEP_STEP_CLAMP, STEP_RANGE_CLAMP, STEP_RANGE_CLAMP, STEP_LIMIT_CLAMP};
+        default: for (int k = 0; k < SteadyPictures; k++) plan.push_back(STEP_STEADY);
+      endcase
+      while (plan_head.size() < plan.size()) plan_head.push_back(1'b0);
+    end
+  endtask
+
+  // a stream whose MB size depends only on the row QP
+  task automatic new_steady_phase();
+    gv_stream_cfg_t cfg;
+    int unsigned mbs;
+    directed_config();
+    cfg = stream_cfg[STREAM_MAIN];
+    cfg.qp_min = '0;
+    cfg.qp_max = QpW'(QpLimit);
+    cfg.rc_bucket_size = '0;
+    cfg.rc_bucket_high = '0;
+    cfg.scene_threshold = '0;
+    stream_rows[STREAM_MAIN] = pick(6, SmallRows);
+    mbs = mbs_of(STREAM_MAIN);
+    steady_qp = pick(18, 34);
+    steady_bits = pick(200, 2000);
+    per_qp[STREAM_MAIN] = 1.12 + real'(pick(0, 28)) / 100.0;
+    cfg.rc_target = 24'(int'(real'(mbs * steady_bits) / 8.0 * real'(pick(70, 140)) / 100.0));
+    stream_cfg[STREAM_MAIN] = cfg;
+    context_state[STREAM_MAIN] = '0;
+    context_state[STREAM_MAIN].ref_valid = 1'b1;
+    context_state[STREAM_MAIN].pics_since_idr = 16'd3;
+    context_state[STREAM_MAIN].qp6 = Qp6W'(6 * steady_qp);
+    steady_index = 0;
+    steady_bytes.delete();
+    steady_targets.delete();
+  endtask
+
+  // the steady phase: every picture from the fifth after the step inside the
+  // band around its target
+  task automatic check_steady();
+    logic  settled;
+    string text;
+    settled = 1'b1;
+    text = "";
+    foreach (steady_bytes[k]) begin
+      text = $sformatf("%s %0d/%0d", text, steady_bytes[k], steady_targets[k]);
+      if (k >= SteadyStep + SteadySettle &&
+          (100 * steady_bytes[k] > (100 + SteadyBand) * steady_targets[k] ||
+           100 * steady_bytes[k] < (100 - SteadyBand) * steady_targets[k])) begin
+        settled = 1'b0;
+      end
+    end
+    $display("tb_rc: steady phase at %.2f per QP, bytes/target%s", per_qp[STREAM_MAIN], text);
+    if (!settled) report("a steady phase left the band after the step");
+    steady_checked++;
+  endtask
+
+  // state of the stream for a directed step
+  task automatic directed_state(input step_e step);
+    gv_stream_state_t state;
+    gv_stream_cfg_t   cfg;
+    state = context_state[STREAM_MAIN];
+    cfg = stream_cfg[STREAM_MAIN];
+    state.ref_damaged = 1'b0;
+    if (step != STEP_SKIP_ONLY) state.skip_next = 1'b0;
+    if (step != STEP_IDR && step != STEP_IDR_CLOSE && state.pics_since_idr == 0 && step != STEP_SKIP_ONLY &&
+        step != STEP_AFTER_SKIP) begin
+      state.pics_since_idr = 16'd1;
+    end
+    case (step)
+      STEP_HOLD: begin
+        // a scene change after a quiet picture, with the bucket near its mark
+        state.scene_change = 1'b0;
+        state.prev_sad_sum = 32'(sad_level[STREAM_MAIN] * mbs_of(STREAM_MAIN));
+        state.bucket_level = 32'(longint'(cfg.rc_bucket_high) * cfg.rc_bucket_size / 100 +
+                                 cfg.rc_target / 4);
+        if (state.pics_since_idr == 0) state.pics_since_idr = 16'd1;
+      end
+      STEP_FRACTION: begin
+        state.qp6 = Qp6W'(6 * pick(int'(cfg.qp_min) + 1, int'(cfg.qp_max) - 1) + plan_fraction);
+        plan_fraction = (plan_fraction + 1) % 6;
+      end
+      default: ;
+    endcase
+    context_state[STREAM_MAIN] = state;
+  endtask
+
+  // configuration changes of a directed step
+  task automatic directed_step(input step_e step);
+    gv_stream_cfg_t cfg;
+    cfg = stream_cfg[STREAM_MAIN];
+    case (step)
+      STEP_STEP_CLAMP: begin
+        cfg.qp_row_step = 3'd1;
+      end
+      STEP_RANGE_CLAMP: begin
+        cfg.qp_row_step = 3'(MaxRowStep);
+        cfg.qp_min = '0;
+        cfg.qp_max = QpW'(QpLimit);
+      end
+      STEP_LIMIT_CLAMP: begin
+        cfg.qp_max = QpW'(int'(context_state[STREAM_MAIN].qp6) / 6 + 1);
+        cfg.qp_min = QpW'(int'(cfg.qp_max) > 2 ? int'(cfg.qp_max) - 2 : 0);
+        cfg.qp_row_step = 3'(MaxRowStep);
+      end
+      STEP_TABLE, STEP_ALL_SKIP, STEP_ALL_STILL, STEP_FULL: begin
+        cfg.scene_threshold = '0;
+      end
+      STEP_HOLD: begin
+        cfg.scene_threshold = 16'(pick(50, 400));
+      end
+      STEP_IDR, STEP_IDR_CLOSE, STEP_PERIODIC: begin
+        if (step != STEP_PERIODIC) cfg.rc_idr_ratio = 6'(pick(MinIdrRatio, MaxIdrRatio));
+      end
+      default: ;
+    endcase
+    stream_cfg[STREAM_MAIN] = cfg;
+  endtask
+
   // picture of the stream's size, typed as the sequencer would
   task automatic new_picture();
     stream_e stream;
     gv_stream_state_t state;
     int unsigned kind;
+    step_e step;
+    logic head;
 
+    step = STEP_RANDOM;
+    head = 1'b0;
     if (pictures_started < 4) begin
       stream = stream_e'(pictures_started % NumStreams);
+    end else if (plan.size() > 0 && chance(85)) begin
+      stream = STREAM_MAIN;
+      step   = plan.pop_front();
+      head   = plan_head.pop_front();
     end else begin
-      stream = stream_e'(chance(75) ? 0 : 1);
+      stream = plan.size() > 0 ? STREAM_PREVIEW : stream_e'(chance(75) ? 0 : 1);
     end
-    steady = pictures_started >= SweepPictures && pictures_started < SettleEnd;
-    if (pictures_started < 2 || !steady && chance(4)) new_config(stream);
-
-    // first a sweep of both sides of every picture QP table entry, from a
-    // state that takes the step
-    if (pictures_started < SweepPictures) begin
-      stream = STREAM_MAIN;
-      if (pictures_started == 0) new_config(stream);
-      stream_cfg[stream].rc_enable = 1'b1;
-      stream_cfg[stream].qp_min = '0;
-      stream_cfg[stream].qp_max = QpW'(QpLimit);
-      stream_cfg[stream].rc_target = 24'(pick(1, 2 ** 24 - 1));
-      context_state[stream].ref_valid = 1'b1;
-      context_state[stream].ref_damaged = 1'b0;
-      context_state[stream].skip_next = 1'b0;
-      context_state[stream].pics_since_idr = 16'(pick(1, 1000));
-      context_state[stream].prev_qp = QpW'(pick(12, 39));
-      context_state[stream].bucket_level = chance(50) ? '0 : $urandom;
-      context_state[stream].prev_bytes = 32'
-          ((longint'(step_factor(pictures_started / 2)) *
-            target_of(stream_cfg[stream], context_state[stream]) + 63) / 64 - pictures_started % 2);
+    if (pictures_started < 2 || step == STEP_RANDOM && chance(4)) new_config(stream);
+    if (head || step != STEP_RANDOM && last_step[STREAM_MAIN] == STEP_RANDOM) directed_config();
+    if (step == STEP_STEADY && (last_step[STREAM_MAIN] != STEP_STEADY ||
+                                steady_index == SteadyPictures)) begin
+      new_steady_phase();
     end
-
-    if (steady) begin
-      stream = STREAM_MAIN;
-      if ((pictures_started - SweepPictures) % SettlePictures == 0) new_steady_phase();
+    if (step != STEP_RANDOM) begin
+      directed_step(step);
+      directed_state(step);
     end
+    previous_step = last_step[stream];
+    last_step[stream] = step;
+    picture_step = step;
 
     // stream history: reset, random and damaged states now and then
-    kind = (pictures_started < SweepPictures || steady) ? 50 : $urandom % 50;
+    kind = (step != STEP_RANDOM) ? 50 : $urandom % 50;
     if (kind == 0) begin
       context_state[stream] = '0;
     end else if (kind == 1) begin
       context_state[stream] = random_bits#(gv_stream_state_t)::draw();
     end else if (kind == 2) begin
       context_state[stream].scene_change = ~context_state[stream].scene_change;
-    end
-    // previous size next to a step of the picture QP table
-    if (pictures_started >= SweepPictures && !steady && chance(30)) begin
-      context_state[stream].prev_bytes = 32'(boundary(
-          step_factor(
-              $urandom % StepFactors
-          ),
-          target_of(
-              stream_cfg[stream], context_state[stream]
-          ),
-          64
-      ));
-      aimed++;
+    end else if (kind == 3) begin
+      context_state[stream].qp6 = Qp6W'($urandom);
     end
     state = context_state[stream];
 
@@ -383,9 +605,12 @@ module tb_rc;
     picture.cfg = stream_cfg[stream];
     picture.mb_cols = MbXW'(stream_cols[stream]);
     picture.mb_rows = MbRowsW'(stream_rows[stream]);
-    if (!state.ref_valid || state.ref_damaged || pictures_started >= SettleEnd && chance(4)) begin
+    if (step == STEP_IDR || step == STEP_IDR_CLOSE ||
+        step == STEP_PERIODIC && state.pics_since_idr >= 2) begin
       picture.pic_type = PIC_IDR;
-    end else if (state.skip_next) begin
+    end else if (!state.ref_valid || state.ref_damaged || step == STEP_RANDOM && chance(5)) begin
+      picture.pic_type = PIC_IDR;
+    end else if (state.skip_next || step == STEP_SKIP_ONLY) begin
       picture.pic_type = PIC_P_SKIP;
     end else begin
       picture.pic_type = PIC_P;
@@ -393,137 +618,162 @@ module tb_rc;
     // an IDR picture after a change of geometry keeps a valid reference that
     // its window does not read, so the sequencer marks it not analysed
     picture.analysed = picture.pic_type == PIC_P;
-    if (picture.pic_type == PIC_IDR && state.ref_valid) picture.analysed = !chance(50);
+    if (picture.pic_type == PIC_IDR && state.ref_valid) picture.analysed = !chance(30);
     picture.qp = QpW'(pick(0, QpLimit));
 
-    // illumination steps and scene cuts
-    if (steady) begin
-      lit_pictures[stream] = 0;
-    end else if (chance(5)) begin
-      lit_pictures[stream] = 1;
-      complexity[stream]   = complexity[stream] * 1.5;
-    end else if (lit_pictures[stream] > 0) begin
-      lit_pictures[stream]--;
+    // content of the picture
+    case (step)
+      STEP_ALL_SKIP, STEP_ALL_STILL: content = CONTENT_SKIP;
+      STEP_FULL, STEP_STEP_CLAMP, STEP_HOLD: content = CONTENT_BRIGHT;
+      STEP_RANGE_CLAMP: content = chance(50) ? CONTENT_BRIGHT : CONTENT_SKIP;
+      STEP_RIGHT: content = CONTENT_RIGHT;
+      STEP_STEADY: content = CONTENT_STEADY;
+      STEP_RANDOM: begin
+        kind = $urandom % 20;
+        content = (kind == 0) ? CONTENT_BRIGHT : (kind == 1) ? CONTENT_SKIP :
+            (kind < 4) ? CONTENT_RIGHT : CONTENT_NORMAL;
+      end
+      default: content = CONTENT_NORMAL;
+    endcase
+    if (step == STEP_STEADY) begin
+      if (steady_index == SteadyStep) complexity[STREAM_MAIN] = 2.0;
+      if (steady_index == 0) complexity[STREAM_MAIN] = 1.0;
+      steady_index++;
     end
+    scene_jump = step == STEP_HOLD || step == STEP_RANDOM && chance(5);
+    aim_allowed = content != CONTENT_SKIP && content != CONTENT_STEADY &&
+        (step == STEP_RANDOM || step == STEP_RIGHT || step == STEP_FRACTION || step ==
+         STEP_STEP_CLAMP || step == STEP_RANGE_CLAMP || step == STEP_LIMIT_CLAMP);
 
-    kind = (pictures_started < SettleEnd) ? 40 : $urandom % 40;
+    // the way the picture ends
+    kind = (step != STEP_RANDOM) ? 40 : $urandom % 40;
+    if (step == STEP_IDR_CLOSE) kind = 2;
     if (kind == 0) begin
       picture_end = END_NONE;
     end else if (kind == 1) begin
-      picture_end   = END_AT_ONCE;
-      end_after_mbs = pick(1, 30);
+      picture_end = END_AT_ONCE;
+      end_after   = pick(1, 30);
     end else if (kind < 5) begin
-      picture_end   = END_EARLY;
-      end_after_mbs = pick(0, stream_cols[stream] * stream_rows[stream] - 1);
+      picture_end = END_EARLY;
+      end_after   = pick(0, mbs_of(stream) - 1);
     end else begin
       picture_end = END_COMPLETE;
     end
 
     // mostly still pictures, and pictures on either side of half still
     kind = $urandom % 6;
-    still_percent = steady ? 0 : (kind == 0) ? 100 : (kind == 1) ? pick(45, 55) : pick(0, 100);
+    if (step == STEP_ALL_STILL) begin
+      still_percent = 100;
+    end else if (step == STEP_ALL_SKIP || step == STEP_STEADY || step == STEP_HOLD ||
+                 step == STEP_FULL || step == STEP_TABLE) begin
+      still_percent = 0;
+    end else begin
+      still_percent = (kind == 0) ? 100 : (kind == 1) ? pick(45, 55) : pick(0, 100);
+    end
 
-    event_percent = pick(30, 100);
+    event_percent = pick(20, 100);
+    if (!reset_done && pictures_started > reset_picture) reset_picture = pictures_started;
     if (pictures_started == reset_picture) begin
-      reset_mb = stream_cols[stream] + ($urandom % (stream_cols[stream] *
-                                                   (stream_rows[stream] - 1)));
+      reset_mb = stream_cols[stream] + ($urandom % (mbs_of(stream) - stream_cols[stream] + 1));
     end
     pictures_started++;
   endtask
 
-  // a stream whose MB size depends only on the row QP, halving every 6 QP,
-  // with the target placed so that the first QP misses the dead band and the
-  // next one in the direction of the step lies inside it
-  task automatic new_steady_phase();
-    gv_stream_cfg_t cfg;
-    int unsigned mbs;
-    real ratio;
-    cfg = stream_cfg[STREAM_MAIN];
-    cfg.rc_enable = 1'b1;
-    cfg.qp_min = '0;
-    cfg.qp_max = QpW'(QpLimit);
-    cfg.qp_row_step = 3'(pick(1, 3));
-    cfg.rc_bucket_size = '0;
-    cfg.rc_bucket_high = '0;
-    cfg.scene_threshold = '0;
-    stream_cols[STREAM_MAIN] = pick(MinCols, SmallCols);
-    stream_rows[STREAM_MAIN] = pick(4, SmallRows);
-    mbs = stream_cols[STREAM_MAIN] * stream_rows[STREAM_MAIN];
-    steady_qp = pick(12, 40);
-    steady_bits = pick(200, 2000);
-    ratio = (pictures_started == SweepPictures) ? SettleAbove : SettleBelow;
-    cfg.rc_target = 24'(int'(real'(mbs * steady_bits) / 8.0 / ratio + 0.5));
-    stream_cfg[STREAM_MAIN] = cfg;
-    context_state[STREAM_MAIN] = '0;
-    context_state[STREAM_MAIN].ref_valid = 1'b1;
-    context_state[STREAM_MAIN].pics_since_idr = 16'd3;
-    context_state[STREAM_MAIN].prev_qp = QpW'(steady_qp);
-    context_state[STREAM_MAIN].prev_bytes = 32'(cfg.rc_target);
-    settle_qp.delete();
-  endtask
-
-  // the phase settles: one QP over its last pictures, never back at the QP it
-  // left, at most three changes, and the last size inside the dead band
-  task automatic check_settled();
-    int unsigned changes;
-    logic settled;
-    longint unsigned target;
-    string text;
-    changes = 0;
-    settled = 1'b1;
-    target = longint'(stream_cfg[STREAM_MAIN].rc_target);
-    text = "";
-    foreach (settle_qp[k]) begin
-      text = $sformatf("%s %0d", text, settle_qp[k]);
-      if (k > 0 && settle_qp[k] != settle_qp[k-1]) changes++;
-      if (k > 1 && settle_qp[k] == int'(steady_qp)) settled = 1'b0;
-      if (k >= SettlePictures - SettleFinal && settle_qp[k] != settle_qp[SettlePictures-1]) begin
-        settled = 1'b0;
-      end
-    end
-    if (changes > 3 || 64 * settle_bytes < 57 * target || 64 * settle_bytes >= 73 * target) begin
-      settled = 1'b0;
-    end
-    $display("tb_rc: steady phase from QP %0d, target %0d, last %0d bytes, picture QPs%s",
-             steady_qp, target, settle_bytes, text);
-    if (!settled) report("the picture QP of a steady phase did not settle inside the dead band");
-    settled_phases++;
-  endtask
-
-  // start of the picture in the model
+  // start of the picture in the reference, and the rows it plans
   task automatic model_start();
     gv_stream_state_t s;
     gv_stream_cfg_t   cfg;
+    int               fraction;
     s   = context_state[picture.stream];
     cfg = picture.cfg;
     gv_rc_ref_config(int'(cfg.rc_enable), int'(cfg.rc_target), int'(cfg.rc_bucket_size),
-                     int'(cfg.rc_bucket_high), int'(cfg.scene_threshold), int'(cfg.qp_min),
-                     int'(cfg.qp_max), int'(cfg.qp_row_step));
-    // The reference counts every IDR picture with a valid reference as
-    // analysed. A picture that the sequencer marked otherwise is given a SAD sum
-    // of 0 and none of its commits, which leaves its scene and still flags clear
-    // exactly as for a picture that is not analysed.
-    analysed = picture.analysed;
-    resized  = picture.pic_type == PIC_IDR && s.ref_valid && !analysed;
-    gv_rc_ref_state(int'(s.ref_valid), int'(s.pics_since_idr), int'(s.prev_qp), int'(s.prev_bytes),
-                    resized ? 0 : int'(s.prev_sad_sum), int'(s.bucket_level), int'(s.scene_change),
-                    int'(s.prev_still));
-    model_qp = gv_rc_ref_start(int'(picture.pic_type), int'(picture.qp), int'(picture.stream),
-                               int'(picture.mb_rows));
+                     int'(cfg.rc_bucket_high), int'(cfg.rc_idr_ratio), int'(cfg.scene_threshold),
+                     int'(cfg.qp_min), int'(cfg.qp_max), int'(cfg.qp_row_step));
+    gv_rc_ref_state(int'(s.ref_valid), int'(s.pics_since_idr), int'(s.qp6), int'(s.prev_sad_sum),
+                    int'(s.bucket_level), int'(s.scene_change), int'(s.prev_still));
+    gv_rc_ref_start(int'(picture.pic_type), int'(picture.qp), int'(picture.stream),
+                    int'(picture.mb_cols), int'(picture.mb_rows), int'(picture.analysed));
     counted_sad_sum = 0;
-    counted_mbs = 0;
     bits_sent = 0;
+    for (int row = 0; row < MaxRows; row++) row_final[row] = 1'b0;
+    for (int row = 0; row < int'(picture.mb_rows); row++) mark_row(row, handshake_cycle);
+
     if (verbose) begin
-      $display("tb_rc: cycle %0d picture %0d stream %0d type %0d %0dx%0d end %s, QP %0d",
-               handshake_cycle, pictures_started, picture.stream, picture.pic_type,
-               picture.mb_cols, picture.mb_rows, picture_end.name(), model_qp);
+      $display("tb_rc: cycle %0d picture %0d stream %0d type %0d %0dx%0d end %s step %s, q6 %0d",
+               handshake_cycle, pictures_started - 1, picture.stream, picture.pic_type,
+               picture.mb_cols, picture.mb_rows, picture_end.name(), picture_step.name(),
+               gv_rc_ref_info(InfoQ6));
     end
     if (cfg.rc_enable) rc_pictures++;
-    if (gv_rc_ref_shaped() != 0) shaped_pictures++;
     if (picture.pic_type == PIC_P_SKIP) skip_pictures++;
     if (picture.pic_type == PIC_IDR) idr_pictures++;
-    if (resized) resized_pictures++;
+    if (picture.pic_type == PIC_IDR && cfg.rc_enable && cfg.rc_idr_ratio != 6'd8) begin
+      idr_ratio_pictures++;
+    end
+    if (picture.pic_type == PIC_IDR && s.ref_valid && !picture.analysed) unanalysed_pictures++;
     if (picture_end == END_EARLY || picture_end == END_AT_ONCE) early_pictures++;
+    if (content == CONTENT_RIGHT && cfg.rc_enable) right_pictures++;
+    if (cfg.rc_enable && picture.pic_type == PIC_P) begin
+      fraction = gv_rc_ref_info(InfoFraction);
+      if (fraction >= 0 && fraction < 6) fractions_seen |= 1 << fraction;
+      if (gv_rc_ref_info(InfoTable) != 0) table_pictures++;
+      else flat_pictures++;
+      if (gv_rc_ref_info(InfoFloored) > 0) floored_pictures++;
+      if (picture_step == STEP_FULL && previous_step == STEP_ALL_SKIP && gv_rc_ref_info(
+              InfoTable
+          ) != 0) begin
+        all_skip_then_full++;
+      end
+      if (picture_step == STEP_FULL && previous_step == STEP_ALL_STILL && gv_rc_ref_info(
+              InfoTable
+          ) == 0) begin
+        still_then_full++;
+      end
+    end
+  endtask
+
+  // a row whose QP the reference has made final, due in the window that the
+  // unit document gives for its cause
+  task automatic mark_row(input int row, input int unsigned event_cycle);
+    int cause;
+    if (row < 0 || row >= MaxRows || row_final[row]) return;
+    cause = gv_rc_ref_row_cause(row);
+    if (cause == RowOpen) return;
+    row_final[row]   = 1'b1;
+    expected_qp[row] = gv_rc_ref_row_qp(row);
+    case (cause)
+      RowPlan: begin
+        row_early[row] = handshake_cycle + PlanCycles;
+        row_late[row]  = handshake_cycle + PlanCycles;
+        plan_rows++;
+      end
+      RowDecided: begin
+        row_early[row] = event_cycle + DecideEarliest;
+        row_late[row]  = event_cycle + DecideCycles;
+        count_decision(row);
+      end
+      default: begin
+        row_early[row] = event_cycle + EndRowCycles;
+        row_late[row]  = event_cycle + EndRowCycles;
+        end_rows++;
+      end
+    endcase
+  endtask
+
+  task automatic count_decision(input int row);
+    int offset;
+    int clamps;
+    decisions++;
+    if (gv_rc_ref_info(InfoLead) == 2) narrow_decisions++;
+    else wide_decisions++;
+    offset = gv_rc_ref_row_offset(row);
+    clamps = gv_rc_ref_row_clamps(row);
+    if (offset > 0) offsets_up++;
+    if (offset < 0) offsets_down++;
+    if (clamps & ClampNoRoom) no_room++;
+    if (clamps & ClampRange) range_clamps++;
+    if (clamps & ClampStep) step_clamps++;
+    if (clamps & ClampLimit) limit_clamps++;
   endtask
 
   // the picture end: expected state, and the write-back of the sequencer
@@ -531,8 +781,7 @@ module tb_rc;
     gv_stream_state_t s;
     s = context_state[picture.stream];
     expected_state = s;
-    expected_state.prev_qp = QpW'(gv_rc_ref_result(ResPrevQp));
-    expected_state.prev_bytes = gv_rc_ref_result(ResPrevBytes);
+    expected_state.qp6 = Qp6W'(gv_rc_ref_result(ResQp6));
     expected_state.bucket_level = gv_rc_ref_result(ResBucketLevel);
     expected_state.scene_change = gv_rc_ref_result(ResSceneChange) != 0;
     expected_state.skip_next = gv_rc_ref_result(ResSkipNext) != 0;
@@ -540,35 +789,56 @@ module tb_rc;
     expected_stream = picture.stream;
     expected_none = 1'b0;
     expect_state = 1'b1;
+    state_seen = 1'b0;
     state_mismatch = 1'b0;
     over_due = 1'b1;
     over_wait = pick(0, MaxOverWait);
-    state_cycle = ((cycle - 1 >= handshake_cycle + QpReadyCycles - 1) ? cycle - 1 :
-                   handshake_cycle + QpReadyCycles - 1) + StateCycles;
-    if (verbose) begin
-      $display("tb_rc: cycle %0d picture end, %0d rows, state due at %0d", cycle - 1,
-               model_rows_ended, state_cycle);
+    state_early = cycle - 1 + StateCycles;
+    if (state_early < handshake_cycle + PlanCycles + StateCycles) begin
+      state_early = handshake_cycle + PlanCycles + StateCycles;
+    end
+    state_late = state_early + StateLatest;
+    for (int row = 0; row < int'(picture.mb_rows); row++) mark_row(row, cycle - 1);
+
+    if (verbose || picture_step == STEP_STEADY) begin
+      $display(
+          "tb_rc: picture %0d stream %0d type %0d: %0d bytes against %0d, qp6 %0d to %0d, Qi %0d f %0d, mean row offset %0d.%0d",
+          pictures_started - 1, picture.stream, picture.pic_type, bits_sent >> 3, gv_rc_ref_info(
+          InfoTarget), s.qp6, expected_state.qp6, gv_rc_ref_info(InfoQi), gv_rc_ref_info(
+          InfoFraction), gv_rc_ref_info(InfoMean10) / 10, (gv_rc_ref_info(InfoMean10
+          ) < 0 ? -1 : 1) * gv_rc_ref_info(InfoMean10) % 10);
     end
     if (expected_state.scene_change) scene_reports++;
     if (expected_state.skip_next) skip_reports++;
-
-    // still references and the rounded mean, where they changed the result
-    if (picture.cfg.rc_enable && model_rows_ended == picture.mb_rows &&
-        picture.pic_type != PIC_P_SKIP) begin
-      if (expected_state.prev_still) still_references++;
-      if (s.prev_still && gv_rc_ref_result(ResStep) < 0) held_steps++;
-      if (gv_rc_ref_result(ResMean) >= 2 || gv_rc_ref_result(ResMean) <= -2) wide_means++;
-      if (expected_state.prev_still && gv_rc_ref_result(
-              ResMean
-          ) < 0 && picture.pic_type == PIC_P) begin
-        held_means++;
-      end
+    if (gv_rc_ref_info(InfoHold) != 0) holds++;
+    if (gv_rc_ref_info(InfoAccepted) != 0) accepted++;
+    if (gv_rc_ref_info(InfoDropped) != 0) dropped++;
+    if (gv_rc_ref_info(InfoSizeStep) > 0) size_steps_up++;
+    if (gv_rc_ref_info(InfoSizeStep) < 0) size_steps_down++;
+    if (picture.cfg.rc_enable && picture.pic_type == PIC_P && (gv_rc_ref_info(
+            InfoMean10
+        ) >= 15 || gv_rc_ref_info(
+            InfoMean10
+        ) <= -15)) begin
+      wide_means++;
     end
+    if (gv_rc_ref_info(InfoStillHeld) != 0) still_holds++;
+    if (picture.pic_type == PIC_P && picture.cfg.rc_enable && last_type[picture.stream] ==
+        PIC_P_SKIP && previous_step == STEP_SKIP_ONLY && held_before_skip && s.scene_change &&
+        gv_rc_ref_info(
+            InfoComplete
+        ) != 0) begin
+      hold_skip_normal++;
+    end
+    if (picture_step == STEP_HOLD) held_before_skip = gv_rc_ref_info(InfoHold) != 0;
+    else if (picture_step != STEP_SKIP_ONLY && picture.stream == STREAM_MAIN)
+      held_before_skip = 1'b0;
+    last_type[picture.stream] = picture.pic_type;
 
-    if (steady) begin
-      settle_qp.push_back(model_qp);
-      settle_bytes = bits_sent >> 3;
-      if (settle_qp.size() == SettlePictures) check_settled();
+    if (picture_step == STEP_STEADY) begin
+      steady_bytes.push_back(bits_sent >> 3);
+      steady_targets.push_back(longint'(gv_rc_ref_info(InfoTarget)));
+      if (steady_index == SteadyPictures) check_steady();
     end
   endtask
 
@@ -576,111 +846,326 @@ module tb_rc;
     gv_stream_state_t state;
     state = expected_state;
     state.ref_valid = 1'b1;
-    state.ref_damaged = !steady && chance(3);
+    state.ref_damaged = picture_step == STEP_RANDOM && chance(3);
     state.pics_since_idr = (picture.pic_type == PIC_IDR) ? '0 : state.pics_since_idr + 1'b1;
-    if (analysed) state.prev_sad_sum = 32'(counted_sad_sum);
+    if (picture.analysed) state.prev_sad_sum = 32'(counted_sad_sum);
     context_state[expected_stream] = state;
   endtask
 
-  // effects of the last clock edge on the model, in the order the unit
-  // takes them: setup, then commits, then accounting
-  task automatic model_edge();
-    if (!rst_n) begin
-      model_active = 1'b0;
-      expect_state = 1'b0;
-      over_due = 1'b0;
-      over_sent = 1'b0;
-      setup_pending = 1'b0;
-      all_sent = 1'b1;
-      rows_answered = 0;
-      ready_rows = 0;
-      ready_rows_at.delete();
-      ready_cycle_at.delete();
-      stale_picture = 1'b0;
-      picture_seen  = 1'b0;
-      foreach (context_state[s]) context_state[s] = random_bits#(gv_stream_state_t)::draw();
-      gv_rc_ref_reset();
+  // size of a coded MB at the row's QP
+  function automatic int unsigned mb_bits(input stream_e stream, input int qp, input int x,
+                                          input int width);
+    real size;
+    // a picture's bit sum is kept in 32 bits, which no real picture fills
+    if (bits_sent >= 64'h4000_0000) return 0;
+    size = complexity[stream] * (per_qp[stream] ** (26.0 - real'(qp)));
+    case (content)
+      CONTENT_STEADY: begin
+        size = complexity[stream] * real'(steady_bits) *
+            (per_qp[stream] ** (real'(steady_qp) - real'(qp)));
+        return int'($floor(size));
+      end
+      CONTENT_SKIP: begin
+        if (chance(95)) return 0;
+        return pick(1, 40);
+      end
+      CONTENT_BRIGHT: size = size * 6.0;
+      CONTENT_RIGHT: size = (2 * x >= width) ? size * 1.9 : size * 0.1;
+      default: ;
+    endcase
+    if (chance(15)) return 0;
+    if (chance(1)) return MaxEventBits;
+    size = size * real'(pick(25, 175)) / 100.0;
+    if (size > real'(MaxEventBits)) return MaxEventBits;
+    return int'(size);
+  endfunction
+
+  function automatic logic [SadW-1:0] mb_sad(input stream_e stream);
+    int unsigned level;
+    level = sad_level[stream];
+    if (scene_jump) level = level * 8 + 4000;
+    return SadW'(pick(level / 2, level + level / 2 + 1));
+  endfunction
+
+  task automatic drive_commit(input logic own, input commit_kind_e kind);
+    commit_if.valid = 1'b1;
+    commit_if.commit.kind = kind;
+    commit_if.commit.rec.filler = chance(5);
+    commit_if.commit.rec.stream = own ? picture.stream : stream_e'(~picture.stream);
+    commit_if.commit.rec.zero_sad = mb_sad(picture.stream);
+    commit_if.commit.rec.still = chance(still_percent);
+  endtask
+
+  // bits of the event at a boundary of what the reference decides from it:
+  // the least count that reaches a chosen result, or one less
+  task automatic aim_bits(input int mb_valid, input int mb_addr, input int row_end,
+                          input int pic_end, inout int unsigned counter);
+    int low;
+    int high;
+    int wanted;
+    int unsigned lo;
+    int unsigned hi;
+    int unsigned mid;
+    low  = gv_rc_ref_probe(0, mb_valid, mb_addr, row_end, pic_end);
+    high = gv_rc_ref_probe(MaxEventBits, mb_valid, mb_addr, row_end, pic_end);
+    if (low == ProbeNone || high == ProbeNone || low == high) return;
+    wanted = (low < high) ? low + 1 + int'($urandom % (high - low)) :
+        high + 1 + int'($urandom % (low - high));
+    lo = 0;
+    hi = MaxEventBits;
+    while (lo < hi) begin
+      mid = (lo + hi) / 2;
+      if ((low < high) ? gv_rc_ref_probe(
+              mid, mb_valid, mb_addr, row_end, pic_end
+          ) >= wanted : gv_rc_ref_probe(
+              mid, mb_valid, mb_addr, row_end, pic_end
+          ) < wanted) begin
+        hi = mid;
+      end else begin
+        lo = mid + 1;
+      end
+    end
+    if (lo > 0 && chance(50)) lo--;
+    acct_if.bits = 19'(lo);
+    counter++;
+  endtask
+
+  // bits or SAD of a picture end next to the high mark or the scene threshold
+  task automatic aim_mark();
+    gv_stream_state_t state;
+    gv_stream_cfg_t cfg;
+    longint unsigned wanted;
+    longint signed sad;
+    state = context_state[picture.stream];
+    cfg   = picture.cfg;
+    if (chance(50)) begin
+      wanted = (longint'(cfg.rc_bucket_high) * cfg.rc_bucket_size) / 100 + $urandom % 2;
+      wanted = 8 * (wanted + cfg.rc_target - state.bucket_level);
+      if (wanted >= bits_sent && wanted - bits_sent <= MaxEventBits) begin
+        acct_if.bits = 19'(wanted - bits_sent);
+        aimed_marks++;
+      end
+    end else if (commit_if.valid && commit_if.commit.kind == COMMIT_OK &&
+                 !commit_if.commit.rec.filler && commit_if.commit.rec.stream == picture.stream) begin
+      sad = longint'(state.prev_sad_sum) - longint'(counted_sad_sum) - 1 + $urandom % 3;
+      sad += (chance(50) ? 1 : -1) * longint'(cfg.scene_threshold) * (mbs_sent + 1);
+      if (sad >= 0 && sad < 2 ** SadW) begin
+        commit_if.commit.rec.zero_sad = SadW'(sad);
+        aimed_marks++;
+      end
+    end
+  endtask
+
+  // an MB near a decision point is replayed more often
+  function automatic logic near_decision(input int unsigned addr);
+    int decided;
+    for (int row = 0; row < int'(picture.mb_rows); row++) begin
+      decided = gv_rc_ref_decision_addr(row);
+      if (decided >= 0 && int'(addr) + 1 >= decided && int'(addr) <= decided + 1) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic drive_event(input logic mb_valid, input int unsigned bits);
+    acct_if.valid = 1'b1;
+    acct_if.stream = picture.stream;
+    acct_if.mb_valid = mb_valid;
+    acct_if.bits = 19'(bits);
+  endtask
+
+  // the rest of an IDR picture closed early, one filler a cycle
+  task automatic drive_filler(input int unsigned cols, input int unsigned rows);
+    drive_event(1'b1, FillerBits + (next_x == 0 && chance(10) ? pick(30, 90) : 0));
+    acct_if.mb_addr = MbAddrW'(next_y * cols + next_x);
+    acct_if.mb_y = MbYW'(next_y);
+    acct_if.row_end = next_x == cols - 1;
+    acct_if.pic_end = acct_if.row_end && next_y == rows - 1;
+    drive_commit(1'b1, COMMIT_OK);
+    commit_if.commit.rec.filler = 1'b1;
+    mbs_sent++;
+    if (acct_if.row_end) begin
+      next_x = 0;
+      next_y++;
+    end else begin
+      next_x++;
+    end
+    if (acct_if.pic_end) all_sent = 1'b1;
+  endtask
+
+  task automatic drive_accounting();
+    int unsigned cols;
+    int unsigned rows;
+    int unsigned addr;
+    int unsigned bits;
+
+    cols = int'(picture.mb_cols);
+    rows = int'(picture.mb_rows);
+    acct_if.valid = 1'b0;
+    acct_if.mb_valid = 1'b0;
+    acct_if.row_end = 1'b0;
+    acct_if.pic_end = 1'b0;
+    acct_if.stream = stream_e'($urandom % NumStreams);
+    acct_if.mb_addr = MbAddrW'($urandom);
+    acct_if.mb_y = MbYW'($urandom);
+    acct_if.bytes = 16'($urandom);
+    acct_if.bits = 19'($urandom);
+    commit_if.valid = 1'b0;
+    commit_if.commit = random_bits#(gv_commit_t)::draw();
+
+    if (model_active && !all_sent && chance(event_percent)) begin
+      addr = next_y * cols + next_x;
+
+      // closed at once, before the rows have a QP
+      if (picture_end == END_AT_ONCE) begin
+        if (cycle >= handshake_cycle + end_after) begin
+          drive_event(1'b0, pick(0, 4000));
+          acct_if.pic_end = 1'b1;
+          all_sent = 1'b1;
+          if (chance(50)) drive_commit(1'b1, COMMIT_OK);
+        end
+        return;
+      end
+
+      // an early close: one skip run in a P picture, fillers in an IDR picture
+      if (picture_end == END_EARLY && mbs_sent >= end_after) begin
+        if (picture.pic_type == PIC_IDR) begin
+          if (mbs_sent == end_after) filler_closes++;
+          drive_filler(cols, rows);
+        end else begin
+          drive_event(1'b0, pick(0, 60000));
+          acct_if.pic_end = 1'b1;
+          all_sent = 1'b1;
+        end
+        return;
+      end
+
+      // parameter sets and slice headers
+      if (header_pending || content != CONTENT_STEADY && chance(2)) begin
+        drive_event(1'b0, content == CONTENT_STEADY ? 0 : content == CONTENT_SKIP ? pick(0, 200
+                    ) : pick(0, 2000));
+        header_pending = 1'b0;
+        if (chance(30)) drive_commit(1'b1, COMMIT_OK);
+        return;
+      end
+
+      // commits that carry no MB bits
+      if (chance(3)) begin
+        drive_commit(chance(90), commit_kind_e'(pick(1, 3)));
+        return;
+      end
+
+      // the writer's trailing bits after the last MB, as an event of its own
+      if (next_y == rows) begin
+        drive_event(1'b0, content == CONTENT_STEADY ? 0 : pick(0, 40));
+        acct_if.pic_end = 1'b1;
+        if (aim_allowed && chance(50)) begin
+          if (chance(60)) aim_bits(0, 0, 0, 1, aimed_steps);
+          else aim_mark();
+        end
+        all_sent = 1'b1;
+        return;
+      end
+
+      // MBs in raster order once their row has a QP
+      if (rows_answered <= next_y) return;
+
+      // a slice cap replay: the closing event, then the MB in a new slice
+      if (!replay_pending && content != CONTENT_STEADY && chance(
+              near_decision(addr) ? 25 : 2
+          )) begin
+        drive_event(1'b0, pick(1, 60));
+        drive_commit(1'b1, COMMIT_REPLAY_CAP);
+        replay_pending = 1'b1;
+        replays++;
+        if (near_decision(addr)) decision_replays++;
+        return;
+      end
+
+      bits = mb_bits(picture.stream, answered_qp[next_y], int'(next_x), int'(cols));
+      if (replay_pending) bits += pick(20, 120);
+      if (bits > MaxEventBits) bits = MaxEventBits;
+      replay_pending = 1'b0;
+      drive_event(1'b1, bits);
+      acct_if.mb_addr = MbAddrW'(addr);
+      acct_if.mb_y = MbYW'(next_y);
+      acct_if.row_end = next_x == cols - 1;
+      acct_if.pic_end = acct_if.row_end && next_y == rows - 1 && !trailing_end;
+      drive_commit(1'b1, COMMIT_OK);
+      if (aim_allowed && !acct_if.pic_end && chance(40)) begin
+        aim_bits(1, int'(addr), int'(acct_if.row_end), 0, aimed_offsets);
+      end
+      if (acct_if.pic_end && aim_allowed && chance(50)) begin
+        if (chance(60)) aim_bits(1, int'(addr), 1, 1, aimed_steps);
+        else aim_mark();
+      end
+      mbs_sent++;
+      if (acct_if.pic_end) all_sent = 1'b1;
+      if (acct_if.row_end) begin
+        next_x = 0;
+        next_y++;
+      end else begin
+        next_x++;
+      end
       return;
     end
 
-    if (pic_if.valid && pic_if.ready) begin
-      setup_pending = 1'b0;
-      model_active = 1'b1;
-      handshake_cycle = cycle - 1;
-      model_rows_ended = 0;
-      rows_answered = 0;
-      ready_rows = 0;
-      ready_rows_at.delete();
-      ready_cycle_at.delete();
-      ready_rows_at.push_back(int'(picture.mb_rows) < RowLead ? picture.mb_rows : RowLead);
-      ready_cycle_at.push_back(handshake_cycle + QpReadyCycles);
-      next_x = 0;
-      next_y = 0;
-      mbs_sent = 0;
-      trailing_end = chance(50);
-      all_sent = picture_end == END_NONE;
-      header_pending = 1'b1;
-      model_start();
-      stale_picture = picture_end == END_NONE;
-      picture_seen = 1'b1;
-      over_sent = 1'b0;
-      over_due = picture_end == END_NONE;
-      over_wait = pick(0, MaxOverWait);
-    end else if (model_active) begin
-      if (commit_if.valid && !resized) begin
-        gv_rc_ref_commit(int'(commit_if.commit.kind), int'(commit_if.commit.rec.filler),
-                         int'(commit_if.commit.rec.stream), int'(commit_if.commit.rec.zero_sad),
-                         int'(commit_if.commit.rec.still));
-        if (commit_if.commit.kind == COMMIT_OK && !commit_if.commit.rec.filler &&
-            commit_if.commit.rec.stream == picture.stream && analysed) begin
-          counted_sad_sum += commit_if.commit.rec.zero_sad;
-          counted_mbs++;
-        end
-      end
-      if (acct_if.valid && acct_if.stream == picture.stream) begin
-        gv_rc_ref_acct(int'(acct_if.bits), int'(acct_if.row_end), int'(acct_if.pic_end));
-        bits_sent += acct_if.bits;
-        if (acct_if.row_end) begin
-          if (model_rows_ended + RowLead < picture.mb_rows) begin
-            ready_rows_at.push_back(model_rows_ended + RowLead + 1);
-            ready_cycle_at.push_back(cycle - 1 + RowReadyCycles);
-          end
-          model_rows_ended++;
-        end
-        if (acct_if.pic_end) begin
-          model_active = 1'b0;
-          model_end();
-        end
-      end
+    // the other stream's events pass by, with any flags, but none reach a
+    // picture that never ends
+    if (!stale_picture && chance(4)) begin
+      acct_if.valid = 1'b1;
+      acct_if.stream = stream_e'(~picture.stream);
+      acct_if.mb_valid = chance(50);
+      acct_if.row_end = chance(30);
+      acct_if.pic_end = chance(20);
+      foreign_events++;
+    end
+    if (chance(4)) drive_commit(1'b0, COMMIT_OK);
+  endtask
+
+  // a stage asks for the next row, held until answered, and now and then
+  // again for a row that has not ended
+  task automatic drive_stage();
+    if (rowqp_if.req_valid) return;
+    rowqp_if.row = MbYW'($urandom);
+
+    // row 0 asked for before the first setup after reset must wait for it
+    if (!picture_seen && setup_pending && chance(20)) begin
+      rowqp_if.req_valid = 1'b1;
+      rowqp_if.row = '0;
+      request_repeat = 1'b1;
+      early_requests++;
+      return;
     end
 
-    if (rowqp_if.req_valid && sampled_req_ready) begin
-      requests++;
-      if (!request_repeat) begin
-        answered_qp[rows_answered] = int'(rowqp_if.qp);
-        if (picture.cfg.rc_enable && gv_rc_ref_row_qp(rows_answered) >= model_qp + 2) begin
-          rows_beyond_up++;
-        end
-        if (picture.cfg.rc_enable && gv_rc_ref_row_qp(rows_answered) <= model_qp - 2) begin
-          rows_beyond_down++;
-        end
-        if (rows_answered > 0 && answered_qp[rows_answered] != answered_qp[rows_answered-1]) begin
-          row_changes++;
-        end
-        rows_answered++;
-      end
-      rowqp_if.req_valid = 1'b0;
+    if (!model_active || all_sent) return;
+    if (rows_answered < int'(picture.mb_rows) && chance(40)) begin
+      rowqp_if.req_valid = 1'b1;
+      rowqp_if.row = MbYW'(rows_answered);
+      request_repeat = 1'b0;
+    end else if (rows_answered > model_rows_ended && chance(1)) begin
+      rowqp_if.req_valid = 1'b1;
+      rowqp_if.row = MbYW'(pick(model_rows_ended, rows_answered - 1));
+      request_repeat = 1'b1;
+      repeats++;
     end
   endtask
 
   // rate state returned at picture end, held until taken
   task automatic check_state();
     logic due;
-    due = expect_state && cycle >= state_cycle;
-    if (state_valid !== due) begin
-      report($sformatf(
-             "state_valid %b, expected %b (due at cycle %0d)", state_valid, due, state_cycle));
-    end else if (due && !state_mismatch) begin
+    due = expect_state && (state_seen || cycle >= state_early);
+    if (state_valid === 1'b1 && !due) begin
+      report($sformatf("state_valid early, due from cycle %0d", state_early));
+    end else if (due && !state_seen && state_valid !== 1'b1 && cycle >= state_late) begin
+      report($sformatf("state_valid late, due by cycle %0d", state_late));
+      state_seen = 1'b1;
+      state_mismatch = 1'b1;
+    end else if (state_seen && state_valid !== 1'b1) begin
+      report("state_valid fell before the report was taken");
+    end
+    if (state_valid === 1'b1 && due && !state_seen) state_seen = 1'b1;
+
+    if (state_valid === 1'b1 && due && !state_mismatch) begin
       if (state_stream !== expected_stream || state_none !== expected_none) begin
         report($sformatf(
                "state for stream %0d none %b, expected %0d %b",
@@ -693,15 +1178,13 @@ module tb_rc;
       end
       if (!expected_none && state_out !== expected_state) begin
         report($sformatf(
-               "state prev_qp %0d prev_bytes %0d level %0d scene %b skip %b still %b, expected %0d %0d %0d %b %b %b",
-               state_out.prev_qp,
-               state_out.prev_bytes,
+               "state qp6 %0d level %0d scene %b skip %b still %b, expected %0d %0d %b %b %b",
+               state_out.qp6,
                state_out.bucket_level,
                state_out.scene_change,
                state_out.skip_next,
                state_out.prev_still,
-               expected_state.prev_qp,
-               expected_state.prev_bytes,
+               expected_state.qp6,
                expected_state.bucket_level,
                expected_state.scene_change,
                expected_state.skip_next,
@@ -715,22 +1198,25 @@ module tb_rc;
     if (ready_hold > 0) begin
       ready_hold--;
       state_ready = 1'b0;
-    end else if (due && cycle == state_cycle && chance(10)) begin
+    end else if (state_valid === 1'b1 && chance(3)) begin
       ready_hold  = pick(1, 60);
       state_ready = 1'b0;
     end else begin
       state_ready = chance(60);
     end
-    if (due && cycle > state_cycle && !state_ready && ready_hold == 0) held_reports++;
+    if (state_valid === 1'b1 && !state_ready) held_reports++;
 
-    if (due && state_ready) begin
+    if (state_seen && state_valid === 1'b1 && state_ready) begin
       pictures_done++;
       if (expected_none) begin
+        // the sequencer starts the stream's loop over from the job's QP
+        context_state[expected_stream].qp6 = Qp6W'(6 * int'(picture.qp));
         none_reports++;
       end else begin
         write_back();
       end
       expect_state = 1'b0;
+      state_seen   = 1'b0;
     end
   endtask
 
@@ -750,8 +1236,10 @@ module tb_rc;
       expected_stream = picture.stream;
       expected_none = 1'b1;
       expect_state = 1'b1;
+      state_seen = 1'b0;
       state_mismatch = 1'b0;
-      state_cycle = cycle + NoneCycles;
+      state_early = cycle + NoneCycles;
+      state_late = cycle + NoneCycles;
     end
   endtask
 
@@ -789,214 +1277,6 @@ module tb_rc;
     // the wrong stream's state outside the handshake
     state_in = (pic_if.valid && pic_if.ready) ? context_state[picture.stream] :
         random_bits#(gv_stream_state_t)::draw();
-  endtask
-
-  // a stage asks for the next row no earlier than one row ahead of the lag,
-  // and now and then again for a row that has not ended
-  task automatic drive_stage();
-    int unsigned ahead;
-    if (rowqp_if.req_valid) return;
-    rowqp_if.row = MbYW'($urandom);
-
-    // row 0 asked for before the first setup after reset must wait for it
-    if (!picture_seen && setup_pending && chance(20)) begin
-      rowqp_if.req_valid = 1'b1;
-      rowqp_if.row = '0;
-      request_repeat = 1'b1;
-      early_requests++;
-      return;
-    end
-
-    // beyond the lag only where the rows will end, as in a stage whose
-    // picture is never closed early
-    if (!model_active || all_sent) return;
-    ahead = picture_end == END_COMPLETE ? 2 : 0;
-    if (rows_answered < int'(picture.mb_rows) && rows_answered < model_rows_ended + RowLead + ahead &&
-        chance(
-            40
-        )) begin
-      rowqp_if.req_valid = 1'b1;
-      rowqp_if.row = MbYW'(rows_answered);
-      request_repeat = 1'b0;
-    end else if (rows_answered > model_rows_ended && chance(5)) begin
-      rowqp_if.req_valid = 1'b1;
-      rowqp_if.row = MbYW'(pick(model_rows_ended, rows_answered - 1));
-      request_repeat = 1'b1;
-      repeats++;
-    end
-  endtask
-
-  // size of a coded MB at the row's QP, halving every 6 QP
-  function automatic int unsigned mb_bits(input stream_e stream, input int qp);
-    real size;
-    int unsigned kind;
-    if (steady)
-      return int'($floor(real'(steady_bits) * (2.0 ** ((real'(steady_qp) - real'(qp)) / 6.0))));
-    kind = $urandom % 256;
-    if (kind < 40) return 0;
-    if (kind == 255) return MaxEventBits;
-    size = complexity[stream] * (2.0 ** ((26.0 - real'(qp)) / 6.0));
-    if (lit_pictures[stream] > 0) size = size * 6.0;
-    size = size * real'(pick(25, 175)) / 100.0;
-    if (size > real'(MaxEventBits)) return MaxEventBits;
-    return int'(size);
-  endfunction
-
-  function automatic logic [SadW-1:0] mb_sad(input stream_e stream);
-    int unsigned level;
-    level = sad_level[stream];
-    if (lit_pictures[stream] > 0) level = level * 8 + 4000;
-    return SadW'(pick(level / 2, level + level / 2 + 1));
-  endfunction
-
-  task automatic drive_commit(input logic own);
-    commit_if.valid = 1'b1;
-    commit_if.commit.kind = chance(85) ? COMMIT_OK : commit_kind_e'($urandom % 4);
-    commit_if.commit.rec.filler = chance(5);
-    commit_if.commit.rec.stream = own ? picture.stream : stream_e'(~picture.stream);
-    commit_if.commit.rec.zero_sad = mb_sad(picture.stream);
-    commit_if.commit.rec.still = chance(still_percent);
-  endtask
-
-  // bits or SAD of a row's last MB next to a boundary of the row table, the
-  // high mark or the scene threshold
-  task automatic aim_event();
-    gv_stream_state_t state;
-    gv_stream_cfg_t cfg;
-    longint unsigned wanted;
-    longint signed sad;
-    state = context_state[picture.stream];
-    cfg   = picture.cfg;
-    if (!acct_if.pic_end) begin
-      wanted = boundary(row_factor(), target_of(cfg, state) * gv_rc_ref_share(next_y),
-                        4 * gv_rc_ref_share_total());
-      if (wanted >= bits_sent && wanted - bits_sent <= MaxEventBits) begin
-        acct_if.bits = 19'(wanted - bits_sent);
-        aimed++;
-      end
-      return;
-    end
-    if (chance(50)) begin
-      wanted = (longint'(cfg.rc_bucket_high) * cfg.rc_bucket_size) / 100 + $urandom % 2;
-      wanted = 8 * (wanted + cfg.rc_target - state.bucket_level);
-      if (wanted >= bits_sent && wanted - bits_sent <= MaxEventBits) begin
-        acct_if.bits = 19'(wanted - bits_sent);
-        aimed++;
-      end
-    end else if (commit_if.commit.kind == COMMIT_OK && !commit_if.commit.rec.filler &&
-                 commit_if.commit.rec.stream == picture.stream) begin
-      sad = longint'(state.prev_sad_sum) - longint'(counted_sad_sum) - 1 + $urandom % 3;
-      sad += (chance(50) ? 1 : -1) * longint'(cfg.scene_threshold) * (counted_mbs + 1);
-      if (sad >= 0 && sad < 2 ** SadW) begin
-        commit_if.commit.rec.zero_sad = SadW'(sad);
-        aimed++;
-      end
-    end
-  endtask
-
-  task automatic drive_accounting();
-    int unsigned cols;
-    int unsigned rows;
-
-    cols = int'(picture.mb_cols);
-    rows = int'(picture.mb_rows);
-    acct_if.valid = 1'b0;
-    acct_if.mb_valid = 1'b0;
-    acct_if.row_end = 1'b0;
-    acct_if.pic_end = 1'b0;
-    acct_if.stream = stream_e'($urandom % NumStreams);
-    acct_if.mb_addr = MbAddrW'($urandom);
-    acct_if.mb_y = MbYW'($urandom);
-    acct_if.bytes = 16'($urandom);
-    acct_if.bits = 19'($urandom);
-    commit_if.valid = 1'b0;
-    commit_if.commit = random_bits#(gv_commit_t)::draw();
-
-    if (model_active && !all_sent && chance(event_percent)) begin
-      // closed at once, before the rows have a QP
-      if (picture_end == END_AT_ONCE && cycle >= handshake_cycle + end_after_mbs) begin
-        acct_if.valid = 1'b1;
-        acct_if.stream = picture.stream;
-        acct_if.bits = 19'(pick(0, 4000));
-        acct_if.pic_end = 1'b1;
-        all_sent = 1'b1;
-        if (chance(50)) drive_commit(1'b1);
-        return;
-      end
-      if (picture_end == END_AT_ONCE) return;
-
-      // an early close codes the rest of the picture in one last event
-      if (picture_end == END_EARLY && mbs_sent == end_after_mbs) begin
-        acct_if.valid = 1'b1;
-        acct_if.stream = picture.stream;
-        acct_if.bits = 19'(pick(0, 60000));
-        acct_if.pic_end = 1'b1;
-        all_sent = 1'b1;
-        return;
-      end
-
-      // parameter sets and slice headers
-      if (header_pending || !steady && chance(2)) begin
-        acct_if.valid  = 1'b1;
-        acct_if.stream = picture.stream;
-        acct_if.bits   = steady ? '0 : 19'(pick(0, 2000));
-        header_pending = 1'b0;
-        if (chance(30)) drive_commit(1'b1);
-        return;
-      end
-
-      // replays and commits that carry no MB bits
-      if (chance(3)) begin
-        drive_commit(chance(90));
-        return;
-      end
-
-      // the writer's trailing bits after the last MB, as a picture end of its own
-      if (next_y == rows) begin
-        acct_if.valid = 1'b1;
-        acct_if.stream = picture.stream;
-        acct_if.bits = steady ? '0 : 19'(pick(0, 40));
-        acct_if.pic_end = 1'b1;
-        if (!steady && chance(30)) aim_event();
-        all_sent = 1'b1;
-        return;
-      end
-
-      // MBs in raster order once their row has a QP
-      if (rows_answered > next_y) begin
-        acct_if.valid = 1'b1;
-        acct_if.stream = picture.stream;
-        acct_if.mb_valid = 1'b1;
-        acct_if.mb_addr = MbAddrW'(next_y * cols + next_x);
-        acct_if.mb_y = MbYW'(next_y);
-        acct_if.bits = 19'(mb_bits(picture.stream, answered_qp[next_y]));
-        acct_if.row_end = next_x == cols - 1;
-        acct_if.pic_end = acct_if.row_end && next_y == rows - 1 && !trailing_end;
-        drive_commit(chance(97));
-        if (acct_if.row_end && !steady && chance(30)) aim_event();
-        mbs_sent++;
-        if (acct_if.pic_end) all_sent = 1'b1;
-        if (acct_if.row_end) begin
-          next_x = 0;
-          next_y++;
-        end else begin
-          next_x++;
-        end
-        return;
-      end
-    end
-
-    // the other stream's events pass by, with any flags, but none reach a
-    // picture that never ends
-    if (!stale_picture && chance(4)) begin
-      acct_if.valid = 1'b1;
-      acct_if.stream = stream_e'(~picture.stream);
-      acct_if.mb_valid = chance(50);
-      acct_if.row_end = chance(30);
-      acct_if.pic_end = chance(20);
-      foreign_events++;
-    end
-    if (chance(4)) drive_commit(1'b0);
   endtask
 
   // drive one cycle
@@ -1040,15 +1320,97 @@ module tb_rc;
       request_repeat = 1'b1;
       early_requests++;
       reset_done = 1'b1;
+      resets++;
       $display("tb_rc: reset at cycle %0d after %0d MBs of %0dx%0d", cycle, mbs_sent,
                picture.mb_cols, picture.mb_rows);
+    end
+  endtask
+
+  // effects of the last clock edge on the reference, in the order the unit
+  // takes them: setup, then commits, then accounting
+  task automatic model_edge();
+    int decided;
+    if (!rst_n) begin
+      model_active = 1'b0;
+      expect_state = 1'b0;
+      state_seen = 1'b0;
+      over_due = 1'b0;
+      over_sent = 1'b0;
+      setup_pending = 1'b0;
+      all_sent = 1'b1;
+      replay_pending = 1'b0;
+      rows_answered = 0;
+      for (int row = 0; row < MaxRows; row++) row_final[row] = 1'b0;
+      stale_picture = 1'b0;
+      picture_seen  = 1'b0;
+      foreach (context_state[s]) context_state[s] = random_bits#(gv_stream_state_t)::draw();
+      foreach (last_step[s]) last_step[s] = STEP_RANDOM;
+      gv_rc_ref_reset();
+      return;
+    end
+
+    if (pic_if.valid && pic_if.ready) begin
+      setup_pending = 1'b0;
+      model_active = 1'b1;
+      handshake_cycle = cycle - 1;
+      model_rows_ended = 0;
+      rows_answered = 0;
+      next_x = 0;
+      next_y = 0;
+      mbs_sent = 0;
+      trailing_end = chance(50);
+      all_sent = picture_end == END_NONE;
+      header_pending = 1'b1;
+      replay_pending = 1'b0;
+      model_start();
+      stale_picture = picture_end == END_NONE;
+      picture_seen = 1'b1;
+      over_sent = 1'b0;
+      over_due = picture_end == END_NONE;
+      over_wait = pick(0, MaxOverWait);
+    end else if (model_active) begin
+      if (commit_if.valid) begin
+        gv_rc_ref_commit(int'(commit_if.commit.kind), int'(commit_if.commit.rec.filler),
+                         int'(commit_if.commit.rec.stream), int'(commit_if.commit.rec.zero_sad),
+                         int'(commit_if.commit.rec.still));
+        if (commit_if.commit.kind == COMMIT_OK && !commit_if.commit.rec.filler &&
+            commit_if.commit.rec.stream == picture.stream && picture.analysed) begin
+          counted_sad_sum += commit_if.commit.rec.zero_sad;
+        end
+      end
+      if (acct_if.valid && acct_if.stream == picture.stream) begin
+        decided = gv_rc_ref_acct(
+            int'(acct_if.bits),
+            int'(acct_if.mb_valid),
+            int'(acct_if.mb_addr),
+            int'(acct_if.row_end),
+            int'(acct_if.pic_end)
+        );
+        if (decided >= 0) mark_row(decided, cycle - 1);
+        bits_sent += acct_if.bits;
+        if (acct_if.row_end) model_rows_ended++;
+        if (acct_if.pic_end) begin
+          model_active = 1'b0;
+          model_end();
+        end
+      end
+    end
+
+    if (rowqp_if.req_valid && sampled_req_ready) begin
+      requests++;
+      if (!request_repeat) begin
+        answered_qp[rows_answered] = int'(rowqp_if.qp);
+        rows_answered++;
+      end
+      rowqp_if.req_valid = 1'b0;
     end
   endtask
 
   // answer to the row request in the cycle just driven
   task automatic check_request();
     logic expected_ready;
-    int   expected_qp;
+    logic may_be_ready;
+    int   row;
     sampled_req_ready = rowqp_if.req_ready;
     if (!rst_n) begin
       if (rowqp_if.req_ready !== 1'b0 || state_valid !== 1'b0) begin
@@ -1058,39 +1420,41 @@ module tb_rc;
       end
       return;
     end
-
-    while (ready_cycle_at.size() > 0 && ready_cycle_at[0] <= cycle) begin
-      ready_rows = ready_rows_at.pop_front();
-      void'(ready_cycle_at.pop_front());
-    end
-
     if (!rowqp_if.req_valid) return;
-    expected_ready = picture_seen && int'(rowqp_if.row) < ready_rows;
-    if (rowqp_if.req_ready !== expected_ready) begin
+
+    row = int'(rowqp_if.row);
+    expected_ready = picture_seen && row_final[row] && cycle >= row_late[row];
+    may_be_ready = picture_seen && row_final[row] && cycle >= row_early[row];
+    if (rowqp_if.req_ready === 1'b1 && !may_be_ready ||
+        rowqp_if.req_ready !== 1'b1 && expected_ready) begin
       report($sformatf(
-             "row %0d req_ready %b with %0d rows ended, expected %b",
-             rowqp_if.row,
+             "row %0d req_ready %b, expected from cycle %0d to %0d (final %b, %0d rows ended)",
+             row,
              rowqp_if.req_ready,
-             model_rows_ended,
-             expected_ready
+             row_early[row],
+             row_late[row],
+             row_final[row],
+             model_rows_ended
              ));
+      // the stage takes the answer anyway, so the picture goes on
     end
-    if (!expected_ready) request_waits++;
-    if (verbose && !expected_ready && request_waits % 1000 == 0) begin
-      $display("tb_rc: cycle %0d row %0d waits, %0d ready, %0d ended, %0d answered, active %b",
-               cycle, rowqp_if.row, ready_rows, model_rows_ended, rows_answered, model_active);
-    end
-    if (rowqp_if.req_ready) begin
-      expected_qp = gv_rc_ref_row_qp(int'(rowqp_if.row));
-      if (int'(rowqp_if.qp) != expected_qp) begin
-        report($sformatf(
-               "row %0d QP %0d, expected %0d (picture QP %0d)",
-               rowqp_if.row,
-               rowqp_if.qp,
-               expected_qp,
-               model_qp
-               ));
-      end
+    if (rowqp_if.req_ready !== 1'b1) request_waits++;
+    if (rowqp_if.req_ready === 1'b1 && row_final[row] && int'(rowqp_if.qp) != expected_qp[row]) begin
+      report($sformatf(
+             "row %0d QP %0d, expected %0d (plan %0d, offset %0d, q6 %0d)",
+             row,
+             rowqp_if.qp,
+             expected_qp[row],
+             gv_rc_ref_row_plan(
+                 row
+             ),
+             gv_rc_ref_row_offset(
+                 row
+             ),
+             gv_rc_ref_info(
+                 InfoQ6
+             )
+             ));
     end
   endtask
 
@@ -1098,9 +1462,14 @@ module tb_rc;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     verbose = $test$plusargs("verbose");
     void'($urandom(seed));
-    reset_picture = pick(SettleEnd + 3, NumPictures - 3);
+    plan_steps();
+    reset_picture = pick(NumPictures / 2, NumPictures - 3);
     foreach (context_state[s]) context_state[s] = random_bits#(gv_stream_state_t)::draw();
-    foreach (lit_pictures[s]) lit_pictures[s] = 0;
+    foreach (last_step[s]) last_step[s] = STEP_RANDOM;
+    foreach (last_type[s]) last_type[s] = PIC_NONE;
+    foreach (complexity[s]) complexity[s] = 100.0;
+    foreach (per_qp[s]) per_qp[s] = 1.26;
+    gv_rc_ref_reset();
     picture = '0;
     pic_if.pic = '0;
     rowqp_if.row = '0;
