@@ -631,38 +631,79 @@ The bound checker ``gv_rc_chk`` holds these properties.
        picture before is still being written, one ``pic_over`` per picture,
        and no ``pic_end`` event after it
 
-The testbench ``tb_rc`` checks every row QP, every readiness cycle and every
-returned state against the C reference of the rules above, called through
-DPI, and it keeps the stream contexts as the sequencer does. It pulses
-``pic_over`` up to 40 cycles after each picture end, drives ``state_ready``
-at random and now and then holds it low for up to 60 cycles, and checks that
-the report rises in the cycle given above and stays until it is taken. Each
-seed runs 300 pictures of both streams. The first 16 sweep both sides of every factor
-of the picture step from a state that takes the step. The next 60 form two
-steady phases of 30 pictures of the main stream, whose MB size depends only on
-the row QP and whose target places the size at the starting QP at 1.16 and
-then 0.87 times the target. In each phase the picture QP must leave the
-starting QP, change at most three times, hold one value over the last six
-pictures and end with a size inside the dead band. The rest have
-random sizes, limits, targets, buckets, high marks and thresholds, rate
-control on and off, IDR, P and skip-only pictures, illumination steps, and
-pictures that end complete (half of them with the ``pic_end`` event after
-the last row end, as the writer's trailing bits), early, at once before the
-picture QP is known,
-or without a ``pic_end`` event. MB sizes follow the row QP (halving every 6 QP), and a third of
-the row ends, picture ends and last SADs are set next to a boundary of the
-row offsets (from the row shares of the reference), the high mark or the
-scene threshold. Commits are marked still for all, none or about half of the MBs of a
-picture. The reference keeps both row tables as the rules give them, and a
-seed must use a row table in some pictures, code rows two or more above and
-below the picture QP, return a rounded mean row offset beyond 1, and take
-still references that hold back a step and a mean row offset. Requests for a row come up
-to two rows ahead of the lag where the picture completes, and are repeated
-for rows that have not ended. The other stream's events and commits, replay
-and filler commits and a reset in mid-picture, which clears both tables,
-are mixed in. Half of the IDR pictures of a stream with a valid reference
-are set up as not analysed, as after a change of geometry. The reference
-counts every such picture as analysed, so the testbench gives it a SAD sum
-of 0, a previous SAD sum of 0 and none of the picture's commits, which
-clears its scene and still flags exactly as the rules do for a picture that is not analysed. A seed
-must see at least one of them.
+The testbench ``tb_rc`` checks every row QP, the cycle in which every row
+request is answered and every returned state against a C reference of the
+rules above (``dv/model/gv_rc_ref.c``, called through DPI). The reference is
+written from this document alone, apart from the RTL and from the encoder
+model. It keeps the row tables of both streams, which the testbench does not
+see, so the tables are checked through the decisions that read them. A
+request is answered in the cycle that Timing gives for the way its row became
+final (a planned row, a decided row or a row taken at ``pic_end``), and the
+report rises in its own window and is held until it is taken. The testbench
+keeps the stream contexts as the sequencer does, pulses ``pic_over`` up to 40
+cycles after each picture end, and drives ``state_ready`` at random, now and
+then low for up to 60 cycles.
+
+Each seed runs 320 pictures of both streams. About 45 of them form directed
+groups on the main stream, in a random order of the groups and with pictures
+of the preview stream between them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Group
+     - Pictures
+   * - Skipped table
+     - A picture that sets the table, a complete picture of skipped MBs that
+       are not still, a bright picture, a mostly still picture of skipped MBs
+       and a bright picture. The first bright picture reads the floored
+       all-skip table and the second the flat table
+   * - Hold
+     - A picture that sets the table, a bright picture with a scene change
+       and the bucket over its high mark, a skip-only picture, a normal
+       picture that takes the place of the held one, and a picture that sets
+       the table
+   * - IDR
+     - IDR pictures with a ratio of 4 to 63, every third picture, one of them
+       closed early by fillers
+   * - Right detail
+     - Four pictures whose MBs in the right half of each row carry 19 times
+       the bits of those in the left half
+   * - Fractions
+     - Six pictures whose ``qp6`` has the fractions 0 to 5
+   * - Clamps
+     - A bright picture with a row step of 1, bright or skipped pictures with
+       a row step of 7, and a picture with QP limits 2 apart
+   * - Steady
+     - 16 pictures whose MB size depends only on the row QP (1.12 to 1.40 per
+       QP), with twice the size from the fifth picture on. Every picture from
+       the fifth after the step must lie within 15% of its target
+
+The other pictures are random: sizes (seven streams in ten are 4 to 12 MBs
+wide, so decision points fall one and two rows up), limits, targets, IDR
+ratios, buckets, high marks and thresholds, rate control on and off, IDR, P
+and skip-only pictures, and pictures that end complete (half of them with the
+``pic_end`` event after the last MB, as the writer's trailing bits), early (a
+skip run in a P picture, fillers in an IDR picture), at once before the plan
+is known, or without a ``pic_end`` event. MB sizes follow the row QP at 1.08
+to 1.5 per QP with a spread of 0.25 to 1.75, and a fifth of the pictures are
+bright, skipped or have their detail on the right. A slice cap replay (the
+closing event, then the MB with the header of its new slice) comes before 2%
+of the MBs and before a quarter of the MBs next to a decision MB. At 40% of
+the MB events of random pictures the testbench searches the reference for
+bits next to a step of the offset ladder, and at half the picture ends for
+bits next to a step of the size ladder, the high mark or a SAD next to the
+scene threshold. The other stream's events and commits, replay and filler
+commits, repeated requests for rows that have not ended, a request before the
+first setup and a reset in mid-picture, which clears both tables, are mixed
+in. Of the IDR pictures of a stream with a valid reference, three in ten are
+set up as not analysed.
+
+At its end a seed lists its cover points and fails when one was not reached:
+decisions one and two rows ahead, rows taken at ``pic_end``, offsets up and
+down, budgets spent, each of the three clamps, every fraction, pictures on the
+table, on the flat table and with floored rows, tables accepted and dropped,
+each directed sequence, holds, still pictures that keep ``qp6``, size steps
+both ways, replays next to decision MBs, aimed values, early closes by
+fillers, reports without state and held, and the reset.
