@@ -688,9 +688,13 @@ and skip-only pictures, and pictures that end complete (half of them with the
 skip run in a P picture, fillers in an IDR picture), at once before the plan
 is known, or without a ``pic_end`` event. MB sizes follow the row QP at 1.08
 to 1.5 per QP with a spread of 0.25 to 1.75, and a fifth of the pictures are
-bright, skipped or have their detail on the right. A slice cap replay (the
-closing event, then the MB with the header of its new slice) comes before 2%
-of the MBs and before a quarter of the MBs next to a decision MB. At 40% of
+bright, skipped or have their detail on the right. Each MB's commit report
+comes one or more cycles before its accounting event (15%), in its cycle, or
+up to three cycles after it, and never after the ``pic_end`` event. The
+fillers of an early close are accounted without an MB, a few to an event. A
+slice cap replay (the closing event, then the MB with the header of its new
+slice) comes before 2% of the MBs and before a quarter of the MBs next to a
+decision MB. At 40% of
 the MB events of random pictures the testbench searches the reference for
 bits next to a step of the offset ladder, and at half the picture ends for
 bits next to a step of the size ladder, the high mark or a SAD next to the
@@ -702,7 +706,8 @@ set up as not analysed.
 
 At its end a seed lists its cover points and fails when one was not reached:
 decisions one and two rows ahead, rows taken at ``pic_end``, offsets up and
-down, budgets spent, each of the three clamps, every fraction, pictures on the
+down, budgets spent, each of the three clamps, rows kept up by still MBs,
+commits before and after their events, every fraction, pictures on the
 table, on the flat table and with floored rows, tables accepted and dropped,
 each directed sequence, holds, still pictures that keep ``qp6``, size steps
 both ways, replays next to decision MBs, aimed values, early closes by

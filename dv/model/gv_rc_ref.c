@@ -5,7 +5,14 @@
 
 typedef __int128 wide;
 
-enum { MAX_ROWS = 128, STREAMS = 2, RANGE = 6, WEIGHT_CLAMP = 90, ENTRY_MAX = 65535 };
+enum {
+  MAX_ROWS = 128,
+  MAX_MBS = 256 * 128,
+  STREAMS = 2,
+  RANGE = 6,
+  WEIGHT_CLAMP = 90,
+  ENTRY_MAX = 65535
+};
 
 /* weight mantissas 2^14 * 2^(i / 18) */
 static const int64_t mantissa[18] = {16384, 17027, 17696, 18390, 19112, 19863,
@@ -92,6 +99,10 @@ struct picture {
   int64_t offset[MAX_ROWS];
   int clamps[MAX_ROWS];
 
+  /* decisions whose event came, with the bits up to it */
+  int waiting[MAX_ROWS];
+  int64_t decision_bits[MAX_ROWS];
+
   int64_t bits;
   int64_t row_start;
   int64_t last_mb;
@@ -107,6 +118,11 @@ static struct config cfg;
 static struct state st;
 static struct table tables[STREAMS];
 static struct picture pic = {.ended = 1};
+
+/* commits of the picture by MB address; the probe leaves them alone */
+static unsigned char mb_committed[MAX_MBS];
+static unsigned char mb_counted[MAX_MBS];
+static unsigned char mb_still[MAX_MBS];
 
 static int64_t min64(int64_t a, int64_t b) { return a < b ? a : b; }
 static int64_t max64(int64_t a, int64_t b) { return a > b ? a : b; }
@@ -215,6 +231,9 @@ void gv_rc_ref_start(int pic_type, int pic_qp, int stream, int mb_cols, int mb_r
   int64_t m;
 
   memset(&pic, 0, sizeof(pic));
+  memset(mb_committed, 0, sizeof(mb_committed));
+  memset(mb_counted, 0, sizeof(mb_counted));
+  memset(mb_still, 0, sizeof(mb_still));
   pic.pic_type = pic_type;
   pic.pic_qp = (uint32_t)pic_qp;
   pic.stream = stream & 1;
@@ -272,14 +291,14 @@ void gv_rc_ref_start(int pic_type, int pic_qp, int stream, int mb_cols, int mb_r
   pic.info[GV_RC_INFO_FLOORED] = pic.floored;
 }
 
-/* the offset o of row n from the bits committed so far */
-static int64_t row_offset(int64_t n) {
+/* the offset o of row n from the bits committed up to its decision MB */
+static int64_t row_offset(int64_t n, int64_t bits) {
   int64_t j0 = n - pic.lead;
   int64_t committed = 0;
   int64_t tail;
   int64_t rest = 0;
   int64_t undecided;
-  int64_t spent = pic.bits >> pic.unit;
+  int64_t spent = bits >> pic.unit;
   int64_t left = pic.budget - spent;
   wide values[3];
   int64_t a, b, r, t, v;
@@ -327,42 +346,83 @@ static int64_t row_offset(int64_t n) {
   return offset;
 }
 
+/* MBs and still MBs of the scene statistics up to an address */
+static void still_counts(int64_t last, int64_t *counted, int64_t *still) {
+  *counted = 0;
+  *still = 0;
+  for (int64_t addr = 0; addr <= last; addr++) {
+    *counted += mb_counted[addr];
+    *still += mb_still[addr];
+  }
+}
+
 static void decide(int64_t n) {
-  int64_t offset = row_offset(n);
+  int64_t bits = pic.decision_bits[n];
+  int64_t raw = row_offset(n, bits);
+  int64_t offset = raw;
   int64_t above = pic.row_qp[n - 1];
-  int64_t wanted = pic.plan[n] + offset;
-  int64_t u = min64(max64(wanted, pic.qi - RANGE), pic.qi + 1 + RANGE);
+  int64_t counted;
+  int64_t still;
+  int64_t wanted;
+  int64_t u;
   int clamps = 0;
+
+  /* a picture mostly still so far never lowers a row */
+  still_counts((n - pic.lead) * pic.cols + pic.column, &counted, &still);
+  if (2 * still > counted && offset < 0) {
+    offset = 0;
+    clamps |= GV_RC_CLAMP_STILL;
+  }
+  wanted = pic.plan[n] + offset;
+  u = min64(max64(wanted, pic.qi - RANGE), pic.qi + 1 + RANGE);
 
   if (u != wanted) clamps |= GV_RC_CLAMP_RANGE;
   wanted = u;
   u = min64(max64(u, above - cfg.row_step), above + cfg.row_step);
   if (u != wanted) clamps |= GV_RC_CLAMP_STEP;
   if (clip(u) != u) clamps |= GV_RC_CLAMP_LIMIT;
-  if ((pic.bits >> pic.unit) >= pic.budget) clamps |= GV_RC_CLAMP_NO_ROOM;
+  if ((bits >> pic.unit) >= pic.budget) clamps |= GV_RC_CLAMP_NO_ROOM;
   pic.row_qp[n] = clip(u);
-  pic.offset[n] = offset;
+  pic.offset[n] = raw;
   pic.clamps[n] = clamps;
   pic.cause[n] = GV_RC_ROW_DECIDED;
 }
 
-/* row entries of the spare bank, in units, at the row's QP brought to q6 */
-static int64_t entry(int64_t bits, int64_t row) {
+/* row entry of the spare bank, in units, at the row's QP brought to q6; a
+   picture on the table in use takes the mean with the entry in use */
+static int64_t entry(int64_t bits, int64_t row, int64_t used) {
   int64_t v = min64(bits, (1 << 24) - 1);
-  return min64(weigh(v, 6 * pic.row_qp[row] - pic.q6, pic.unit), ENTRY_MAX);
+  int64_t own = min64(weigh(v, 6 * pic.row_qp[row] - pic.q6, pic.unit), ENTRY_MAX);
+  if (!pic.shaped) return own;
+  return min64((own + wt(used, pic.table_q6 - pic.q6)) >> 1, ENTRY_MAX);
 }
 
 static void write_entries(int64_t addr) {
   struct table *t = &tables[pic.stream];
   struct bank *spare = &t->bank[!t->in_use];
+  struct bank *used = &t->bank[t->in_use];
   int64_t row = addr / pic.cols;
   int64_t column = addr % pic.cols;
 
-  if (column == pic.column) spare->head[row] = entry(pic.bits - pic.row_start, row);
+  if (column == pic.column)
+    spare->head[row] = entry(pic.bits - pic.row_start, row, used->head[row]);
   if (column == pic.cols - 1) {
-    spare->total[row] = entry(pic.bits - pic.row_start, row);
+    spare->total[row] = entry(pic.bits - pic.row_start, row, used->total[row]);
     pic.row_start = pic.bits;
   }
+}
+
+/* decisions whose event and commit have both come, in row order */
+static int decide_waiting(void) {
+  int decided = 0;
+  for (int64_t n = pic.lead; n < pic.rows; n++) {
+    if (!pic.waiting[n] || pic.cause[n - 1] == GV_RC_ROW_OPEN) continue;
+    if (!mb_committed[(n - pic.lead) * pic.cols + pic.column]) continue;
+    pic.waiting[n] = 0;
+    decide(n);
+    decided++;
+  }
+  return decided;
 }
 
 /* mean of q(r) - p(r) in tenths, rounded half away from zero */
@@ -467,11 +527,11 @@ static void picture_end(void) {
 
 int gv_rc_ref_acct(int bits, int mb_valid, int mb_addr, int row_end, int pic_end) {
   int64_t addr = (uint32_t)mb_addr;
-  int64_t decided = -1;
+  int decided = 0;
   int64_t n;
 
   (void)row_end;
-  if (pic.ended) return -1;
+  if (pic.ended) return 0;
   pic.bits = (pic.bits + (uint32_t)bits) & 0xffffffffll;
 
   if (mb_valid && addr < pic.cols * pic.rows) {
@@ -481,14 +541,26 @@ int gv_rc_ref_acct(int bits, int mb_valid, int mb_addr, int row_end, int pic_end
 
       /* the decision MB of row n lies k rows up, in column c */
       n = addr / pic.cols + pic.lead;
-      if (addr % pic.cols == pic.column && n < pic.rows && pic.cause[n] == GV_RC_ROW_OPEN) {
-        decide(n);
-        decided = n;
+      if (addr % pic.cols == pic.column && n < pic.rows && pic.cause[n] == GV_RC_ROW_OPEN &&
+          !pic.waiting[n]) {
+        pic.waiting[n] = 1;
+        pic.decision_bits[n] = pic.bits;
+        decided = decide_waiting();
       }
     }
   }
   if (pic_end) picture_end();
-  return (int)decided;
+  return decided;
+}
+
+/* the row that an MB's event would decide, or -1 */
+static int decision_row(int mb_valid, int mb_addr) {
+  int64_t addr = (uint32_t)mb_addr;
+  int64_t n;
+  if (pic.ended || !mb_valid || !pic.decides || addr >= pic.cols * pic.rows) return -1;
+  n = addr / pic.cols + pic.lead;
+  if (addr % pic.cols != pic.column || n >= pic.rows || pic.cause[n] != GV_RC_ROW_OPEN) return -1;
+  return (int)n;
 }
 
 int gv_rc_ref_probe(int bits, int mb_valid, int mb_addr, int row_end, int pic_end) {
@@ -500,9 +572,10 @@ int gv_rc_ref_probe(int bits, int mb_valid, int mb_addr, int row_end, int pic_en
   if (pic.ended) return answer;
   saved_pic = pic;
   memcpy(saved_tables, tables, sizeof(tables));
-  decided = gv_rc_ref_acct(bits, mb_valid, mb_addr, row_end, pic_end);
-  if (decided >= 0)
-    answer = (int)pic.offset[decided];
+  decided = decision_row(mb_valid, mb_addr);
+  gv_rc_ref_acct(bits, mb_valid, mb_addr, row_end, pic_end);
+  if (decided >= 0 && pic.cause[decided - 1] != GV_RC_ROW_OPEN)
+    answer = (int)row_offset(decided, pic.bits);
   else if (pic_end && pic.info[GV_RC_INFO_COMPLETE] && pic.rate &&
            pic.pic_type == GV_RC_PIC_P && !pic.info[GV_RC_INFO_HOLD])
     answer = (int)pic.info[GV_RC_INFO_SIZE_STEP];
@@ -511,12 +584,22 @@ int gv_rc_ref_probe(int bits, int mb_valid, int mb_addr, int row_end, int pic_en
   return answer;
 }
 
-void gv_rc_ref_commit(int kind, int filler, int stream, int zero_sad, int still) {
-  if (pic.ended || !pic.analysed) return;
-  if (kind != GV_RC_COMMIT_OK || filler || stream != pic.stream) return;
-  pic.sad_sum = (pic.sad_sum + (uint32_t)zero_sad) & 0xffffffffll;
-  pic.sad_count++;
-  pic.still_count += still != 0;
+int gv_rc_ref_commit(int kind, int filler, int stream, int zero_sad, int still, int mb_addr) {
+  int64_t addr = (uint32_t)mb_addr;
+  int counted;
+
+  if (pic.ended || kind != GV_RC_COMMIT_OK || stream != pic.stream) return 0;
+  counted = pic.analysed && !filler;
+  if (counted) {
+    pic.sad_sum = (pic.sad_sum + (uint32_t)zero_sad) & 0xffffffffll;
+    pic.sad_count++;
+    pic.still_count += still != 0;
+  }
+  if (addr >= pic.cols * pic.rows) return 0;
+  mb_committed[addr] = 1;
+  mb_counted[addr] = (unsigned char)counted;
+  mb_still[addr] = (unsigned char)(counted && still);
+  return pic.decides ? decide_waiting() : 0;
 }
 
 static int row_known(int row) { return row >= 0 && row < pic.rows; }

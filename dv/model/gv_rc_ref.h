@@ -46,7 +46,13 @@ enum { GV_RC_ROW_OPEN = 0, GV_RC_ROW_PLAN, GV_RC_ROW_DECIDED, GV_RC_ROW_END };
 /* clamps that acted on a decided row, bits of gv_rc_ref_row_clamps */
 enum { GV_RC_PROBE_NONE = -1000 };
 
-enum { GV_RC_CLAMP_RANGE = 1, GV_RC_CLAMP_STEP = 2, GV_RC_CLAMP_LIMIT = 4, GV_RC_CLAMP_NO_ROOM = 8 };
+enum {
+  GV_RC_CLAMP_RANGE = 1,
+  GV_RC_CLAMP_STEP = 2,
+  GV_RC_CLAMP_LIMIT = 4,
+  GV_RC_CLAMP_NO_ROOM = 8,
+  GV_RC_CLAMP_STILL = 16
+};
 
 void gv_rc_ref_reset(void);
 
@@ -62,14 +68,15 @@ void gv_rc_ref_start(int pic_type, int pic_qp, int stream, int mb_cols, int mb_r
                      int analysed);
 
 /* events of the picture in arrival order, the commits of a cycle before its
-   accounting event; an event returns the row it decided, or -1 */
+   accounting event; each returns the number of rows it decided, since a
+   decision waits for both the event and the commit of its MB */
 int gv_rc_ref_acct(int bits, int mb_valid, int mb_addr, int row_end, int pic_end);
 
 /* what the event would give, the picture left as it was: the offset o of the
    row it would decide, else the size step of the picture loop at a pic_end,
    else GV_RC_PROBE_NONE */
 int gv_rc_ref_probe(int bits, int mb_valid, int mb_addr, int row_end, int pic_end);
-void gv_rc_ref_commit(int kind, int filler, int stream, int zero_sad, int still);
+int gv_rc_ref_commit(int kind, int filler, int stream, int zero_sad, int still, int mb_addr);
 
 /* row QP once final, -1 before; the way it became final; the offset o and
    the clamps of a decided row */

@@ -26,14 +26,18 @@ module tb_rc;
   localparam int unsigned Lookahead = 6;
   localparam int unsigned Distance = Lookahead + 1;
 
-  // latencies of the unit document, counted from the cycle of the event
-  localparam int unsigned PlanCycles = 14;
-  localparam int unsigned DecideCycles = 100;
-  localparam int unsigned DecideEarliest = 2;
-  localparam int unsigned EndRowCycles = 4;
-  localparam int unsigned StateCycles = 10;
-  localparam int unsigned StateLatest = 600;
+  // latencies of the unit document, counted from the cycle of the event,
+  // handshake or pulse
+  localparam int unsigned PlanCycles = 9;
+  localparam int unsigned TableReadyCycles = 64;
+  localparam int unsigned TakeCycles = 3;
+  localparam int unsigned CommitTakeCycles = 3;
+  localparam int unsigned DecideCycles[3] = '{0, 55, 60};
+  localparam int unsigned EndRowCycles = 3;
+  localparam int unsigned StateCycles = 16;
+  localparam int unsigned AcceptCycles = 113;
   localparam int unsigned NoneCycles = 2;
+  localparam int unsigned NoneSetupCycles = 10;
 
   // steady content: a step at the fourth picture, every picture from the
   // fifth after it within 15% of the target
@@ -197,7 +201,13 @@ module tb_rc;
   logic all_sent = 1'b1;
   logic header_pending = 1'b0;
   logic replay_pending = 1'b0;
-  logic replay_header = 1'b0;
+  logic commit_ahead = 1'b0;
+  gv_commit_t commit_queue[$];
+  int unsigned commit_due[$];
+  longint unsigned counted_mbs = 0;
+  int unsigned decision_event[MaxRows];
+  int unsigned decision_commit[MaxRows];
+  int unsigned engine_free = 0;
   int unsigned foreign_events = 0;
 
   // coverage of the rules
@@ -240,6 +250,9 @@ module tb_rc;
   int unsigned size_steps_down = 0;
   int unsigned replays = 0;
   int unsigned decision_replays = 0;
+  int unsigned commits_ahead = 0;
+  int unsigned commits_after = 0;
+  int unsigned still_rows = 0;
   int unsigned aimed_offsets = 0;
   int unsigned aimed_steps = 0;
   int unsigned aimed_marks = 0;
@@ -312,6 +325,9 @@ module tb_rc;
     check_cover("size steps down", size_steps_down);
     check_cover("replays", replays);
     check_cover("replays at decision MBs", decision_replays);
+    check_cover("commits ahead of their event", commits_ahead);
+    check_cover("commits after their event", commits_after);
+    check_cover("rows kept up by still MBs", still_rows);
     check_cover("offsets aimed", aimed_offsets);
     check_cover("size steps aimed", aimed_steps);
     check_cover("marks aimed", aimed_marks);
@@ -694,6 +710,7 @@ module tb_rc;
     gv_rc_ref_start(int'(picture.pic_type), int'(picture.qp), int'(picture.stream),
                     int'(picture.mb_cols), int'(picture.mb_rows), int'(picture.analysed));
     counted_sad_sum = 0;
+    counted_mbs = 0;
     bits_sent = 0;
     for (int row = 0; row < MaxRows; row++) row_final[row] = 1'b0;
     for (int row = 0; row < int'(picture.mb_rows); row++) mark_row(row, handshake_cycle);
@@ -736,6 +753,7 @@ module tb_rc;
   // unit document gives for its cause
   task automatic mark_row(input int row, input int unsigned event_cycle);
     int cause;
+    int unsigned take;
     if (row < 0 || row >= MaxRows || row_final[row]) return;
     cause = gv_rc_ref_row_cause(row);
     if (cause == RowOpen) return;
@@ -748,16 +766,54 @@ module tb_rc;
         plan_rows++;
       end
       RowDecided: begin
-        row_early[row] = event_cycle + DecideEarliest;
-        row_late[row]  = event_cycle + DecideCycles;
+        // the engine takes one decision at a time, in row order, once its
+        // event and commit have come and the row table is ready
+        take = decision_event[row] + TakeCycles;
+        if (take < decision_commit[row] + CommitTakeCycles) begin
+          take = decision_commit[row] + CommitTakeCycles;
+        end
+        if (take < handshake_cycle + TableReadyCycles) take = handshake_cycle + TableReadyCycles;
+        if (take < engine_free) take = engine_free;
+        engine_free = take + DecideCycles[gv_rc_ref_info(InfoLead)];
+        row_early[row] = engine_free;
+        row_late[row] = engine_free;
         count_decision(row);
       end
       default: begin
         row_early[row] = event_cycle + EndRowCycles;
         row_late[row]  = event_cycle + EndRowCycles;
+        if (row_late[row] < engine_free + EndRowCycles) row_late[row] = engine_free + EndRowCycles;
         end_rows++;
       end
     endcase
+  endtask
+
+  // rows that the last call of the reference made final
+  task automatic mark_decided();
+    for (int row = 0; row < int'(picture.mb_rows); row++) begin
+      if (!row_final[row] && gv_rc_ref_row_cause(row) == RowDecided) mark_row(row, cycle - 1);
+    end
+  endtask
+
+  // cycles of the event and the commit of each decision MB
+  task automatic note_event();
+    int row;
+    if (!acct_if.mb_valid) return;
+    row = int'(acct_if.mb_addr) / int'(picture.mb_cols) + gv_rc_ref_info(InfoLead);
+    if (row < int'(picture.mb_rows) && gv_rc_ref_decision_addr(row) == int'(acct_if.mb_addr)) begin
+      decision_event[row] = cycle - 1;
+    end
+  endtask
+
+  task automatic note_commit();
+    int row;
+    if (commit_if.commit.kind != COMMIT_OK || commit_if.commit.rec.stream != picture.stream) return;
+    row = int'(commit_if.commit.rec.mb_addr) / int'(picture.mb_cols) + gv_rc_ref_info(InfoLead);
+    if (row < int'(picture.mb_rows) && gv_rc_ref_decision_addr(
+            row
+        ) == int'(commit_if.commit.rec.mb_addr)) begin
+      decision_commit[row] = cycle - 1;
+    end
   endtask
 
   task automatic count_decision(input int row);
@@ -774,6 +830,7 @@ module tb_rc;
     if (clamps & ClampRange) range_clamps++;
     if (clamps & ClampStep) step_clamps++;
     if (clamps & ClampLimit) limit_clamps++;
+    if (clamps & ClampStill) still_rows++;
   endtask
 
   // the picture end: expected state, and the write-back of the sequencer
@@ -793,12 +850,8 @@ module tb_rc;
     state_mismatch = 1'b0;
     over_due = 1'b1;
     over_wait = pick(0, MaxOverWait);
-    state_early = cycle - 1 + StateCycles;
-    if (state_early < handshake_cycle + PlanCycles + StateCycles) begin
-      state_early = handshake_cycle + PlanCycles + StateCycles;
-    end
-    state_late = state_early + StateLatest;
     for (int row = 0; row < int'(picture.mb_rows); row++) mark_row(row, cycle - 1);
+    report_window(cycle - 1);
 
     if (verbose || picture_step == STEP_STEADY) begin
       $display(
@@ -840,6 +893,23 @@ module tb_rc;
       steady_targets.push_back(longint'(gv_rc_ref_info(InfoTarget)));
       if (steady_index == SteadyPictures) check_steady();
     end
+  endtask
+
+  // the report comes 16 cycles after pic_end, or 113 + R cycles when the
+  // picture sets the table, once the engine and the table are done; other
+  // cases lie between
+  task automatic report_window(input int unsigned end_cycle);
+    logic loop;
+    int unsigned busy;
+    loop = picture.cfg.rc_enable && picture.pic_type == PIC_P &&
+        gv_rc_ref_info(InfoComplete) != 0 && gv_rc_ref_info(InfoHold) == 0;
+    busy = end_cycle;
+    if (busy < engine_free) busy = engine_free;
+    if (busy < handshake_cycle + TableReadyCycles) busy = handshake_cycle + TableReadyCycles;
+    state_early = end_cycle + StateCycles;
+    state_late  = busy + AcceptCycles + int'(picture.mb_rows);
+    if (busy == end_cycle && !loop) state_late = state_early;
+    if (busy == end_cycle && gv_rc_ref_info(InfoAccepted) != 0) state_early = state_late;
   endtask
 
   task automatic write_back();
@@ -887,13 +957,52 @@ module tb_rc;
     return SadW'(pick(level / 2, level + level / 2 + 1));
   endfunction
 
-  task automatic drive_commit(input logic own, input commit_kind_e kind);
-    commit_if.valid = 1'b1;
-    commit_if.commit.kind = kind;
-    commit_if.commit.rec.filler = chance(5);
-    commit_if.commit.rec.stream = own ? picture.stream : stream_e'(~picture.stream);
-    commit_if.commit.rec.zero_sad = mb_sad(picture.stream);
-    commit_if.commit.rec.still = chance(still_percent);
+  // a commit report of an MB, on the broadcast in this cycle when it is
+  // free, else queued behind the others
+  function automatic gv_commit_t mb_commit(input logic own, input commit_kind_e kind,
+                                           input int unsigned addr);
+    gv_commit_t report;
+    report = random_bits#(gv_commit_t)::draw();
+    report.kind = kind;
+    report.rec.mb_addr = MbAddrW'(addr);
+    report.rec.filler = chance(5);
+    report.rec.stream = own ? picture.stream : stream_e'(~picture.stream);
+    report.rec.zero_sad = mb_sad(picture.stream);
+    report.rec.still = chance(still_percent);
+    return report;
+  endfunction
+
+  task automatic send_commit(input gv_commit_t report, input int unsigned delay);
+    if (delay == 0 && !commit_if.valid && commit_queue.size() == 0) begin
+      commit_if.valid  = 1'b1;
+      commit_if.commit = report;
+      aim_sad();
+    end else begin
+      commit_queue.push_back(report);
+      commit_due.push_back(cycle + (delay == 0 ? 1 : delay));
+    end
+  endtask
+
+  // SAD of the last MB's commit next to the scene threshold
+  task automatic aim_sad();
+    gv_stream_state_t state;
+    longint signed sad;
+    if (!aim_allowed || !chance(
+            25
+        ) || commit_if.commit.kind != COMMIT_OK || commit_if.commit.rec.filler ||
+            commit_if.commit.rec.stream != picture.stream ||
+            int'(commit_if.commit.rec.mb_addr) != mbs_of(
+            picture.stream
+        ) - 1) begin
+      return;
+    end
+    state = context_state[picture.stream];
+    sad   = longint'(state.prev_sad_sum) - longint'(counted_sad_sum) - 1 + $urandom % 3;
+    sad += (chance(50) ? 1 : -1) * longint'(picture.cfg.scene_threshold) * (counted_mbs + 1);
+    if (sad >= 0 && sad < 2 ** SadW) begin
+      commit_if.commit.rec.zero_sad = SadW'(sad);
+      aimed_marks++;
+    end
   endtask
 
   // bits of the event at a boundary of what the reference decides from it:
@@ -930,29 +1039,18 @@ module tb_rc;
     counter++;
   endtask
 
-  // bits or SAD of a picture end next to the high mark or the scene threshold
+  // bits of a picture end next to the high mark
   task automatic aim_mark();
     gv_stream_state_t state;
-    gv_stream_cfg_t cfg;
-    longint unsigned wanted;
-    longint signed sad;
-    state = context_state[picture.stream];
-    cfg   = picture.cfg;
-    if (chance(50)) begin
-      wanted = (longint'(cfg.rc_bucket_high) * cfg.rc_bucket_size) / 100 + $urandom % 2;
-      wanted = 8 * (wanted + cfg.rc_target - state.bucket_level);
-      if (wanted >= bits_sent && wanted - bits_sent <= MaxEventBits) begin
-        acct_if.bits = 19'(wanted - bits_sent);
-        aimed_marks++;
-      end
-    end else if (commit_if.valid && commit_if.commit.kind == COMMIT_OK &&
-                 !commit_if.commit.rec.filler && commit_if.commit.rec.stream == picture.stream) begin
-      sad = longint'(state.prev_sad_sum) - longint'(counted_sad_sum) - 1 + $urandom % 3;
-      sad += (chance(50) ? 1 : -1) * longint'(cfg.scene_threshold) * (mbs_sent + 1);
-      if (sad >= 0 && sad < 2 ** SadW) begin
-        commit_if.commit.rec.zero_sad = SadW'(sad);
-        aimed_marks++;
-      end
+    gv_stream_cfg_t   cfg;
+    longint unsigned  wanted;
+    state  = context_state[picture.stream];
+    cfg    = picture.cfg;
+    wanted = (longint'(cfg.rc_bucket_high) * cfg.rc_bucket_size) / 100 + $urandom % 2;
+    wanted = 8 * (wanted + cfg.rc_target - state.bucket_level);
+    if (wanted >= bits_sent && wanted - bits_sent <= MaxEventBits) begin
+      acct_if.bits = 19'(wanted - bits_sent);
+      aimed_marks++;
     end
   endtask
 
@@ -973,23 +1071,22 @@ module tb_rc;
     acct_if.bits = 19'(bits);
   endtask
 
-  // the rest of an IDR picture closed early, one filler a cycle
-  task automatic drive_filler(input int unsigned cols, input int unsigned rows);
-    drive_event(1'b1, FillerBits + (next_x == 0 && chance(10) ? pick(30, 90) : 0));
-    acct_if.mb_addr = MbAddrW'(next_y * cols + next_x);
-    acct_if.mb_y = MbYW'(next_y);
-    acct_if.row_end = next_x == cols - 1;
-    acct_if.pic_end = acct_if.row_end && next_y == rows - 1;
-    drive_commit(1'b1, COMMIT_OK);
-    commit_if.commit.rec.filler = 1'b1;
-    mbs_sent++;
-    if (acct_if.row_end) begin
-      next_x = 0;
-      next_y++;
-    end else begin
-      next_x++;
+  // the rest of an IDR picture closed early: fillers, which the writer
+  // accounts without an MB, a few to an event
+  task automatic drive_fillers();
+    int unsigned count;
+    count = pick(1, 4);
+    if (count > mbs_of(picture.stream) - mbs_sent) count = mbs_of(picture.stream) - mbs_sent;
+    drive_event(1'b0, count * FillerBits + (chance(10) ? pick(30, 90) : 0));
+    if (chance(50)) begin
+      send_commit(mb_commit(1'b1, COMMIT_OK, mbs_sent), 0);
+      if (commit_if.valid) commit_if.commit.rec.filler = 1'b1;
     end
-    if (acct_if.pic_end) all_sent = 1'b1;
+    mbs_sent += count;
+    if (mbs_sent == mbs_of(picture.stream)) begin
+      acct_if.pic_end = 1'b1;
+      all_sent = 1'b1;
+    end
   endtask
 
   task automatic drive_accounting();
@@ -997,6 +1094,7 @@ module tb_rc;
     int unsigned rows;
     int unsigned addr;
     int unsigned bits;
+    int unsigned delay;
 
     cols = int'(picture.mb_cols);
     rows = int'(picture.mb_rows);
@@ -1012,6 +1110,14 @@ module tb_rc;
     commit_if.valid = 1'b0;
     commit_if.commit = random_bits#(gv_commit_t)::draw();
 
+    // commits that were held back come first, one a cycle
+    if (commit_queue.size() > 0 && commit_due[0] <= cycle) begin
+      commit_if.valid  = 1'b1;
+      commit_if.commit = commit_queue.pop_front();
+      void'(commit_due.pop_front());
+      aim_sad();
+    end
+
     if (model_active && !all_sent && chance(event_percent)) begin
       addr = next_y * cols + next_x;
 
@@ -1021,16 +1127,17 @@ module tb_rc;
           drive_event(1'b0, pick(0, 4000));
           acct_if.pic_end = 1'b1;
           all_sent = 1'b1;
-          if (chance(50)) drive_commit(1'b1, COMMIT_OK);
         end
         return;
       end
 
-      // an early close: one skip run in a P picture, fillers in an IDR picture
-      if (picture_end == END_EARLY && mbs_sent >= end_after) begin
+      // an early close after the commits of the picture: one skip run in a
+      // P picture, fillers in an IDR picture
+      if (picture_end == END_EARLY && mbs_sent >= end_after && !commit_ahead) begin
+        if (commit_queue.size() > 0) return;
         if (picture.pic_type == PIC_IDR) begin
           if (mbs_sent == end_after) filler_closes++;
-          drive_filler(cols, rows);
+          drive_fillers();
         end else begin
           drive_event(1'b0, pick(0, 60000));
           acct_if.pic_end = 1'b1;
@@ -1044,18 +1151,18 @@ module tb_rc;
         drive_event(1'b0, content == CONTENT_STEADY ? 0 : content == CONTENT_SKIP ? pick(0, 200
                     ) : pick(0, 2000));
         header_pending = 1'b0;
-        if (chance(30)) drive_commit(1'b1, COMMIT_OK);
         return;
       end
 
       // commits that carry no MB bits
-      if (chance(3)) begin
-        drive_commit(chance(90), commit_kind_e'(pick(1, 3)));
+      if (!commit_if.valid && chance(3)) begin
+        send_commit(mb_commit(chance(90), commit_kind_e'(pick(1, 3)), $urandom), 0);
         return;
       end
 
-      // the writer's trailing bits after the last MB, as an event of its own
+      // the writer's trailing bits after the last MB and its commit
       if (next_y == rows) begin
+        if (commit_queue.size() > 0) return;
         drive_event(1'b0, content == CONTENT_STEADY ? 0 : pick(0, 40));
         acct_if.pic_end = 1'b1;
         if (aim_allowed && chance(50)) begin
@@ -1070,16 +1177,34 @@ module tb_rc;
       if (rows_answered <= next_y) return;
 
       // a slice cap replay: the closing event, then the MB in a new slice
-      if (!replay_pending && content != CONTENT_STEADY && chance(
+      if (!replay_pending && !commit_ahead && content != CONTENT_STEADY && chance(
               near_decision(addr) ? 25 : 2
           )) begin
         drive_event(1'b0, pick(1, 60));
-        drive_commit(1'b1, COMMIT_REPLAY_CAP);
+        send_commit(mb_commit(1'b1, COMMIT_REPLAY_CAP, addr), 0);
         replay_pending = 1'b1;
         replays++;
         if (near_decision(addr)) decision_replays++;
         return;
       end
+
+      // the commit report before, with or after the accounting event; the
+      // last MB's report comes no later than the picture end
+      if (!commit_ahead && !commit_if.valid && commit_queue.size() == 0 && chance(15)) begin
+        send_commit(mb_commit(1'b1, COMMIT_OK, addr), 0);
+        commit_ahead = 1'b1;
+        commits_ahead++;
+        return;
+      end
+      if (!commit_ahead && addr == mbs_of(picture.stream) - 1 && !trailing_end) begin
+        if (commit_if.valid || commit_queue.size() > 0) return;
+        send_commit(mb_commit(1'b1, COMMIT_OK, addr), 0);
+      end else if (!commit_ahead) begin
+        delay = pick(0, 3);
+        if (delay > 0) commits_after++;
+        send_commit(mb_commit(1'b1, COMMIT_OK, addr), delay);
+      end
+      commit_ahead = 1'b0;
 
       bits = mb_bits(picture.stream, answered_qp[next_y], int'(next_x), int'(cols));
       if (replay_pending) bits += pick(20, 120);
@@ -1090,7 +1215,6 @@ module tb_rc;
       acct_if.mb_y = MbYW'(next_y);
       acct_if.row_end = next_x == cols - 1;
       acct_if.pic_end = acct_if.row_end && next_y == rows - 1 && !trailing_end;
-      drive_commit(1'b1, COMMIT_OK);
       if (aim_allowed && !acct_if.pic_end && chance(40)) begin
         aim_bits(1, int'(addr), int'(acct_if.row_end), 0, aimed_offsets);
       end
@@ -1119,7 +1243,7 @@ module tb_rc;
       acct_if.pic_end = chance(20);
       foreign_events++;
     end
-    if (chance(4)) drive_commit(1'b0, COMMIT_OK);
+    if (!commit_if.valid && chance(4)) send_commit(mb_commit(1'b0, COMMIT_OK, $urandom), 0);
   endtask
 
   // a stage asks for the next row, held until answered, and now and then
@@ -1239,7 +1363,10 @@ module tb_rc;
       state_seen = 1'b0;
       state_mismatch = 1'b0;
       state_early = cycle + NoneCycles;
-      state_late = cycle + NoneCycles;
+      if (state_early < handshake_cycle + NoneSetupCycles) begin
+        state_early = handshake_cycle + NoneSetupCycles;
+      end
+      state_late = state_early;
     end
   endtask
 
@@ -1257,7 +1384,8 @@ module tb_rc;
     if (setup_pending) begin
       pic_if.ready = chance(60);
     end else if (!model_active && (over_sent || !picture_seen) && !over_due && !expect_state &&
-                 !rowqp_if.req_valid && pictures_started < NumPictures) begin
+                 !rowqp_if.req_valid && commit_queue.size() == 0 &&
+                 pictures_started < NumPictures) begin
       if (setup_gap > 0) begin
         setup_gap--;
       end else begin
@@ -1339,6 +1467,9 @@ module tb_rc;
       setup_pending = 1'b0;
       all_sent = 1'b1;
       replay_pending = 1'b0;
+      commit_ahead = 1'b0;
+      commit_queue.delete();
+      commit_due.delete();
       rows_answered = 0;
       for (int row = 0; row < MaxRows; row++) row_final[row] = 1'b0;
       stale_picture = 1'b0;
@@ -1355,6 +1486,8 @@ module tb_rc;
       handshake_cycle = cycle - 1;
       model_rows_ended = 0;
       rows_answered = 0;
+      engine_free = 0;
+      commit_ahead = 1'b0;
       next_x = 0;
       next_y = 0;
       mbs_sent = 0;
@@ -1370,23 +1503,32 @@ module tb_rc;
       over_wait = pick(0, MaxOverWait);
     end else if (model_active) begin
       if (commit_if.valid) begin
-        gv_rc_ref_commit(int'(commit_if.commit.kind), int'(commit_if.commit.rec.filler),
-                         int'(commit_if.commit.rec.stream), int'(commit_if.commit.rec.zero_sad),
-                         int'(commit_if.commit.rec.still));
+        note_commit();
+        void'(gv_rc_ref_commit(
+            int'(commit_if.commit.kind),
+            int'(commit_if.commit.rec.filler),
+            int'(commit_if.commit.rec.stream),
+            int'(commit_if.commit.rec.zero_sad),
+            int'(commit_if.commit.rec.still),
+            int'(commit_if.commit.rec.mb_addr)
+        ));
+        mark_decided();
         if (commit_if.commit.kind == COMMIT_OK && !commit_if.commit.rec.filler &&
             commit_if.commit.rec.stream == picture.stream && picture.analysed) begin
           counted_sad_sum += commit_if.commit.rec.zero_sad;
+          counted_mbs++;
         end
       end
       if (acct_if.valid && acct_if.stream == picture.stream) begin
-        decided = gv_rc_ref_acct(
+        note_event();
+        void'(gv_rc_ref_acct(
             int'(acct_if.bits),
             int'(acct_if.mb_valid),
             int'(acct_if.mb_addr),
             int'(acct_if.row_end),
             int'(acct_if.pic_end)
-        );
-        if (decided >= 0) mark_row(decided, cycle - 1);
+        ));
+        mark_decided();
         bits_sent += acct_if.bits;
         if (acct_if.row_end) model_rows_ended++;
         if (acct_if.pic_end) begin

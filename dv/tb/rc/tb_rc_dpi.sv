@@ -43,12 +43,13 @@ package tb_rc_dpi;
     input int row_end,
     input int pic_end
   );
-  import "DPI-C" function void gv_rc_ref_commit(
+  import "DPI-C" function int gv_rc_ref_commit(
     input int kind,
     input int filler,
     input int stream,
     input int zero_sad,
-    input int still
+    input int still,
+    input int mb_addr
   );
   import "DPI-C" function int gv_rc_ref_row_qp(input int row);
   import "DPI-C" function int gv_rc_ref_row_cause(input int row);
@@ -95,6 +96,7 @@ package tb_rc_dpi;
   localparam int ClampStep = 2;
   localparam int ClampLimit = 4;
   localparam int ClampNoRoom = 8;
+  localparam int ClampStill = 16;
 
   // probe results that are not an offset
   localparam int ProbeNone = -1000;
