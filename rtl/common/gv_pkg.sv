@@ -259,6 +259,8 @@ package gv_pkg;
     stream_e               stream;
     logic                  first_in_slice;
     logic                  filler;
+    // left out of pre-analysis and rate control statistics, coded as usual
+    logic                  unanalysed;
     logic                  force_pcm;
     logic                  still;
     logic                  moving;

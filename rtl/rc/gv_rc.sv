@@ -194,15 +194,19 @@ module gv_rc
   stream_e                 counted_stream;
   logic    [     SadW-1:0] counted_sad;
   logic                    counted_still;
+  logic                    commit_ok;
+  logic    [  MbAddrW-1:0] commit_addr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      event_valid   <= 1'b0;
+      event_valid <= 1'b0;
       counted_valid <= 1'b0;
+      commit_ok <= 1'b0;
     end else begin
       event_valid <= acct.valid && !pic_fire;
       counted_valid <= commit.valid && !pic_fire && commit.commit.kind == COMMIT_OK &&
-          !commit.commit.rec.filler;
+          !commit.commit.rec.filler && !commit.commit.rec.unanalysed;
+      commit_ok <= commit.valid && !pic_fire && commit.commit.kind == COMMIT_OK;
     end
   end
 
@@ -215,6 +219,7 @@ module gv_rc
     event_pic_end <= acct.pic_end;
     event_bits <= acct.bits;
     counted_stream <= commit.commit.rec.stream;
+    commit_addr <= commit.commit.rec.mb_addr;
     counted_sad <= commit.commit.rec.zero_sad;
     counted_still <= commit.commit.rec.still;
   end
@@ -370,6 +375,9 @@ module gv_rc
   logic [                  DecideW-1:0] decide_data;
   logic [                     MbYW-1:0] decide_row;
   logic [                    BitsW-1:0] decide_bits;
+  logic                                 decide_still;
+  logic                                 decide_take_valid;
+  logic                                 mostly_still_now;
 
   gv_fifo #(
       .Width(DecideW),
@@ -388,6 +396,63 @@ module gv_rc
   );
 
   assign {decide_row, decide_bits} = decide_data;
+
+  // Still and counted MBs up to and including each decision MB, taken at its
+  // commit, which may come before, with or after its accounting event. The
+  // decision waits for it, except once the picture has ended, when the counts
+  // are final.
+  logic [                  MbAddrW-1:0] track_addr;
+  logic [                  MbRowsW-1:0] track_row;
+  logic                                 track_event;
+  logic                                 track_go;
+  logic                                 still_valid;
+  logic                                 still_ready;
+  logic                                 still_flag;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                 still_room;
+  logic [$clog2(DecideDepth + 1) - 1:0] still_count_queued;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign track_event = active && commit_ok && counted_stream == stream &&
+      commit_addr == track_addr && track_row < mb_rows;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      track_go <= 1'b0;
+    end else begin
+      track_go <= track_event && steer;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pic_start) begin
+      track_addr <= MbAddrW'(decide_column);
+      track_row  <= first_decided;
+    end else if (track_event) begin
+      track_addr <= track_addr + MbAddrW'(mb_cols);
+      track_row  <= track_row + 1'b1;
+    end
+  end
+
+  gv_fifo #(
+      .Width(1),
+      .Depth(DecideDepth)
+  ) u_still_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (pic_fire),
+      .in_valid (track_go),
+      .in_ready (still_room),
+      .in_data  (mostly_still_now),
+      .out_valid(still_valid),
+      .out_ready(still_ready),
+      .out_data (still_flag),
+      .count    (still_count_queued)
+  );
+
+  assign decide_take_valid = decide_valid && (still_valid || !active);
+  assign decide_still = still_valid ? still_flag : mostly_still_now;
+  assign still_ready = decide_ready && still_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || pic_start) begin
@@ -473,10 +538,11 @@ module gv_rc
       .read_done    (read_done),
       .read_head    (read_head),
       .read_total   (read_total),
-      .decide_valid (decide_valid),
+      .decide_valid (decide_take_valid),
       .decide_ready (decide_ready),
       .decide_row   (decide_row),
       .decide_bits  (decide_bits),
+      .decide_still (decide_still),
       .look_row     (look_row),
       .look_qp      (qp_of(look_row)),
       .look_plan    (plan_of(look_row)),
@@ -612,6 +678,10 @@ module gv_rc
   end
 
   assign sad_sum = {sad_high + SadHighW'(sad_carry), sad_low};
+
+  // more than half of the MBs counted so far were decided still
+  assign mostly_still_now = (sad_count != '0) &&
+      (((SadCountW + 1)'(still_count) << 1) > (SadCountW + 1)'(sad_count));
 
   // Picture end: the flags first, then every decision whose event came, the
   // picture loop and the row table, then the report. The end waits two cycles

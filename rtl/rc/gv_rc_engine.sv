@@ -30,6 +30,7 @@ module gv_rc_engine
     output logic                        decide_ready,
     input  logic      [       MbYW-1:0] decide_row,
     input  logic      [      BitsW-1:0] decide_bits,
+    input  logic                        decide_still,
     output logic      [       MbYW-1:0] look_row,
     input  logic      [        QpW-1:0] look_qp,
     input  logic      [        QpW-1:0] look_plan,
@@ -210,6 +211,7 @@ module gv_rc_engine
   logic          [           MbYW-1:0] row_n;
   logic          [           MbYW-1:0] row_j0;
   logic          [          BitsW-1:0] bits;
+  logic                                still;
   logic                                first;
   logic          [          BitsW-1:0] units;
   logic                                spare;
@@ -588,6 +590,7 @@ module gv_rc_engine
     if (decide_take) begin
       row_n <= decide_row;
       bits  <= decide_bits;
+      still <= decide_still;
     end
     unique case (state)
       EN_DEC_PLAN: begin
@@ -677,6 +680,8 @@ module gv_rc_engine
       EN_DEC_OFFSET: begin
         if (!spare || !diff_positive) begin
           offset <= SQpW'(RowRange + 1);
+        end else if (still && raise_count < lower_count) begin
+          offset <= '0;
         end else begin
           offset <= $signed(SQpW'(raise_count)) - $signed(SQpW'(lower_count));
         end
