@@ -456,11 +456,15 @@ handshake or the pulse is on the port.
 
 A decision is queued two cycles after the event of its decision MB, with
 the bits of the picture up to and including that event, and the engine takes
-it in the first cycle from the event's third on in which the engine is idle
-and the row table is ready. The engine is idle again in the cycle in which
+it in the first cycle from the event's third on in which the engine is idle,
+the row table is ready and the still count of the decision MB is known. That
+count is taken in the cycle after the commit of the decision MB, which comes
+in the cycle of its accounting event from the writer, and a decision that
+is still waiting for it when the picture ends takes the final counts. The engine is idle again in the cycle in which
 the decided row becomes final, so a waiting decision is taken in that cycle.
-The queue holds four decisions. Because an MB is accounted only after the
-QP of its row was answered, at most ``k`` decisions can wait.
+The queue holds four decisions, and a second queue of four the still
+counts. Because an MB is accounted only after the QP of its row was
+answered, at most ``k`` decisions can wait.
 
 The engine is a sequential datapath around one multiplier of 24 by 18 bits
 with an input register and three pipeline stages. A decision reads the
@@ -713,7 +717,7 @@ The bound checker ``gv_rc_chk`` holds these properties.
        the event of its decision MB, or after ``pic_end``. A request for a
        final row is answered within 200 cycles
    * - Decision queue
-     - No decision is queued while the queue is full
+     - No decision and no still count is queued while its queue is full
    * - Limits and range
      - With rate control on every row QP lies within ``qp_min`` and
        ``qp_max`` and within ``RG`` below and ``RG + 1`` above the picture

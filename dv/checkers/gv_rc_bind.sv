@@ -21,5 +21,7 @@ bind gv_rc gv_rc_chk u_rc_chk (
     .state_none(state_none),
     .state_out(state_out),
     .decide_push(decide_go),
-    .decide_room(decide_room)
+    .decide_room(decide_room),
+    .still_push(track_go),
+    .still_room(still_room)
 );

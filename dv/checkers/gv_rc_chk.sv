@@ -26,7 +26,9 @@ module gv_rc_chk
     input logic                           state_none,
     input gv_stream_state_t               state_out,
     input logic                           decide_push,
-    input logic                           decide_room
+    input logic                           decide_room,
+    input logic                           still_push,
+    input logic                           still_room
 );
 
   // picture in flight, from the setup handshake and the accounting events
@@ -207,6 +209,10 @@ module gv_rc_chk
   a_decide_room :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && decide_push |-> decide_room)
   else gv_chk_pkg::fail($sformatf("%m: decision queue full"));
+
+  a_still_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && still_push |-> still_room)
+  else gv_chk_pkg::fail($sformatf("%m: queue of still counts full"));
 
   // row QPs inside the limits and the range around the picture QP
   assert property (@(posedge clk) disable iff (!rst_n)
