@@ -347,10 +347,13 @@ Synthesis
 ---------
 
 Synthesis of ``gv_issue`` alone for ASAP7 at the slow corner and 1667 ps,
-with the project's port budgets, gives about 3,150 cells, 675 of them
-registers, and a worst setup slack of 91 ps (86 ps by the layout estimate).
-The worst path runs from ``run_start`` through the S1 handshake into the
-context queue. The interlock and availability comparisons are
+with the project's port budgets, gives 3,260 cells, 683 of them registers,
+and a worst setup slack of 199 ps (170 ps by the layout estimate), from
+``make synth SYNTH_TOP=gv_issue``. The worst path runs from ``rst_n`` into
+the first address of a run. The layout (``make pnr UNIT=gv_issue``) has
+4,289 standard cells, a worst setup slack of +256.5 ps at the slow corner and
+a worst hold slack of +12.6 ps at the fast corner, and the routed netlist is
+equal to the RTL (``make equiv UNIT=gv_issue``). The interlock and availability comparisons are
 registered, and the first subtraction of a run is made from the latched
 fields one cycle after ``run_start``, because a 17-bit comparison followed by
 the record enables did not fit the cycle.
