@@ -456,11 +456,11 @@ handshake or the pulse is on the port.
 
 A decision is queued two cycles after the event of its decision MB, with
 the bits of the picture up to and including that event, and the engine takes
-it in the first cycle from the event's third on in which the engine is idle,
-the row table is ready and the still count of the decision MB is known. That
-count is taken in the cycle after the commit of the decision MB, which comes
-in the cycle of its accounting event from the writer, and a decision that
-is still waiting for it when the picture ends takes the final counts. The engine is idle again in the cycle in which
+it in the first cycle in which the engine is idle, the row table is ready
+and both the event and the commit of the decision MB lie three cycles or more
+back. The writer broadcasts that commit in the cycle of the accounting event.
+A decision whose commit has not come when the picture ends takes the final
+counts. The engine is idle again in the cycle in which
 the decided row becomes final, so a waiting decision is taken in that cycle.
 The queue holds four decisions, and a second queue of four the still
 counts. Because an MB is accounted only after the QP of its row was
