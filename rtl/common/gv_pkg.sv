@@ -145,9 +145,7 @@ package gv_pkg;
     logic [FrameNumW-1:0] frame_num;
     logic [15:0]          idr_pic_id;
     logic [15:0]          pics_since_idr;
-    logic [QpW-1:0]       prev_qp;
     logic [Qp6W-1:0]      qp6;
-    logic [31:0]          prev_bytes;
     logic [31:0]          prev_sad_sum;
     logic [31:0]          bucket_level;
     logic                 scene_change;
@@ -261,6 +259,8 @@ package gv_pkg;
     stream_e               stream;
     logic                  first_in_slice;
     logic                  filler;
+    // left out of pre-analysis and rate control statistics, coded as usual
+    logic                  unanalysed;
     logic                  force_pcm;
     logic                  still;
     logic                  moving;
