@@ -435,7 +435,7 @@ handshake or the pulse is on the port.
      - Available
    * - QP of the rows below ``k``, and of every row with rate control off
        or in a skip-only picture
-     - 10 cycles after the setup handshake
+     - 9 cycles after the setup handshake
    * - QP of a decided row ``n``
      - 55 cycles (``k`` = 1) or 60 cycles (``k`` = 2) after the engine
        takes the decision, which is 58 or 63 cycles after the event of the
@@ -444,23 +444,27 @@ handshake or the pulse is on the port.
      - 3 cycles after the ``pic_end`` event, once every waiting decision is
        made
    * - Row table ready for the first decision of a picture
-     - 65 cycles after the setup handshake
+     - 64 cycles after the setup handshake
    * - Report with state
      - 16 cycles after the ``pic_end`` event for a picture that moves
        neither the fractional QP nor the row table, and 113 + ``R`` cycles
        for a complete P picture coded normally that sets the table. Waiting
        decisions are made first
    * - Report without state
-     - 2 cycles after ``pic_over``, or 11 cycles after the setup handshake
+     - 2 cycles after ``pic_over``, or 10 cycles after the setup handshake
        when that is later
 
 A decision is queued two cycles after the event of its decision MB, with
 the bits of the picture up to and including that event, and the engine takes
-it in the first cycle from the event's third on in which the engine is idle
-and the row table is ready. The engine is idle again in the cycle in which
+it in the first cycle in which the engine is idle, the row table is ready
+and both the event and the commit of the decision MB lie three cycles or more
+back. The writer broadcasts that commit in the cycle of the accounting event.
+A decision whose commit has not come when the picture ends takes the final
+counts. The engine is idle again in the cycle in which
 the decided row becomes final, so a waiting decision is taken in that cycle.
-The queue holds four decisions. Because an MB is accounted only after the
-QP of its row was answered, at most ``k`` decisions can wait.
+The queue holds four decisions, and a second queue of four the still
+counts. Because an MB is accounted only after the QP of its row was
+answered, at most ``k`` decisions can wait.
 
 The engine is a sequential datapath around one multiplier of 24 by 18 bits
 with an input register and three pipeline stages. A decision reads the
@@ -476,8 +480,10 @@ cycles. ``Pc`` and ``Sn`` are running sums, extended by one row per decision
 in the order of the rows, so a decision reads at most two rows of the table.
 The weight of ``x`` sixths is found without a divider as ``(x + 90) * 57 >>
 10``, which equals ``(x + 90) div 18`` for every clamped ``x``, and ``q6 div
-6`` as ``q6 * 171 >> 10``, exact up to 306. The same multiplier forms
-``T * I`` at setup and the picture loop's products of ``Te`` at picture end.
+6`` as ``q6 * 171 >> 10``, exact up to 306. The same multiplier forms the
+picture loop's products of ``Te`` at picture end. The plan of a picture is
+formed in the seven cycles after the setup handshake by its own small
+datapath, which adds ``T * I`` two bits of ``I`` a cycle.
 The picture loop walks ``(12 Kq + R) div 2R`` by nine restoring steps and
 then issues the 36 products of its ladder. The bucket level, the high mark,
 the scene test and the still count keep their own short pipeline, which
@@ -726,7 +732,7 @@ The bound checker ``gv_rc_chk`` holds these properties.
        the event of its decision MB, or after ``pic_end``. A request for a
        final row is answered within 200 cycles
    * - Decision queue
-     - No decision is queued while the queue is full
+     - No decision and no still count is queued while its queue is full
    * - Limits and range
      - With rate control on every row QP lies within ``qp_min`` and
        ``qp_max`` and within ``RG`` below and ``RG + 1`` above the picture
@@ -753,38 +759,84 @@ The bound checker ``gv_rc_chk`` holds these properties.
      - No setup handshake while a report is owed, one ``pic_over`` per
        picture, and no ``pic_end`` event after it
 
-The testbench ``tb_rc`` checks every row QP, every readiness cycle and every
-returned state against the C reference of the rules above, called through
-DPI, and it keeps the stream contexts as the sequencer does. It pulses
-``pic_over`` up to 40 cycles after each picture end, drives ``state_ready``
-at random and now and then holds it low for up to 60 cycles, and checks that
-the report rises in the cycle given above and stays until it is taken. Each
-seed runs 300 pictures of both streams. The first 16 sweep both sides of every factor
-of the picture step from a state that takes the step. The next 60 form two
-steady phases of 30 pictures of the main stream, whose MB size depends only on
-the row QP and whose target places the size at the starting QP at 1.16 and
-then 0.87 times the target. In each phase the picture QP must leave the
-starting QP, change at most three times, hold one value over the last six
-pictures and end with a size inside the dead band. The rest have
-random sizes, limits, targets, buckets, high marks and thresholds, rate
-control on and off, IDR, P and skip-only pictures, illumination steps, and
-pictures that end complete (half of them with the ``pic_end`` event after
-the last row end, as the writer's trailing bits), early, at once before the
-picture QP is known,
-or without a ``pic_end`` event. MB sizes follow the row QP (halving every 6 QP), and a third of
-the row ends, picture ends and last SADs are set next to a boundary of the
-row offsets (from the row shares of the reference), the high mark or the
-scene threshold. Commits are marked still for all, none or about half of the MBs of a
-picture. The reference keeps both row tables as the rules give them, and a
-seed must use a row table in some pictures, code rows two or more above and
-below the picture QP, return a rounded mean row offset beyond 1, and take
-still references that hold back a step and a mean row offset. Requests for a row come up
-to two rows ahead of the lag where the picture completes, and are repeated
-for rows that have not ended. The other stream's events and commits, replay
-and filler commits and a reset in mid-picture, which clears both tables,
-are mixed in. Half of the IDR pictures of a stream with a valid reference
-are set up as not analysed, as after a change of geometry. The reference
-counts every such picture as analysed, so the testbench gives it a SAD sum
-of 0, a previous SAD sum of 0 and none of the picture's commits, which
-clears its scene and still flags exactly as the rules do for a picture that is not analysed. A seed
-must see at least one of them.
+The testbench ``tb_rc`` checks every row QP, the cycle in which every row
+request is answered and every returned state against a C reference of the
+rules above (``dv/model/gv_rc_ref.c``, called through DPI). The reference is
+written from this document alone, apart from the RTL and from the encoder
+model. It keeps the row tables of both streams, which the testbench does not
+see, so the tables are checked through the decisions that read them. A
+request is answered in the cycle that Timing gives for the way its row became
+final (a planned row, a decided row or a row taken at ``pic_end``), and the
+report rises in its own window and is held until it is taken. The testbench
+keeps the stream contexts as the sequencer does, pulses ``pic_over`` up to 40
+cycles after each picture end, and drives ``state_ready`` at random, now and
+then low for up to 60 cycles.
+
+Each seed runs 320 pictures of both streams. About 45 of them form directed
+groups on the main stream, in a random order of the groups and with pictures
+of the preview stream between them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Group
+     - Pictures
+   * - Skipped table
+     - A picture that sets the table, a complete picture of skipped MBs that
+       are not still, a bright picture, a mostly still picture of skipped MBs
+       and a bright picture. The first bright picture reads the floored
+       all-skip table and the second the flat table
+   * - Hold
+     - A picture that sets the table, a bright picture with a scene change
+       and the bucket over its high mark, a skip-only picture, a normal
+       picture that takes the place of the held one, and a picture that sets
+       the table
+   * - IDR
+     - IDR pictures with a ratio of 4 to 63, every third picture, one of them
+       closed early by fillers
+   * - Right detail
+     - Four pictures whose MBs in the right half of each row carry 19 times
+       the bits of those in the left half
+   * - Fractions
+     - Six pictures whose ``qp6`` has the fractions 0 to 5
+   * - Clamps
+     - A bright picture with a row step of 1, bright or skipped pictures with
+       a row step of 7, and a picture with QP limits 2 apart
+   * - Steady
+     - 16 pictures whose MB size depends only on the row QP (1.12 to 1.40 per
+       QP), with twice the size from the fifth picture on. Every picture from
+       the fifth after the step must lie within 15% of its target
+
+The other pictures are random: sizes (seven streams in ten are 4 to 12 MBs
+wide, so decision points fall one and two rows up), limits, targets, IDR
+ratios, buckets, high marks and thresholds, rate control on and off, IDR, P
+and skip-only pictures, and pictures that end complete (half of them with the
+``pic_end`` event after the last MB, as the writer's trailing bits), early (a
+skip run in a P picture, fillers in an IDR picture), at once before the plan
+is known, or without a ``pic_end`` event. MB sizes follow the row QP at 1.08
+to 1.5 per QP with a spread of 0.25 to 1.75, and a fifth of the pictures are
+bright, skipped or have their detail on the right. Each MB's commit report
+comes one or more cycles before its accounting event (15%), in its cycle, or
+up to three cycles after it, and never after the ``pic_end`` event. The
+fillers of an early close are accounted without an MB, a few to an event. A
+slice cap replay (the closing event, then the MB with the header of its new
+slice) comes before 2% of the MBs and before a quarter of the MBs next to a
+decision MB. At 40% of
+the MB events of random pictures the testbench searches the reference for
+bits next to a step of the offset ladder, and at half the picture ends for
+bits next to a step of the size ladder, the high mark or a SAD next to the
+scene threshold. The other stream's events and commits, replay and filler
+commits, repeated requests for rows that have not ended, a request before the
+first setup and a reset in mid-picture, which clears both tables, are mixed
+in. Of the IDR pictures of a stream with a valid reference, three in ten are
+set up as not analysed.
+
+At its end a seed lists its cover points and fails when one was not reached:
+decisions one and two rows ahead, rows taken at ``pic_end``, offsets up and
+down, budgets spent, each of the three clamps, rows kept up by still MBs,
+commits before and after their events, every fraction, pictures on the
+table, on the flat table and with floored rows, tables accepted and dropped,
+each directed sequence, holds, still pictures that keep ``qp6``, size steps
+both ways, replays next to decision MBs, aimed values, early closes by
+fillers, reports without state and held, and the reset.
