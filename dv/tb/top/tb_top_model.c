@@ -218,6 +218,7 @@ int tb_top_model_encode(int stream, const int *params, const char *source) {
   job.job_src_luma = (uint32_t)params[P_JOB_SRC_LUMA];
   job.job_src_chroma = (uint32_t)params[P_JOB_SRC_CHROMA];
   job.job_ctrl = (uint32_t)params[P_JOB_CTRL];
+  job.rc_idr = (uint32_t)params[P_RC_IDR];
   job.src_luma = luma;
   job.src_chroma = chroma;
   job.roi_mask = roi_masks[stream];
@@ -241,7 +242,6 @@ int tb_top_model_encode(int stream, const int *params, const char *source) {
   job.pre_cold = hist_regs_set[stream] ? pre_cold[stream] : GV_MODEL_PRE_COLD_RESET;
   job.mmap_prev = mmap_image_set[stream] ? mmap_images[stream] : NULL;
   job.mmap_read_failed = mmap_failed[stream];
-  job.rc_idr = (uint32_t)params[P_RC_IDR];
   mmap_image_set[stream] = 0;
   mmap_failed[stream].count = 0;
 
@@ -272,10 +272,10 @@ int tb_top_model_check(const int *params) {
   job.mode = (uint32_t)params[P_MODE];
   job.qp_limits = (uint32_t)params[P_QP_LIMITS];
   job.rc_ctrl = (uint32_t)params[P_RC_CTRL];
-  job.rc_idr = (uint32_t)params[P_RC_IDR];
   job.job_src_luma = (uint32_t)params[P_JOB_SRC_LUMA];
   job.job_src_chroma = (uint32_t)params[P_JOB_SRC_CHROMA];
   job.job_ctrl = (uint32_t)params[P_JOB_CTRL];
+  job.rc_idr = (uint32_t)params[P_RC_IDR];
   return gv_model_check(&job);
 }
 
