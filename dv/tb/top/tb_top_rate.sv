@@ -209,11 +209,11 @@ module tb_top_rate;
       scenario.held_to_total = 1'b0;
       scenario.step_checked = 1'b1;
     end else if (name == "rate_scene_skip") begin
-      // a bucket of three targets with its high mark at half, which the excess of the step
-      // picture passes and that of the IDR picture does not
+      // a bucket of two targets with its high mark at 60%, which the excess of the step picture
+      // passes (988 bytes on the model) and that of the IDR picture does not (590)
       scenario = numpy(folder, "pan_step", 176, 144, 4, 700, Pictures);
-      scenario.bucket_targets = 3;
-      scenario.bucket_high = 50;
+      scenario.bucket_targets = 2;
+      scenario.bucket_high = 60;
       scenario.skip_expected = 1'b1;
     end else if (name == "rate_idr_period") begin
       // the step at picture 40, away from the IDR pictures at 0 and 30
