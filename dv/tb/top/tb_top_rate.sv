@@ -82,7 +82,8 @@ module tb_top_rate;
     bit skip_expected;
   } scenario_t;
 
-  // what the model reports of one picture
+  // what the model reports of one picture, with its error against its own target and against
+  // the configured target, which the band of the requirements is taken from
   typedef struct {
     int pic_type;
     int bytes;
@@ -92,6 +93,7 @@ module tb_top_rate;
     int qp6_after;
     int row_offset;
     int error;
+    int band;
   } picture_t;
 
   int seed = 1;
@@ -312,7 +314,7 @@ module tb_top_rate;
   endfunction
 
   // a picture as the model coded it; the run fails where the RTL's picture differs
-  function automatic picture_t model_picture();
+  function automatic picture_t model_picture(input int unsigned target);
     picture_t pic;
     pic.pic_type = tb_top_model_field(ModelPicType);
     pic.bytes = tb_top_model_field(ModelBytes);
@@ -322,6 +324,7 @@ module tb_top_rate;
     pic.qp6_after = tb_top_model_field(ModelQp6After);
     pic.row_offset = tb_top_model_field(ModelRowOffset);
     pic.error = error_of(pic.bytes, pic.target);
+    pic.band = error_of(pic.bytes, target);
     return pic;
   endfunction
 
@@ -357,7 +360,7 @@ module tb_top_rate;
       picture_t pic;
       logic [31:0] level;
       tb_top.encode(0, pictures[k], FirstQp, 1'b0, $sformatf("%s picture %0d", name, k), job);
-      pic = model_picture();
+      pic = model_picture(scenario.target);
       coded.push_back(pic);
       tb_top.u_host.reg_read(ctx_addr(0, CtxBucketLevel), level);
       $display("tb_top: rate %s picture %0d %s: %s, qp6 %s to %0d, mean row offset %s, bucket %0d",
@@ -385,8 +388,8 @@ module tb_top_rate;
              scenario.bucket_high,
              cfg.rc_bucket
              ));
-      if (k >= scenario.step_at + Settle && magnitude(pic.error) > magnitude(worst)) begin
-        worst = pic.error;
+      if (k >= scenario.step_at + Settle && magnitude(pic.band) > magnitude(worst)) begin
+        worst = pic.band;
         worst_picture = k;
       end
 
@@ -403,9 +406,10 @@ module tb_top_rate;
 
     total_error = error_of(total, longint'(scenario.target) * scenario.pictures);
     $display("tb_top: rate %s: qp6 after the pictures from %0d on:%s", name, scenario.step_at, qps);
-    $display("tb_top: rate %s: worst picture from %0d on %s (picture %0d), %0d pictures total %s",
-             name, scenario.step_at + Settle, percent(worst), worst_picture, scenario.pictures,
-             percent(total_error));
+    $display(
+        "tb_top: rate %s: against the target of %0d, worst picture from %0d on %s (picture %0d), %0d pictures total %s",
+        name, scenario.target, scenario.step_at + Settle, percent(worst), worst_picture,
+        scenario.pictures, percent(total_error));
     $display(
         "tb_top: rate %s: longest run of pictures after %0d with a mean row offset beyond 1 QP: %0d%s",
         name, scenario.step_at, longest_run, pick(longest_run > 0, $sformatf(" (to picture %0d)",
@@ -452,13 +456,13 @@ module tb_top_rate;
            ));
     if (scenario.held_to_band && magnitude(worst) > 100 * PictureBand)
       fail($sformatf(
-           "%s: picture %0d is %s from its target of %0d bytes, more than %0d%% after the step",
+           "%s: picture %0d is %s from the target of %0d bytes, more than %0d%% after the step",
            name,
            worst_picture,
            percent(
                worst
            ),
-           coded[worst_picture].target,
+           scenario.target,
            PictureBand
            ));
     // the total of the requirements is taken over 60 pictures
@@ -484,15 +488,17 @@ module tb_top_rate;
   task automatic check_step(input string name, input scenario_t scenario, input picture_t coded[$],
                             input int skip_after);
     for (int k = scenario.step_at; k <= scenario.step_at + 1; k++)
-      if (coded[k].error > 100 * PictureBand)
+      if (coded[k].band > 100 * PictureBand)
         fail($sformatf(
-             "%s: picture %0d (step at %0d) is %s, more than %0d%% over its target",
+             "%s: picture %0d (step at %0d) is %0d bytes, %s from the target of %0d, more than %0d%% over it",
              name,
              k,
              scenario.step_at,
-             size_of(
-                 coded[k]
+             coded[k].bytes,
+             percent(
+                 coded[k].band
              ),
+             scenario.target,
              PictureBand
              ));
     if (skip_after >= 0)
@@ -503,6 +509,7 @@ module tb_top_rate;
   // lands in the band
   task automatic check_skip(input string name, input scenario_t scenario, input picture_t coded[$],
                             input int skip_after);
+    picture_t next;
     if (skip_after < 0 || skip_after + 1 >= scenario.pictures) begin
       fail($sformatf(
            "%s: no skip-only picture from the step at %0d on, so the case misses its condition",
@@ -511,9 +518,11 @@ module tb_top_rate;
            ));
       return;
     end
-    $display("tb_top: rate %s: skip-only picture %0d at qp6 %0d leaves %0d, picture %0d %s", name,
-             skip_after, coded[skip_after].qp6_before, coded[skip_after].qp6_after, skip_after + 1,
-             size_of(coded[skip_after+1]));
+    next = coded[skip_after+1];
+    $display(
+        "tb_top: rate %s: skip-only picture %0d at qp6 %0d leaves %0d, picture %0d %s (%s from the target)",
+        name, skip_after, coded[skip_after].qp6_before, coded[skip_after].qp6_after,
+        skip_after + 1, size_of(next), percent(next.band));
     if (coded[skip_after].qp6_after != coded[skip_after].qp6_before)
       fail($sformatf(
            "%s: skip-only picture %0d moves qp6 from %0d to %0d",
@@ -522,14 +531,16 @@ module tb_top_rate;
            coded[skip_after].qp6_before,
            coded[skip_after].qp6_after
            ));
-    if (magnitude(coded[skip_after+1].error) > 100 * PictureBand)
+    if (magnitude(next.band) > 100 * PictureBand)
       fail($sformatf(
-           "%s: picture %0d after the skip-only picture is %s, more than %0d%% from its target",
+           "%s: picture %0d after the skip-only picture is %0d bytes, %s from the target of %0d, more than %0d%%",
            name,
            skip_after + 1,
-           size_of(
-               coded[skip_after+1]
+           next.bytes,
+           percent(
+               next.band
            ),
+           scenario.target,
            PictureBand
            ));
   endtask
