@@ -151,10 +151,18 @@ so they are reported without failing it.
        condition of R-4 is reached by the top case ``rc_pcm_skip`` (seed
        89), whose bottom row starts with a coded MB. The bytes, the
        reconstruction and the decode of ``pcm_skip`` still equal the model.
-   * - Top cases ``rate_pan_noise4``, ``rate_lavfi_pan``,
-       ``rate_porch_light``, ``rate_light_off`` (seeds 36, 38, 39, 40)
+   * - Top cases ``rate_pan_noise4``, ``rate_scene_skip`` and
+       ``rate_right_detail`` (seeds 36, 45, 47)
      - The RTL equals the model, and both miss the 15% band after the
        illumination step at 176x144 (section Targets).
+   * - Top case ``rate_porch_light_on`` (seed 43)
+     - The RTL equals the model. The step picture, in which the light
+       switches on over the still porch, is 1,354 bytes against a target of
+       700 (+93.4%). Its rows climb from the porch QP by at most the row step
+       of 1 a row and 6 in all, so the nine rows of a 176x144 picture reach
+       a mean offset of +3.9, which does not absorb a full-frame step. The
+       picture after it is 11 bytes, because the porch is still again, and
+       no skip-only picture follows.
 
 Targets
 -------
@@ -196,17 +204,24 @@ Targets
        35, +16.4%) and the porch with the light switching on without scene
        detection (picture 35, -16.6%). In the pans a bright edge of the
        scene slides into the bottom MB row of those pictures, after the last
-       row decision, which lies seven MBs before the row. ``make rate`` was
-       not run on these rules.
+       row decision, which lies seven MBs before the row. In ``make rate``
+       the RTL equals the model in every picture of the 11 sequences. Seven
+       of the ten held to the band meet it (worst -12.3%,
+       ``rate_idr_period``), and the noise 4
+       pan misses it at picture 35 (+18.7%), with the same content under a
+       small bucket at picture 47 (+26.3%) and the right-half pan at picture
+       47 (+16.4%).
    * - No mean row offset beyond 1 QP for more than two pictures after the
        step (design review)
      - Met in 35 of the 36 runs of ``make rate-model``. The fractal pan at
        640x480 without scene detection keeps it for three pictures (-2.6,
        -1.3 and -1.1), after its step picture took the fractional QP from
-       160 to 202 sixths.
+       160 to 202 sixths. Met in all 11 sequences of ``make rate``, where
+       ``rate_lavfi_pan`` and ``rate_vga_pan`` keep it for two pictures.
    * - Total size within 5% of target over 60 pictures
-     - Met in every model run of ``make rate-model`` (within +3.7%). ``make
-       rate`` was not run on these rules.
+     - Met in every model run of ``make rate-model`` (within +3.7%) and in
+       every 60-picture sequence of ``make rate`` that is held to it (within
+       +3.8%), in which the RTL equals the model.
    * - At most 900 cycles per MB on P pictures
      - Met, by the figures in the README (``make test-top``, cases
        ``throughput``, with the motion map and its history on, and

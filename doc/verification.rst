@@ -696,19 +696,20 @@ MBs as P_Skip with no false motion and flag 100.0% of the figure.
 Rate cases
 ~~~~~~~~~~
 
-Seeds 36 to 43 of ``tb_top_rate`` measure the rate use case of the
-requirements in the RTL, and ``make rate`` runs them in parallel in the
-simulator, each in its own folder below ``build/rate``, prints their figures
-and the picture QPs from the step on, and fails when one misses its target.
-Each case encodes 60 pictures on the main stream with rate control on and no
-IDR period, so only picture 0 is IDR. Every picture is compared with the
-model as in every other case, and its slices are checked against the cap.
-The settings are those of the rate figures in the encoder model's document:
-a first QP of 30, a bucket of eight targets, BUCKET_HIGH 80, SCENE_THRESHOLD
-2000 and QP 10 to 45 with a row step of 1. Seeds 36 to 41 set
-PRE_GAIN.STILL_GAIN and PRE_STILL_OFFSET to 0, so that no MB is forced to
-P_Skip as still, because a still MB costs the same at every QP. Seeds 42 and
-43 keep the default pre-analysis settings of the product.
+Seeds 36 to 43 and 45 to 47 of ``tb_top_rate`` measure the rate use case of
+the requirements and the rate rows of the design review in the RTL, and
+``make rate`` runs them in parallel in the simulator, each in its own folder
+below ``build/rate``, prints their figures and fails when one misses its
+target. Each case encodes 60 pictures on the main stream with rate control
+on. Only picture 0 is IDR, except in ``rate_idr_period``. Every picture is
+compared with the model as in every other case, its slices are checked
+against the cap, and ffmpeg decodes the stream. The settings are those of
+the rate figures in the encoder model's document: a first QP of 30, a bucket
+of eight targets, BUCKET_HIGH 80, SCENE_THRESHOLD 2000, QP 10 to 45 with a
+row step of 1 and RC_IDR at its reset value. The cases that measure the band
+set PRE_GAIN.STILL_GAIN and PRE_STILL_OFFSET to 0, so that no MB is forced to
+P_Skip as still, because a still MB costs the same at every QP. Seeds 42 and 43 keep the default
+pre-analysis settings of the product.
 
 .. list-table::
    :header-rows: 1
@@ -772,88 +773,171 @@ P_Skip as still, because a still MB costs the same at every QP. Seeds 42 and
      - 176x144
      - 700
      - 1,200
+   * - 45
+     - ``rate_scene_skip``
+     - ``gen_cases.py``, ``pan_step`` with noise 4, a bucket of three
+       targets and BUCKET_HIGH 50
+     - 176x144
+     - 700
+     - none
+   * - 46
+     - ``rate_idr_period``
+     - ``gen_cases.py``, ``pan_step`` with noise 4 and the step at picture
+       40, IDR_PERIOD 30
+     - 176x144
+     - 700
+     - none
+   * - 47
+     - ``rate_right_detail``
+     - ``gen_cases.py``, ``right_detail`` (the pan of ``pan_step`` in the
+       right half of each row, smooth shading in the left half)
+     - 176x144
+     - 500
+     - none
 
-The step comes at picture 30, at picture 20 in ``rate_porch_light_on``, and
-at picture 12 of 24 in ``rate_vga_pan``, because a 640x480 picture takes
-about 450,000 cycles. The requirement's total is taken over 60 pictures, so
-``rate_vga_pan`` prints its total over 24 pictures without a verdict, which
-on the model is +9.0% because the IDR and step pictures weigh more in a
-shorter sequence.
-A case prints every picture's type, QP, size and bucket level, the picture
-QPs from the step on (an ``s`` marks a skip-only picture), the size of the
-step picture against the target and the bucket, any skip-only picture after
-the step, the worst error of a picture from the fifth picture after the step
-on and the error of the total over the 60 pictures. It fails when the worst
-picture exceeds 15% or the total 5% of the target. Skip-only pictures count
-like any other. A static porch codes far below its target by design, so
-``rate_porch_light_on`` is held only to its slice cap and to a step picture
-that leaves the bucket at or below its high mark with no skip-only picture
-after it, and it prints its other figures without a verdict. A 176x144 case
-takes about 3.6 million cycles, which the simulator runs in under two
-minutes, so CI runs them in the simulator alone. ``rate_vga_pan`` takes about
-16.7 million cycles and half an hour in the simulator, more than a CI run is
-given, so it is not in the seeds file, and only ``make rate`` runs it, beside
-the other seven.
+The step comes at picture 30, at picture 20 in ``rate_porch_light_on``, at
+picture 40 in ``rate_idr_period`` and at picture 12 of 24 in
+``rate_vga_pan``, because a 640x480 picture takes about 450,000 cycles. The
+requirement's total is taken over 60 pictures, so ``rate_vga_pan`` prints
+its total over 24 pictures without a verdict.
 
-``make rate`` on the current RTL gave the figures below, and every picture
-of every case matched the model, so the figures equal the model's. An
-earlier ``make rate`` run had reported a difference in ``rate_light_off``
-(MB row 3 of the IDR picture at QP 31 in the RTL and 32 in the model),
-which no later run showed, and an earlier run of ``rate_vga_pan`` had
-differed from the model at MB 480 of the IDR picture, because its sources
-overlapped in the testbench's memory before large sources were given slots
-of their own.
+For every picture a case prints its type, its size against its own target
+(the effective target of a P picture or the IDR target, as the model forms
+them), the fractional QP that planned it (``qp6``, with its whole part and
+its sixths) and the one it leaves, the mean offset of its rows from their
+planned QPs to one decimal and the bucket level. It then prints the
+fractional QP that each picture from the step on leaves (an ``s`` marks a
+skip-only picture), the worst error of a picture from the fifth picture
+after the step on and the error of the total over the 60 pictures, both
+against RC_TARGET as the requirements take them, the longest run of pictures
+after the step whose mean row offset lies beyond 1 QP, the step picture and
+the picture after it, and the first skip-only picture from the step on. A
+case fails when:
+
+* the worst picture lies more than 15% from RC_TARGET or the total more
+  than 5% from 60 targets, where the case is held to them,
+* more than two pictures in a row after the step have a mean row offset
+  beyond 1 QP,
+* from the fifth picture after the step on, a picture moves the fractional
+  QP by more than 6 sixths in the direction opposite to a move of more than
+  6 sixths by the picture before it.
+
+Skip-only pictures count like any other. A static porch codes far below its
+target by design, so ``rate_porch_light_on`` is not held to the band or the
+total. It fails instead when the step picture or the picture after it lies
+more than 15% over RC_TARGET, when the step picture leaves the bucket above
+its high mark, or when a skip-only picture follows the step.
+``rate_scene_skip`` has a bucket small enough that the excess of the step
+picture passes the high mark and that of the IDR picture does not. It fails
+when no skip-only picture follows the step, when that picture moves the
+fractional QP, or when the picture after it lies more than 15% from
+RC_TARGET. ``rate_idr_period`` prints the fractional QP before and after each
+IDR picture, and it fails when an IDR picture after the first moves it. A
+176x144 case takes about 3.6 million cycles, which the simulator runs in four
+to fifteen minutes on a shared machine, so CI runs them in the simulator
+alone. ``rate_vga_pan`` takes about 16.7 million cycles and 15 to 30 minutes
+in the simulator, more than
+a CI run is given, so it is not in the seeds file, and only ``make rate``
+runs it, beside the other ten.
+
+``make rate`` on the current RTL and model gave the figures below, and every
+picture of every case matched the model, so the figures equal the model's.
+The worst picture and the total are taken against the configured target, and
+the run column gives the longest run of pictures after the step with a mean
+row offset beyond 1 QP. No case moved its fractional QP up and down by more
+than 1 QP in consecutive pictures.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 20 16 40
+   :widths: 24 22 14 8 32
 
    * - Case
      - Worst picture from the fifth after the step
      - Total
-     - Picture QPs from the step on
+     - Run
+     - Fractional QP after the pictures from the step on
    * - ``rate_pan_noise4``
-     - +17.28% (picture 35)
-     - +2.53%
-     - 28 28 28 28 27 27 28 26 26 27 26 27 27 27 27 27 27 27 27 27 27 27 27 27 27 27 27 27 27 27
+     - +18.71% (picture 35)
+     - +1.13%
+     - 1
+     - 168 174 167 162 161 162 160 160 160 159 159 161 159 159 159 159 159
+       161 160 159 160 159 159 161 160 160 160 161 160 160
    * - ``rate_pan_noise8``
-     - +11.40% (picture 47)
-     - +0.52%
-     - 31 31 29 29 29 29 29 29 29 29 29 29 29 29 29 29 29 29 30 30 30 30 30 30 30 30 30 30 30 30
+     - +8.86% (picture 35)
+     - +0.07%
+     - 1
+     - 187 177 175 173 175 175 175 175 175 175 175 176 176 175 176 176 176
+       177 177 177 177 177 177 179 177 178 177 178 178 178
    * - ``rate_lavfi_pan``
-     - -18.75% (picture 37)
-     - +3.45%
-     - 30 30 32 32 31 31 30 30 30 31 29 29 30 30 29 29 29 29 29 29 29 27 27 27 27 27 27 27 27 27
+     - -11.12% (picture 42)
+     - +3.81%
+     - 2
+     - 173 185 191 190 186 185 183 182 182 180 180 178 177 173 171 171 169
+       171 173 168 165 163 164 164 165 160 159 160 159 157
    * - ``rate_porch_light``
-     - +24.42% (picture 47)
-     - +3.62%
-     - 27 27 29 28 27 27 27 27 27 27 27 27 27 27 27 27 27 27 28 26 28 26 27 27 27 27 27 27 27 28
+     - -9.85% (picture 51)
+     - +2.17%
+     - 0
+     - 163 170 166 163 163 162 161 161 161 161 161 161 161 161 161 161 161
+       161 162 161 160 161 161 160 160 161 160 161 161 161
    * - ``rate_light_off``
-     - +19.14% (picture 57)
-     - +3.36%
-     - 27 27 28 28 28 28 28 28 28 27 28 28 27 27 27 27 27 27 27 27 27 27 27 27 27 27 27 27 28 28
+     - -9.71% (picture 52)
+     - +2.50%
+     - 1
+     - 161 174 169 166 166 165 165 163 164 164 165 164 163 165 164 163 163
+       165 163 163 164 165 164 163 163 163 163 164 164 164
    * - ``rate_vga_pan`` (640x480, 24 pictures, step at picture 12)
-     - -8.68% (picture 19)
-     - +8.96% (not held over 24 pictures)
-     - 28 28 30 29 28 28 28 28 28 28 27 27
+     - -6.23% (picture 18)
+     - +6.88% (not held over 24 pictures)
+     - 2
+     - 167 185 178 173 171 169 168 166 166 165 165 165
    * - ``rate_texture``
-     - -4.00% (picture 35)
-     - +1.41%
-     - 32 32 32 33 33 33 33 33 33 33 33 33 33 33 33 33 33 33 33 33 33 33 33 33 33 33 33 33 33 33
+     - -4.70% (picture 40)
+     - -0.06%
+     - 0
+     - 193 197 201 201 201 199 199 199 199 200 200 201 199 199 197 197 199
+       198 199 198 198 199 198 198 198 198 198 197 199 198
    * - ``rate_porch_light_on``
      - (not held)
      - (not held)
-     - 30 in all 40 pictures
+     - 0
+     - 180 in all 40 pictures
+   * - ``rate_scene_skip``
+     - +26.28% (picture 47)
+     - +0.17%
+     - 1
+     - 168 168s 174 167 164 164 161 160 159 159 159 161 159 158 159 159 159
+       160 160 159 159 159 161 161 160 160 160 159 159 159
+   * - ``rate_idr_period`` (step at picture 40)
+     - -12.28% (picture 50)
+     - +3.24%
+     - 1
+     - 164 173 167 163 162 160 161 161 160 159 160 159 159 162 160 159 161
+       160 161 159
+   * - ``rate_right_detail``
+     - +16.40% (picture 47)
+     - +1.29%
+     - 0
+     - 170 171 167 164 164 165 163 162 163 162 163 165 163 163 162 163 162
+       164 164 163 164 162 163 166 165 163 163 163 163 163
 
-In ``rate_porch_light_on`` the porch codes 11 bytes a picture at the held
-QP of 30, the step picture is 1,647 bytes against a target of 700 and leaves
-the bucket at 947 of 5,600 bytes, and no skip-only picture follows, so the
-case passes. ``rate_pan_noise8`` and ``rate_texture`` pass as well.
-``rate_pan_noise4``, ``rate_lavfi_pan``, ``rate_porch_light`` and
-``rate_light_off`` miss the picture band as the model does (see the rate
-figures in the encoder model's document), and ``rate_porch_light``, which met
-the band under the earlier rules at -14.85%, now misses it. Every total lies
-within 5%.
+In ``rate_porch_light_on`` the porch codes 11 bytes a picture at a fractional
+QP of 180, and its rows stay at their plan because the MBs counted at each
+decision are mostly still. The step picture is 1,354 bytes against a target of
+700 (+93.4%) with a mean row offset of +3.9, leaves the bucket at 654 of
+5,600 bytes, and is followed by a picture of 11 bytes and no skip-only
+picture, so the case fails on the step picture alone. In ``rate_scene_skip``
+the step picture (1,500 bytes) takes the bucket past its high mark, picture 31
+is skip-only and leaves the fractional QP at 168, and picture 32 is 710 bytes
+(+1.4%), as the design review asks. The case fails on the band
+at picture 47, as ``rate_pan_noise4`` does on the same content. In
+``rate_idr_period`` the IDR picture 30 is 1,515 bytes against an IDR target
+of 1,050 and leaves the fractional QP at 168, as it found it, and the total
+lies within 5%. ``rate_pan_noise8``, ``rate_lavfi_pan``, ``rate_porch_light``,
+``rate_light_off``, ``rate_vga_pan``, ``rate_texture`` and ``rate_idr_period``
+pass. ``rate_pan_noise4``, ``rate_scene_skip`` and ``rate_right_detail`` miss
+the picture band as the model does (see the rate figures in the encoder
+model's document). The runs used RC_IDR at 6.
 
 Seed 44 (``rate_cap_rows``) measures no target. It codes five pictures of the
 porch with the light switched off from picture 2, at a target of 3,000 bytes
@@ -1503,7 +1587,7 @@ the case that runs them, and the others are listed in :doc:`known_issues`.
   ``ref_read_error``, with the ring in ``ring_write_error`` and rate control
   in ``fault_rc`` and ``ring_error_rc``.
 - Rate: recovery within five pictures after an illumination step and total
-  size within 5% over 60 pictures: seeds 36 to 43 (Rate cases).
+  size within 5% over 60 pictures: seeds 36 to 43 and 45 to 47 (Rate cases).
 - An abort next to the slice cap.
 
 - An abort next to the slice cap: ``abort_cap``. The ROI mask with the wake

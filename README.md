@@ -80,7 +80,7 @@ Every target runs from the repository root and writes only below `build/`.
 | `make porch` | The pre-analysis cases of the top-level testbench (seeds 48 to 59) in the simulator, with their P_Skip, false motion and moving figure shares. Logs are in `build/porch/`. |
 | `make porch-model` | The same figures on the encoder model at 640x480 (`PORCH_SIZE=176x144` for the size of the porch cases), three noise strengths and every QP, with the motion-map history, failing on a missed target. Results are in `build/porch-model-SIZE/`. |
 | `make hist-model` | The porch and figure on the encoder model at 640x480 under rate control at 2,000 bytes a picture, and a figure that walks in and stands at the door at every QP, failing on a missed target. Results are in `build/hist-model/`. |
-| `make rate` | The rate cases of the top-level testbench (seeds 36 to 43) in the simulator in parallel, with the worst picture error from the fifth picture after the illumination step, the error of the total over 60 pictures and the picture QPs after the step, and for `rate_porch_light_on` the step picture against the target and the bucket and any skip-only picture, failing on a missed target. Logs are in `build/rate/`. |
+| `make rate` | The rate cases of the top-level testbench (seeds 36 to 43 and 45 to 47) in the simulator in parallel, with every picture's size against its target, fractional QP and mean row offset, the worst picture error from the fifth picture after the step, the error of the total over 60 pictures, the longest run of pictures with a mean row offset beyond 1 QP, and the step, skip-only and IDR pictures of the cases that hold them to a figure, failing on a missed target. Logs are in `build/rate/`. |
 | `make rate-model` | The same figures on the encoder model at 176x144 and 640x480, with scene detection on and off, also for a pan with an IDR period of 30 and a pan whose detail sits in the right half of each row, with the fractional QP of every picture after the step, the longest run of pictures with a mean row offset beyond 1 QP and the fractional QP around each IDR picture. Results are in `build/rate-model/`. |
 | `make format`, `make format-check` | Verible formatting of the SystemVerilog in `rtl/` and `dv/`. |
 
@@ -104,8 +104,8 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | Static noisy porch at 640x480 on the model with the motion-map history, noise strengths 6, 12 and 18, every QP: lowest P_Skip share, highest false motion, lowest share of a moving figure flagged | 99.7%, 0.03%, 99.1% | `make porch-model` |
 | The same at 176x144 | 97.5%, 0.83%, 95.8% | `make porch-model PORCH_SIZE=176x144` |
 | Static noisy porch at 176x144 in the RTL with the motion-map history, noise 6, 12 and 18 at QP 0, 28 and 51, the first P picture included: lowest P_Skip share, highest false motion, lowest share of the figure flagged | 98.5%, 0.3%, 95.8% | `make porch` |
-| Worst picture after an illumination step and total over 60 pictures, against the target, 176x144 in the RTL, seven sequences | +24.4% (missed on four sequences) and within +3.7% | `make rate` |
-| The same in the RTL at 640x480 (`rate_vga_pan`, 24 pictures, step at picture 12) | -8.68%, equal to the model in every picture (24 pictures, so no 60-picture total) | `make rate` (seed 41) |
+| Worst picture after an illumination step and total over 60 pictures, against the target, 176x144 in the RTL, nine sequences held to them | +26.3% (missed on three sequences, met on six) and within +3.8% | `make rate` |
+| The same in the RTL at 640x480 (`rate_vga_pan`, 24 pictures, step at picture 12) | -6.23%, equal to the model in every picture (24 pictures, so no 60-picture total) | `make rate` (seed 41) |
 | The same on the model, 16 runs at 640x480 and 16 at 176x144 | -7.5% at 640x480; +19.3% at 176x144 (missed in four runs); totals within +3.7% | `make rate-model` |
 | Line coverage of the RTL | 99.2% | `make coverage` |
 | Branch coverage of the RTL | 98.6% | `make coverage` |
