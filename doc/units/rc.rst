@@ -437,8 +437,8 @@ handshake or the pulse is on the port.
        or in a skip-only picture
      - 9 cycles after the setup handshake
    * - QP of a decided row ``n``
-     - 55 cycles (``k`` = 1) or 60 cycles (``k`` = 2) after the engine
-       takes the decision, which is 58 or 63 cycles after the event of the
+     - 55 cycles (``k`` = 1) or 59 cycles (``k`` = 2) after the engine
+       takes the decision, which is 58 or 62 cycles after the event of the
        decision MB when the engine is idle
    * - QP of a row without a decision event before ``pic_end``
      - 3 cycles after the ``pic_end`` event, once every waiting decision is
@@ -447,9 +447,9 @@ handshake or the pulse is on the port.
      - 64 cycles after the setup handshake
    * - Report with state
      - 16 cycles after the ``pic_end`` event for a picture that moves
-       neither the fractional QP nor the row table, and 113 + ``R`` cycles
-       for a complete P picture coded normally that sets the table. Waiting
-       decisions are made first
+       neither the fractional QP nor the row table, 70 cycles for a complete
+       P picture coded normally that is mostly still, and 113 + ``R``
+       cycles for one that sets the table. Waiting decisions are made first
    * - Report without state
      - 2 cycles after ``pic_over``, or 10 cycles after the setup handshake
        when that is later
@@ -459,8 +459,8 @@ the bits of the picture up to and including that event, and the engine takes
 it in the first cycle in which the engine is idle, the row table is ready
 and both the event and the commit of the decision MB lie three cycles or more
 back. The writer broadcasts that commit in the cycle of the accounting event.
-A decision whose commit has not come when the picture ends takes the final
-counts. The engine is idle again in the cycle in which
+A decision whose commit has not come when the picture ends is taken from the
+third cycle after the ``pic_end`` event on, with the final counts. The engine is idle again in the cycle in which
 the decided row becomes final, so a waiting decision is taken in that cycle.
 The queue holds four decisions, and a second queue of four the still
 counts. Because an MB is accounted only after the QP of its row was

@@ -450,7 +450,7 @@ module gv_rc
       .count    (still_count_queued)
   );
 
-  assign decide_take_valid = decide_valid && (still_valid || !active);
+  assign decide_take_valid = decide_valid && (still_valid || ended);
   assign decide_still = still_valid ? still_flag : mostly_still_now;
   assign still_ready = decide_ready && still_valid;
 
@@ -685,13 +685,15 @@ module gv_rc
 
   // Picture end: the flags first, then every decision whose event came, the
   // picture loop and the row table, then the report. The end waits two cycles
-  // for the sums, the last head and tail and the last decision to settle.
+  // for the sums, the last head and tail and the last decision to settle, and
+  // the table's busy is looked at from the second cycle after finish on.
   typedef enum logic [2:0] {
     END_IDLE,
     END_SETTLE,
     END_DRAIN,
     END_LOOP,
     END_TABLE,
+    END_SWAP,
     END_REPORT
   } end_state_e;
 
@@ -736,6 +738,9 @@ module gv_rc
           end
         end
         END_TABLE: begin
+          end_state <= END_SWAP;
+        end
+        END_SWAP: begin
           end_state <= END_REPORT;
         end
         END_REPORT: begin
