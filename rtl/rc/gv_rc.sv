@@ -26,13 +26,16 @@ module gv_rc
   localparam int unsigned DecideDepth = 4;
 
   // rows planned one QP above the picture QP, by fraction and row modulo 6
-  localparam logic [5:0] PlanUp[6] = '{
-      6'b000000,
-      6'b100000,
-      6'b100100,
-      6'b101010,
-      6'b110110,
-      6'b111110
+  localparam int unsigned RowPorts = 3;
+  localparam logic [7:0] PlanUp[8] = '{
+      8'b00000000,
+      8'b00100000,
+      8'b00100100,
+      8'b00101010,
+      8'b00110110,
+      8'b00111110,
+      8'b00000000,
+      8'b00000000
   };
 
   // picture setup, held from the handshake to the next one
@@ -127,28 +130,6 @@ module gv_rc
     end
   end
 
-  function automatic logic [QpW-1:0] clip(input logic [QpW:0] value);
-    if (value < (QpW + 1)'(qp_min)) begin
-      return qp_min;
-    end else if (value > (QpW + 1)'(qp_max)) begin
-      return qp_max;
-    end
-    return QpW'(value);
-  endfunction
-
-  // planned QP of a row: f of every six rows one above the picture QP
-  function automatic logic [QpW-1:0] plan_of(input logic [MbYW-1:0] row);
-    logic [MbYW+SixthShift-1:0] scaled;
-    logic [MbYW-1:0] sixth;
-    logic [PhaseW-1:0] phase;
-    logic [5:0] mask;
-    scaled = (MbYW + SixthShift)'(row) * (MbYW + SixthShift)'(SixthScale);
-    sixth  = MbYW'(scaled >> SixthShift);
-    phase  = PhaseW'(row - sixth * MbYW'(6));
-    mask   = PlanUp[fraction];
-    return clip((QpW + 1)'(pic_qp) + (QpW + 1)'(mask[phase]));
-  endfunction
-
   // final row QPs: rows below k and undecided rows after the picture end take
   // their plan, decided rows one of four slots
   logic [    QpW-1:0] slot_qp       [SlotCount];
@@ -159,26 +140,71 @@ module gv_rc
 
   assign first_decided = two_rows ? MbRowsW'(2) : MbRowsW'(1);
 
-  function automatic logic [QpW-1:0] qp_of(input logic [MbYW-1:0] row);
-    if (!rc_enable) begin
-      return job_qp;
-    end else if (pic_type == PIC_P_SKIP) begin
-      return clip((QpW + 1)'(pic_qp));
-    end else if (MbRowsW'(row) >= first_decided && MbRowsW'(row) < decided_next) begin
-      return slot_qp[row[SlotW-1:0]];
-    end
-    return plan_of(row);
-  endfunction
+  // Three ports read the rows: the stage's request, the engine and the row
+  // of the last accounting event. The planned QP of f of every six rows is
+  // one above the picture QP, with r mod 6 found as r - 6 * (r * 171 >> 10).
+  logic [MbYW-1:0] look_row;
+  logic [MbYW-1:0] event_row;
+  logic [MbYW-1:0] port_row  [RowPorts];
+  logic [ QpW-1:0] port_qp   [RowPorts];
+  logic [ QpW-1:0] port_plan [RowPorts];
+  logic            port_final[RowPorts];
+  logic [ QpW-1:0] skip_qp;
+  logic [     7:0] plan_mask;
 
-  function automatic logic final_row(input logic [MbYW-1:0] row);
-    return plan_ready && (!steer || MbRowsW'(row) < decided_next ||
-                          (ended && MbRowsW'(row) >= event_next));
-  endfunction
+  always_comb begin
+    plan_mask = PlanUp[fraction];
+    if (pic_qp < qp_min) begin
+      skip_qp = qp_min;
+    end else if (pic_qp > qp_max) begin
+      skip_qp = qp_max;
+    end else begin
+      skip_qp = pic_qp;
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < int'(RowPorts); index++) begin
+      logic [MbYW+SixthShift-1:0] scaled;
+      logic [MbYW-1:0] sixth;
+      logic [PhaseW-1:0] phase;
+      logic [QpW:0] planned;
+      scaled  = (MbYW + SixthShift)'(port_row[index]) * (MbYW + SixthShift)'(SixthScale);
+      sixth   = MbYW'(scaled >> SixthShift);
+      phase   = PhaseW'(port_row[index] - sixth * MbYW'(6));
+      planned = (QpW + 1)'(pic_qp) + (QpW + 1)'(plan_mask[phase]);
+      if (planned < (QpW + 1)'(qp_min)) begin
+        port_plan[index] = qp_min;
+      end else if (planned > (QpW + 1)'(qp_max)) begin
+        port_plan[index] = qp_max;
+      end else begin
+        port_plan[index] = QpW'(planned);
+      end
+
+      if (!rc_enable) begin
+        port_qp[index] = job_qp;
+      end else if (pic_type == PIC_P_SKIP) begin
+        port_qp[index] = skip_qp;
+      end else if (MbRowsW'(port_row[index]) >= first_decided &&
+                   MbRowsW'(port_row[index]) < decided_next) begin
+        port_qp[index] = slot_qp[port_row[index][SlotW-1:0]];
+      end else begin
+        port_qp[index] = port_plan[index];
+      end
+
+      port_final[index] = plan_ready && (!steer || MbRowsW'(port_row[index]) < decided_next ||
+                                         (ended && MbRowsW'(port_row[index]) >= event_next));
+    end
+  end
+
+  assign port_row[0] = row_qp.row;
+  assign port_row[1] = look_row;
+  assign port_row[2] = event_row;
 
   // the rows of a picture are answered until the next setup, so a request left
   // by an early close is never stranded
-  assign row_qp.req_ready = rst_n && final_row(row_qp.row);
-  assign row_qp.qp = qp_of(row_qp.row);
+  assign row_qp.req_ready = rst_n && port_final[0];
+  assign row_qp.qp = port_qp[0];
 
   // accounting events and commits, registered at the ports; those of the
   // setup cycle belong to no picture
@@ -332,7 +358,6 @@ module gv_rc
   logic               head_go;
   logic               tail_go;
   logic               decide_go;
-  logic [   MbYW-1:0] event_row;
   logic               head_event;
 
   assign head_event = acct_own && event_mb_valid && event_mb_addr == head_addr &&
@@ -473,7 +498,6 @@ module gv_rc
   logic                 loop_go;
   logic                 loop_done;
   logic [     Qp6W-1:0] loop_qp6;
-  logic [     MbYW-1:0] look_row;
   logic                 decided;
   logic [     MbYW-1:0] decided_row;
   logic [      QpW-1:0] decided_qp;
@@ -544,8 +568,8 @@ module gv_rc
       .decide_bits  (decide_bits),
       .decide_still (decide_still),
       .look_row     (look_row),
-      .look_qp      (qp_of(look_row)),
-      .look_plan    (plan_of(look_row)),
+      .look_qp      (port_qp[1]),
+      .look_plan    (port_plan[1]),
       .decided      (decided),
       .decided_row  (decided_row),
       .decided_qp   (decided_qp),
@@ -579,7 +603,7 @@ module gv_rc
   logic           acct_own_q;
   logic           tail_row_end;
 
-  assign event_qp = qp_of(event_row);
+  assign event_qp = port_qp[2];
 
   always_ff @(posedge clk) begin
     if (pic_start) begin

@@ -115,7 +115,7 @@ Every unit passes the layout at both corners with every net routed, no router DR
 | Unit | Cells after synthesis | Registers | Standard cells after layout | RAM macros | Standard cell area (um²) | Worst setup slack, slow corner (ps) | Worst hold slack, fast corner (ps) |
 |---|---|---|---|---|---|---|---|
 | `gv_nbr` | 210 | 2 | 3,658 | 8 | 159 | +842.0 | +14.7 |
-| `gv_issue` | 3,180 | 674 | 4,203 | 0 | 478 | +267.4 | +13.0 |
+| `gv_issue` | 3,260 | 683 | 4,289 | 0 | 491 | +256.5 | +12.6 |
 | `gv_rowbuf` | 2,203 | 534 | 10,070 | 16 | 680 | +624.6 | +14.7 |
 | `gv_rdma` | 8,211 | 2,001 | 10,176 | 0 | 1,287 | +489.1 | +4.5 |
 | `gv_ime` | 8,858 | 2,108 | 11,569 | 0 | 1,503 | +484.8 | +9.4 |
@@ -126,8 +126,8 @@ Every unit passes the layout at both corners with every net routed, no router DR
 | `gv_bsw` | 11,126 | 2,288 | 19,436 | 11 | 1,905 | +249.3 | +21.6 |
 | `gv_cavlc` | 19,166 | 4,764 | 23,738 | 4 | 3,085 | +521.4 | +10.4 |
 | `gv_regs` | 25,027 | 6,698 | 30,259 | 0 | 4,081 | +409.2 | +9.9 |
+| `gv_rc` | 25,304 | 5,843 | 30,682 | 4 | 3,985 | +174.2 | +9.4 |
 | `gv_intra` | 29,752 | 7,494 | 34,541 | 0 | 4,802 | +337.3 | +9.7 |
-| `gv_rc` | 32,878 | 9,124 | 37,215 | 0 | 5,312 | +324.7 | +7.5 |
 | `gv_pre` | 33,741 | 8,009 | 38,911 | 0 | 5,255 | +323.1 | +5.2 |
 | `gv_tq` | 45,085 | 10,654 | 52,926 | 8 | 7,365 | +300.7 | +10.4 |
 | `gv_dbf` | 41,587 | 8,971 | 54,403 | 6 | 6,812 | +518.9 | +18.6 |
