@@ -447,9 +447,11 @@ handshake or the pulse is on the port.
      - 64 cycles after the setup handshake
    * - Report with state
      - 16 cycles after the ``pic_end`` event for a picture that moves
-       neither the fractional QP nor the row table, 70 cycles for a complete
-       P picture coded normally that is mostly still, and 113 + ``R``
-       cycles for one that sets the table. Waiting decisions are made first
+       neither the fractional QP nor the row table, up to 8 cycles later
+       while the row table still writes the last row of a picture that uses
+       the table in use, 70 cycles for a complete P picture coded normally
+       that is mostly still, and 113 + ``R`` cycles for one that sets the
+       table. Waiting decisions are made first
    * - Report without state
      - 2 cycles after ``pic_over``, or 10 cycles after the setup handshake
        when that is later
