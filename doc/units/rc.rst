@@ -713,16 +713,15 @@ Synthesis
 ---------
 
 Synthesis of the unit alone for ASAP7 (RVT cells) at the slow corner and a
-1,667 ps clock, with the project's port budgets, gives 25,304 cells, 5,843 of
-them registers, and an area of 4,798 um\ :sup:`2`, of which the four
+1,667 ps clock, with the project's port budgets, gives 25,572 cells, 5,843 of
+them registers, and an area of 4,819 um\ :sup:`2`, of which the four
 register file macros of the row table take 1,101 um\ :sup:`2` (``make synth
-SYNTH_TOP=gv_rc``). The worst slack by ideal clocks is +165.3 ps, and the
-synthesis estimate of the layout meets the clock with 189.5 ps to spare. The
-latest path runs from the weight exponent of row ``j0`` through the split of
-the clamped exponent into an octave and a mantissa step to the mantissa
-register. The layout (``make pnr UNIT=gv_rc``) has 30,682 standard cells
-beside the four macros, a worst setup slack of +174.2 ps at the slow corner
-and a worst hold slack of +9.4 ps at the fast corner.
+SYNTH_TOP=gv_rc``). The worst slack by ideal clocks is +167.0 ps, and the
+synthesis estimate of the layout meets the clock with 194.2 ps to spare. The
+latest paths end in the IDR target sum of the plan and in the mantissa of
+the weight of row ``j0``. The layout (``make pnr UNIT=gv_rc``) has 30,665
+standard cells beside the four macros, a worst setup slack of +181.5 ps at
+the slow corner and a worst hold slack of +8.1 ps at the fast corner.
 
 Verification
 ------------
