@@ -585,10 +585,11 @@ A small sequential datapath forms every other product and quotient, with
 shift-add products by an 8-bit factor (8 cycles) and restoring walks of 23
 quotient bits (23 cycles). After a setup it forms ``N = W * R``, then
 ``U = Bu div N``, ``min(W * U, 65535)``, ``min((c + 1) * U, 65535)`` and
-``R`` times the first, the flat table's total. It then selects the table of
-the stream or the flat table and raises ``ready``, 56 cycles after the setup
-in either case. The floored entries are formed at each read as the larger of
-the entry and the stored floor.
+``R`` times the first, the flat table's total. The choice between the table
+of the stream and the flat table is made two cycles after the setup, so that
+row writes can start, and ``ready`` rises 56 cycles after the setup in either
+case. The floored entries are formed at each read as the larger of the entry
+and the stored floor.
 
 A spoilt picture clears the valid flag at its ``finish``, and a discarded one
 changes nothing. An accepted picture waits for its row writes to drain and
@@ -615,16 +616,17 @@ Timing of the table
    * - ``tail_valid`` to the word written in the spare bank (end of the
        cycle), queue empty
      - 9 on the flat table, 10 on the table in use
-   * - ``finish`` (discard or spoil) to ``busy`` low
-     - at most 8
+   * - last ``tail_valid`` to ``busy`` low, discard or spoil
+     - at most 14
    * - ``finish`` with ``finish_accept`` to ``busy`` low
      - ``R`` + 55 at most, without decision reads
 
 ``busy`` is high in the cycle of ``finish``, while rows are in the write
 pipeline and until an accept is done. A setup must not come while it is
 high. A setup may come before the setup before it is ready (a picture that
-ends at once), and the flat table and the selection then start again. ``read_head`` and ``read_total`` hold from
-``read_done`` until the next read.
+ends at once), and the flat table and the selection then start again.
+``read_head`` and ``read_total`` hold from ``read_done`` until the next
+read.
 
 The bound checker ``gv_rc_table_chk`` holds these properties:
 
