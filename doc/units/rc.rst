@@ -617,7 +617,7 @@ Timing of the table
        cycle), queue empty
      - 9 on the flat table, 10 on the table in use
    * - last ``tail_valid`` to ``busy`` low, discard or spoil
-     - at most 14
+     - 11 on the flat table, at most 17 on the table in use
    * - ``finish`` with ``finish_accept`` to ``busy`` low
      - ``R`` + 55 at most, without decision reads
 
