@@ -302,8 +302,9 @@ Weaknesses
        buffer takes eight 128x64 register file macros at an eighth of their
        width, because the wrapper tiles by depth.
    * - ``gv_rc``
-     - The row table (3,072 bits a stream) stays in flip-flops inside its
-       RAM wrapper, about 3,000 registers.
+     - The two banks of both streams' row tables (512 words of 32 bits)
+       take four 128x64 register file macros at half their width, because
+       the wrapper tiles by depth.
    * - ``gv_cavlc``
      - The coder falls below one coefficient per cycle on blocks with more
        than about ten levels (595 cycles for the slowest MB measured).
