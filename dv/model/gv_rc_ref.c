@@ -2,6 +2,8 @@
 
 #include <stdint.h>
 #include <string.h>
+#include <stdio.h>
+#include <stdlib.h>
 
 typedef __int128 wide;
 
@@ -123,6 +125,15 @@ static struct picture pic = {.ended = 1};
 static unsigned char mb_committed[MAX_MBS];
 static unsigned char mb_counted[MAX_MBS];
 static unsigned char mb_still[MAX_MBS];
+
+/* RC_TRACE in the environment prints the operands of every decision */
+static int probing;
+
+static int tracing(void) {
+  static int state = -1;
+  if (state < 0) state = getenv("RC_TRACE") != NULL;
+  return state && !probing;
+}
 
 static int64_t min64(int64_t a, int64_t b) { return a < b ? a : b; }
 static int64_t max64(int64_t a, int64_t b) { return a > b ? a : b; }
@@ -280,6 +291,14 @@ void gv_rc_ref_start(int pic_type, int pic_qp, int stream, int mb_cols, int mb_r
   }
 
   if (pic.decides) read_table();
+  if (tracing() && pic.decides) {
+    fprintf(stderr, "TRACE setup shaped %d q6t %ld q6 %ld e %ld W %ld R %ld c %ld:", pic.shaped,
+            (long)pic.table_q6, (long)pic.q6, (long)pic.unit, (long)pic.cols, (long)pic.rows,
+            (long)pic.column);
+    for (int j = 0; j < pic.rows; j++)
+      fprintf(stderr, " %ld/%ld", (long)pic.head[j], (long)pic.total[j]);
+    fprintf(stderr, "\n");
+  }
 
   pic.info[GV_RC_INFO_Q6] = pic.q6;
   pic.info[GV_RC_INFO_QI] = pic.qi;
@@ -343,6 +362,13 @@ static int64_t row_offset(int64_t n, int64_t bits) {
     if (256 * vv >= offset_up[i] * z) offset++;
     if (256 * vv < offset_down[i] * z) offset--;
   }
+  if (tracing())
+    fprintf(stderr,
+            "TRACE row %ld A %ld Au %ld Bu %ld K0 %ld Pc %ld Pt %ld Pu %ld Sn %ld q6t %ld q6 %ld "
+            "a %ld b %ld r %ld t %ld v %ld Z %ld V %ld o %ld\n",
+            (long)n, (long)bits, (long)spent, (long)pic.budget, (long)pic.minimum, (long)committed,
+            (long)tail, (long)undecided, (long)rest, (long)pic.table_q6, (long)pic.q6, (long)a,
+            (long)b, (long)r, (long)t, (long)v, (long)z, (long)vv, (long)offset);
   return offset;
 }
 
@@ -570,6 +596,7 @@ int gv_rc_ref_probe(int bits, int mb_valid, int mb_addr, int row_end, int pic_en
   int answer = GV_RC_PROBE_NONE;
 
   if (pic.ended) return answer;
+  probing = 1;
   saved_pic = pic;
   memcpy(saved_tables, tables, sizeof(tables));
   decided = decision_row(mb_valid, mb_addr);
@@ -581,15 +608,17 @@ int gv_rc_ref_probe(int bits, int mb_valid, int mb_addr, int row_end, int pic_en
     answer = (int)pic.info[GV_RC_INFO_SIZE_STEP];
   pic = saved_pic;
   memcpy(tables, saved_tables, sizeof(tables));
+  probing = 0;
   return answer;
 }
 
-int gv_rc_ref_commit(int kind, int filler, int stream, int zero_sad, int still, int mb_addr) {
+int gv_rc_ref_commit(int kind, int filler, int unanalysed, int stream, int zero_sad, int still,
+                     int mb_addr) {
   int64_t addr = (uint32_t)mb_addr;
   int counted;
 
   if (pic.ended || kind != GV_RC_COMMIT_OK || stream != pic.stream) return 0;
-  counted = pic.analysed && !filler;
+  counted = pic.analysed && !filler && !unanalysed;
   if (counted) {
     pic.sad_sum = (pic.sad_sum + (uint32_t)zero_sad) & 0xffffffffll;
     pic.sad_count++;

@@ -76,7 +76,8 @@ int gv_rc_ref_acct(int bits, int mb_valid, int mb_addr, int row_end, int pic_end
    row it would decide, else the size step of the picture loop at a pic_end,
    else GV_RC_PROBE_NONE */
 int gv_rc_ref_probe(int bits, int mb_valid, int mb_addr, int row_end, int pic_end);
-int gv_rc_ref_commit(int kind, int filler, int stream, int zero_sad, int still, int mb_addr);
+int gv_rc_ref_commit(int kind, int filler, int unanalysed, int stream, int zero_sad, int still,
+                     int mb_addr);
 
 /* row QP once final, -1 before; the way it became final; the offset o and
    the clamps of a decided row */

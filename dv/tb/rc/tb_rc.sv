@@ -775,6 +775,10 @@ module tb_rc;
         if (take < handshake_cycle + TableReadyCycles) take = handshake_cycle + TableReadyCycles;
         if (take < engine_free) take = engine_free;
         engine_free = take + DecideCycles[gv_rc_ref_info(InfoLead)];
+        if (verbose) begin
+          $display("tb_rc: row %0d decided, event %0d, commit %0d, taken %0d, final %0d", row,
+                   decision_event[row], decision_commit[row], take, engine_free);
+        end
         row_early[row] = engine_free;
         row_late[row] = engine_free;
         count_decision(row);
@@ -966,6 +970,7 @@ module tb_rc;
     report.kind = kind;
     report.rec.mb_addr = MbAddrW'(addr);
     report.rec.filler = chance(5);
+    report.rec.unanalysed = chance(5);
     report.rec.stream = own ? picture.stream : stream_e'(~picture.stream);
     report.rec.zero_sad = mb_sad(picture.stream);
     report.rec.still = chance(still_percent);
@@ -983,19 +988,18 @@ module tb_rc;
     end
   endtask
 
+  // a commit that the scene and still statistics count
+  function automatic logic counted_commit(input gv_commit_t report);
+    return report.kind == COMMIT_OK && !report.rec.filler && !report.rec.unanalysed &&
+        report.rec.stream == picture.stream;
+  endfunction
+
   // SAD of the last MB's commit next to the scene threshold
   task automatic aim_sad();
     gv_stream_state_t state;
     longint signed sad;
-    if (!aim_allowed || !chance(
-            25
-        ) || commit_if.commit.kind != COMMIT_OK || commit_if.commit.rec.filler ||
-            commit_if.commit.rec.stream != picture.stream ||
-            int'(commit_if.commit.rec.mb_addr) != mbs_of(
-            picture.stream
-        ) - 1) begin
-      return;
-    end
+    if (!aim_allowed || !counted_commit(commit_if.commit)) return;
+    if (int'(commit_if.commit.rec.mb_addr) != mbs_of(picture.stream) - 1 || !chance(25)) return;
     state = context_state[picture.stream];
     sad   = longint'(state.prev_sad_sum) - longint'(counted_sad_sum) - 1 + $urandom % 3;
     sad += (chance(50) ? 1 : -1) * longint'(picture.cfg.scene_threshold) * (counted_mbs + 1);
@@ -1507,14 +1511,14 @@ module tb_rc;
         void'(gv_rc_ref_commit(
             int'(commit_if.commit.kind),
             int'(commit_if.commit.rec.filler),
+            int'(commit_if.commit.rec.unanalysed),
             int'(commit_if.commit.rec.stream),
             int'(commit_if.commit.rec.zero_sad),
             int'(commit_if.commit.rec.still),
             int'(commit_if.commit.rec.mb_addr)
         ));
         mark_decided();
-        if (commit_if.commit.kind == COMMIT_OK && !commit_if.commit.rec.filler &&
-            commit_if.commit.rec.stream == picture.stream && picture.analysed) begin
+        if (counted_commit(commit_if.commit) && picture.analysed) begin
           counted_sad_sum += commit_if.commit.rec.zero_sad;
           counted_mbs++;
         end

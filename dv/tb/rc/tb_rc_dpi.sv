@@ -46,6 +46,7 @@ package tb_rc_dpi;
   import "DPI-C" function int gv_rc_ref_commit(
     input int kind,
     input int filler,
+    input int unanalysed,
     input int stream,
     input int zero_sad,
     input int still,
