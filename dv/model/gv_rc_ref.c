@@ -230,8 +230,8 @@ static void read_table(void) {
   } else {
     share = pic.budget / (pic.cols * pic.rows);
     for (int j = 0; j < pic.rows; j++) {
-      pic.total[j] = pic.cols * share;
-      pic.head[j] = (pic.column + 1) * share;
+      pic.total[j] = min64(pic.cols * share, ENTRY_MAX);
+      pic.head[j] = min64((pic.column + 1) * share, ENTRY_MAX);
     }
     pic.table_q6 = pic.q6;
   }
