@@ -169,11 +169,13 @@ module tb_rc;
   logic expect_state = 1'b0;
   logic state_seen = 1'b0;
   int unsigned state_early = 0;
+  int unsigned state_end = 0;
   int unsigned state_late = 0;
   stream_e expected_stream;
   gv_stream_state_t expected_state;
   logic expected_none = 1'b0;
-  logic state_mismatch = 1'b0;
+  logic state_late_seen = 1'b0;
+  logic state_stray = 1'b0;
 
   // the sequencer's end of the picture, and its acceptance of the report
   logic over_due = 1'b0;
@@ -187,6 +189,7 @@ module tb_rc;
   int unsigned rows_answered = 0;
   int answered_qp[MaxRows];
   logic request_repeat = 1'b0;
+  logic request_reported = 1'b0;
   logic sampled_req_ready = 1'b0;
   int unsigned requests = 0;
   int unsigned request_waits = 0;
@@ -780,7 +783,7 @@ module tb_rc;
                    decision_event[row], decision_commit[row], take, engine_free);
         end
         row_early[row] = engine_free;
-        row_late[row] = engine_free;
+        row_late[row]  = engine_free;
         count_decision(row);
       end
       default: begin
@@ -851,7 +854,7 @@ module tb_rc;
     expected_none = 1'b0;
     expect_state = 1'b1;
     state_seen = 1'b0;
-    state_mismatch = 1'b0;
+    state_late_seen = 1'b0;
     over_due = 1'b1;
     over_wait = pick(0, MaxOverWait);
     for (int row = 0; row < int'(picture.mb_rows); row++) mark_row(row, cycle - 1);
@@ -910,6 +913,7 @@ module tb_rc;
     busy = end_cycle;
     if (busy < engine_free) busy = engine_free;
     if (busy < handshake_cycle + TableReadyCycles) busy = handshake_cycle + TableReadyCycles;
+    state_end   = end_cycle;
     state_early = end_cycle + StateCycles;
     state_late  = busy + AcceptCycles + int'(picture.mb_rows);
     if (busy == end_cycle && !loop) state_late = state_early;
@@ -1254,6 +1258,7 @@ module tb_rc;
   // again for a row that has not ended
   task automatic drive_stage();
     if (rowqp_if.req_valid) return;
+    request_reported = 1'b0;
     rowqp_if.row = MbYW'($urandom);
 
     // row 0 asked for before the first setup after reset must wait for it
@@ -1280,20 +1285,38 @@ module tb_rc;
 
   // rate state returned at picture end, held until taken
   task automatic check_state();
-    logic due;
-    due = expect_state && (state_seen || cycle >= state_early);
-    if (state_valid === 1'b1 && !due) begin
-      report($sformatf("state_valid early, due from cycle %0d", state_early));
-    end else if (due && !state_seen && state_valid !== 1'b1 && cycle >= state_late) begin
-      report($sformatf("state_valid late, due by cycle %0d", state_late));
-      state_seen = 1'b1;
-      state_mismatch = 1'b1;
-    end else if (state_seen && state_valid !== 1'b1) begin
-      report("state_valid fell before the report was taken");
+    // timing: the report rises in its window and stays until it is taken
+    if (expect_state && !state_seen && !state_late_seen && state_valid !== 1'b1 &&
+        cycle >= state_late) begin
+      report($sformatf(
+             "state_valid late, due from cycle %0d to %0d (pic_end at %0d)",
+             state_early,
+             state_late,
+             state_end
+             ));
+      state_late_seen = 1'b1;
     end
-    if (state_valid === 1'b1 && due && !state_seen) state_seen = 1'b1;
+    if (state_valid === 1'b1 && !expect_state && !state_stray) begin
+      report("state_valid without a picture to report");
+      state_stray = 1'b1;
+    end
+    if (state_valid !== 1'b1 && state_seen) begin
+      report("state_valid fell before the report was taken");
+      state_seen   = 1'b0;
+      expect_state = 1'b0;
+    end
 
-    if (state_valid === 1'b1 && due && !state_mismatch) begin
+    // contents, once a report
+    if (state_valid === 1'b1 && expect_state && !state_seen) begin
+      state_seen = 1'b1;
+      if (cycle < state_early) begin
+        report($sformatf(
+               "state_valid early, due from cycle %0d to %0d (pic_end at %0d)",
+               state_early,
+               state_late,
+               state_end
+               ));
+      end
       if (state_stream !== expected_stream || state_none !== expected_none) begin
         report($sformatf(
                "state for stream %0d none %b, expected %0d %b",
@@ -1302,9 +1325,7 @@ module tb_rc;
                expected_stream,
                expected_none
                ));
-        state_mismatch = 1'b1;
-      end
-      if (!expected_none && state_out !== expected_state) begin
+      end else if (!expected_none && state_out !== expected_state) begin
         report($sformatf(
                "state qp6 %0d level %0d scene %b skip %b still %b, expected %0d %0d %b %b %b",
                state_out.qp6,
@@ -1318,7 +1339,6 @@ module tb_rc;
                expected_state.skip_next,
                expected_state.prev_still
                ));
-        state_mismatch = 1'b1;
       end
     end
 
@@ -1334,6 +1354,7 @@ module tb_rc;
     end
     if (state_valid === 1'b1 && !state_ready) held_reports++;
 
+    if (state_valid === 1'b1 && state_ready) state_stray = 1'b0;
     if (state_seen && state_valid === 1'b1 && state_ready) begin
       pictures_done++;
       if (expected_none) begin
@@ -1365,7 +1386,8 @@ module tb_rc;
       expected_none = 1'b1;
       expect_state = 1'b1;
       state_seen = 1'b0;
-      state_mismatch = 1'b0;
+      state_late_seen = 1'b0;
+      state_end = cycle;
       state_early = cycle + NoneCycles;
       if (state_early < handshake_cycle + NoneSetupCycles) begin
         state_early = handshake_cycle + NoneSetupCycles;
@@ -1571,8 +1593,9 @@ module tb_rc;
     row = int'(rowqp_if.row);
     expected_ready = picture_seen && row_final[row] && cycle >= row_late[row];
     may_be_ready = picture_seen && row_final[row] && cycle >= row_early[row];
-    if (rowqp_if.req_ready === 1'b1 && !may_be_ready ||
-        rowqp_if.req_ready !== 1'b1 && expected_ready) begin
+    if (!request_reported && (rowqp_if.req_ready === 1'b1 && !may_be_ready ||
+                              rowqp_if.req_ready !== 1'b1 && expected_ready)) begin
+      request_reported = 1'b1;
       report($sformatf(
              "row %0d req_ready %b, expected from cycle %0d to %0d (final %b, %0d rows ended)",
              row,
