@@ -1309,6 +1309,10 @@ module tb_rc;
     // contents, once a report
     if (state_valid === 1'b1 && expect_state && !state_seen) begin
       state_seen = 1'b1;
+      if (verbose) begin
+        $display("tb_rc: report at cycle %0d, window %0d to %0d, pic_end at %0d", cycle,
+                 state_early, state_late, state_end);
+      end
       if (cycle < state_early) begin
         report($sformatf(
                "state_valid early, due from cycle %0d to %0d (pic_end at %0d)",
