@@ -767,7 +767,10 @@ model. It keeps the row tables of both streams, which the testbench does not
 see, so the tables are checked through the decisions that read them. A
 request is answered in the cycle that Timing gives for the way its row became
 final (a planned row, a decided row or a row taken at ``pic_end``), and the
-report rises in its own window and is held until it is taken. The testbench
+report rises in its own window and is held until it is taken. With
+``RC_TRACE`` set in the environment the reference prints the operands of
+every decision (``Pc``, ``Pt``, ``Pu``, ``a``, ``b``, ``Z``, ``V`` and ``o``) and
+the floored entries each picture reads. The testbench
 keeps the stream contexts as the sequencer does, pulses ``pic_over`` up to 40
 cycles after each picture end, and drives ``state_ready`` at random, now and
 then low for up to 60 cycles.
