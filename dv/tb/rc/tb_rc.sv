@@ -32,9 +32,11 @@ module tb_rc;
   localparam int unsigned TableReadyCycles = 64;
   localparam int unsigned TakeCycles = 3;
   localparam int unsigned CommitTakeCycles = 3;
-  localparam int unsigned DecideCycles[3] = '{0, 55, 60};
+  localparam int unsigned DecideCycles[3] = '{0, 55, 59};
   localparam int unsigned EndRowCycles = 3;
   localparam int unsigned StateCycles = 16;
+  localparam int unsigned LastRowCycles = 8;
+  localparam int unsigned StillCycles = 70;
   localparam int unsigned AcceptCycles = 113;
   localparam int unsigned NoneCycles = 2;
   localparam int unsigned NoneSetupCycles = 10;
@@ -902,9 +904,10 @@ module tb_rc;
     end
   endtask
 
-  // the report comes 16 cycles after pic_end, or 113 + R cycles when the
-  // picture sets the table, once the engine and the table are done; other
-  // cases lie between
+  // the report comes 16 cycles after pic_end, up to 8 later while the table
+  // writes the last row of a picture on the table in use, 70 after a mostly
+  // still picture and 113 + R after one that sets the table, once the engine
+  // and the table are done; with decisions still waiting it lies between
   task automatic report_window(input int unsigned end_cycle);
     logic loop;
     int unsigned busy;
@@ -915,9 +918,18 @@ module tb_rc;
     if (busy < handshake_cycle + TableReadyCycles) busy = handshake_cycle + TableReadyCycles;
     state_end   = end_cycle;
     state_early = end_cycle + StateCycles;
-    state_late  = busy + AcceptCycles + int'(picture.mb_rows);
-    if (busy == end_cycle && !loop) state_late = state_early;
-    if (busy == end_cycle && gv_rc_ref_info(InfoAccepted) != 0) state_early = state_late;
+    state_late  = busy + AcceptCycles + int'(picture.mb_rows) + LastRowCycles;
+    if (busy != end_cycle) return;
+    if (!loop) begin
+      state_late = state_early;
+      if (gv_rc_ref_info(InfoTable) != 0) state_late = state_early + LastRowCycles;
+    end else if (gv_rc_ref_info(InfoStill) != 0) begin
+      state_early = end_cycle + StillCycles;
+      state_late  = state_early;
+    end else begin
+      state_early = end_cycle + AcceptCycles + int'(picture.mb_rows);
+      state_late  = state_early;
+    end
   endtask
 
   task automatic write_back();
