@@ -32,9 +32,11 @@ module tb_rc;
   localparam int unsigned TableReadyCycles = 64;
   localparam int unsigned TakeCycles = 3;
   localparam int unsigned CommitTakeCycles = 3;
-  localparam int unsigned DecideCycles[3] = '{0, 55, 60};
+  localparam int unsigned DecideCycles[3] = '{0, 55, 59};
   localparam int unsigned EndRowCycles = 3;
   localparam int unsigned StateCycles = 16;
+  localparam int unsigned LastRowCycles = 8;
+  localparam int unsigned StillCycles = 70;
   localparam int unsigned AcceptCycles = 113;
   localparam int unsigned NoneCycles = 2;
   localparam int unsigned NoneSetupCycles = 10;
@@ -169,11 +171,13 @@ module tb_rc;
   logic expect_state = 1'b0;
   logic state_seen = 1'b0;
   int unsigned state_early = 0;
+  int unsigned state_end = 0;
   int unsigned state_late = 0;
   stream_e expected_stream;
   gv_stream_state_t expected_state;
   logic expected_none = 1'b0;
-  logic state_mismatch = 1'b0;
+  logic state_late_seen = 1'b0;
+  logic state_stray = 1'b0;
 
   // the sequencer's end of the picture, and its acceptance of the report
   logic over_due = 1'b0;
@@ -187,6 +191,7 @@ module tb_rc;
   int unsigned rows_answered = 0;
   int answered_qp[MaxRows];
   logic request_repeat = 1'b0;
+  logic request_reported = 1'b0;
   logic sampled_req_ready = 1'b0;
   int unsigned requests = 0;
   int unsigned request_waits = 0;
@@ -775,8 +780,12 @@ module tb_rc;
         if (take < handshake_cycle + TableReadyCycles) take = handshake_cycle + TableReadyCycles;
         if (take < engine_free) take = engine_free;
         engine_free = take + DecideCycles[gv_rc_ref_info(InfoLead)];
+        if (verbose) begin
+          $display("tb_rc: row %0d decided, event %0d, commit %0d, taken %0d, final %0d", row,
+                   decision_event[row], decision_commit[row], take, engine_free);
+        end
         row_early[row] = engine_free;
-        row_late[row] = engine_free;
+        row_late[row]  = engine_free;
         count_decision(row);
       end
       default: begin
@@ -847,7 +856,7 @@ module tb_rc;
     expected_none = 1'b0;
     expect_state = 1'b1;
     state_seen = 1'b0;
-    state_mismatch = 1'b0;
+    state_late_seen = 1'b0;
     over_due = 1'b1;
     over_wait = pick(0, MaxOverWait);
     for (int row = 0; row < int'(picture.mb_rows); row++) mark_row(row, cycle - 1);
@@ -895,9 +904,10 @@ module tb_rc;
     end
   endtask
 
-  // the report comes 16 cycles after pic_end, or 113 + R cycles when the
-  // picture sets the table, once the engine and the table are done; other
-  // cases lie between
+  // the report comes 16 cycles after pic_end, up to 8 later while the table
+  // writes the last row of a picture on the table in use, 70 after a mostly
+  // still picture and 113 + R after one that sets the table, once the engine
+  // and the table are done; with decisions still waiting it lies between
   task automatic report_window(input int unsigned end_cycle);
     logic loop;
     int unsigned busy;
@@ -906,10 +916,20 @@ module tb_rc;
     busy = end_cycle;
     if (busy < engine_free) busy = engine_free;
     if (busy < handshake_cycle + TableReadyCycles) busy = handshake_cycle + TableReadyCycles;
+    state_end   = end_cycle;
     state_early = end_cycle + StateCycles;
-    state_late  = busy + AcceptCycles + int'(picture.mb_rows);
-    if (busy == end_cycle && !loop) state_late = state_early;
-    if (busy == end_cycle && gv_rc_ref_info(InfoAccepted) != 0) state_early = state_late;
+    state_late  = busy + AcceptCycles + int'(picture.mb_rows) + LastRowCycles;
+    if (busy != end_cycle) return;
+    if (!loop) begin
+      state_late = state_early;
+      if (gv_rc_ref_info(InfoTable) != 0) state_late = state_early + LastRowCycles;
+    end else if (gv_rc_ref_info(InfoStill) != 0) begin
+      state_early = end_cycle + StillCycles;
+      state_late  = state_early;
+    end else begin
+      state_early = end_cycle + AcceptCycles + int'(picture.mb_rows);
+      state_late  = state_early;
+    end
   endtask
 
   task automatic write_back();
@@ -966,6 +986,7 @@ module tb_rc;
     report.kind = kind;
     report.rec.mb_addr = MbAddrW'(addr);
     report.rec.filler = chance(5);
+    report.rec.unanalysed = chance(5);
     report.rec.stream = own ? picture.stream : stream_e'(~picture.stream);
     report.rec.zero_sad = mb_sad(picture.stream);
     report.rec.still = chance(still_percent);
@@ -983,19 +1004,18 @@ module tb_rc;
     end
   endtask
 
+  // a commit that the scene and still statistics count
+  function automatic logic counted_commit(input gv_commit_t report);
+    return report.kind == COMMIT_OK && !report.rec.filler && !report.rec.unanalysed &&
+        report.rec.stream == picture.stream;
+  endfunction
+
   // SAD of the last MB's commit next to the scene threshold
   task automatic aim_sad();
     gv_stream_state_t state;
     longint signed sad;
-    if (!aim_allowed || !chance(
-            25
-        ) || commit_if.commit.kind != COMMIT_OK || commit_if.commit.rec.filler ||
-            commit_if.commit.rec.stream != picture.stream ||
-            int'(commit_if.commit.rec.mb_addr) != mbs_of(
-            picture.stream
-        ) - 1) begin
-      return;
-    end
+    if (!aim_allowed || !counted_commit(commit_if.commit)) return;
+    if (int'(commit_if.commit.rec.mb_addr) != mbs_of(picture.stream) - 1 || !chance(25)) return;
     state = context_state[picture.stream];
     sad   = longint'(state.prev_sad_sum) - longint'(counted_sad_sum) - 1 + $urandom % 3;
     sad += (chance(50) ? 1 : -1) * longint'(picture.cfg.scene_threshold) * (counted_mbs + 1);
@@ -1250,6 +1270,7 @@ module tb_rc;
   // again for a row that has not ended
   task automatic drive_stage();
     if (rowqp_if.req_valid) return;
+    request_reported = 1'b0;
     rowqp_if.row = MbYW'($urandom);
 
     // row 0 asked for before the first setup after reset must wait for it
@@ -1276,20 +1297,42 @@ module tb_rc;
 
   // rate state returned at picture end, held until taken
   task automatic check_state();
-    logic due;
-    due = expect_state && (state_seen || cycle >= state_early);
-    if (state_valid === 1'b1 && !due) begin
-      report($sformatf("state_valid early, due from cycle %0d", state_early));
-    end else if (due && !state_seen && state_valid !== 1'b1 && cycle >= state_late) begin
-      report($sformatf("state_valid late, due by cycle %0d", state_late));
-      state_seen = 1'b1;
-      state_mismatch = 1'b1;
-    end else if (state_seen && state_valid !== 1'b1) begin
-      report("state_valid fell before the report was taken");
+    // timing: the report rises in its window and stays until it is taken
+    if (expect_state && !state_seen && !state_late_seen && state_valid !== 1'b1 &&
+        cycle >= state_late) begin
+      report($sformatf(
+             "state_valid late, due from cycle %0d to %0d (pic_end at %0d)",
+             state_early,
+             state_late,
+             state_end
+             ));
+      state_late_seen = 1'b1;
     end
-    if (state_valid === 1'b1 && due && !state_seen) state_seen = 1'b1;
+    if (state_valid === 1'b1 && !expect_state && !state_stray) begin
+      report("state_valid without a picture to report");
+      state_stray = 1'b1;
+    end
+    if (state_valid !== 1'b1 && state_seen) begin
+      report("state_valid fell before the report was taken");
+      state_seen   = 1'b0;
+      expect_state = 1'b0;
+    end
 
-    if (state_valid === 1'b1 && due && !state_mismatch) begin
+    // contents, once a report
+    if (state_valid === 1'b1 && expect_state && !state_seen) begin
+      state_seen = 1'b1;
+      if (verbose) begin
+        $display("tb_rc: report at cycle %0d, window %0d to %0d, pic_end at %0d", cycle,
+                 state_early, state_late, state_end);
+      end
+      if (cycle < state_early) begin
+        report($sformatf(
+               "state_valid early, due from cycle %0d to %0d (pic_end at %0d)",
+               state_early,
+               state_late,
+               state_end
+               ));
+      end
       if (state_stream !== expected_stream || state_none !== expected_none) begin
         report($sformatf(
                "state for stream %0d none %b, expected %0d %b",
@@ -1298,9 +1341,7 @@ module tb_rc;
                expected_stream,
                expected_none
                ));
-        state_mismatch = 1'b1;
-      end
-      if (!expected_none && state_out !== expected_state) begin
+      end else if (!expected_none && state_out !== expected_state) begin
         report($sformatf(
                "state qp6 %0d level %0d scene %b skip %b still %b, expected %0d %0d %b %b %b",
                state_out.qp6,
@@ -1314,7 +1355,6 @@ module tb_rc;
                expected_state.skip_next,
                expected_state.prev_still
                ));
-        state_mismatch = 1'b1;
       end
     end
 
@@ -1330,6 +1370,7 @@ module tb_rc;
     end
     if (state_valid === 1'b1 && !state_ready) held_reports++;
 
+    if (state_valid === 1'b1 && state_ready) state_stray = 1'b0;
     if (state_seen && state_valid === 1'b1 && state_ready) begin
       pictures_done++;
       if (expected_none) begin
@@ -1361,7 +1402,8 @@ module tb_rc;
       expected_none = 1'b1;
       expect_state = 1'b1;
       state_seen = 1'b0;
-      state_mismatch = 1'b0;
+      state_late_seen = 1'b0;
+      state_end = cycle;
       state_early = cycle + NoneCycles;
       if (state_early < handshake_cycle + NoneSetupCycles) begin
         state_early = handshake_cycle + NoneSetupCycles;
@@ -1507,14 +1549,14 @@ module tb_rc;
         void'(gv_rc_ref_commit(
             int'(commit_if.commit.kind),
             int'(commit_if.commit.rec.filler),
+            int'(commit_if.commit.rec.unanalysed),
             int'(commit_if.commit.rec.stream),
             int'(commit_if.commit.rec.zero_sad),
             int'(commit_if.commit.rec.still),
             int'(commit_if.commit.rec.mb_addr)
         ));
         mark_decided();
-        if (commit_if.commit.kind == COMMIT_OK && !commit_if.commit.rec.filler &&
-            commit_if.commit.rec.stream == picture.stream && picture.analysed) begin
+        if (counted_commit(commit_if.commit) && picture.analysed) begin
           counted_sad_sum += commit_if.commit.rec.zero_sad;
           counted_mbs++;
         end
@@ -1567,8 +1609,9 @@ module tb_rc;
     row = int'(rowqp_if.row);
     expected_ready = picture_seen && row_final[row] && cycle >= row_late[row];
     may_be_ready = picture_seen && row_final[row] && cycle >= row_early[row];
-    if (rowqp_if.req_ready === 1'b1 && !may_be_ready ||
-        rowqp_if.req_ready !== 1'b1 && expected_ready) begin
+    if (!request_reported && (rowqp_if.req_ready === 1'b1 && !may_be_ready ||
+                              rowqp_if.req_ready !== 1'b1 && expected_ready)) begin
+      request_reported = 1'b1;
       report($sformatf(
              "row %0d req_ready %b, expected from cycle %0d to %0d (final %b, %0d rows ended)",
              row,
