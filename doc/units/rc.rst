@@ -809,8 +809,8 @@ handshake or the pulse is on the port.
        or in a skip-only picture
      - 9 cycles after the setup handshake
    * - QP of a decided row ``n``
-     - 55 cycles (``k`` = 1) or 60 cycles (``k`` = 2) after the engine
-       takes the decision, which is 58 or 63 cycles after the event of the
+     - 55 cycles (``k`` = 1) or 59 cycles (``k`` = 2) after the engine
+       takes the decision, which is 58 or 62 cycles after the event of the
        decision MB when the engine is idle
    * - QP of a row without a decision event before ``pic_end``
      - 3 cycles after the ``pic_end`` event, once every waiting decision is
@@ -819,9 +819,11 @@ handshake or the pulse is on the port.
      - 64 cycles after the setup handshake
    * - Report with state
      - 16 cycles after the ``pic_end`` event for a picture that moves
-       neither the fractional QP nor the row table, and 113 + ``R`` cycles
-       for a complete P picture coded normally that sets the table. Waiting
-       decisions are made first
+       neither the fractional QP nor the row table, up to 8 cycles later
+       while the row table still writes the last row of a picture that uses
+       the table in use, 70 cycles for a complete P picture coded normally
+       that is mostly still, and 113 + ``R`` cycles for one that sets the
+       table. Waiting decisions are made first
    * - Report without state
      - 2 cycles after ``pic_over``, or 10 cycles after the setup handshake
        when that is later
@@ -831,8 +833,8 @@ the bits of the picture up to and including that event, and the engine takes
 it in the first cycle in which the engine is idle, the row table is ready
 and both the event and the commit of the decision MB lie three cycles or more
 back. The writer broadcasts that commit in the cycle of the accounting event.
-A decision whose commit has not come when the picture ends takes the final
-counts. The engine is idle again in the cycle in which
+A decision whose commit has not come when the picture ends is taken from the
+third cycle after the ``pic_end`` event on, with the final counts. The engine is idle again in the cycle in which
 the decided row becomes final, so a waiting decision is taken in that cycle.
 The queue holds four decisions, and a second queue of four the still
 counts. Because an MB is accounted only after the QP of its row was
@@ -957,10 +959,11 @@ A small sequential datapath forms every other product and quotient, with
 shift-add products by an 8-bit factor (8 cycles) and restoring walks of 23
 quotient bits (23 cycles). After a setup it forms ``N = W * R``, then
 ``U = Bu div N``, ``min(W * U, 65535)``, ``min((c + 1) * U, 65535)`` and
-``R`` times the first, the flat table's total. It then selects the table of
-the stream or the flat table and raises ``ready``, 56 cycles after the setup
-in either case. The floored entries are formed at each read as the larger of
-the entry and the stored floor.
+``R`` times the first, the flat table's total. The choice between the table
+of the stream and the flat table is made two cycles after the setup, so that
+row writes can start, and ``ready`` rises 56 cycles after the setup in either
+case. The floored entries are formed at each read as the larger of the entry
+and the stored floor.
 
 A spoilt picture clears the valid flag at its ``finish``, and a discarded one
 changes nothing. An accepted picture waits for its row writes to drain and
@@ -987,16 +990,17 @@ Timing of the table
    * - ``tail_valid`` to the word written in the spare bank (end of the
        cycle), queue empty
      - 9 on the flat table, 10 on the table in use
-   * - ``finish`` (discard or spoil) to ``busy`` low
-     - at most 8
+   * - last ``tail_valid`` to ``busy`` low, discard or spoil
+     - 11 on the flat table, at most 17 on the table in use
    * - ``finish`` with ``finish_accept`` to ``busy`` low
      - ``R`` + 55 at most, without decision reads
 
 ``busy`` is high in the cycle of ``finish``, while rows are in the write
 pipeline and until an accept is done. A setup must not come while it is
 high. A setup may come before the setup before it is ready (a picture that
-ends at once), and the flat table and the selection then start again. ``read_head`` and ``read_total`` hold from
-``read_done`` until the next read.
+ends at once), and the flat table and the selection then start again.
+``read_head`` and ``read_total`` hold from ``read_done`` until the next
+read.
 
 The bound checker ``gv_rc_table_chk`` holds these properties:
 
@@ -1082,7 +1086,16 @@ only under a set flag.
 Synthesis
 ---------
 
-SYNTHESIS_PLACEHOLDER
+Synthesis of the unit alone for ASAP7 (RVT cells) at the slow corner and a
+1,667 ps clock, with the project's port budgets, gives 25,572 cells, 5,843 of
+them registers, and an area of 4,819 um\ :sup:`2`, of which the four
+register file macros of the row table take 1,101 um\ :sup:`2` (``make synth
+SYNTH_TOP=gv_rc``). The worst slack by ideal clocks is +167.0 ps, and the
+synthesis estimate of the layout meets the clock with 194.2 ps to spare. The
+latest paths end in the IDR target sum of the plan and in the mantissa of
+the weight of row ``j0``. The layout (``make pnr UNIT=gv_rc``) has 30,665
+standard cells beside the four macros, a worst setup slack of +181.5 ps at
+the slow corner and a worst hold slack of +8.1 ps at the fast corner.
 
 Verification
 ------------
@@ -1139,7 +1152,10 @@ model. It keeps the row tables of both streams, which the testbench does not
 see, so the tables are checked through the decisions that read them. A
 request is answered in the cycle that Timing gives for the way its row became
 final (a planned row, a decided row or a row taken at ``pic_end``), and the
-report rises in its own window and is held until it is taken. The testbench
+report rises in its own window and is held until it is taken. With
+``RC_TRACE`` set in the environment the reference prints the operands of
+every decision (``Pc``, ``Pt``, ``Pu``, ``a``, ``b``, ``Z``, ``V`` and ``o``) and
+the floored entries each picture reads. The testbench
 keeps the stream contexts as the sequencer does, pulses ``pic_over`` up to 40
 cycles after each picture end, and drives ``state_ready`` at random, now and
 then low for up to 60 cycles.
