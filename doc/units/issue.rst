@@ -129,7 +129,7 @@ each MB is:
      - set on the first MB of a run started with ``run_first_in_slice``
    * - ``force_pcm``
      - set on the first MB of a run started with ``run_force_pcm``
-   * - ``filler``, ``unanalysed``
+   * - ``filler``
      - set as the section Fillers gives, at S1 and again at S2
    * - ``qp``
      - QP of the MB row from rate control
@@ -163,12 +163,25 @@ Row QP
 ------
 
 The unit asks for the QP of each row of the run once, and holds two rows at a
-time. The row of the next MB is asked for once the row two above it has
-committed, and the row after it is asked for once the row above the next MB
-has committed, so the QP of a new row is normally at hand when its first MB
-passes the interlock. A request is held until it is answered, as the
-interface requires. When a flush or a run start finds a request pending, its
-answer is dropped and the next request waits for it.
+time. Rate control decides row ``n`` at the commit of MB ``n * mb_cols - 7``
+(Rate control, section Row decisions), so row ``n`` is asked for only once
+the next MB to commit is at or past ``n * mb_cols - 6``. The row of the next
+MB is asked for when it is not held, and the row after it once the current
+row is held and its decision MB has committed. S1 waits at the first MB of a
+row until that row's QP is held.
+
+A request is held until it is answered, as the interface requires. When a
+flush or a run start finds a request pending, its answer is dropped and the
+next request waits for it. A request made before its decision MB committed
+could wait for an MB that a replay must issue again, and it would then block
+the request of the replayed row, so the interlock of the request is what
+keeps a replay from hanging. The comparison with the commit pointer is
+registered, and it is cleared in the cycle of a run start, a flush, a replay
+report, a row change of S1 and while the first row address of a run is
+formed, so a late result is never too permissive. At four MBs wide the
+decision MB of row ``n`` lies in column 1 of row ``n - 2``, behind the MB
+that the neighbour interlock already waits for, so the row QP adds no wait
+there.
 
 Neighbours
 ----------
@@ -221,19 +234,12 @@ Fillers
 
 The rules are those of the section Filler MBs of the document Picture and
 macroblock rules. An MB needs failed data at S1 when ``src_bad`` is set, or
-``s1_bad`` in a run with a window of a picture other than ``PIC_IDR``, while
-it is offered. It needs failed data at S2 when ``s2_bad`` is set in a run
-with a window of a picture other than ``PIC_IDR`` while it is offered, or
+``s1_bad`` in a run with a window, while it is offered. It needs failed data
+at S2 when ``s2_bad`` is set in a run with a window while it is offered, or
 when it already arrives from S1 as a filler. Each stage keeps the position of
 the first such MB of a row, and every later MB of that row is a filler at that
 stage. ``filler`` is set on the record offered at S1 and passed on at S2,
 unless ``force_pcm`` is set. Only the source and window reads mark fillers.
-
-In a ``PIC_IDR`` picture with a window, ``s1_bad`` while the MB is offered to
-S1 and ``s2_bad`` while it is offered to S2 set ``unanalysed`` on the record
-instead, forced I_PCM MBs included. S2 keeps the flag that S1 set, and the
-flag marks no other MB of the row. The stage takes the picture type from the
-record (``rec.pic_type``).
 A failed read of the ROI mask or of the motion map reaches pre-analysis
 alone and makes no filler. The bad inputs reach ``s1_mb.rec`` and
 ``s2_mb.rec`` without a register, and both are stable while the MB is offered.
@@ -341,12 +347,13 @@ Synthesis
 ---------
 
 Synthesis of ``gv_issue`` alone for ASAP7 at the slow corner and 1667 ps,
-with the project's port budgets, gives 3,184 cells, 675 of them registers,
-and a worst setup slack of 233 ps (219 ps by the layout estimate), as the
-synthesis step of ``make pnr UNIT=gv_issue`` reports them. The worst path
-runs from the record on ``ime_out`` through the S2 filler and unanalysed
-terms to ``s2_mb.rec``, port to port. The interlock and availability
-comparisons are
+with the project's port budgets, gives 3,260 cells, 683 of them registers,
+and a worst setup slack of 199 ps (170 ps by the layout estimate), from
+``make synth SYNTH_TOP=gv_issue``. The worst path runs from ``rst_n`` into
+the first address of a run. The layout (``make pnr UNIT=gv_issue``) has
+4,289 standard cells, a worst setup slack of +256.5 ps at the slow corner and
+a worst hold slack of +12.6 ps at the fast corner, and the routed netlist is
+equal to the RTL (``make equiv UNIT=gv_issue``). The interlock and availability comparisons are
 registered, and the first subtraction of a run is made from the latched
 fields one cycle after ``run_start``, because a 17-bit comparison followed by
 the record enables did not fit the cycle.
@@ -378,6 +385,9 @@ the ports, with its own run position and commit pointer:
    * - interlock
      - MB j is issued only when ``j - mb_cols + 1`` is below the next MB to
        commit
+   * - row QP lag
+     - row ``n`` is asked for only when ``n * mb_cols - 7`` is below the next
+       MB to commit
    * - advances
      - an advance completes only while its stage is idle, never while an MB
        is offered to that stage, and once per MB in a run with a window
@@ -388,9 +398,7 @@ the ports, with its own run position and commit pointer:
    * - fillers
      - ``filler`` at S1 and at S2 follows the section Fillers, checked
        against a table of the first marked MB of every row of the picture,
-       ``unanalysed`` is set exactly for a bad window of an IDR picture at
-       either stage (``a_s1_unanalysed``, ``a_s2_unanalysed``), and S2
-       changes no other field of the record
+       and S2 changes no other field of the record
 
 ``gv_nbr_chk`` keeps a shadow of the store written by the rules above and
 checks every answer of both ports against the entry as it was at the
@@ -406,27 +414,25 @@ stages around them:
   to 80 cycles, and now and then held low from a flush until a few cycles
   after the next start, so that a pending advance completes in the new run,
 * a source buffer with random delays,
-* read errors in a third of the pictures and in four fifths of the IDR
-  pictures with a window, each MB marked bad at random in
+* read errors in a third of the pictures, each MB marked bad at random in
   its source, its S1 window and its S2 window, the same marks at every
   refetch, with random values on the bad inputs where they have no meaning,
 * a writer that commits in order after a random latency, with random MB
   types, vectors and coefficient counts, and now and then a cap or PCM replay,
-* rate control that answers once the row two above has ended, with a random
-  accounting lag,
+* rate control that answers a row up to 120 cycles after the commit of its
+  decision MB, and every row of an aborted picture before the next picture
+  starts,
 * a sequencer that flushes and restarts after each replay, aborts some
   pictures with ``run_stop`` and a flush, and starts some pictures while the
   previous one still commits.
 
 A model written from the picture and macroblock rules checks every record
 (with ``filler`` at S1 and at S2 worked out from the marks of the MBs to the
-left in the row, and ``unanalysed`` from the MB's own window marks in IDR
-pictures), search mode and neighbour (from the committed MBs by address, not from a
+left in the row), search mode and neighbour (from the committed MBs by address, not from a
 column store), the interlock, the window and source positions at each
 handshake, the S2 context and every S3 read. A row QP asked for twice in one
 run is an error, and so are 5,000 cycles of a run without an issue or a
-commit. A seed fails unless an MB of an IDR picture was left unanalysed at S1
-and another only at S2.
+commit.
 
 Each seed runs 100 pictures of 4 to 160 MBs by 2 to 5 rows of every picture
 type, with and without a window, and one reset in mid-traffic followed by a

@@ -26,13 +26,16 @@ module gv_rc
   localparam int unsigned DecideDepth = 4;
 
   // rows planned one QP above the picture QP, by fraction and row modulo 6
-  localparam logic [5:0] PlanUp[6] = '{
-      6'b000000,
-      6'b100000,
-      6'b100100,
-      6'b101010,
-      6'b110110,
-      6'b111110
+  localparam int unsigned RowPorts = 3;
+  localparam logic [7:0] PlanUp[8] = '{
+      8'b00000000,
+      8'b00100000,
+      8'b00100100,
+      8'b00101010,
+      8'b00110110,
+      8'b00111110,
+      8'b00000000,
+      8'b00000000
   };
 
   // picture setup, held from the handshake to the next one
@@ -106,12 +109,18 @@ module gv_rc
   assign table_writes = steer;
 
   // picture plan
-  logic               plan_done;
-  logic               plan_ready;
-  logic [   Qp6W-1:0] q6;
-  logic [    QpW-1:0] pic_qp;
-  logic [        2:0] fraction;
-  logic [BudgetW-1:0] budget_bits;
+  logic                  plan_done;
+  logic                  plan_ready;
+  logic [      Qp6W-1:0] q6;
+  logic [      Qp6W-1:0] q6_low;
+  logic [      Qp6W-1:0] q6_high;
+  logic [       QpW-1:0] pic_qp;
+  logic [           2:0] fraction;
+  logic [UnitShiftW-1:0] unit_shift;
+  logic [ UnitBitsW-1:0] budget;
+  logic [ UnitBitsW-1:0] minimum_units;
+  logic [   TargetW-1:0] target_eff;
+  logic [   BudgetW-1:0] budget_bits;
 
   always_ff @(posedge clk) begin
     if (!rst_n || pic_fire) begin
@@ -120,28 +129,6 @@ module gv_rc
       plan_ready <= 1'b1;
     end
   end
-
-  function automatic logic [QpW-1:0] clip(input logic [QpW:0] value);
-    if (value < (QpW + 1)'(qp_min)) begin
-      return qp_min;
-    end else if (value > (QpW + 1)'(qp_max)) begin
-      return qp_max;
-    end
-    return QpW'(value);
-  endfunction
-
-  // planned QP of a row: f of every six rows one above the picture QP
-  function automatic logic [QpW-1:0] plan_of(input logic [MbYW-1:0] row);
-    logic [MbYW+SixthShift-1:0] scaled;
-    logic [MbYW-1:0] sixth;
-    logic [PhaseW-1:0] phase;
-    logic [5:0] mask;
-    scaled = (MbYW + SixthShift)'(row) * (MbYW + SixthShift)'(SixthScale);
-    sixth  = MbYW'(scaled >> SixthShift);
-    phase  = PhaseW'(row - sixth * MbYW'(6));
-    mask   = PlanUp[fraction];
-    return clip((QpW + 1)'(pic_qp) + (QpW + 1)'(mask[phase]));
-  endfunction
 
   // final row QPs: rows below k and undecided rows after the picture end take
   // their plan, decided rows one of four slots
@@ -153,26 +140,71 @@ module gv_rc
 
   assign first_decided = two_rows ? MbRowsW'(2) : MbRowsW'(1);
 
-  function automatic logic [QpW-1:0] qp_of(input logic [MbYW-1:0] row);
-    if (!rc_enable) begin
-      return job_qp;
-    end else if (pic_type == PIC_P_SKIP) begin
-      return clip((QpW + 1)'(pic_qp));
-    end else if (MbRowsW'(row) >= first_decided && MbRowsW'(row) < decided_next) begin
-      return slot_qp[row[SlotW-1:0]];
-    end
-    return plan_of(row);
-  endfunction
+  // Three ports read the rows: the stage's request, the engine and the row
+  // of the last accounting event. The planned QP of f of every six rows is
+  // one above the picture QP, with r mod 6 found as r - 6 * (r * 171 >> 10).
+  logic [MbYW-1:0] look_row;
+  logic [MbYW-1:0] event_row;
+  logic [MbYW-1:0] port_row  [RowPorts];
+  logic [ QpW-1:0] port_qp   [RowPorts];
+  logic [ QpW-1:0] port_plan [RowPorts];
+  logic            port_final[RowPorts];
+  logic [ QpW-1:0] skip_qp;
+  logic [     7:0] plan_mask;
 
-  function automatic logic final_row(input logic [MbYW-1:0] row);
-    return plan_ready && (!steer || MbRowsW'(row) < decided_next ||
-                          (ended && MbRowsW'(row) >= event_next));
-  endfunction
+  always_comb begin
+    plan_mask = PlanUp[fraction];
+    if (pic_qp < qp_min) begin
+      skip_qp = qp_min;
+    end else if (pic_qp > qp_max) begin
+      skip_qp = qp_max;
+    end else begin
+      skip_qp = pic_qp;
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < int'(RowPorts); index++) begin
+      logic [MbYW+SixthShift-1:0] scaled;
+      logic [MbYW-1:0] sixth;
+      logic [PhaseW-1:0] phase;
+      logic [QpW:0] planned;
+      scaled  = (MbYW + SixthShift)'(port_row[index]) * (MbYW + SixthShift)'(SixthScale);
+      sixth   = MbYW'(scaled >> SixthShift);
+      phase   = PhaseW'(port_row[index] - sixth * MbYW'(6));
+      planned = (QpW + 1)'(pic_qp) + (QpW + 1)'(plan_mask[phase]);
+      if (planned < (QpW + 1)'(qp_min)) begin
+        port_plan[index] = qp_min;
+      end else if (planned > (QpW + 1)'(qp_max)) begin
+        port_plan[index] = qp_max;
+      end else begin
+        port_plan[index] = QpW'(planned);
+      end
+
+      if (!rc_enable) begin
+        port_qp[index] = job_qp;
+      end else if (pic_type == PIC_P_SKIP) begin
+        port_qp[index] = skip_qp;
+      end else if (MbRowsW'(port_row[index]) >= first_decided &&
+                   MbRowsW'(port_row[index]) < decided_next) begin
+        port_qp[index] = slot_qp[port_row[index][SlotW-1:0]];
+      end else begin
+        port_qp[index] = port_plan[index];
+      end
+
+      port_final[index] = plan_ready && (!steer || MbRowsW'(port_row[index]) < decided_next ||
+                                         (ended && MbRowsW'(port_row[index]) >= event_next));
+    end
+  end
+
+  assign port_row[0] = row_qp.row;
+  assign port_row[1] = look_row;
+  assign port_row[2] = event_row;
 
   // the rows of a picture are answered until the next setup, so a request left
   // by an early close is never stranded
-  assign row_qp.req_ready = rst_n && final_row(row_qp.row);
-  assign row_qp.qp = qp_of(row_qp.row);
+  assign row_qp.req_ready = rst_n && port_final[0];
+  assign row_qp.qp = port_qp[0];
 
   // accounting events and commits, registered at the ports; those of the
   // setup cycle belong to no picture
@@ -188,15 +220,19 @@ module gv_rc
   stream_e                 counted_stream;
   logic    [     SadW-1:0] counted_sad;
   logic                    counted_still;
+  logic                    commit_ok;
+  logic    [  MbAddrW-1:0] commit_addr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      event_valid   <= 1'b0;
+      event_valid <= 1'b0;
       counted_valid <= 1'b0;
+      commit_ok <= 1'b0;
     end else begin
       event_valid <= acct.valid && !pic_fire;
       counted_valid <= commit.valid && !pic_fire && commit.commit.kind == COMMIT_OK &&
           !commit.commit.rec.filler && !commit.commit.rec.unanalysed;
+      commit_ok <= commit.valid && !pic_fire && commit.commit.kind == COMMIT_OK;
     end
   end
 
@@ -209,6 +245,7 @@ module gv_rc
     event_pic_end <= acct.pic_end;
     event_bits <= acct.bits;
     counted_stream <= commit.commit.rec.stream;
+    commit_addr <= commit.commit.rec.mb_addr;
     counted_sad <= commit.commit.rec.zero_sad;
     counted_still <= commit.commit.rec.still;
   end
@@ -233,11 +270,13 @@ module gv_rc
   logic [  MbRowsW-1:0] rows_ended;
   logic                 complete;
   logic                 end_seen;
-  logic                 none_seen;
+  logic                 none_now;
 
   // The next picture is set up only after this one has ended, so active is
-  // already low in the cycle of a setup.
+  // already low in the cycle of a setup. A picture that the writer ended
+  // without a pic_end event has no rate state.
   assign acct_own = active && event_valid && event_stream == stream;
+  assign none_now = over_q && active && !(acct_own && event_pic_end);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -247,10 +286,8 @@ module gv_rc
       bits_carry <= 1'b0;
       bits_high <= '0;
       end_seen <= 1'b0;
-      none_seen <= 1'b0;
     end else begin
-      end_seen  <= 1'b0;
-      none_seen <= 1'b0;
+      end_seen <= 1'b0;
       if (pic_fire) begin
         active <= 1'b1;
         rows_ended <= '0;
@@ -271,10 +308,8 @@ module gv_rc
           end
         end
 
-        // a picture that the writer ended without a pic_end event has no rate state
-        if (over_q && active && !(acct_own && event_pic_end)) begin
+        if (none_now) begin
           active <= 1'b0;
-          none_seen <= 1'b1;
         end
       end
     end
@@ -323,7 +358,6 @@ module gv_rc
   logic               head_go;
   logic               tail_go;
   logic               decide_go;
-  logic [   MbYW-1:0] event_row;
   logic               head_event;
 
   assign head_event = acct_own && event_mb_valid && event_mb_addr == head_addr &&
@@ -366,6 +400,9 @@ module gv_rc
   logic [                  DecideW-1:0] decide_data;
   logic [                     MbYW-1:0] decide_row;
   logic [                    BitsW-1:0] decide_bits;
+  logic                                 decide_still;
+  logic                                 decide_take_valid;
+  logic                                 mostly_still_now;
 
   gv_fifo #(
       .Width(DecideW),
@@ -384,6 +421,63 @@ module gv_rc
   );
 
   assign {decide_row, decide_bits} = decide_data;
+
+  // Still and counted MBs up to and including each decision MB, taken at its
+  // commit, which may come before, with or after its accounting event. The
+  // decision waits for it, except once the picture has ended, when the counts
+  // are final.
+  logic [                  MbAddrW-1:0] track_addr;
+  logic [                  MbRowsW-1:0] track_row;
+  logic                                 track_event;
+  logic                                 track_go;
+  logic                                 still_valid;
+  logic                                 still_ready;
+  logic                                 still_flag;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                 still_room;
+  logic [$clog2(DecideDepth + 1) - 1:0] still_count_queued;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign track_event = active && commit_ok && counted_stream == stream &&
+      commit_addr == track_addr && track_row < mb_rows;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      track_go <= 1'b0;
+    end else begin
+      track_go <= track_event && steer;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pic_start) begin
+      track_addr <= MbAddrW'(decide_column);
+      track_row  <= first_decided;
+    end else if (track_event) begin
+      track_addr <= track_addr + MbAddrW'(mb_cols);
+      track_row  <= track_row + 1'b1;
+    end
+  end
+
+  gv_fifo #(
+      .Width(1),
+      .Depth(DecideDepth)
+  ) u_still_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (pic_fire),
+      .in_valid (track_go),
+      .in_ready (still_room),
+      .in_data  (mostly_still_now),
+      .out_valid(still_valid),
+      .out_ready(still_ready),
+      .out_data (still_flag),
+      .count    (still_count_queued)
+  );
+
+  assign decide_take_valid = decide_valid && (still_valid || ended);
+  assign decide_still = still_valid ? still_flag : mostly_still_now;
+  assign still_ready = decide_ready && still_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || pic_start) begin
@@ -404,7 +498,6 @@ module gv_rc
   logic                 loop_go;
   logic                 loop_done;
   logic [     Qp6W-1:0] loop_qp6;
-  logic [     MbYW-1:0] look_row;
   logic                 decided;
   logic [     MbYW-1:0] decided_row;
   logic [      QpW-1:0] decided_qp;
@@ -418,51 +511,75 @@ module gv_rc
   logic [RowEntryW-1:0] read_total;
   logic [RowQpSumW-1:0] row_qp_sum;
 
+  gv_rc_plan u_plan (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (pic_start),
+      .idr          (pic_type == PIC_IDR),
+      .ref_valid    (start_state.ref_valid),
+      .job_qp       (job_qp),
+      .qp_min       (qp_min),
+      .qp_max       (qp_max),
+      .target       (target),
+      .idr_ratio    (idr_ratio),
+      .bucket_level (start_state.bucket_level),
+      .state_qp6    (start_state.qp6),
+      .plan_done    (plan_done),
+      .q6           (q6),
+      .q6_low       (q6_low),
+      .q6_high      (q6_high),
+      .pic_qp       (pic_qp),
+      .fraction     (fraction),
+      .unit_shift   (unit_shift),
+      .budget       (budget),
+      .minimum_units(minimum_units),
+      .target_eff   (target_eff),
+      .budget_bits  (budget_bits)
+  );
+
   gv_rc_engine u_engine (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (pic_start),
-      .idr         (pic_type == PIC_IDR),
-      .ref_valid   (start_state.ref_valid),
-      .job_qp      (job_qp),
-      .qp_min      (qp_min),
-      .qp_max      (qp_max),
-      .row_step    (row_step),
-      .target      (target),
-      .idr_ratio   (idr_ratio),
-      .bucket_level(start_state.bucket_level),
-      .state_qp6   (start_state.qp6),
-      .two_rows    (two_rows),
-      .plan_done   (plan_done),
-      .q6          (q6),
-      .pic_qp      (pic_qp),
-      .fraction    (fraction),
-      .budget_bits (budget_bits),
-      .table_ready (table_ready),
-      .table_q6    (table_q6),
-      .table_total (table_total),
-      .read_valid  (read_valid),
-      .read_row    (read_row),
-      .read_done   (read_done),
-      .read_head   (read_head),
-      .read_total  (read_total),
-      .decide_valid(decide_valid),
-      .decide_ready(decide_ready),
-      .decide_row  (decide_row),
-      .decide_bits (decide_bits),
-      .look_row    (look_row),
-      .look_qp     (qp_of(look_row)),
-      .look_plan   (plan_of(look_row)),
-      .decided     (decided),
-      .decided_row (decided_row),
-      .decided_qp  (decided_qp),
-      .loop_go     (loop_go),
-      .row_qp_sum  (row_qp_sum),
-      .mb_rows     (mb_rows),
-      .pic_bytes   (PicBytesW'(pic_bits >> 3)),
-      .loop_done   (loop_done),
-      .loop_qp6    (loop_qp6),
-      .idle        (engine_idle)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (pic_start),
+      .qp_min       (qp_min),
+      .qp_max       (qp_max),
+      .row_step     (row_step),
+      .two_rows     (two_rows),
+      .plan_valid   (plan_ready),
+      .q6           (q6),
+      .q6_low       (q6_low),
+      .q6_high      (q6_high),
+      .pic_qp       (pic_qp),
+      .unit_shift   (unit_shift),
+      .budget       (budget),
+      .minimum_units(minimum_units),
+      .target_eff   (target_eff),
+      .table_ready  (table_ready),
+      .table_q6     (table_q6),
+      .table_total  (table_total),
+      .read_valid   (read_valid),
+      .read_row     (read_row),
+      .read_done    (read_done),
+      .read_head    (read_head),
+      .read_total   (read_total),
+      .decide_valid (decide_take_valid),
+      .decide_ready (decide_ready),
+      .decide_row   (decide_row),
+      .decide_bits  (decide_bits),
+      .decide_still (decide_still),
+      .look_row     (look_row),
+      .look_qp      (port_qp[1]),
+      .look_plan    (port_plan[1]),
+      .decided      (decided),
+      .decided_row  (decided_row),
+      .decided_qp   (decided_qp),
+      .loop_go      (loop_go),
+      .row_qp_sum   (row_qp_sum),
+      .mb_rows      (mb_rows),
+      .pic_bytes    (PicBytesW'(pic_bits >> 3)),
+      .loop_done    (loop_done),
+      .loop_qp6     (loop_qp6),
+      .idle         (engine_idle)
   );
 
   // decided rows
@@ -486,7 +603,7 @@ module gv_rc
   logic           acct_own_q;
   logic           tail_row_end;
 
-  assign event_qp = qp_of(event_row);
+  assign event_qp = port_qp[2];
 
   always_ff @(posedge clk) begin
     if (pic_start) begin
@@ -586,15 +703,21 @@ module gv_rc
 
   assign sad_sum = {sad_high + SadHighW'(sad_carry), sad_low};
 
+  // more than half of the MBs counted so far were decided still
+  assign mostly_still_now = (sad_count != '0) &&
+      (((SadCountW + 1)'(still_count) << 1) > (SadCountW + 1)'(sad_count));
+
   // Picture end: the flags first, then every decision whose event came, the
   // picture loop and the row table, then the report. The end waits two cycles
-  // for the sums, the last head and tail and the last decision to settle.
+  // for the sums, the last head and tail and the last decision to settle, and
+  // the table's busy is looked at from the second cycle after finish on.
   typedef enum logic [2:0] {
     END_IDLE,
     END_SETTLE,
     END_DRAIN,
     END_LOOP,
     END_TABLE,
+    END_SWAP,
     END_REPORT
   } end_state_e;
 
@@ -639,6 +762,9 @@ module gv_rc
           end
         end
         END_TABLE: begin
+          end_state <= END_SWAP;
+        end
+        END_SWAP: begin
           end_state <= END_REPORT;
         end
         END_REPORT: begin
@@ -673,19 +799,19 @@ module gv_rc
     end
   end
 
-  // a report without state waits for the plan, so that the row table has seen
-  // the setup before the next one can come
+  // A report without state waits for the plan, so that the row table has seen
+  // the setup before the next one can come.
   always_ff @(posedge clk) begin
     if (!rst_n || pic_fire) begin
       none_pending <= 1'b0;
-    end else if (none_seen) begin
+    end else if (none_now && !plan_ready) begin
       none_pending <= 1'b1;
     end else if (none_go) begin
       none_pending <= 1'b0;
     end
   end
 
-  assign none_go = none_pending && plan_ready;
+  assign none_go = (none_now || none_pending) && plan_ready;
 
   gv_rc_end u_end (
       .clk            (clk),

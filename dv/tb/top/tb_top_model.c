@@ -2,6 +2,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "../../model/gv_enc_internal.h"
 #include "../../model/gv_enc_model.h"
 
 #ifdef __cplusplus
@@ -81,7 +82,12 @@ enum {
   R_COMMIT_COUNT,
   R_PIC_QP,
   R_MMAP_PREV,
-  R_MMAP_HISTORY
+  R_MMAP_HISTORY,
+  R_RC_TARGET,
+  R_QP6_BEFORE,
+  R_QP6_AFTER,
+  R_QP6_PLAN,
+  R_ROW_OFFSET
 };
 
 /* fields of tb_top_model_mb */
@@ -147,9 +153,31 @@ void tb_top_model_mmap_read_error(int stream, int first_row, int rows) {
   mmap_failed[stream].count = rows;
 }
 
+/* rate figures of the last job, from the model's rate control and the stream state */
+static struct {
+  int target;
+  int qp6_before;
+  int qp6_after;
+  int qp6_plan;
+  int row_offset;
+} rate;
+
+static void rate_figures(const gv_model_stream_t *stream, const gv_model_state_t *before) {
+  const gv_enc_rc_t *rc = &stream->rc;
+  int rows = result.coded_height / 16;
+  memset(&rate, 0, sizeof(rate));
+  rate.target = (int)rc->target;
+  rate.qp6_before = before->qp6;
+  rate.qp6_after = stream->state.qp6;
+  rate.qp6_plan = rc->q6;
+  for (int row = 0; result.row_qp && row < rows && row < GV_ENC_ROWS_MAX; row++)
+    rate.row_offset += result.row_qp[row] - rc->planned[row];
+}
+
 /* returns the completion status of the job, or -1 when the model could not run it */
 int tb_top_model_encode(int stream, const int *params, const char *source) {
   gv_model_job_t job;
+  gv_model_state_t before;
   uint8_t *luma;
   uint8_t *chroma;
   int width = params[P_SIZE] & 0xfff;
@@ -218,8 +246,10 @@ int tb_top_model_encode(int stream, const int *params, const char *source) {
   mmap_failed[stream].count = 0;
 
   if (!streams[stream]) streams[stream] = gv_model_stream_new();
+  gv_model_stream_get_state(streams[stream], &before);
   status = gv_model_encode(streams[stream], &job, &result);
   have_result = 1;
+  if (status >= 0) rate_figures(streams[stream], &before);
   free(luma);
   free(chroma);
   return status;
@@ -277,6 +307,11 @@ int tb_top_model_field(int index) {
     case R_PIC_QP: return result.pic_qp;
     case R_MMAP_PREV: return (int)result.mmap_prev;
     case R_MMAP_HISTORY: return result.mmap_history;
+    case R_RC_TARGET: return rate.target;
+    case R_QP6_BEFORE: return rate.qp6_before;
+    case R_QP6_AFTER: return rate.qp6_after;
+    case R_QP6_PLAN: return rate.qp6_plan;
+    case R_ROW_OFFSET: return rate.row_offset;
     default: return -1;
   }
 }

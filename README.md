@@ -80,7 +80,7 @@ Every target runs from the repository root and writes only below `build/`.
 | `make porch` | The pre-analysis cases of the top-level testbench (seeds 48 to 59) in the simulator, with their P_Skip, false motion and moving figure shares. Logs are in `build/porch/`. |
 | `make porch-model` | The same figures on the encoder model at 640x480 (`PORCH_SIZE=176x144` for the size of the porch cases), three noise strengths and every QP, with the motion-map history, failing on a missed target. Results are in `build/porch-model-SIZE/`. |
 | `make hist-model` | The porch and figure on the encoder model at 640x480 under rate control at 2,000 bytes a picture, and a figure that walks in and stands at the door at every QP, failing on a missed target. Results are in `build/hist-model/`. |
-| `make rate` | The rate cases of the top-level testbench (seeds 36 to 43) in the simulator in parallel, with the worst picture error from the fifth picture after the illumination step, the error of the total over 60 pictures and the picture QPs after the step, and for `rate_porch_light_on` the step picture against the target and the bucket and any skip-only picture, failing on a missed target. Logs are in `build/rate/`. |
+| `make rate` | The rate cases of the top-level testbench (seeds 36 to 43 and 45 to 47) in the simulator in parallel, with every picture's size against its target, fractional QP and mean row offset, the worst picture error from the fifth picture after the step, the error of the total over 60 pictures, the longest run of pictures with a mean row offset beyond 1 QP, and the step, skip-only and IDR pictures of the cases that hold them to a figure, failing on a missed target. Logs are in `build/rate/`. |
 | `make rate-model` | The same figures on the encoder model at 176x144 and 640x480, with scene detection on and off, also for a pan with an IDR period of 30 and a pan whose detail sits in the right half of each row, with the fractional QP of every picture after the step, the longest run of pictures with a mean row offset beyond 1 QP and the fractional QP around each IDR picture. Results are in `build/rate-model/`. |
 | `make format`, `make format-check` | Verible formatting of the SystemVerilog in `rtl/` and `dv/`. |
 
@@ -104,8 +104,8 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | Static noisy porch at 640x480 on the model with the motion-map history, noise strengths 6, 12 and 18, every QP: lowest P_Skip share, highest false motion, lowest share of a moving figure flagged | 99.7%, 0.03%, 99.1% | `make porch-model` |
 | The same at 176x144 | 97.5%, 0.83%, 95.8% | `make porch-model PORCH_SIZE=176x144` |
 | Static noisy porch at 176x144 in the RTL with the motion-map history, noise 6, 12 and 18 at QP 0, 28 and 51, the first P picture included: lowest P_Skip share, highest false motion, lowest share of the figure flagged | 98.5%, 0.3%, 95.8% | `make porch` |
-| Worst picture after an illumination step and total over 60 pictures, against the target, 176x144 in the RTL, seven sequences | +24.4% (missed on four sequences) and within +3.7% | `make rate` |
-| The same in the RTL at 640x480 (`rate_vga_pan`, 24 pictures, step at picture 12) | -8.68%, equal to the model in every picture (24 pictures, so no 60-picture total) | `make rate` (seed 41) |
+| Worst picture after an illumination step and total over 60 pictures, against the target, 176x144 in the RTL, nine sequences held to them | +26.3% (missed on three sequences, met on six) and within +3.8% | `make rate` |
+| The same in the RTL at 640x480 (`rate_vga_pan`, 24 pictures, step at picture 12) | -6.23%, equal to the model in every picture (24 pictures, so no 60-picture total) | `make rate` (seed 41) |
 | The same on the model, 16 runs at 640x480 and 16 at 176x144 | -7.5% at 640x480; +19.3% at 176x144 (missed in four runs); totals within +3.7% | `make rate-model` |
 | Line coverage of the RTL | 99.2% | `make coverage` |
 | Branch coverage of the RTL | 98.6% | `make coverage` |
@@ -115,7 +115,7 @@ Every unit passes the layout at both corners with every net routed, no router DR
 | Unit | Cells after synthesis | Registers | Standard cells after layout | RAM macros | Standard cell area (um²) | Worst setup slack, slow corner (ps) | Worst hold slack, fast corner (ps) |
 |---|---|---|---|---|---|---|---|
 | `gv_nbr` | 210 | 2 | 3,658 | 8 | 159 | +842.0 | +14.7 |
-| `gv_issue` | 3,184 | 675 | 4,298 | 0 | 486 | +234.5 | +7.1 |
+| `gv_issue` | 3,260 | 683 | 4,289 | 0 | 491 | +256.5 | +12.6 |
 | `gv_rowbuf` | 2,203 | 534 | 10,070 | 16 | 680 | +624.6 | +14.7 |
 | `gv_rdma` | 8,211 | 2,001 | 10,176 | 0 | 1,287 | +489.1 | +4.5 |
 | `gv_ime` | 8,871 | 2,111 | 11,605 | 0 | 1,507 | +494.5 | +9.8 |
@@ -126,8 +126,8 @@ Every unit passes the layout at both corners with every net routed, no router DR
 | `gv_recq` | 12,144 | 3,251 | 17,039 | 8 | 2,011 | +468.4 | +4.7 |
 | `gv_cavlc` | 19,138 | 4,775 | 23,791 | 4 | 3,087 | +524.7 | +6.2 |
 | `gv_regs` | 24,626 | 6,758 | 30,037 | 0 | 4,135 | +399.2 | +5.8 |
+| `gv_rc` | 25,572 | 5,843 | 30,665 | 4 | 3,994 | +181.5 | +8.1 |
 | `gv_intra` | 29,748 | 7,496 | 34,322 | 0 | 4,777 | +357.1 | +8.3 |
-| `gv_rc` | 32,886 | 9,151 | 37,114 | 0 | 5,321 | +319.0 | +7.5 |
 | `gv_pre` | 33,926 | 8,018 | 39,194 | 0 | 5,258 | +345.1 | +5.1 |
 | `gv_tq` | 45,085 | 10,654 | 52,926 | 8 | 7,365 | +300.7 | +10.4 |
 | `gv_dbf` | 41,587 | 8,971 | 54,403 | 6 | 6,812 | +518.9 | +18.6 |
