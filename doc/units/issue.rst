@@ -129,7 +129,7 @@ each MB is:
      - set on the first MB of a run started with ``run_first_in_slice``
    * - ``force_pcm``
      - set on the first MB of a run started with ``run_force_pcm``
-   * - ``filler``
+   * - ``filler``, ``unanalysed``
      - set as the section Fillers gives, at S1 and again at S2
    * - ``qp``
      - QP of the MB row from rate control
@@ -234,12 +234,19 @@ Fillers
 
 The rules are those of the section Filler MBs of the document Picture and
 macroblock rules. An MB needs failed data at S1 when ``src_bad`` is set, or
-``s1_bad`` in a run with a window, while it is offered. It needs failed data
-at S2 when ``s2_bad`` is set in a run with a window while it is offered, or
+``s1_bad`` in a run with a window of a picture other than ``PIC_IDR``, while
+it is offered. It needs failed data at S2 when ``s2_bad`` is set in a run
+with a window of a picture other than ``PIC_IDR`` while it is offered, or
 when it already arrives from S1 as a filler. Each stage keeps the position of
 the first such MB of a row, and every later MB of that row is a filler at that
 stage. ``filler`` is set on the record offered at S1 and passed on at S2,
 unless ``force_pcm`` is set. Only the source and window reads mark fillers.
+
+In a ``PIC_IDR`` picture with a window, ``s1_bad`` while the MB is offered to
+S1 and ``s2_bad`` while it is offered to S2 set ``unanalysed`` on the record
+instead, forced I_PCM MBs included. S2 keeps the flag that S1 set, and the
+flag marks no other MB of the row. The stage takes the picture type from the
+record (``rec.pic_type``).
 A failed read of the ROI mask or of the motion map reaches pre-analysis
 alone and makes no filler. The bad inputs reach ``s1_mb.rec`` and
 ``s2_mb.rec`` without a register, and both are stable while the MB is offered.
@@ -398,7 +405,9 @@ the ports, with its own run position and commit pointer:
    * - fillers
      - ``filler`` at S1 and at S2 follows the section Fillers, checked
        against a table of the first marked MB of every row of the picture,
-       and S2 changes no other field of the record
+       ``unanalysed`` is set exactly for a bad window of an IDR picture at
+       either stage (``a_s1_unanalysed``, ``a_s2_unanalysed``), and S2
+       changes no other field of the record
 
 ``gv_nbr_chk`` keeps a shadow of the store written by the rules above and
 checks every answer of both ports against the entry as it was at the
@@ -414,7 +423,8 @@ stages around them:
   to 80 cycles, and now and then held low from a flush until a few cycles
   after the next start, so that a pending advance completes in the new run,
 * a source buffer with random delays,
-* read errors in a third of the pictures, each MB marked bad at random in
+* read errors in a third of the pictures and in four fifths of the IDR
+  pictures with a window, each MB marked bad at random in
   its source, its S1 window and its S2 window, the same marks at every
   refetch, with random values on the bad inputs where they have no meaning,
 * a writer that commits in order after a random latency, with random MB
@@ -428,11 +438,13 @@ stages around them:
 
 A model written from the picture and macroblock rules checks every record
 (with ``filler`` at S1 and at S2 worked out from the marks of the MBs to the
-left in the row), search mode and neighbour (from the committed MBs by address, not from a
+left in the row, and ``unanalysed`` from the MB's own window marks in IDR
+pictures), search mode and neighbour (from the committed MBs by address, not from a
 column store), the interlock, the window and source positions at each
 handshake, the S2 context and every S3 read. A row QP asked for twice in one
 run is an error, and so are 5,000 cycles of a run without an issue or a
-commit.
+commit. A seed fails unless an MB of an IDR picture was left unanalysed at S1
+and another only at S2.
 
 Each seed runs 100 pictures of 4 to 160 MBs by 2 to 5 rows of every picture
 type, with and without a window, and one reset in mid-traffic followed by a
