@@ -67,8 +67,8 @@ When the job completes, the state of its stream is written back with
 ``ref_valid`` set, ``ref_buf`` naming the buffer just written, the
 reference geometry and buffer addresses of this job, ``frame_num`` of this
 picture, ``idr_pic_id`` plus 1 after an IDR picture, ``pics_since_idr`` 0
-after an IDR picture and plus 1 otherwise, ``prev_qp`` and ``prev_bytes`` of
-this picture, and ``ref_damaged`` set when the writer reported
+after an IDR picture and plus 1 otherwise, the fractional QP ``qp6`` that
+rate control returns, and ``ref_damaged`` set when the writer reported
 ``idr_next``, a write error hit the reconstruction or the motion map, or a
 read of the reference window failed in a picture other than IDR.
 ``mmap_hist_valid`` is set when the picture was analysed by pre-analysis with

@@ -275,12 +275,12 @@ replaced.
      - Plus 1 and 0 after an IDR picture, unchanged and plus 1 otherwise
    * - ``noise_floor``, ``prev_sad_sum``
      - From ``pre_state_out``
-   * - ``prev_qp``, ``prev_bytes``, ``bucket_level``, ``scene_change``,
-       ``skip_next``, ``prev_still``
+   * - ``qp6``, ``bucket_level``, ``scene_change``, ``skip_next``,
+       ``prev_still``
      - From ``rc_state_out``. When the report has ``rc_state_none`` set
        (the writer ended the picture without a ``pic_end`` event, after a
-       ring error in mid-picture), ``prev_qp`` is the job's QP,
-       ``prev_bytes`` is ``done.bytes`` and the other four are unchanged
+       ring error in mid-picture), ``qp6`` is six times the job's QP and the
+       other four are unchanged
    * - ``mmap_hist_valid``
      - Set when the picture was analysed (``analysed`` of the record),
        ``cfg`` has ``mmap_enable`` set and no write error of the motion map
