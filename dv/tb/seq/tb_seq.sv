@@ -1404,7 +1404,7 @@ module tb_seq;
         r_valid = 1'b1;
         r_out   = random_bits#(gv_stream_state_t)::draw();
         if (!r_none) begin
-          r_out.qp6 = Qp6W'(6 * int'(w_pic.qp));
+          r_out.qp6 = Qp6W'(6 * int'(w_pic.qp) + int'($urandom % 6));
           if (chance(50)) begin
             r_out.bucket_level = w_rc_base.bucket_level;
             r_out.scene_change = w_rc_base.scene_change;
