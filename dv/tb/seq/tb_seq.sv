@@ -1135,6 +1135,14 @@ module tb_seq;
             store[s].ref_recon_base1  = cfg.recon_base1;
           end
         end
+        // an IDR picture of another geometry after a valid map history, until
+        // one is seen, so that no seed depends on the draws above for it
+        if (idr_history_dropped == 0 && jobs_made >= 2 * int'(SC_COUNT)) begin
+          waiting[0].job.cfg.mmap_enable = 1'b1;
+          store[s].mmap_hist_valid = 1'b1;
+          store[s].ref_valid = 1'b1;
+          store[s].ref_recon_base1 = cfg.recon_base1 + 32'h1000;
+        end
       end
     end
 
