@@ -1135,6 +1135,14 @@ module tb_seq;
             store[s].ref_recon_base1  = cfg.recon_base1;
           end
         end
+        // an IDR picture of another geometry after a valid map history, until
+        // one is seen, so that no seed depends on the draws above for it
+        if (idr_history_dropped == 0 && jobs_made >= 2 * int'(SC_COUNT)) begin
+          waiting[0].job.cfg.mmap_enable = 1'b1;
+          store[s].mmap_hist_valid = 1'b1;
+          store[s].ref_valid = 1'b1;
+          store[s].ref_recon_base1 = cfg.recon_base1 + 32'h1000;
+        end
       end
     end
 
@@ -1404,7 +1412,7 @@ module tb_seq;
         r_valid = 1'b1;
         r_out   = random_bits#(gv_stream_state_t)::draw();
         if (!r_none) begin
-          r_out.qp6 = Qp6W'(6 * int'(w_pic.qp));
+          r_out.qp6 = Qp6W'(6 * int'(w_pic.qp) + int'($urandom % 6));
           if (chance(50)) begin
             r_out.bucket_level = w_rc_base.bucket_level;
             r_out.scene_change = w_rc_base.scene_change;
