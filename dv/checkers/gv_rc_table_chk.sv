@@ -57,6 +57,7 @@ module gv_rc_table_chk
   logic                         accept_owed;
   logic        [NumStreams-1:0] bank_q;
   logic        [NumStreams-1:0] valid_q;
+  logic                         run_q;
 
   logic                         write_stream;
   logic                         write_bank;
@@ -68,9 +69,11 @@ module gv_rc_table_chk
   assign read_stream    = ram_read_addr[TableAddrW-1];
   assign read_bank_addr = ram_read_addr[TableAddrW-2];
 
+  // a reset moves the bank and clears the flags, so the cycle after it has no previous value
   always_ff @(posedge clk) begin
     bank_q  <= table_bank;
     valid_q <= table_valid;
+    run_q   <= rst_n;
   end
 
   always_ff @(posedge clk) begin
@@ -168,12 +171,12 @@ module gv_rc_table_chk
 
   // a bank is swapped, and a table made valid, only by an accept
   a_swap_accept :
-  assert property (table_bank != bank_q |-> accept_owed &&
+  assert property (run_q && table_bank != bank_q |-> accept_owed &&
                                           table_bank == (bank_q ^ NumStreams'(1 << stream)))
   else $error("bank swap without an accept");
 
   a_valid_accept :
-  assert property (|(table_valid & ~valid_q) |-> accept_owed)
+  assert property (run_q && |(table_valid & ~valid_q) |-> accept_owed)
   else $error("table made valid without an accept");
 
   // fixed latencies and progress
