@@ -132,6 +132,7 @@ module tb_rc;
   int unsigned sad_level[NumStreams];
   step_e last_step[NumStreams];
   step_e previous_step;
+  int unsigned directed_configs = 0;
   pic_type_e last_type[NumStreams];
 
   // directed steps still to run, and the first step of each group
@@ -426,7 +427,11 @@ module tb_rc;
     int unsigned mbs;
     new_config(STREAM_MAIN);
     cfg = stream_cfg[STREAM_MAIN];
-    stream_cols[STREAM_MAIN] = pick(MinCols, NarrowCols);
+
+    // every other group decides two rows ahead
+    directed_configs++;
+    stream_cols[STREAM_MAIN] = directed_configs % 2 ? pick(MinCols, Distance - 1) :
+        pick(Distance, NarrowCols);
     stream_rows[STREAM_MAIN] = pick(4, SmallRows);
     mbs = mbs_of(STREAM_MAIN);
     cfg.rc_enable = 1'b1;
