@@ -41,7 +41,7 @@ module tb_rc;
   localparam int unsigned NoneCycles = 2;
   localparam int unsigned NoneSetupCycles = 10;
 
-  // steady content: a step at the fourth picture, every picture from the
+  // steady content: a step at the fifth picture, every picture from the
   // fifth after it within 15% of the target
   localparam int unsigned SteadyPictures = 16;
   localparam int unsigned SteadyStep = 4;
