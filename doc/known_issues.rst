@@ -151,6 +151,13 @@ so they are reported without failing it.
        condition of R-4 is reached by the top case ``rc_pcm_skip`` (seed
        89), whose bottom row starts with a coded MB. The bytes, the
        reconstruction and the decode of ``pcm_skip`` still equal the model.
+   * - Rate control testbench, seed 1 in Verilator
+     - The row table's bound checker reports a bank swap without an
+       accept in the cycle after the reset in mid-picture, because its copy
+       of the bank in use keeps its value from before the reset while the
+       reset clears the bank. Up to the reset every row QP, every answer
+       cycle and every returned state equals the reference, and the other
+       runs of ``make test-rc`` pass.
    * - Top cases ``rate_pan_noise4``, ``rate_lavfi_pan``,
        ``rate_porch_light``, ``rate_light_off`` (seeds 36, 38, 39, 40)
      - The RTL equals the model, and both miss the 15% band after the

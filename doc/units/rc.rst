@@ -855,3 +855,10 @@ table, on the flat table and with floored rows, tables accepted and dropped,
 each directed sequence, holds, still pictures that keep ``qp6``, size steps
 both ways, replays next to decision MBs, aimed values, early closes by
 fillers, reports without state and held, and the reset.
+
+On the RTL of this document, ``make test-rc`` passes seeds 1 to 4 in the
+simulator and from a random start state, and seeds 2 to 4 in Verilator.
+Seed 1 in Verilator stops at the reset in mid-picture on the row table's
+checker (see the known issues). Seeds 5 to 12 were also run once in the
+simulator, and every row QP, answer cycle and state of them equals the
+reference.
