@@ -860,5 +860,5 @@ On the RTL of this document, ``make test-rc`` passes seeds 1 to 4 in the
 simulator and from a random start state, and seeds 2 to 4 in Verilator.
 Seed 1 in Verilator stops at the reset in mid-picture on the row table's
 checker (see the known issues). Seeds 5 to 12 were also run once in the
-simulator, and every row QP, answer cycle and state of them equals the
-reference.
+simulator. Every row QP, answer cycle and state of them equals the
+reference, and seed 11 meets the same checker report at its reset.
