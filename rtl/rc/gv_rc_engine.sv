@@ -2,48 +2,48 @@ module gv_rc_engine
   import gv_pkg::*;
   import gv_rc_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        start,
-    input  logic      [        QpW-1:0] qp_min,
-    input  logic      [        QpW-1:0] qp_max,
-    input  logic      [      StepW-1:0] row_step,
-    input  logic                        two_rows,
-    input  logic                        plan_valid,
-    input  logic      [       Qp6W-1:0] q6,
-    input  logic      [       Qp6W-1:0] q6_low,
-    input  logic      [       Qp6W-1:0] q6_high,
-    input  logic      [        QpW-1:0] pic_qp,
-    input  logic      [ UnitShiftW-1:0] unit_shift,
-    input  logic      [  UnitBitsW-1:0] budget,
-    input  logic      [  UnitBitsW-1:0] minimum_units,
-    input  logic      [    TargetW-1:0] target_eff,
-    input  logic                        table_ready,
-    input  logic      [       Qp6W-1:0] table_q6,
-    input  logic      [  TableSumW-1:0] table_total,
-    output logic                        read_valid,
-    output logic      [       MbYW-1:0] read_row,
-    input  logic                        read_done,
-    input  logic      [  RowEntryW-1:0] read_head,
-    input  logic      [  RowEntryW-1:0] read_total,
-    input  logic                        decide_valid,
-    output logic                        decide_ready,
-    input  logic      [       MbYW-1:0] decide_row,
-    input  logic      [      BitsW-1:0] decide_bits,
-    input  logic                        decide_still,
-    output logic      [       MbYW-1:0] look_row,
-    input  logic      [        QpW-1:0] look_qp,
-    input  logic      [        QpW-1:0] look_plan,
-    output logic                        decided,
-    output logic      [       MbYW-1:0] decided_row,
-    output logic      [        QpW-1:0] decided_qp,
-    input  logic                        loop_go,
-    input  logic      [  RowQpSumW-1:0] row_qp_sum,
-    input  logic      [    MbRowsW-1:0] mb_rows,
-    input  logic      [  PicBytesW-1:0] pic_bytes,
-    output logic                        loop_done,
-    output logic      [       Qp6W-1:0] loop_qp6,
-    output logic                        idle
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  start,
+    input  logic [       QpW-1:0] qp_min,
+    input  logic [       QpW-1:0] qp_max,
+    input  logic [     StepW-1:0] row_step,
+    input  logic                  two_rows,
+    input  logic                  plan_valid,
+    input  logic [      Qp6W-1:0] q6,
+    input  logic [      Qp6W-1:0] q6_low,
+    input  logic [      Qp6W-1:0] q6_high,
+    input  logic [       QpW-1:0] pic_qp,
+    input  logic [UnitShiftW-1:0] unit_shift,
+    input  logic [ UnitBitsW-1:0] budget,
+    input  logic [ UnitBitsW-1:0] minimum_units,
+    input  logic [   TargetW-1:0] target_eff,
+    input  logic                  table_ready,
+    input  logic [      Qp6W-1:0] table_q6,
+    input  logic [ TableSumW-1:0] table_total,
+    output logic                  read_valid,
+    output logic [      MbYW-1:0] read_row,
+    input  logic                  read_done,
+    input  logic [ RowEntryW-1:0] read_head,
+    input  logic [ RowEntryW-1:0] read_total,
+    input  logic                  decide_valid,
+    output logic                  decide_ready,
+    input  logic [      MbYW-1:0] decide_row,
+    input  logic [     BitsW-1:0] decide_bits,
+    input  logic                  decide_still,
+    output logic [      MbYW-1:0] look_row,
+    input  logic [       QpW-1:0] look_qp,
+    input  logic [       QpW-1:0] look_plan,
+    output logic                  decided,
+    output logic [      MbYW-1:0] decided_row,
+    output logic [       QpW-1:0] decided_qp,
+    input  logic                  loop_go,
+    input  logic [ RowQpSumW-1:0] row_qp_sum,
+    input  logic [   MbRowsW-1:0] mb_rows,
+    input  logic [ PicBytesW-1:0] pic_bytes,
+    output logic                  loop_done,
+    output logic [      Qp6W-1:0] loop_qp6,
+    output logic                  idle
 );
 
   localparam int unsigned MulAW = SolveW;
@@ -116,8 +116,8 @@ module gv_rc_engine
     TAG_LOWER
   } tag_e;
 
-  engine_state_e                       state;
-  logic          [     StepCountW-1:0] step;
+  engine_state_e                  state;
+  logic          [StepCountW-1:0] step;
 
   function automatic logic [LenW-1:0] bit_length(input logic [DiffW-1:0] value);
     logic [LenW-1:0] length;
@@ -208,84 +208,84 @@ module gv_rc_engine
   endfunction
 
   // decision
-  logic          [           MbYW-1:0] row_n;
-  logic          [           MbYW-1:0] row_j0;
-  logic          [          BitsW-1:0] bits;
-  logic                                still;
-  logic                                first;
-  logic          [          BitsW-1:0] units;
-  logic                                spare;
-  logic          [           RemW-1:0] remaining;
-  logic          [      RatioSumW-1:0] ratio_a1;
-  logic          [            QpW-1:0] plan_n;
-  logic          [            QpW-1:0] qp_j0;
-  logic          [            QpW-1:0] qp_above;
-  logic          [      RowEntryW-1:0] head;
-  logic          [      RowEntryW-1:0] total;
-  logic          [      RowEntryW-1:0] rest;
-  logic          [      RowEntryW-1:0] above_total;
-  logic          [      TableSumW-1:0] used;
-  logic          [      TableSumW-1:0] used_before;
-  logic          [      TableSumW-1:0] undecided;
-  logic signed   [             XW-1:0] x_j0;
-  logic signed   [             XW-1:0] x_above;
-  logic signed   [             XW-1:0] x_pic;
-  weight_t                             weight_j0;
-  weight_t                             weight_above;
-  weight_t                             weight_pic;
-  logic          [        WeightW-1:0] weighted_head;
-  logic          [        WeightW-1:0] weighted_rest;
-  logic          [        WeightW-1:0] weighted_row;
-  logic          [        WeightW-1:0] weighted_above;
-  logic          [        WeightW-1:0] weighted_undecided;
-  logic          [           SumW-1:0] committed_rows;
-  logic          [           SumW-1:0] predicted;
-  logic          [           SumW-1:0] tail;
-  logic          [           SumW-1:0] ratio_b1;
-  logic          [           LenW-1:0] ratio_shift;
-  logic          [           LenW-1:0] solve_shift;
-  logic          [         RatioW-1:0] ratio_a;
-  logic          [         RatioW-1:0] ratio_b;
-  logic          [         SolveW-1:0] solve_r;
-  logic          [         SolveW-1:0] solve_t;
-  logic          [         SolveW-1:0] solve_v;
-  logic          [       ProductW-1:0] product_rb;
-  logic          [       ProductW-1:0] product_ta;
-  logic          [       ProductW-1:0] product_va;
-  logic          [          HalfW-1:0] diff_low;
-  logic                                diff_borrow;
-  logic          [          DiffW-1:0] diff;
-  logic                                diff_positive;
-  logic          [           LenW-1:0] diff_shift;
-  logic          [         SolveW-1:0] solve_z;
-  logic          [         SolveW-1:0] solve_vz;
-  logic signed   [           SQpW-1:0] offset;
-  logic signed   [           SQpW-1:0] ranged;
+  logic        [     MbYW-1:0] row_n;
+  logic        [     MbYW-1:0] row_j0;
+  logic        [    BitsW-1:0] bits;
+  logic                        still;
+  logic                        first;
+  logic        [    BitsW-1:0] picture_units;
+  logic                        spare;
+  logic        [     RemW-1:0] remaining;
+  logic        [RatioSumW-1:0] ratio_a1;
+  logic        [      QpW-1:0] plan_n;
+  logic        [      QpW-1:0] qp_j0;
+  logic        [      QpW-1:0] qp_above;
+  logic        [RowEntryW-1:0] head;
+  logic        [RowEntryW-1:0] total;
+  logic        [RowEntryW-1:0] rest;
+  logic        [RowEntryW-1:0] above_total;
+  logic        [TableSumW-1:0] used;
+  logic        [TableSumW-1:0] used_before;
+  logic        [TableSumW-1:0] undecided;
+  logic signed [       XW-1:0] x_j0;
+  logic signed [       XW-1:0] x_above;
+  logic signed [       XW-1:0] x_pic;
+  weight_t                     weight_j0;
+  weight_t                     weight_above;
+  weight_t                     weight_pic;
+  logic        [  WeightW-1:0] weighted_head;
+  logic        [  WeightW-1:0] weighted_rest;
+  logic        [  WeightW-1:0] weighted_row;
+  logic        [  WeightW-1:0] weighted_above;
+  logic        [  WeightW-1:0] weighted_undecided;
+  logic        [     SumW-1:0] committed_rows;
+  logic        [     SumW-1:0] predicted;
+  logic        [     SumW-1:0] tail;
+  logic        [     SumW-1:0] ratio_b1;
+  logic        [     LenW-1:0] ratio_shift;
+  logic        [     LenW-1:0] solve_shift;
+  logic        [   RatioW-1:0] ratio_a;
+  logic        [   RatioW-1:0] ratio_b;
+  logic        [   SolveW-1:0] solve_r;
+  logic        [   SolveW-1:0] solve_t;
+  logic        [   SolveW-1:0] solve_v;
+  logic        [ ProductW-1:0] product_rb;
+  logic        [ ProductW-1:0] product_ta;
+  logic        [ ProductW-1:0] product_va;
+  logic        [    HalfW-1:0] diff_low;
+  logic                        diff_borrow;
+  logic        [    DiffW-1:0] diff;
+  logic                        diff_positive;
+  logic        [     LenW-1:0] diff_shift;
+  logic        [   SolveW-1:0] solve_z;
+  logic        [   SolveW-1:0] solve_vz;
+  logic signed [     SQpW-1:0] offset;
+  logic signed [     SQpW-1:0] ranged;
 
   // ladders, shared by the decision and the picture loop
-  logic          [         CountW-1:0] raise_count;
-  logic          [         CountW-1:0] lower_count;
-  logic          [       CompareW-1:0] compare_ref;
-  logic                                hit_valid;
-  logic                                hit_raise;
-  logic                                hit;
+  logic        [   CountW-1:0] raise_count;
+  logic        [   CountW-1:0] lower_count;
+  logic        [ CompareW-1:0] compare_ref;
+  logic                        hit_valid;
+  logic                        hit_raise;
+  logic                        hit;
 
   // picture loop
-  logic          [          WalkW-1:0] walk_rest;
-  logic          [          WalkW-1:0] walk_divisor;
-  logic          [      QuotientW-1:0] quotient;
-  logic signed   [           Qp6W+1:0] loop_sum;
+  logic        [    WalkW-1:0] walk_rest;
+  logic        [    WalkW-1:0] walk_divisor;
+  logic        [QuotientW-1:0] quotient;
+  logic signed [     Qp6W+1:0] loop_sum;
 
   // multiplier and the tags that follow its products
-  logic          [          MulAW-1:0] mul_a;
-  logic          [          MulBW-1:0] mul_b;
-  tag_e                                issue_tag;
-  logic          [         ShiftW-1:0] issue_shift;
-  logic          [       ProductW-1:0] product;
-  tag_e                                tag_pipe      [MulLatency];
-  logic          [         ShiftW-1:0] shift_pipe    [MulLatency];
-  logic                                mul_busy;
-  logic          [        WeightW-1:0] product_shifted;
+  logic        [    MulAW-1:0] mul_a;
+  logic        [    MulBW-1:0] mul_b;
+  tag_e                        issue_tag;
+  logic        [   ShiftW-1:0] issue_shift;
+  logic        [ ProductW-1:0] product;
+  tag_e                        tag_pipe           [MulLatency];
+  logic        [   ShiftW-1:0] shift_pipe         [MulLatency];
+  logic                        mul_busy;
+  logic        [  WeightW-1:0] product_shifted;
 
   gv_rc_mul #(
       .AW        (MulAW),
@@ -426,8 +426,7 @@ module gv_rc_engine
     if (!rst_n || start) begin
       hit_valid <= 1'b0;
     end else begin
-      hit_valid <= (tag_pipe[MulLatency-1] == TAG_RAISE) ||
-          (tag_pipe[MulLatency-1] == TAG_LOWER);
+      hit_valid <= (tag_pipe[MulLatency-1] == TAG_RAISE) || (tag_pipe[MulLatency-1] == TAG_LOWER);
     end
   end
 
@@ -475,10 +474,10 @@ module gv_rc_engine
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= EN_IDLE;
-      step <= '0;
+      step  <= '0;
     end else if (start) begin
       state <= EN_IDLE;
-      step <= '0;
+      step  <= '0;
     end else begin
       if (!step_last) begin
         step <= step + 1'b1;
@@ -575,16 +574,21 @@ module gv_rc_engine
   // decision datapath
   assign row_j0 = two_rows ? row_n - MbYW'(2) : row_n - MbYW'(1);
 
-  always_comb begin
-    unique case (state)
-      EN_DEC_PLAN: look_row = row_n;
-      EN_DEC_J0: look_row = row_j0;
-      default: look_row = row_n - 1'b1;
-    endcase
+  // The lookup row is registered a state ahead, so the state decode and the
+  // subtraction stay off the row QP lookup of the unit, which missed the clock
+  // behind them in synthesis of the whole design.
+  always_ff @(posedge clk) begin
+    if (decide_take) begin
+      look_row <= decide_row;
+    end else if (state == EN_DEC_PLAN) begin
+      look_row <= row_j0;
+    end else if (state == EN_DEC_J0) begin
+      look_row <= row_n - 1'b1;
+    end
   end
 
   assign read_valid = (state == EN_DEC_PLAN) || (state == EN_DEC_READ);
-  assign read_row = (state == EN_DEC_PLAN) ? row_j0 : row_n - 1'b1;
+  assign read_row   = (state == EN_DEC_PLAN) ? row_j0 : row_n - 1'b1;
 
   always_ff @(posedge clk) begin
     if (decide_take) begin
@@ -597,16 +601,16 @@ module gv_rc_engine
         plan_n <= look_plan;
         // every row from k on is decided in order, so row k starts the sums
         first <= row_n == (two_rows ? MbYW'(2) : MbYW'(1));
-        units <= bits >> unit_shift;
+        picture_units <= bits >> unit_shift;
       end
       EN_DEC_J0: begin
         qp_j0 <= look_qp;
-        spare <= units < BitsW'(budget);
-        remaining <= budget - UnitBitsW'(units);
+        spare <= picture_units < BitsW'(budget);
+        remaining <= budget - UnitBitsW'(picture_units);
       end
       EN_DEC_PREV: begin
         qp_above <= look_qp;
-        ratio_a1 <= RatioSumW'(UnitBitsW'(units)) + RatioSumW'(minimum_units);
+        ratio_a1 <= RatioSumW'(UnitBitsW'(picture_units)) + RatioSumW'(minimum_units);
       end
       EN_DEC_HEAD: begin
         if (read_done) begin
@@ -649,7 +653,8 @@ module gv_rc_engine
       EN_DEC_NORM: begin
         ratio_shift <= fit_shift(bit_length(DiffW'(ratio_a1) | DiffW'(ratio_b1)), LenW'(RatioW));
         solve_shift <= fit_shift(
-            bit_length(DiffW'(remaining) | DiffW'(tail) | DiffW'(weighted_undecided)), LenW'(SolveW));
+            bit_length(DiffW'(remaining) | DiffW'(tail) | DiffW'(weighted_undecided)), LenW'(SolveW)
+        );
       end
       EN_DEC_SCALE: begin
         ratio_a <= RatioW'(DiffW'(ratio_a1) >> ratio_shift);
@@ -671,7 +676,9 @@ module gv_rc_engine
       end
       EN_DEC_NORM_Z: begin
         diff_positive <= !diff[DiffW-1] && (diff != '0);
-        diff_shift <= fit_shift(bit_length({1'b0, diff[DiffW-2:0]} | DiffW'(product_va)), LenW'(SolveW));
+        diff_shift <= fit_shift(
+            bit_length({1'b0, diff[DiffW-2:0]} | DiffW'(product_va)), LenW'(SolveW)
+        );
       end
       EN_DEC_SCALE_Z: begin
         solve_z  <= SolveW'(diff >> diff_shift);
@@ -688,10 +695,21 @@ module gv_rc_engine
       end
       EN_DEC_RANGE: begin
         ranged <= $signed(SQpW'(plan_n)) + offset;
-        if ($signed(SQpW'(plan_n)) + offset < $signed(SQpW'(pic_qp)) - $signed(SQpW'(RowRange))) begin
+        if ($signed(
+                SQpW'(plan_n)
+            ) + offset < $signed(
+                SQpW'(pic_qp)
+            ) - $signed(
+                SQpW'(RowRange)
+            )) begin
           ranged <= $signed(SQpW'(pic_qp)) - $signed(SQpW'(RowRange));
-        end else if ($signed(SQpW'(plan_n)) + offset >
-                     $signed(SQpW'(pic_qp)) + $signed(SQpW'(RowRange + 1))) begin
+        end else if ($signed(
+                SQpW'(plan_n)
+            ) + offset > $signed(
+                SQpW'(pic_qp)
+            ) + $signed(
+                SQpW'(RowRange + 1)
+            )) begin
           ranged <= $signed(SQpW'(pic_qp)) + $signed(SQpW'(RowRange + 1));
         end
       end
@@ -718,7 +736,7 @@ module gv_rc_engine
   logic signed [SQpW-1:0] step_high;
   logic signed [SQpW-1:0] stepped;
 
-  assign step_low = $signed(SQpW'(qp_above)) - $signed(SQpW'(row_step));
+  assign step_low  = $signed(SQpW'(qp_above)) - $signed(SQpW'(row_step));
   assign step_high = $signed(SQpW'(qp_above)) + $signed(SQpW'(row_step));
 
   always_comb begin
