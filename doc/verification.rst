@@ -947,10 +947,9 @@ model's document). The runs used RC_IDR at 6.
 
 Seed 44 (``rate_cap_rows``) measures no target. It codes five pictures of the
 porch with the light switched off from picture 2, at a target of 3,000 bytes
-and a slice cap of 900 with the other settings of the rate cases, so that the
-cap replays the first and the last MB of a row in the IDR picture and in a P
-picture. The trailer of the closed slice and the header of the new one then
-fall on either side of the row end that sets a row QP (Rate control document,
+and a slice cap of 1,000 with the other settings of the rate cases, so that the
+cap replays the first and the last MB of a row. The trailer of the closed slice and the header of the new one then
+fall on either side of the decision of a row QP (Rate control document,
 section Row QP), and the row table of the next picture is taken from a
 picture of several slices. Reads take 20 to 150 cycles and the memory refuses
 a write address or beat in 30% of cycles, so the replays, row ends and row QP

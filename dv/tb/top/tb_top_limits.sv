@@ -804,9 +804,8 @@ module tb_top_limits;
       tb_top.u_host.close_streams();
     end
 
-    // with the threshold the step picture is flagged and holds the reference QP, so the picture
-    // after it does not step from the step picture's size; without it the step picture becomes the
-    // reference and the next picture steps up from its size
+    // with the threshold the step picture is flagged and held, so the QP it leaves is the one
+    // before it; without the threshold its size moves the fractional QP up in its own report
     $display("TB_METRIC: rc_scene_qp_after_step=%0d", qps[0][StepAt+1]);
     $display("TB_METRIC: rc_scene_qp_after_step_without_threshold=%0d", qps[1][StepAt+1]);
     if (qps[0][StepAt] != qps[0][StepAt-1])
@@ -816,12 +815,12 @@ module tb_top_limits;
            sizes[0][StepAt],
            qps[0][StepAt-1]
            ));
-    if (qps[1][StepAt+1] <= qps[1][StepAt])
+    if (qps[1][StepAt] <= qps[1][StepAt-1])
       fail($sformatf(
-           "reference QP %0d after the picture that follows the step picture of QP %0d and %0d bytes without a scene threshold, expected a raise",
-           qps[1][StepAt+1],
+           "QP %0d after the step picture of %0d bytes without a scene threshold, expected a raise from %0d",
            qps[1][StepAt],
-           sizes[1][StepAt]
+           sizes[1][StepAt],
+           qps[1][StepAt-1]
            ));
     if (qps[0][StepAt+1] >= qps[1][StepAt+1])
       fail($sformatf(

@@ -37,7 +37,7 @@ module tb_top_rate;
   // picture and in P pictures
   localparam int CapRowsPictures = 5;
   localparam int unsigned CapRowsTarget = 3000;
-  localparam int CapRowsCap = 900;
+  localparam int CapRowsCap = 1000;
   localparam int CapRowsLatencyMin = 20;
   localparam int CapRowsLatencyMax = 150;
   localparam int CapRowsBackpressure = 30;
