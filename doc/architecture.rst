@@ -240,8 +240,9 @@ double-buffered RAMs that the producer fills and the consumer releases.
      - 400, overlapped with S4
 
 A stage starts MB j only when every MB whose committed state it reads has
-committed: MB j-W+1 for the neighbor context (W is the width in MBs) and the
-last MB of row r for the QP of row r+2. Everything later MBs or pictures read
+committed: MB j-W+1 for the neighbor context (W is the width in MBs), and
+for the QP of row r+1 the MB six places before the end of row r, at whose
+commit rate control decides that row. Everything later MBs or pictures read
 from committed state is written at commit or after it, so statistics never
 count an MB twice when a slice cap forces a replay.
 
@@ -303,7 +304,7 @@ inside its wrapper. A larger one is built from the ASAP7 platform's RAM
 macros, tiled in columns for the width and in rows for the depth. Every row
 of a register file wrapper reads on each read, so that the read enable of
 the macros waits for no address decode, and the row of the last read selects
-the output. The design holds 127 macros.
+the output. Synthesis of the whole design maps 131 macros (``make synth``).
 
 The platform has one-port macros without a write mask (``fakeram``) and
 register files with one read and one write port (``fakeregfile``), whose
@@ -380,6 +381,11 @@ read.
      - 1R1W
      - 128 x 144
      - 3 ``fakeregfile_128x64``
+   * - ``gv_rc``
+     - row tables, two banks of both streams
+     - 1R1W
+     - 512 x 32
+     - 4 ``fakeregfile_128x64``
    * - ``gv_rowbuf``
      - row buffer, 2 instances
      - 1R1W

@@ -478,12 +478,12 @@ RESET_STATE is refused with PSLVERR, and has no effect, while a job of the
 stream is queued or running. A job counts as running from its hand-over to
 the encoder until its completion entry is pushed.
 
-Rate control also keeps a row table for each stream, which shapes the row
-budgets of a picture after the bits per row of the stream's last complete
-picture (section Rate rules of the Rate control document). It is not part
-of STATE, and only a reset of the block clears it. RESET_STATE leaves it,
-and the first picture after it does not read it, because REF_VALID is
-clear.
+Rate control also keeps a row table for each stream, which predicts the
+bits of the rows of a picture from the stream's last P picture coded
+normally (section Rate rules of the Rate control document). It is not part
+of STATE. A reset of the block clears it, and so does the setup of an IDR
+picture that is not analysed, such as the first picture after RESET_STATE,
+which therefore steers by a flat table.
 
 Under rate control an IDR picture has a target of RC_TARGET x IDR_RATIO / 4
 bytes. IDR_RATIO resets to 6 (one and a half times the P target), and

@@ -1087,15 +1087,23 @@ Synthesis
 ---------
 
 Synthesis of the unit alone for ASAP7 (RVT cells) at the slow corner and a
-1,667 ps clock, with the project's port budgets, gives 25,572 cells, 5,843 of
-them registers, and an area of 4,819 um\ :sup:`2`, of which the four
-register file macros of the row table take 1,101 um\ :sup:`2` (``make synth
-SYNTH_TOP=gv_rc``). The worst slack by ideal clocks is +167.0 ps, and the
-synthesis estimate of the layout meets the clock with 194.2 ps to spare. The
-latest paths end in the IDR target sum of the plan and in the mantissa of
-the weight of row ``j0``. The layout (``make pnr UNIT=gv_rc``) has 30,665
-standard cells beside the four macros, a worst setup slack of +181.5 ps at
-the slow corner and a worst hold slack of +8.1 ps at the fast corner.
+1,667 ps clock, with the project's port budgets, gives 25,531 cells, 5,850 of
+them registers, and an area of 4,817 um\ :sup:`2`, four register file macros
+of the row table included, as the synthesis step of ``make pnr UNIT=gv_rc``
+reports them. The worst slack by ideal clocks is +130.0 ps, and the synthesis
+estimate of the layout meets the clock with 165.2 ps to spare. The layout
+(``make pnr UNIT=gv_rc``) has 30,762 standard cells beside the four macros, a
+worst setup slack of +139.4 ps at the slow corner and a worst hold slack of
++8.6 ps at the fast corner, and the routed netlist is equal to the RTL
+(``make equiv UNIT=gv_rc``). The old unit, with its parallel ladders, took
+32,878 cells.
+
+In synthesis of the whole design the row QP lookup of the unit, which takes a
+row number through the planned QP and the slots of decided rows, missed the
+clock by 195 ps while the engine chose its lookup row from its state. The
+engine now registers the lookup row a state ahead, and the whole design then
+meets the clock (``make synth``), with the IDR target sum of the plan among
+its latest paths.
 
 Verification
 ------------
@@ -1230,8 +1238,7 @@ both ways, replays next to decision MBs, aimed values, early closes by
 fillers, reports without state and held, and the reset.
 
 On the RTL of this document, ``make test-rc`` passes seeds 1 to 4 in the
-simulator and from a random start state, and seeds 2 to 4 in Verilator.
-Seed 1 in Verilator stops at the reset in mid-picture on the row table's
-checker (see the known issues). Seeds 5 to 12 were also run once in the
-simulator. Every row QP, answer cycle and state of them equals the
-reference, and seed 11 meets the same checker report at its reset.
+simulator, in Verilator and from a random start state. Seeds 5 to 12 were
+also run once in the simulator on the RTL before its lookup row was
+registered, and seed 11 again after it. Every row QP, answer cycle and state
+of them equals the reference.

@@ -90,13 +90,13 @@ Mutants are drawn with `scripts/mutant_draw.py --unit UNIT [UNIT ...]`, one row 
 
 ## Results
 
-The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with RVT cells and a 1667 ps clock at the slow corner. Synthesis times with ideal clocks, which reach the registers and the port delays' virtual clock with the same latency, and wires estimated by fan-out, aims at 90% of the period and maps every RAM wrapper over 4,096 bits to the platform's register file and one-port macros (127 macros), whose area it counts. The whole design is laid out unit by unit, never whole (see the known issues document, section Layout).
+The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with RVT cells and a 1667 ps clock at the slow corner. Synthesis times with ideal clocks, which reach the registers and the port delays' virtual clock with the same latency, and wires estimated by fan-out, aims at 90% of the period and maps every RAM wrapper over 4,096 bits to the platform's register file and one-port macros (131 macros), whose area it counts. The whole design is laid out unit by unit, never whole (see the known issues document, section Layout).
 
 | Result | Value | Measured by |
 |---|---|---|
-| Cells after synthesis | 435,038 (102,757 registers) | `make synth` |
-| Area after synthesis, macros included | 105,201 um² | `make synth` |
-| Worst setup slack after synthesis, against the 90% aim | +11.5 ps (in `gv_bsw`), and +173 ps in the synthesis estimate of the layout | `make synth` |
+| Cells after synthesis | 428,019 (99,566 registers) | `make synth` |
+| Area after synthesis, macros included | 103,196 um² | `make synth` |
+| Worst setup slack after synthesis, against the 90% aim | +11.6 ps (in `gv_rc`, the IDR target sum of its plan), and +197 ps in the synthesis estimate of the layout | `make synth` |
 | Total negative slack after synthesis | 0 ps | `make synth` |
 | Cycles per MB over P pictures, 176x144, 150-cycle reads, 10% write backpressure, motion map with history on | 466 | `make test-top` (case `throughput`) |
 | The same with a slice cap and the motion map off | 550 | `make test-top` (case `throughput_cap`) |
@@ -106,11 +106,11 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | Static noisy porch at 176x144 in the RTL with the motion-map history, noise 6, 12 and 18 at QP 0, 28 and 51, the first P picture included: lowest P_Skip share, highest false motion, lowest share of the figure flagged | 98.5%, 0.3%, 95.8% | `make porch` |
 | Worst picture after an illumination step and total over 60 pictures, against the target, 176x144 in the RTL, nine sequences held to them | +26.3% (missed on three sequences, met on six) and within +3.8% | `make rate` |
 | The same in the RTL at 640x480 (`rate_vga_pan`, 24 pictures, step at picture 12) | -6.23%, equal to the model in every picture (24 pictures, so no 60-picture total) | `make rate` (seed 41) |
-| The same on the model, 16 runs at 640x480 and 16 at 176x144 | -7.5% at 640x480; +19.3% at 176x144 (missed in four runs); totals within +3.7% | `make rate-model` |
+| The same on the model, 18 runs at 640x480 and 18 at 176x144 | -7.5% at 640x480; +19.3% at 176x144 (missed in four runs); totals within +3.7% | `make rate-model` |
 | Line coverage of the RTL | 99.2% | `make coverage` |
 | Branch coverage of the RTL | 98.6% | `make coverage` |
 
-Every unit passes the layout at both corners with every net routed, no router DRC violation and no short found by extraction (`make pnr UNIT=...`), and the routed netlist of each is proved equal to its RTL by the equivalence checker (`make equiv UNIT=...`). The table below gives the figures of those runs (the cells and registers after synthesis from their synthesis step), all on the current RTL, configuration and constraints, the metal 5 strips of `syn/macro_pins.tcl` and the wider hold margin of `gv_bsw` included. The rows of `gv_nbr`, `gv_rowbuf`, `gv_wdma` and `gv_tq`, whose sources have not changed since, come from runs before the picture record gained its analysed field, which these units do not use. The rows of `gv_issue`, `gv_pre`, `gv_rc`, `gv_ime`, `gv_recq`, `gv_s3`, `gv_bsw`, `gv_cavlc`, `gv_intra` and `gv_fme` come from runs on the current RTL, whose MB record carries the unanalysed flag. Every other row comes from a run before the record gained that flag, and none of those units carries the record.
+Every unit passes the layout at both corners with every net routed, no router DRC violation and no short found by extraction (`make pnr UNIT=...`), and the routed netlist of each is proved equal to its RTL by the equivalence checker (`make equiv UNIT=...`). The table below gives the figures of those runs (the cells and registers after synthesis from their synthesis step), with the configuration and constraints of this version, the metal 5 strips of `syn/macro_pins.tcl` and the wider hold margin of `gv_bsw` included. The rows of `gv_rc`, `gv_issue`, `gv_seq`, `gv_regs`, `gv_pre`, `gv_ime`, `gv_recq`, `gv_bsw`, `gv_cavlc`, `gv_intra`, `gv_fme` and `gv_s3` come from runs on the current RTL. The rows of `gv_nbr`, `gv_rowbuf`, `gv_rdma`, `gv_wdma`, `gv_srcbuf`, `gv_tq` and `gv_refwin` come from earlier runs, and none of these units reads a structure that changed since. The row of `gv_dbf` also comes from an earlier run, before its picture setup port gained the six bits of IDR_RATIO, which the unit does not use, and it was not laid out again on the current RTL.
 
 | Unit | Cells after synthesis | Registers | Standard cells after layout | RAM macros | Standard cell area (um²) | Worst setup slack, slow corner (ps) | Worst hold slack, fast corner (ps) |
 |---|---|---|---|---|---|---|---|
@@ -126,7 +126,7 @@ Every unit passes the layout at both corners with every net routed, no router DR
 | `gv_seq` | 8,207 | 1,399 | 20,732 | 0 | 1,744 | +278.1 | +36.3 |
 | `gv_cavlc` | 19,138 | 4,775 | 23,791 | 4 | 3,087 | +524.7 | +6.2 |
 | `gv_regs` | 24,995 | 6,682 | 30,329 | 0 | 4,089 | +408.9 | +5.4 |
-| `gv_rc` | 25,572 | 5,843 | 30,665 | 4 | 3,994 | +181.5 | +8.1 |
+| `gv_rc` | 25,531 | 5,850 | 30,762 | 4 | 3,998 | +139.4 | +8.6 |
 | `gv_intra` | 29,748 | 7,496 | 34,322 | 0 | 4,777 | +357.1 | +8.3 |
 | `gv_pre` | 33,680 | 7,980 | 38,648 | 0 | 5,236 | +415.9 | +7.0 |
 | `gv_tq` | 45,085 | 10,654 | 52,926 | 8 | 7,365 | +300.7 | +10.4 |
