@@ -97,9 +97,13 @@ Tests and checks not yet in place
        started from a reset of ``rst_n``. ``make
        gate`` runs a top-level case on the synthesized netlist of the whole
        design from unknown state. The cases ``idr_p``, ``regs`` and ``crop``
-       pass on the netlist of the current RTL with every control output
-       known after reset. The run has no delays, so it checks function and
-       reset, not timing.
+       passed on the netlist of the RTL before the rate control of the
+       fractional QP with every control output known after reset. On the
+       netlist of the current RTL ``make gate`` has not been run. The run has
+       no delays, so it checks function and reset, not timing. ``gv_dbf``
+       was not laid out again after its picture setup port gained the six
+       bits of IDR_RATIO, which it does not use, so its routed netlist
+       predates that port.
    * - Long cases in Verilator
      - The top-level cases marked ``sim-only`` in the seeds file (the rate
        sequences, the porch cases, ``ring_write_error``, ``vga`` and
@@ -123,7 +127,8 @@ Tests and checks not yet in place
        value of a register whose value is never observed before it is
        loaded. Rows M002, M013, M027 and M029 survive and are proved
        equivalent by eqy under ``make mutants-equiv``, which runs outside CI
-       because each proof takes minutes. M029 also changes only a reset
+       because each proof takes minutes. M029 now names a line of the
+       rewritten row QP requests of the MB issue. M029 also changes only a reset
        value, so its proof starts both designs from their state after one
        reset cycle. ``make mutants`` runs each row on seed 1 of its
        testbench in the simulator only.
@@ -175,23 +180,20 @@ Targets
      - State
    * - 1667 ps on the whole design (``make synth``)
      - Met by the last run of ``make synth`` on the current RTL, which aims
-       at 90% of the period, by +11.5 ps (``gv_bsw``'s packer), with no
-       negative path, while the synthesis estimate of the layout meets the
-       clock by +173 ps. The margin is thin and not stable. Synthesis trades
-       spare time for area, so a change in any unit moves the worst paths
-       of the others by up to about a hundred picoseconds. Runs on earlier
-       RTL missed by -123.6 ps inside ``gv_cavlc`` (its item buffer, since
-       restructured) and by -213.6 ps inside ``gv_s3`` (unbuffered select
-       nets of its transform feed), and a branch that re-timed ``gv_rc``,
-       the ``gv_s3`` feed, the DC path of ``gv_tq``, ``gv_bsw``'s commit
-       decode, the chroma request of ``gv_fme`` and the row readers of
-       ``gv_pre`` ended at -35.5 ps inside ``gv_rc`` (its row table's shift
-       and the multiplier of the picture QP walk), so it was not taken.
-       Paths within 50 ps in the current run lie in ``gv_bsw`` (packer
-       accumulator, +11.5 ps, and the first MB code of its header, +24.5
-       ps), ``gv_rc`` (row pipeline, +45.6 ps) and, by the estimate, in the
-       DC dequantizer of ``gv_tq`` and the repeat row of ``gv_srcbuf``'s
-       fetch.
+       at 90% of the period, by +11.6 ps (the IDR target sum of rate
+       control's plan), with no negative path, while the synthesis estimate
+       of the layout meets the clock by +197 ps. The margin is thin and not
+       stable. Synthesis trades spare time for area, so a change in any unit
+       moves the worst paths of the others by up to about a hundred
+       picoseconds. The first run on the merged RTL of this version missed by
+       -195.3 ps in rate control's row QP lookup behind the engine's state
+       decode, which the engine now avoids by registering the lookup row a
+       state ahead. Runs on earlier RTL missed inside ``gv_cavlc`` (-123.6
+       ps, its item buffer, since restructured) and ``gv_s3`` (-213.6 ps,
+       unbuffered select nets of its transform feed). Paths within 50 ps in
+       the current run lie in rate control's plan (+11.6 ps) and row table
+       (+37.7 ps), the DC dequantizer of ``gv_tq`` (+30.5 ps) and the repeat
+       row of ``gv_srcbuf``'s fetch (+35.4 ps).
    * - Picture size within 15% of target within five pictures after an
        illumination step
      - Met on the model at 640x480 in all 16 held runs of ``make
@@ -204,7 +206,13 @@ Targets
        35, +16.4%) and the porch with the light switching on without scene
        detection (picture 35, -16.6%). In the pans a bright edge of the
        scene slides into the bottom MB row of those pictures, after the last
-       row decision, which lies seven MBs before the row. In ``make rate``
+       row decision, which lies seven MBs before the row. Two forms of the
+       rules were measured on the model: with the row table made of each
+       picture's own entries, 17 pictures of the 176x144 runs lay outside the
+       band (worst +26.8%), and with each entry averaged with the table in
+       use and no row lowered while the picture is mostly still, 7 do (the
+       figures above). The second is kept. Three picture-step controllers
+       before this design missed the band at 176x144 as well. In ``make rate``
        the RTL equals the model in every picture of the 11 sequences. Seven
        of the ten held to the band meet it (worst -12.3%,
        ``rate_idr_period``), and the noise 4

@@ -2,18 +2,27 @@ Release notes
 =============
 
 This version of Geranium-VENC holds every feature of the requirements and
-encodes both streams end to end. No data corruption or hang is known. It is
-not a release, because one target of the requirements is missed: after an
-illumination step, four of the seven 176x144 rate sequences hold a picture
-outside the band from the fifth picture on. Every other target is met, and
-every unit passes the layout at both corners and the equivalence check.
+encodes both streams end to end. No data corruption or hang is known. Rate
+control is redesigned around a fractional picture QP and a row loop that
+decides each row inside the row above from the budget that is left. The
+writer's staging buffer takes one register file macro, and a failed
+reference read in an IDR picture now takes the affected MBs out of
+pre-analysis instead of making them fillers.
+
+This version is not release 1.0. The sign-off of its final RTL is not
+complete: ``make gate`` was not run on its netlist, ``gv_dbf`` was not laid
+out again after its picture setup port grew, and ``make rate`` ran on the
+RTL before the last change to rate control, which left every row QP and
+answer cycle of the unit test unchanged. One target of the
+requirements is missed, the picture band after an illumination step at
+176x144, which would not by itself stop a release.
 
 Targets
 -------
 
-Each figure below was measured on the RTL of this version by the make target
-named. The limits are those of the requirements, listed once in the Targets
-section of :doc:`known_issues`.
+Each figure below was measured by the make target named. The limits are
+those of the requirements, listed once in the Targets section of
+:doc:`known_issues`.
 
 .. list-table::
    :header-rows: 1
@@ -31,12 +40,14 @@ section of :doc:`known_issues`.
      - ``make test``
    * - Static noisy porch
      - Met
-     - 98.5% P_Skip, 0.3% false motion, 95.8% of the figure flagged
-       (176x144, noise 6, 12 and 18, QP 0, 28 and 51)
-     - ``make test-top`` (seeds 48 to 59, the cases of ``make porch``)
+     - on the model at 176x144 and 640x480, every QP and noise 6, 12 and
+       18, lowest 97.5% P_Skip, highest 0.83% false motion, lowest 95.8% of
+       the figure flagged, and under rate control on the model at 640x480
+     - ``make porch-model``, ``make hist-model``
    * - Bus faults, aborts, a full ring, flare and illegal jobs
      - Met
-     - every fault case decodes and recovers as the model does
+     - every fault case decodes and recovers as the model does, rate
+       control's aborts and ring exhaustion inside a row included
      - ``make test``
    * - Slice byte cap
      - Met
@@ -44,20 +55,22 @@ section of :doc:`known_issues`.
      - ``make test``, ``make rate``
    * - Picture size after an illumination step
      - Missed at 176x144
-     - +17.3%, -18.8%, +24.4% and +19.1% in four of seven sequences, and
-       -8.7% at 640x480
-     - ``make rate``
+     - +18.7% (``rate_pan_noise4``), +26.3% (``rate_scene_skip``) and
+       +16.4% (``rate_right_detail``) in three of ten 176x144 sequences,
+       -6.2% at 640x480, and on the model -7.5% at worst at 640x480 and up
+       to +19.3% at 176x144
+     - ``make rate``, ``make rate-model``
    * - Total size over 60 pictures
      - Met
-     - within +3.7%
-     - ``make rate``
+     - within +3.8% on the RTL and +3.7% on the model
+     - ``make rate``, ``make rate-model``
    * - Cycles per MB over P pictures
      - Met
      - 466 at 176x144 with 150-cycle reads and 10% write backpressure
      - ``make test-top`` (case ``throughput``)
    * - 600 MHz on ASAP7 at the slow corner
      - Met
-     - +11.5 ps against 90% of the period after synthesis of the whole
+     - +11.6 ps against 90% of the period after synthesis of the whole
        design, and every unit laid out at both corners
      - ``make synth``, ``make pnr``
 
@@ -71,32 +84,35 @@ Sign-off checks
    * - Check
      - Result
    * - ``make ci`` (lint, test, coverage, elab, mutants, formal)
-     - Passed on the RTL and tests of this version, from a clean clone with
-       an empty home folder: lint clean, every run passed apart from the
-       listed failing tests, 99.2% of lines and 98.6% of branches with every
-       cover point hit, no unintended latch, loop or net fault, 24 mutants
-       killed (two waived and four proved equivalent outside CI), and six
-       proofs.
+     - Passed from a clean clone with an empty home folder on the RTL and
+       tests of this version.
    * - ``make pnr`` and ``make equiv``
      - Every unit routed at both corners with no DRC violation, no unrouted
        net and no negative slack, and each routed netlist proved equal to
-       its RTL. The design is laid out unit by unit.
+       its RTL. Twelve units were laid out again on the current RTL, and
+       ``gv_dbf`` was not (section Tests and checks not yet in place of
+       :doc:`known_issues`).
    * - ``make synth``
-     - The whole design meets the clock by +11.5 ps at the 90% aim and by
-       +173 ps in the synthesis estimate of the layout. The margin moves by
-       up to a hundred picoseconds with any change of the RTL (section
-       Targets of :doc:`known_issues`).
+     - The whole design meets the clock by +11.6 ps at the 90% aim and by
+       +197 ps in the synthesis estimate of the layout.
    * - ``make gate``
-     - The netlist of the whole design runs the cases ``idr_p``, ``regs``
-       and ``crop`` from unknown state and leaves reset with every control
-       output known.
+     - Not run on the netlist of this version.
+   * - ``make porch-model``, ``make hist-model``, ``make rate-model``
+     - Run on the model of this version. The porch targets are met. Five of
+       the 36 rate runs miss a check (section Targets of
+       :doc:`known_issues`).
+   * - ``make rate``
+     - Run on the RTL before the engine's lookup row was registered. Every
+       picture of the 11 sequences equals the model, and three 176x144
+       sequences miss the picture band.
 
 Open items
 ----------
 
-Every open item is in :doc:`known_issues`, with its reason. The one that
-keeps this version from a release is the picture band after an
-illumination step at 176x144, with the regression of ``rate_porch_light``,
-which met the band under the earlier rate rules. The top case ``pcm_skip``
+Every open item is in :doc:`known_issues`, with its reason. The target
+missed is the picture band after an illumination step at 176x144, where a
+bright edge enters the bottom MB row after its QP is decided. The top case
+``rate_porch_light_on`` fails its own check on the step picture, whose
+rows cannot climb far enough in nine rows of one QP each, and ``pcm_skip``
 fails on its own check, because its I_PCM MBs predict the QP of the skipped
-MBs before them, and its condition is reached by ``rc_pcm_skip``.
+MBs before them.

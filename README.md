@@ -98,7 +98,7 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | Area after synthesis, macros included | 103,196 um² | `make synth` |
 | Worst setup slack after synthesis, against the 90% aim | +11.6 ps (in `gv_rc`, the IDR target sum of its plan), and +197 ps in the synthesis estimate of the layout | `make synth` |
 | Total negative slack after synthesis | 0 ps | `make synth` |
-| Cycles per MB over P pictures, 176x144, 150-cycle reads, 10% write backpressure, motion map with history on | 466 | `make test-top` (case `throughput`) |
+| Cycles per MB over P pictures, 176x144, 150-cycle reads, 10% write backpressure, motion map with history on, with the row QP interlock (which adds none in the three throughput cases) | 466 | `make test-top` (case `throughput`) |
 | The same with a slice cap and the motion map off | 550 | `make test-top` (case `throughput_cap`) |
 | Cycles per MB over an IDR picture with 49% Intra4x4 MBs, same settings | 492 | `make test-top` (case `i4_throughput`) |
 | Static noisy porch at 640x480 on the model with the motion-map history, noise strengths 6, 12 and 18, every QP: lowest P_Skip share, highest false motion, lowest share of a moving figure flagged | 99.7%, 0.03%, 99.1% | `make porch-model` |
