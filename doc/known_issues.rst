@@ -128,7 +128,8 @@ Tests and checks not yet in place
        loaded. Rows M002, M013, M027 and M029 survive and are proved
        equivalent by eqy under ``make mutants-equiv``, which runs outside CI
        because each proof takes minutes. M029 now names a line of the
-       rewritten row QP requests of the MB issue. M029 also changes only a reset
+       rewritten row QP requests of the MB issue, and its proof was run
+       again on them and holds. M029 also changes only a reset
        value, so its proof starts both designs from their state after one
        reset cycle. ``make mutants`` runs each row on seed 1 of its
        testbench in the simulator only.
