@@ -107,8 +107,8 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | Worst picture after an illumination step and total over 60 pictures, against the target, 176x144 in the RTL, nine sequences held to them | +26.3% (missed on three sequences, met on six) and within +3.8% | `make rate` |
 | The same in the RTL at 640x480 (`rate_vga_pan`, 24 pictures, step at picture 12) | -6.23%, equal to the model in every picture (24 pictures, so no 60-picture total) | `make rate` (seed 41) |
 | The same on the model, 18 runs at 640x480 and 18 at 176x144 | -7.5% at 640x480; +19.3% at 176x144 (missed in four runs); totals within +3.7% | `make rate-model` |
-| Line coverage of the RTL | 99.2% | `make coverage` |
-| Branch coverage of the RTL | 98.6% | `make coverage` |
+| Line coverage of the RTL | 99.1% | `make coverage` |
+| Branch coverage of the RTL | 98.8% | `make coverage` |
 
 Every unit passes the layout at both corners with every net routed, no router DRC violation and no short found by extraction (`make pnr UNIT=...`), and the routed netlist of each is proved equal to its RTL by the equivalence checker (`make equiv UNIT=...`). The table below gives the figures of those runs (the cells and registers after synthesis from their synthesis step), with the configuration and constraints of this version, the metal 5 strips of `syn/macro_pins.tcl` and the wider hold margin of `gv_bsw` included. The rows of `gv_rc`, `gv_issue`, `gv_seq`, `gv_regs`, `gv_pre`, `gv_ime`, `gv_recq`, `gv_bsw`, `gv_cavlc`, `gv_intra`, `gv_fme` and `gv_s3` come from runs on the current RTL. The rows of `gv_nbr`, `gv_rowbuf`, `gv_rdma`, `gv_wdma`, `gv_srcbuf`, `gv_tq` and `gv_refwin` come from earlier runs, and none of these units reads a structure that changed since. The row of `gv_dbf` also comes from an earlier run, before its picture setup port gained the six bits of IDR_RATIO, which the unit does not use, and it was not laid out again on the current RTL.
 
