@@ -914,6 +914,29 @@ error, apart from the status and REF_DAMAGED. The bytes of the failed burst
 hold whatever the memory system left there. The next picture is IDR, and
 when it reads its reference for pre-analysis it reads it as memory holds it.
 
+An early close (an abort of the running job, ring exhaustion, or a ring
+burst that fails twice) ends the picture after its last committed MB. The
+open slice is closed after that MB, with the pending ``mb_skip_run`` of its
+skipped MBs, and the rest of the picture is coded in new slices whose slice
+QP is JOB_CTRL.QP, also under rate control. In a P or skip-only picture one
+new slice holds a single ``mb_skip_run`` over every remaining MB. Each of
+these MBs has unavailable neighbours or P_Skip neighbours with a zero
+vector, so its P_Skip vector is zero. In an IDR picture the remaining MBs
+are I16x16 fillers, and a filler that would take its slice over the cap
+starts the next slice. Their neighbours are fillers or lie in an earlier
+slice, so every filler predicts 128 in every sample.
+
+The reconstruction of an early-closed picture holds every MB as the stream
+codes it. The MBs of an early close in a P or skip-only picture are the
+co-located MBs of the reference, deblocked as P_Skip MBs with a zero vector
+and QP JOB_CTRL.QP. To build them the encoder reads the reference in memory
+after the close, 16 luma and 8 chroma beats per MB in raster order, with the
+client code of the reference window. An error on these reads is captured and
+drained like any read error, and its samples are used as the bus returned
+them. The MBs of an early close in an IDR picture are 128 in every sample
+before deblocking and are deblocked as intra MBs of QP JOB_CTRL.QP. The
+stream's reference is still marked damaged, so the next picture is IDR.
+
 A ring burst that fails twice ends the picture, and no MB is coded after
 that. CPL_BYTES is 0, CPL_MBS counts the MBs committed before the end,
 CPL_SLICES the slices started by then, and CPL_FILLERS only the read error
@@ -1046,7 +1069,9 @@ These rules fix results that a test compares with the reference model.
   next MB keeps the previous QP.
 * In P slices, the closing cost checked at every MB includes an
   ``mb_skip_run`` to the end of the picture and its possible emulation
-  prevention byte.
+  prevention byte. The ring reserve after an MB of a P slice is that
+  closing cost plus 96 bytes for the slice of an early close, and after an
+  MB of an I slice 96 bytes plus 4 bytes per remaining MB.
 * The reference window replicates the left and right edge columns of the
   reference picture when it is read, so padding takes no window slots.
 * A picture whose size, crop, strides or buffer addresses differ from those
