@@ -280,6 +280,23 @@ own background level as well as the picture's noise floor. It writes the new
 map after commit, so every byte is read before it is written when a stream
 updates its map in place. The map costs one byte per MB each way.
 
+Early close
+-----------
+
+An abort of the running job, ring exhaustion or a ring burst that fails
+twice closes the picture after its last committed MB. The writer closes the
+open slice and codes the rest of the picture in new slices at the job's QP,
+as one skip run in a P picture and as I16x16 fillers in an IDR picture, so
+no MB of the close reads a committed neighbour. Every MB of the close in a
+P picture therefore has a zero P_Skip vector and reconstructs as the
+co-located MB of the reference, and every filler of an IDR picture predicts
+128. The reconstruction queue hands these MBs to the deblocking filter in
+raster order after the committed ones. For a P picture it reads each
+co-located reference MB through the reference window's read client, which
+it takes over once the client is flushed, so the filter writes the picture
+that a decoder shows. The writer's ring reserve holds the bytes of the new
+slice, so a close never overruns the ring.
+
 Jobs
 ----
 
