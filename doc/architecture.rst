@@ -262,7 +262,8 @@ Memory traffic
 --------------
 
 The read DMA serves four clients: the source, the reference window, the ROI
-mask and the previous motion map. It splits 2D requests into single-row
+mask and the previous motion map. After an early close the reconstruction
+queue uses the reference window's client. It splits 2D requests into single-row
 bursts of at most four beats
 that never cross a 4 KB boundary, keeps up to 16 bursts outstanding on one
 ARID and routes the in-order data through a tag FIFO. A client reserves room
@@ -283,18 +284,20 @@ updates its map in place. The map costs one byte per MB each way.
 Early close
 -----------
 
-An abort of the running job, ring exhaustion or a ring burst that fails
-twice closes the picture after its last committed MB. The writer closes the
+An abort of the running job or ring exhaustion closes the picture after its
+last committed MB. The writer closes the
 open slice and codes the rest of the picture in new slices at the job's QP,
 as one skip run in a P picture and as I16x16 fillers in an IDR picture, so
 no MB of the close reads a committed neighbour. Every MB of the close in a
 P picture therefore has a zero P_Skip vector and reconstructs as the
-co-located MB of the reference, and every filler of an IDR picture predicts
-128. The reconstruction queue hands these MBs to the deblocking filter in
+co-located MB of the reference, and every filler that the close codes in
+an IDR picture predicts 128. The reconstruction queue hands these MBs to the deblocking filter in
 raster order after the committed ones. For a P picture it reads each
 co-located reference MB through the reference window's read client, which
-it takes over once the client is flushed, so the filter writes the picture
-that a decoder shows. The writer's ring reserve holds the bytes of the new
+it takes over from the close to the next run start and flushes before its
+first request, so the filter writes the picture that a decoder shows. A ring
+burst that fails twice ends the picture without coding more MBs, and the
+queue fills the reconstruction in the same way. The writer's ring reserve holds the bytes of the new
 slice, so a close never overruns the ring.
 
 Jobs
