@@ -7,8 +7,8 @@
 
 enum { NAL_SPS = 0x67, NAL_PPS = 0x68, NAL_IDR = 0x65, NAL_P = 0x61 };
 
-/* closing reserve of an IDR picture */
-enum { IDR_CLOSE_BASE = 96, IDR_CLOSE_PER_MB = 4 };
+/* ring reserve: the slice of an early close, and each IDR filler after this MB */
+enum { CLOSE_SLICE_BYTES = 96, IDR_CLOSE_PER_MB = 4 };
 
 /* mb_type 3, chroma DC, mb_qp_delta 0 and an empty DC block */
 enum { IDR_FILLER_BITS = 0x27, IDR_FILLER_LENGTH = 8 };
@@ -247,9 +247,11 @@ int gv_enc_writer_mb(gv_enc_writer_t *w, int mb_addr, int skip, const int *bits,
   int close_cost = close_bytes + 1 + (close_bytes - 1) / 3;
 
   long long used = (long long)w->out_size + count;
-  long long reserve =
-      p_slice ? close_cost
-              : IDR_CLOSE_BASE + IDR_CLOSE_PER_MB * (long long)(w->mb_count - 1 - mb_addr);
+  long long reserve = CLOSE_SLICE_BYTES;
+  if (p_slice)
+    reserve += close_cost;
+  else
+    reserve += IDR_CLOSE_PER_MB * (long long)(w->mb_count - 1 - mb_addr);
   if (w->ring_free - used < reserve) {
     restore(w, &mark);
     return GV_MODEL_COMMIT_CLOSED;
@@ -278,13 +280,13 @@ static int idr_close_cost(const gv_enc_writer_t *w) {
 }
 
 int gv_enc_writer_close(gv_enc_writer_t *w, int next_mb) {
+  /* the open slice ends with its own skip run, and one new slice skips the rest */
   if (!w->idr) {
-    if (!w->in_slice) {
-      slice_header(w, next_mb, w->pic_qp);
-      w->in_slice = 1;
-      w->slices++;
-    }
-    w->pending += w->mb_count - next_mb;
+    if (w->in_slice) close_slice(w);
+    slice_header(w, next_mb, w->pic_qp);
+    w->in_slice = 1;
+    w->slices++;
+    w->pending = w->mb_count - next_mb;
     close_slice(w);
     return w->mb_count - next_mb;
   }

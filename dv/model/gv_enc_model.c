@@ -269,9 +269,7 @@ static void deblock(gv_model_stream_t *s, const gv_enc_picture_t *pic) {
                                 rec->plane[1 + comp][(size_t)y * half_width + x]);
   for (int m = 0; m < prm->mb_count; m++) {
     const gv_model_mb_t *info = &s->mbs[m];
-    int closed = (info->flags & GV_MODEL_MB_FILLER) && !(info->flags & GV_MODEL_MB_COMMITTED);
-    int intra =
-        info->kind == GV_MB_I16 || info->kind == GV_MB_I4 || info->kind == GV_MB_I_PCM || closed;
+    int intra = info->kind == GV_MB_I16 || info->kind == GV_MB_I4 || info->kind == GV_MB_I_PCM;
     gv_dbf_model_set_mb(m % prm->mb_cols, m / prm->mb_cols, intra, info->kind == GV_MB_I_PCM,
                         info->deblock_qp, s->dbf_nz[m], info->mv_x, info->mv_y);
   }
@@ -361,10 +359,12 @@ static int prepare_buffers(gv_model_stream_t *s, const gv_enc_params_t *prm) {
   return 0;
 }
 
-/* MBs after an early close reach deblocking as intra fillers of QP 0 with every sample 128,
-   while the stream codes them as a skip run or as I16x16 fillers */
+/* MBs after an early close, as the stream codes them: in a P or skip-only picture the
+   co-located MBs of the reference as the encoder reads it after the close, failed rows included,
+   and in an IDR picture I16x16 fillers that predict 128 */
 static void mark_fillers(gv_model_stream_t *s, const gv_enc_picture_t *pic, int first_mb) {
   gv_enc_pic_t *rec = &s->rec;
+  const gv_enc_pic_t *ref = &s->ref;
   int half_width = rec->width / 2;
   for (int m = first_mb; m < pic->prm.mb_count; m++) {
     int mb_x = m % pic->prm.mb_cols;
@@ -374,14 +374,26 @@ static void mark_fillers(gv_model_stream_t *s, const gv_enc_picture_t *pic, int 
     info->kind = pic->idr ? GV_MB_I16 : GV_MB_P_SKIP;
     info->i16_mode = pic->idr ? 2 : 0;
     info->qp = pic->prm.qp;
+    info->deblock_qp = pic->prm.qp;
     info->slice = -1;
     info->flags = GV_MODEL_MB_FILLER;
     s->dbf_nz[m] = 0;
-    for (int y = 0; y < 16; y++)
-      memset(&rec->plane[0][(size_t)(16 * mb_y + y) * rec->width + 16 * mb_x], 128, 16);
-    for (int comp = 0; comp < 2; comp++)
-      for (int y = 0; y < 8; y++)
-        memset(&rec->plane[1 + comp][(size_t)(8 * mb_y + y) * half_width + 8 * mb_x], 128, 8);
+    for (int y = 0; y < 16; y++) {
+      size_t at = (size_t)(16 * mb_y + y) * rec->width + 16 * mb_x;
+      if (pic->idr)
+        memset(&rec->plane[0][at], 128, 16);
+      else
+        memcpy(&rec->plane[0][at], &ref->plane[0][at], 16);
+    }
+    for (int comp = 0; comp < 2; comp++) {
+      for (int y = 0; y < 8; y++) {
+        size_t at = (size_t)(8 * mb_y + y) * half_width + 8 * mb_x;
+        if (pic->idr)
+          memset(&rec->plane[1 + comp][at], 128, 8);
+        else
+          memcpy(&rec->plane[1 + comp][at], &ref->plane[1 + comp][at], 8);
+      }
+    }
     gv_enc_map_uncounted(s, pic, mb_x, mb_y, !pic->idr);
   }
 }

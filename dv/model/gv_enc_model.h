@@ -7,9 +7,9 @@
    register values; clear the whole job structure first, so that fields added later stay 0, and
    set PRE_HIST, PRE_COLD and RC_IDR, whose reset values are not 0 (GV_MODEL_*_RESET). The
    arrays behind the pointers of gv_model_out_t belong to the stream object and stay valid until
-   its next encode or free. After an early close the reconstruction is the encoder's buffer, with
-   the remaining MBs as deblocked fillers, and not what a decoder shows. All entry points are plain
-   C, so a DPI-C import or a small C wrapper can call them. */
+   its next encode or free. After an early close the reconstruction holds the MBs as the stream
+   codes them, so it differs from what a decoder shows only where a failed read fed it. All entry
+   points are plain C, so a DPI-C import or a small C wrapper can call them. */
 
 #include <stdint.h>
 
