@@ -803,6 +803,429 @@ static int check_history_rules(void) {
   return errors;
 }
 
+/* early close, ring reserve, 128 MB rows and the ring start, each against a bit string or a
+   value worked out from H.264 clauses 7.3.2.1, 7.3.3 and 7.3.4 */
+
+typedef struct {
+  uint8_t bytes[64];
+  int bits;
+} test_bits_t;
+
+static void test_put(test_bits_t *b, unsigned value, int length) {
+  for (int i = length - 1; i >= 0; i--) {
+    if ((b->bits & 7) == 0) b->bytes[b->bits >> 3] = 0;
+    if ((value >> i) & 1) b->bytes[b->bits >> 3] |= (uint8_t)(0x80u >> (b->bits & 7));
+    b->bits++;
+  }
+}
+
+static void test_ue(test_bits_t *b, unsigned value) {
+  int length = 0;
+  while (((value + 1) >> length) > 1) length++;
+  test_put(b, 0, length);
+  test_put(b, value + 1, length + 1);
+}
+
+static unsigned test_read(const uint8_t *rbsp, int *at, int length) {
+  unsigned value = 0;
+  for (int i = 0; i < length; i++, (*at)++)
+    value = value << 1 | ((rbsp[*at >> 3] >> (7 - (*at & 7))) & 1);
+  return value;
+}
+
+static unsigned test_read_ue(const uint8_t *rbsp, int *at) {
+  int zeros = 0;
+  while (!test_read(rbsp, at, 1)) zeros++;
+  return (1u << zeros) - 1 + test_read(rbsp, at, zeros);
+}
+
+/* NAL unit of a P slice: the header, then optionally one coded MB of ones_bits 1 bits, then the
+   closing mb_skip_run when run is not 0 */
+static int p_slice_nal(int first_mb, int frame_num, int qp, int ones_bits, int run,
+                       uint8_t *nal) {
+  test_bits_t b;
+  memset(&b, 0, sizeof(b));
+  test_ue(&b, (unsigned)first_mb);
+  test_ue(&b, 0);
+  test_ue(&b, 0);
+  test_put(&b, (unsigned)frame_num, 16);
+  test_put(&b, 0, 3);
+  test_ue(&b, qp >= 26 ? 2u * (unsigned)(qp - 26) - (qp > 26) : 2u * (unsigned)(26 - qp));
+  if (ones_bits) {
+    test_ue(&b, 0);
+    for (int i = 0; i < ones_bits; i++) test_put(&b, 1, 1);
+  }
+  if (run) test_ue(&b, (unsigned)run);
+  test_put(&b, 1, 1);
+  while (b.bits & 7) test_put(&b, 0, 1);
+
+  int length = 0;
+  int zeros = 0;
+  nal[length++] = 0;
+  nal[length++] = 0;
+  nal[length++] = 0;
+  nal[length++] = 1;
+  nal[length++] = 0x61;
+  for (int k = 0; k < b.bits / 8; k++) {
+    if (zeros == 2 && b.bytes[k] <= 3) {
+      nal[length++] = 3;
+      zeros = 0;
+    }
+    nal[length++] = b.bytes[k];
+    zeros = b.bytes[k] ? 0 : zeros + 1;
+  }
+  return length;
+}
+
+static int value_expect(const char *what, int seen, int expected) {
+  if (seen == expected) return 0;
+  printf("selftest: %s is %d, expected %d\n", what, seen, expected);
+  return 1;
+}
+
+static int bytes_expect(const char *what, const uint8_t *seen, int seen_length,
+                        const uint8_t *expected, int length) {
+  if (seen_length == length && !memcmp(seen, expected, (size_t)length)) return 0;
+  printf("selftest: early close, %s: %d bytes, expected %d:", what, seen_length, length);
+  for (int k = 0; k < length; k++) printf(" %02x", expected[k]);
+  printf("\n");
+  return 1;
+}
+
+static void writer_setup(gv_enc_writer_t *w, int idr, long long ring_free) {
+  memset(w, 0, sizeof(*w));
+  w->idr = idr;
+  w->mb_cols = 4;
+  w->mb_rows = 4;
+  w->mb_count = 16;
+  w->frame_num = idr ? 0 : 1;
+  w->pic_qp = 28;
+  w->ring_free = ring_free;
+  gv_enc_writer_start(w);
+}
+
+/* the writer alone: an open slice of a coded MB of 100 bits at QP 30, with and without skipped
+   MBs after it, and no open slice */
+static int check_close_bytes(void) {
+  static int ones[100];
+  gv_enc_writer_t w;
+  uint8_t expected[160];
+  int length;
+  int errors = 0;
+  for (int k = 0; k < 100; k++) ones[k] = 1;
+
+  writer_setup(&w, 0, RING_SIZE);
+  gv_enc_writer_mb(&w, 0, 0, ones, 100, -1, 30);
+  for (int m = 1; m < 5; m++) gv_enc_writer_mb(&w, m, 1, NULL, 0, -1, 30);
+  errors += value_expect("close fillers after skipped MBs", gv_enc_writer_close(&w, 5), 11);
+  errors += value_expect("close slices after skipped MBs", w.slices, 2);
+  length = p_slice_nal(0, 1, 30, 100, 4, expected);
+  length += p_slice_nal(5, 1, 28, 0, 11, expected + length);
+  errors += bytes_expect("close after skipped MBs", w.out, w.out_size, expected, length);
+  gv_enc_writer_release(&w);
+
+  writer_setup(&w, 0, RING_SIZE);
+  gv_enc_writer_mb(&w, 0, 0, ones, 100, -1, 30);
+  errors += value_expect("close fillers after a coded MB", gv_enc_writer_close(&w, 1), 15);
+  errors += value_expect("close slices after a coded MB", w.slices, 2);
+  length = p_slice_nal(0, 1, 30, 100, 0, expected);
+  length += p_slice_nal(1, 1, 28, 0, 15, expected + length);
+  errors += bytes_expect("close after a coded MB", w.out, w.out_size, expected, length);
+  gv_enc_writer_release(&w);
+
+  writer_setup(&w, 0, RING_SIZE);
+  errors += value_expect("close fillers without a slice", gv_enc_writer_close(&w, 0), 16);
+  errors += value_expect("close slices without a slice", w.slices, 1);
+  length = p_slice_nal(0, 1, 28, 0, 16, expected);
+  errors += bytes_expect("close without a slice", w.out, w.out_size, expected, length);
+  gv_enc_writer_release(&w);
+  return errors;
+}
+
+/* MB 0 with 100 bits of ones fills 16 RBSP bytes without emulation prevention in both slice
+   types, so the slice uses 21 bytes. The P slice then closes in 3 bytes (ue(15) and the stop
+   bit), a reserve of 99 bytes, and the I slice reserves 96 + 4 x 15 bytes. */
+static int check_ring_reserve(void) {
+  static int ones[100];
+  gv_enc_writer_t w;
+  int errors = 0;
+  for (int k = 0; k < 100; k++) ones[k] = 1;
+  for (int idr = 0; idr < 2; idr++) {
+    int fits = idr ? 21 + 156 : 21 + 99;
+    int bits = idr ? 99 : 100;
+    writer_setup(&w, idr, fits);
+    errors += value_expect(idr ? "I slice MB with its reserve" : "P slice MB with its reserve",
+                           gv_enc_writer_mb(&w, 0, 0, ones, bits, -1, 28), GV_MODEL_COMMIT_OK);
+    gv_enc_writer_release(&w);
+    writer_setup(&w, idr, fits - 1);
+    errors += value_expect(idr ? "I slice MB a byte short" : "P slice MB a byte short",
+                           gv_enc_writer_mb(&w, 0, 0, ones, bits, -1, 28), GV_MODEL_COMMIT_CLOSED);
+    gv_enc_writer_release(&w);
+  }
+  return errors;
+}
+
+/* 64x64 pictures on a textured reference close to 128: MBs 0 to 4 equal the reference and are
+   P_Skip, the others differ from it. Every MB after an early close in a P or skip-only picture
+   must then hold the reference, because every edge of a P_Skip MB with a zero vector and no
+   coefficients next to another has a boundary strength of 0. */
+static void close_start(hist_case_t *c) {
+  hist_start(c, 0, 0, 1, MMAP_BASE);
+  for (int y = 0; y < HIST_SIZE; y++)
+    for (int x = 0; x < HIST_SIZE; x++) {
+      c->ref_luma[y * HIST_SIZE + x] = (uint8_t)(120 + ((x + 2 * y) & 7));
+      int changed = (y / 16) * 4 + x / 16 >= HIST_MB;
+      int reference = c->ref_luma[y * HIST_SIZE + x];
+      c->src_luma[y * HIST_SIZE + x] = (uint8_t)(changed ? 255 - (x ^ y) : reference);
+    }
+  for (int k = 0; k < HIST_SIZE * HIST_SIZE / 2; k++) c->ref_chroma[k] = (uint8_t)(124 + (k % 5));
+  gv_model_stream_set_reference(c->stream, c->ref_luma, c->ref_chroma, HIST_SIZE, HIST_SIZE,
+                                HIST_SIZE);
+  for (int k = 0; k < HIST_MAP; k++) c->old_map[k] = (uint8_t)((k % 32) << 3);
+}
+
+/* MBs from first_mb on must be fillers of the close with QP 28 and hold luma_expected and the
+   reference chroma, or with flat set be I16x16 fillers that hold 128 where no committed MB is
+   near */
+static int close_expect(const char *what, const hist_case_t *c, int first_mb, int flat,
+                        const uint8_t *luma_expected) {
+  int errors = 0;
+  for (int m = first_mb; m < 16; m++) {
+    const gv_model_mb_t *mb = &c->out.mbs[m];
+    int kind = flat ? GV_MB_I16 : GV_MB_P_SKIP;
+    if (mb->kind != kind || mb->qp != 28 || mb->deblock_qp != 28 || mb->mv_x || mb->mv_y ||
+        (mb->flags & (GV_MODEL_MB_FILLER | GV_MODEL_MB_COMMITTED)) != GV_MODEL_MB_FILLER) {
+      printf("selftest: early close, %s: MB %d is kind %d QP %d/%d vector %d,%d flags %d\n", what,
+             m, mb->kind, mb->qp, mb->deblock_qp, mb->mv_x, mb->mv_y, mb->flags);
+      errors++;
+    }
+    if (flat && (m % 4 < 2 || m < 8) && m < 12) continue;
+    int bad = 0;
+    for (int y = 16 * (m / 4); y < 16 * (m / 4) + 16; y++)
+      for (int x = 16 * (m % 4); x < 16 * (m % 4) + 16; x++) {
+        int expected = flat ? 128 : luma_expected[y * HIST_SIZE + x];
+        bad += c->out.recon_luma[y * HIST_SIZE + x] != expected;
+      }
+    for (int y = 8 * (m / 4); y < 8 * (m / 4) + 8; y++)
+      for (int x = 16 * (m % 4); x < 16 * (m % 4) + 16; x++) {
+        int expected = flat ? 128 : c->ref_chroma[y * HIST_SIZE + x];
+        bad += c->out.recon_chroma[y * HIST_SIZE + x] != expected;
+      }
+    if (bad) {
+      printf("selftest: early close, %s: %d samples of MB %d differ\n", what, bad, m);
+      errors++;
+    }
+  }
+  return errors;
+}
+
+static int check_close_recon(void) {
+  hist_case_t c;
+  gv_model_state_t state;
+  uint8_t expected[80];
+  uint8_t overlaid[HIST_SIZE * HIST_SIZE];
+  int length;
+  int errors = 0;
+  memset(&c, 0, sizeof(c));
+
+  /* abort after MB 5 of a P picture: two slices of skip runs and the reference, with the motion
+     map bytes of the old level, the ROI bit and the P_Skip bit */
+  close_start(&c);
+  c.job.abort_after = HIST_MB;
+  errors += value_expect("status of a P abort", hist_run(&c), GV_MODEL_STATUS_ABORTED);
+  errors += value_expect("slices of a P abort", c.out.slices, 2);
+  errors += value_expect("fillers of a P abort", c.out.fillers, 11);
+  length = p_slice_nal(0, 1, 28, 0, HIST_MB, expected);
+  length += p_slice_nal(HIST_MB, 1, 28, 0, 16 - HIST_MB, expected + length);
+  errors += bytes_expect("bytes of a P abort", c.out.nal, (int)c.out.bytes, expected, length);
+  errors += close_expect("P abort", &c, HIST_MB, 0, c.ref_luma);
+  for (int m = HIST_MB; m < 16; m++) {
+    int at = (m / 4) * HIST_PITCH + m % 4;
+    errors += value_expect("map byte of a P abort", c.out.mmap[at], ((at % 32) << 3) | 6);
+  }
+
+  /* the same in a skip-only picture, which writes no map byte */
+  close_start(&c);
+  gv_model_stream_get_state(c.stream, &state);
+  state.skip_next = 1;
+  gv_model_stream_set_state(c.stream, &state);
+  c.job.abort_after = HIST_MB;
+  errors += value_expect("status of a skip-only abort", hist_run(&c), GV_MODEL_STATUS_ABORTED);
+  errors += value_expect("type of a skip-only abort", c.out.pic_type, GV_MODEL_PIC_P_SKIP);
+  errors += value_expect("slices of a skip-only abort", c.out.slices, 2);
+  errors += bytes_expect("bytes of a skip-only abort", c.out.nal, (int)c.out.bytes, expected,
+                         length);
+  errors += close_expect("skip-only abort", &c, HIST_MB, 0, c.ref_luma);
+  errors += value_expect("map byte of a skip-only abort", c.out.mmap_written[HIST_PITCH + 1], 0);
+
+  /* a ring burst that fails twice after MB 5 codes nothing more, and the reconstruction still
+     holds the MBs of the close */
+  close_start(&c);
+  c.job.ring_error = 1;
+  c.job.ring_error_after = HIST_MB;
+  errors += value_expect("status of a ring error", hist_run(&c), GV_MODEL_STATUS_RING_ERROR);
+  errors += value_expect("bytes of a ring error", (int)c.out.bytes, 0);
+  errors += value_expect("slices of a ring error", c.out.slices, 1);
+  errors += value_expect("fillers of a ring error", c.out.fillers, 0);
+  errors += value_expect("MBs of a ring error", c.out.committed_mbs, HIST_MB);
+  errors += close_expect("ring error", &c, HIST_MB, 0, c.ref_luma);
+  for (int m = HIST_MB; m < 16; m++) {
+    int at = (m / 4) * HIST_PITCH + m % 4;
+    errors += value_expect("map byte of a ring error", c.out.mmap[at], ((at % 32) << 3) | 6);
+  }
+
+  /* failed reference rows 40 and 41 make every MB row a filler row, and the MBs of the close
+     take the failed beats there too, because their reads of those rows fail again */
+  close_start(&c);
+  c.job.ref_luma_failed.first = 40;
+  c.job.ref_luma_failed.count = 2;
+  for (int k = 0; k < 16; k++) c.job.failed_beat[k] = (uint8_t)(16 * k + 3);
+  memcpy(overlaid, c.ref_luma, sizeof(overlaid));
+  for (int x = 0; x < HIST_SIZE; x++) {
+    overlaid[40 * HIST_SIZE + x] = c.job.failed_beat[x % 16];
+    overlaid[41 * HIST_SIZE + x] = c.job.failed_beat[x % 16];
+  }
+  c.job.abort_after = HIST_MB;
+  errors += value_expect("status of an abort after failed reads", hist_run(&c),
+                         GV_MODEL_STATUS_ABORTED);
+  errors += value_expect("fillers of an abort after failed reads", c.out.fillers, 16);
+  errors += close_expect("abort after failed reads", &c, HIST_MB, 0, overlaid);
+
+  /* an IDR picture closed after MB 5: 128 before deblocking, deblocked as intra MBs of QP 28, so
+     the edge with committed MB 4 is filtered and MBs 10, 11 and 12 to 15, whose neighbours are
+     all fillers, stay 128 */
+  close_start(&c);
+  c.job.job_ctrl |= 2;
+  c.job.abort_after = HIST_MB;
+  errors += value_expect("status of an IDR abort", hist_run(&c), GV_MODEL_STATUS_ABORTED);
+  errors += value_expect("type of an IDR abort", c.out.pic_type, GV_MODEL_PIC_IDR);
+  errors += close_expect("IDR abort", &c, HIST_MB, 1, NULL);
+  int filtered = 0;
+  for (int y = 16; y < 32; y++) filtered += c.out.recon_luma[y * HIST_SIZE + 16] != 128;
+  errors += value_expect("IDR abort edge filtered", filtered > 0, 1);
+  for (int m = HIST_MB; m < 16; m++) {
+    int at = (m / 4) * HIST_PITCH + m % 4;
+    errors += value_expect("map byte of an IDR abort", c.out.mmap[at], ((at % 32) << 3) | 2);
+  }
+
+  gv_model_stream_free(c.stream);
+  return errors;
+}
+
+/* 64x2048 and 64x2034 pictures of 4 x 128 MBs: level 3.1 (the side limit of levels 2.2 and 3
+   is 113 MBs), 127 as pic_height_in_map_units_minus1, a bottom crop of 7 for 2034 lines, every
+   MB of row 127 coded, and a close inside row 127 */
+static int check_tall_picture(void) {
+  enum { TALL_WIDTH = 64, TALL_HEIGHT = 2048, TALL_MBS = 512 };
+  static uint8_t luma[TALL_WIDTH * TALL_HEIGHT];
+  static uint8_t chroma[TALL_WIDTH * TALL_HEIGHT / 2];
+  uint8_t expected[32];
+  int errors = 0;
+
+  errors += value_expect("level of 4x128 MBs", gv_enc_level_idc(4, 128), 31);
+  errors += value_expect("level of 4x113 MBs", gv_enc_level_idc(4, 113), 22);
+  errors += value_expect("level of 4x114 MBs", gv_enc_level_idc(4, 114), 31);
+  errors += value_expect("level of 160x120 MBs", gv_enc_level_idc(160, 120), 50);
+  errors += value_expect("level of 40x30 MBs", gv_enc_level_idc(40, 30), 30);
+
+  for (int y = 0; y < TALL_HEIGHT; y++)
+    for (int x = 0; x < TALL_WIDTH; x++) luma[y * TALL_WIDTH + x] = (uint8_t)(x + y / 9);
+  memset(chroma, 128, sizeof(chroma));
+  for (int height = TALL_HEIGHT; height >= TALL_HEIGHT - 14; height -= 14) {
+    gv_model_stream_t *stream = gv_model_stream_new();
+    gv_model_job_t job;
+    gv_model_out_t out;
+    memset(&job, 0, sizeof(job));
+    job.size = TALL_WIDTH | (uint32_t)height << 16;
+    job.src_stride = TALL_WIDTH;
+    job.recon_stride = TALL_WIDTH;
+    job.recon_base0 = RECON_BASE0;
+    job.recon_base1 = RECON_BASE1;
+    job.mmap_base = MMAP_BASE;
+    job.ring_base = RING_BASE;
+    job.ring_size = RING_SIZE;
+    job.mode = 1;
+    job.qp_limits = 51 << 8;
+    job.pre_hist = GV_MODEL_PRE_HIST_RESET;
+    job.pre_cold = GV_MODEL_PRE_COLD_RESET;
+    job.rc_idr = GV_MODEL_RC_IDR_RESET;
+    job.job_src_luma = SRC_LUMA_BASE;
+    job.job_src_chroma = SRC_CHROMA_BASE;
+    job.job_ctrl = 28 << 8;
+    job.src_luma = luma;
+    job.src_chroma = chroma;
+    job.abort_after = -1;
+
+    for (int pic = 0; pic < 3; pic++) {
+      if (pic == 2) job.abort_after = TALL_MBS - 3;
+      int status = gv_model_encode(stream, &job, &out);
+      job.ring_wrptr = job.ring_rdptr = out.ring_wrptr;
+      errors += value_expect("status of a tall picture", status,
+                             pic == 2 ? GV_MODEL_STATUS_ABORTED : GV_MODEL_STATUS_OK);
+      errors += value_expect("type of a tall picture", out.pic_type,
+                             pic ? GV_MODEL_PIC_P : GV_MODEL_PIC_IDR);
+      errors += value_expect("MBs of a tall picture", out.committed_mbs,
+                             pic == 2 ? TALL_MBS - 3 : TALL_MBS);
+      errors += value_expect("QP of row 127", out.row_qp[127], 28);
+      if (pic)
+        errors += value_expect("map byte of MB (3, 127)", out.mmap_written[127 * 16 + 3], 1);
+      int coded = 0;
+      for (int m = 0; m < out.mb_count; m++)
+        coded += (out.mbs[m].flags & GV_MODEL_MB_COMMITTED) != 0;
+      errors += value_expect("committed MBs of a tall picture", coded, out.committed_mbs);
+      if (pic == 0) {
+        const uint8_t *sps = &out.nal[5];
+        int at = 0;
+        errors += value_expect("SPS profile", (int)test_read(sps, &at, 8), 66);
+        at += 8;
+        errors += value_expect("SPS level", (int)test_read(sps, &at, 8), 31);
+        for (int k = 0; k < 4; k++) test_read_ue(sps, &at);
+        at++;
+        errors += value_expect("SPS width in MBs - 1", (int)test_read_ue(sps, &at), 3);
+        errors += value_expect("SPS height in MBs - 1", (int)test_read_ue(sps, &at), 127);
+        at += 2;
+        int crop = (int)test_read(sps, &at, 1);
+        errors += value_expect("SPS crop flag", crop, height != TALL_HEIGHT);
+        if (crop) {
+          for (int k = 0; k < 3; k++) test_read_ue(sps, &at);
+          errors += value_expect("SPS bottom crop", (int)test_read_ue(sps, &at), 7);
+        }
+      }
+      if (pic == 2) {
+        int length = p_slice_nal(TALL_MBS - 3, 2, 28, 0, 3, expected);
+        errors += bytes_expect("close in row 127", out.nal + out.bytes - length, length, expected,
+                               length);
+      }
+    }
+    gv_model_stream_free(stream);
+  }
+  return errors;
+}
+
+/* CPL_RING_START is the write offset without the wrap bit, and RING_WRPTR keeps the wrap bit and
+   toggles it when the picture wraps */
+static int check_ring_start(void) {
+  hist_case_t c;
+  int errors = 0;
+  memset(&c, 0, sizeof(c));
+  hist_start(&c, 0, 0, 0, MMAP_BASE);
+  c.job.ring_rdptr = 0x80000000u | 0x120;
+  c.job.ring_wrptr = 0x80000000u | 0x120;
+  hist_run(&c);
+  errors += value_expect("ring start with the wrap bit set", (int)c.out.ring_start, 0x120);
+  errors += value_expect("RING_WRPTR with the wrap bit set", (int)(c.out.ring_wrptr - 0x80000000u),
+                         0x120 + (int)c.out.bytes);
+
+  hist_start(&c, 0, 0, 0, MMAP_BASE);
+  c.job.ring_rdptr = 0x80000000u | (RING_SIZE - 4);
+  c.job.ring_wrptr = 0x80000000u | (RING_SIZE - 4);
+  hist_run(&c);
+  errors += value_expect("ring start before a wrap", (int)c.out.ring_start, RING_SIZE - 4);
+  errors += value_expect("RING_WRPTR after a wrap", (int)c.out.ring_wrptr, (int)c.out.bytes - 4);
+  gv_model_stream_free(c.stream);
+  return errors;
+}
+
 static int selftest(int trials) {
   int ime_errors = check_ime(trials);
   int fme_errors = check_fme(trials);
@@ -810,14 +1233,20 @@ static int selftest(int trials) {
   int residual_errors = check_residual(20 * trials);
   int rate_errors = check_rate_rules();
   int history_errors = check_history_rules();
+  int close_errors = check_close_bytes() + check_ring_reserve() + check_close_recon();
+  int tall_errors = check_tall_picture();
+  int ring_errors = check_ring_start();
   printf("selftest: %d integer search trials, %d mismatches\n", trials, ime_errors);
   printf("selftest: %d sub-pel trials, %d mismatches\n", trials, fme_errors);
   printf("selftest: %d intra decision trials, %d mismatches\n", trials, intra_errors);
   printf("selftest: %d residual trials, %d mismatches\n", 20 * trials, residual_errors);
   printf("selftest: rate rules, %d mismatches\n", rate_errors);
   printf("selftest: history rules, %d mismatches\n", history_errors);
+  printf("selftest: early close and ring reserve, %d mismatches\n", close_errors);
+  printf("selftest: 128 MB rows, %d mismatches\n", tall_errors);
+  printf("selftest: ring start, %d mismatches\n", ring_errors);
   return ime_errors || fme_errors || intra_errors || residual_errors || rate_errors ||
-         history_errors;
+         history_errors || close_errors || tall_errors || ring_errors;
 }
 
 /* sequence encoding */
@@ -1306,6 +1735,10 @@ int main(int argc, char **argv) {
       fprintf(stderr, "picture %d: encode returned %d\n", pic, status);
       failures++;
       break;
+    }
+    if (status == GV_MODEL_STATUS_RING_NO_ROOM) {
+      if (!opt.quiet) printf("pic %d status %d, no picture coded\n", pic, status);
+      continue;
     }
     job.ring_wrptr = out.ring_wrptr;
     failures += check_nal_units(&out, opt.cap, pic);
