@@ -451,10 +451,10 @@ would be rejected at submission.
        gives no abort
    * - ``abort_at_replay``
      - the abort was taken after the writer had closed the slice for a cap
-       replay of MB ``abort_after``. A testbench learns this from the slice
-       count of the completion, because the closing skip run or the fillers
-       then start a slice of their own. When the model's writer does not
-       replay that MB for the cap, the abort is taken before the MB
+       replay of MB ``abort_after``. Only ``commits`` depends on it, because
+       the slice ends before that MB and the close starts a slice there in
+       either case. When the model's writer does not replay that MB for the
+       cap, the abort is taken before the MB
    * - ``src_luma_failed`` to ``ref_chroma_failed``
      - whole rows of the source and reference planes (first row and count)
        whose reads failed. The model marks the filler rows from them by the
@@ -542,13 +542,27 @@ both buffer bases) stored with the reference, and ``mmap_hist`` and
 Early close
 ~~~~~~~~~~~
 
-After an abort or ring exhaustion the writer codes the rest of a P picture
-as one skip run and the rest of an IDR picture as I16x16 fillers, and the
-deblocking filter receives the MBs after the last committed one as fillers
-of the reconstruction queue (intra, QP 0, every sample 128). The model
-reconstructs them that way, so its reconstruction of such a picture equals
-the encoder's buffer and differs from what a decoder shows. ``recon_complete``
-is then clear, and the stream's next picture is IDR.
+After an abort or ring exhaustion the writer closes the open slice after the
+last committed MB, with the pending skip run of that slice. In a P or
+skip-only picture one new slice at the first uncommitted MB then holds a
+single ``mb_skip_run`` over the rest of the picture, and in an IDR picture
+the rest is coded as I16x16 fillers in new slices under the cap. Both take
+the job's QP (JOB_CTRL.QP) as the slice QP, also under rate control. With
+no open slice, which happens before the first commit and after a cap replay,
+only the new slices are written. The new slice counts in the completion's
+slice count, and every MB after the last committed one counts as a filler.
+
+The model reconstructs the MBs of the close as the stream codes them. In a P
+or skip-only picture each one is the co-located MB of the stream's reference
+as the model holds it, which is the reference as the encoder reads it after
+the close. The rows of ``ref_luma_failed`` and ``ref_chroma_failed`` hold
+the failed beats there too, because the model takes a failed row to fail on
+every read of the job. It is deblocked as a P_Skip MB with a zero vector, no
+coefficients and the job's QP. In an IDR picture every sample of these MBs
+is 128, and they are deblocked as intra MBs of the job's QP. Apart from
+failed reads, the reconstruction of an early-closed picture is therefore
+what a decoder shows. ``recon_complete`` is still clear, and the stream's
+next picture is IDR.
 
 Bus errors
 ~~~~~~~~~~
@@ -675,18 +689,14 @@ Rules fixed by the model
 
 Where the documents leave a detail open, the model uses the rules below.
 
-* The ring reserve is checked as F - U < R, where F is the free space at job
-  start, U is the bytes of the picture so far including the NAL unit of the
-  open slice with this MB (start code, header and emulation prevention bytes
-  included), and R is the slice's closing cost in a P picture or 96 bytes
-  plus 4 bytes per MB after this one in an IDR picture.
+* The ring reserve R of the Interface document (section Encoding rules) is
+  checked as F - U < R, where F is the free space at job start and U is the
+  bytes of the picture so far including the NAL unit of the open slice with
+  this MB (start code, header and emulation prevention bytes included).
 * An I_PCM MB replayed after a slice cap loses ``force_pcm``, because the
   sequencer starts a cap replay with only ``run_first_in_slice``. It is coded
   again and falls back to I_PCM once more if it still exceeds 3,200 bits.
 * ``idr_pic_id`` counts modulo 65536.
-* A slice opened by an early close takes the job's QP (``pic.qp``), also
-  under rate control, because the writer's picture setup holds the job's QP
-  and not the QP that rate control derives.
 * An emulation prevention byte is accounted with the RBSP byte that follows
   the two zero bytes, because only that byte decides it.
 
@@ -711,7 +721,8 @@ NAL unit against the cap. Options set the QP, the IDR period, forced IDR
 pictures, the slice cap, the pre-analysis gains, offsets, percentile and
 floor clamp, the wake threshold, an ROI mask, aborts (also at a cap replay),
 the ring's free space per picture and skip-only pictures. Each picture's
-line gives its MB counts per kind. ``--replays`` lists the writer's
+line gives its MB counts per kind, and a picture that completes with
+RING_NO_ROOM prints its status alone. ``--replays`` lists the writer's
 replays. ``--rc TARGET,BUCKET,BUCKET_HIGH,SCENE_THRESHOLD``
 sets MODE.RC_EN with RC_TARGET, RC_BUCKET and RC_CTRL, and ``--qp-limits
 MIN,MAX,STEP`` sets QP_LIMITS (0, 51 and 0 by default). The job QP
@@ -786,6 +797,27 @@ the floor of 64 that SADs of 0 would give and below that of FLOOR_MAX. A
 forced IDR picture of the same geometry must still be analysed, with
 history.
 
+The early close is checked against slice NAL units that the self-test
+builds with a bit writer of its own from H.264 clauses 7.3.3 and 7.3.4. The
+writer alone closes an open slice after a coded MB of 100 bits at QP 30,
+with four skipped MBs after it and with none, and closes a picture with no
+open slice, and its bytes, slice count and filler count must equal the
+built ones. The same MB puts the ring reserve to the test at its limit: it
+commits with exactly 99 bytes left after its slice in a P slice and 156 in
+an I slice, and closes the picture with one byte less. Whole 64x64 pictures
+then close after MB 5, as a P picture, a skip-only picture, a P picture
+with a ring error, a P picture with failed reference rows and a forced IDR
+picture. Every MB of the close must be a filler of the job's QP, must hold
+the reference (with the failed beats in the failed rows) or, where no
+committed MB is near, 128, and must have the motion map byte of section
+Motion-map history. The bytes of the P and skip-only pictures must be the
+two built skip-run slices. Pictures of 64x2048 and 64x2034 (4 by 128 MBs),
+an IDR picture, a P picture and a P picture aborted inside row 127, must
+commit every MB up to the close and give level 3.1, 127 as ``pic_height_in_map_units_minus1``
+and a bottom crop of 7 in the SPS, which the self-test parses, and the
+close slice at MB 509. The ring start must be the write offset without the
+wrap bit, also when the picture wraps the ring.
+
 .. code-block:: sh
 
    gcc -O2 -Idv/model -o build/model/gv_enc_model_main \
@@ -849,6 +881,21 @@ sizes and QP 0, 26 and 51 passed the same check again (378 runs).
        fit
    * - skip-only
      - two skip-only pictures, with an ROI mask and a wake threshold
+
+The early close of section Early close was checked the same way, and here
+the early-closed pictures were compared with the decoder's output too. The
+26 contents of ``gen_cases.py`` and ``lavfi_cases.sh`` ran with 8 pictures
+at 64x64, 176x144 and 100x70 and at QP 0, 26 and 51 in three variants: aborts
+after 17, 5 and 0 MBs and at the cap replay of MB 6 with ring spaces of 1,300
+and 705 bytes under a cap of 800 bytes, ring spaces of 1,000 and 2,500 bytes
+with an abort at the cap replay of MB 24 and an aborted skip-only picture
+under a cap of 1,000 bytes, and aborts and a ring space of 1,500 bytes under
+rate control. The 702 runs coded 5,148 pictures, of which 1,872 closed
+early (504 IDR, 1,076 P and 292 skip-only pictures), and every picture
+equalled the decoder's output bit for bit. So did the pan and
+the moving figure at 64x2048 and 64x2034 (4 pictures each), plain, with
+aborts after 509 and 300 MBs, and with a ring space of 3,000 bytes and an
+abort at a cap replay under a cap of 900 bytes.
 
 Sequences of 30 pictures at 176x144 (with and without a cap), 640x480 and
 1920x1080 (with a cap of 4,000 bytes) passed the same check before Intra4x4
