@@ -22,11 +22,14 @@ for size in 176x144 640x480; do
     --case pan_step --sigma 4 --step-at 40 > /dev/null
   sh dv/tests/cases/lavfi_cases.sh "$out/lavfi" $size $frames > /dev/null
 done
+python3 dv/tests/cases/gen_cases.py "$out/walk" --size 64x32 --frames $frames \
+  --case walk_through --sigma 4 --step-at 20 > /dev/null
 
 # name, size, content, target in bytes, slice cap, picture of the step, IDR period, and the
 # settings: still detection off and held to the targets, the default pre-analysis settings held
-# to the targets, or the default settings held only to the caps and to a step picture that leaves
-# the bucket below its high mark without a skip-only picture after it
+# to the targets, the default settings held only to the caps and to a step picture that leaves
+# the bucket below its high mark without a skip-only picture after it, or either pre-analysis
+# setting held to the 60-picture total alone
 cat > "$out/runs" <<RUNS
 pan_noise4 176x144 noise4/pan_step 700 0 30 0 held
 pan_noise8 176x144 noise8/pan_step 1500 0 30 0 held
@@ -46,6 +49,8 @@ texture 640x480 lavfi/lavfi_texture_step 24000 4000 30 0 product
 porch_light_on 640x480 lavfi/lavfi_porch_light_on 6000 4000 20 0 listed
 idr_pan 640x480 idr/pan_step 6000 0 40 30 held
 right_detail 640x480 noise4/right_detail 4500 0 30 0 held
+walk_held 64x32 walk/walk_through 160 0 20 0 held_total
+walk_through 64x32 walk/walk_through 160 0 20 0 total
 RUNS
 
 # the settings of the top-level rate cases, with scene detection on and off
@@ -63,8 +68,14 @@ run() {
   bucket=$((8 * target))
   pre="--pre 0,48,0,1024"
   check="--rate-check $step"
-  [ "$kind" = held ] || pre=""
-  [ "$kind" = listed ] && check=""
+  case $kind in
+    held | held_total) ;;
+    *) pre="" ;;
+  esac
+  case $kind in
+    listed) check="" ;;
+    *total) check="--rate-check -1" ;;
+  esac
   verdict=met
   # shellcheck disable=SC2086
   "$driver" --input "$out/${file}_$size.nv12" --size $size --qp 30 --cap $cap \
@@ -102,6 +113,7 @@ run() {
   fi
   total=$(sed -n 's/^rate: [0-9]* pictures, .*, \([-+0-9.]*%\)$/\1/p' "$log")
   worst=$(sed -n "s/^rate: pictures $((step + 5)) to [0-9]*, \(.*\)$/\1/p" "$log")
+  [ -n "$worst" ] || worst="not checked"
   echo "$name $size target $target scene $scene $verdict | total $total | after the step: $worst" \
     "| $shape | qp6 from the step:$qps"
 }

@@ -82,6 +82,7 @@ typedef struct {
   int figure_width;
   int figure_height;
   int figure_step;
+  int figure_ellipse;
   int walk;
   int walk_pictures;
   int walk_sway;
@@ -101,6 +102,7 @@ static void usage(void) {
           "         [--rc TARGET,BUCKET,BUCKET_HIGH,SCENE_THRESHOLD] [--qp-limits MIN,MAX,STEP]\n"
           "         [--rate-check STEP_PIC] [--rate-trace]\n"
           "         [--porch] [--figure FROM,X,Y,WIDTH,HEIGHT,STEP]\n"
+          "         [--ellipse FROM,X,Y,WIDTH,HEIGHT,STEP]\n"
           "         [--walk FROM,X,Y,WIDTH,HEIGHT,STEP,WALK,SWAY]\n"
           "       gv_enc_model_main --selftest [TRIALS]\n");
   exit(2);
@@ -936,11 +938,12 @@ static void parse_options(int argc, char **argv, options_t *opt) {
       opt->rc_enable = 1;
     } else if (!strcmp(name, "--qp-limits")) {
       if (sscanf(value, "%d,%d,%d", &opt->qp_min, &opt->qp_max, &opt->row_step) != 3) usage();
-    } else if (!strcmp(name, "--figure")) {
+    } else if (!strcmp(name, "--figure") || !strcmp(name, "--ellipse")) {
       if (sscanf(value, "%d,%d,%d,%d,%d,%d", &opt->figure_from, &opt->figure_x, &opt->figure_y,
                  &opt->figure_width, &opt->figure_height, &opt->figure_step) != 6)
         usage();
       opt->porch = 1;
+      opt->figure_ellipse = !strcmp(name, "--ellipse");
     } else if (!strcmp(name, "--walk")) {
       if (sscanf(value, "%d,%d,%d,%d,%d,%d,%d,%d", &opt->figure_from, &opt->figure_x,
                  &opt->figure_y, &opt->figure_width, &opt->figure_height, &opt->figure_step,
@@ -1053,19 +1056,28 @@ static int figure_left(const options_t *opt, int pic) {
   return stop + opt->walk_sway * ((n - opt->walk_pictures + 1) % 2);
 }
 
-/* the figure of --figure or --walk covers part of MB (x, y) in picture pic */
+/* luma samples of MB (x, y) inside the figure in picture pic, with the ellipse of porch_cases.sh
+   in integer terms so that both agree exactly */
 static int figure_covers(const options_t *opt, int pic, int x, int y) {
   if (pic < opt->figure_from) return 0;
   int left = figure_left(opt, pic);
-  int top = opt->figure_y;
-  int right = left + opt->figure_width;
-  int bottom = top + opt->figure_height;
-  if (left < 0) left = 0;
-  if (top < 0) top = 0;
-  if (right > opt->width) right = opt->width;
-  if (bottom > opt->height) bottom = opt->height;
-  return left < right && top < bottom && left < 16 * x + 16 && right > 16 * x &&
-         top < 16 * y + 16 && bottom > 16 * y;
+  int width = opt->figure_width;
+  int height = opt->figure_height;
+  long long w2 = (long long)width * width;
+  long long h2 = (long long)height * height;
+  int samples = 0;
+  for (int row = 16 * y; row < 16 * y + 16 && row < opt->height; row++) {
+    int v = row - opt->figure_y;
+    if (v < 0 || v >= height) continue;
+    for (int col = 16 * x; col < 16 * x + 16 && col < opt->width; col++) {
+      int u = col - left;
+      if (u < 0 || u >= width) continue;
+      long long du = 2 * u + 1 - width;
+      long long dv = 2 * v + 1 - height;
+      samples += !opt->figure_ellipse || du * du * h2 + dv * dv * w2 <= w2 * h2;
+    }
+  }
+  return samples;
 }
 
 typedef struct {
@@ -1074,6 +1086,8 @@ typedef struct {
   long false_moving;
   long figure_mbs;
   long flagged;
+  long solid_mbs;
+  long solid_flagged;
   int walk_pictures;
   int walk_misses;
   double walk_lowest;
@@ -1090,9 +1104,12 @@ static void count_porch(const options_t *opt, const gv_model_out_t *out, int pic
     int x = m % mb_cols;
     int y = m / mb_cols;
     int moving = (mb->flags & GV_MODEL_MB_MOVING) != 0;
-    if (figure_covers(opt, pic, x, y)) {
+    int covered = figure_covers(opt, pic, x, y);
+    if (covered) {
       porch->figure_mbs++;
       porch->flagged += moving;
+      porch->solid_mbs += covered >= 16;
+      porch->solid_flagged += covered >= 16 && moving;
     } else if (!figure_covers(opt, pic - 1, x, y)) {
       porch->still_mbs++;
       porch->skipped += mb->kind == GV_MB_P_SKIP;
@@ -1119,7 +1136,7 @@ static double share(long part, long whole) {
 
 /* the porch figures of the requirements: 97% P_Skip and at most 1% moving on the still scene, and
    95% of the figure's MBs moving */
-static int check_porch(const porch_t *porch) {
+static int check_porch(const options_t *opt, const porch_t *porch) {
   int failures = 0;
   printf("porch: P_Skip %.1f%% (%ld of %ld), false motion %.2f%% (%ld)",
          share(porch->skipped, porch->still_mbs), porch->skipped, porch->still_mbs,
@@ -1127,6 +1144,9 @@ static int check_porch(const porch_t *porch) {
   if (porch->figure_mbs)
     printf(", figure flagged %.1f%% (%ld of %ld)", share(porch->flagged, porch->figure_mbs),
            porch->flagged, porch->figure_mbs);
+  if (opt->figure_ellipse)
+    printf(", with 16 samples or more %.1f%% (%ld of %ld)",
+           share(porch->solid_flagged, porch->solid_mbs), porch->solid_flagged, porch->solid_mbs);
   printf("\n");
   if (porch->still_mbs == 0) {
     printf("porch: no still MB in a P picture\n");
@@ -1381,7 +1401,7 @@ int main(int argc, char **argv) {
          total_skip, total_i4,
          total_moving);
   if (opt.rate_step != -2) failures += check_rate(sizes, pictures, opt.rc_target, opt.rate_step);
-  if (opt.porch) failures += check_porch(&porch);
+  if (opt.porch) failures += check_porch(&opt, &porch);
 
   gv_model_stream_free(s);
   free(sizes);

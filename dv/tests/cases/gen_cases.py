@@ -14,6 +14,7 @@ CASES = (
     "illumination_off",
     "pan_step",
     "right_detail",
+    "walk_through",
     "flare",
     "random_noise",
     "all_zero",
@@ -240,6 +241,17 @@ def frames_of(case, rng, height, width, count, sigma, step_at):
             frame_y[:, :half] = 100 + 40 * y[:, :half] / height
             frame_cb[:, : half // 2] = 128
             frame_cr[:, : half // 2] = 128
+            if n >= step_at:
+                frame_y = 40 + 1.5 * frame_y
+        elif case == "walk_through":
+            # a textured figure a quarter of the width wide that crosses the picture in nine of
+            # every twelve pictures
+            rows = slice(height // 8, height - height // 8)
+            across = x[rows] - (width // 8) * (n % 12) + width // 4
+            down = y[rows] - height // 8
+            figure = 128 + 70 * np.sin(across / 2.3) * np.cos(down / 3.1)
+            inside = (across >= 0) & (across < width // 4)
+            frame_y[rows] = np.where(inside, figure, frame_y[rows])
             if n >= step_at:
                 frame_y = 40 + 1.5 * frame_y
         elif case == "flare":
