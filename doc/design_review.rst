@@ -105,12 +105,12 @@ Architecture review
      - The preview size changes, or its reconstruction buffers move, between
        jobs, and the next picture is coded as P with the old SPS.
      - High
-     - At job start the size, crop, strides and buffer addresses are
-       compared with those of the reference, and any change forces an IDR
-       with new parameter sets.
-     - Top case ``geometry``: preview size change, buffer move and stride
-       change between jobs, each followed by an IDR picture, the stream
-       decoded by ffmpeg across the changes.
+     - At job start the width, height, reconstruction stride and both
+       reconstruction buffer addresses are compared with those of the
+       reference, and any change forces an IDR with new parameter sets.
+     - Top case ``geometry``: preview size change, reconstruction buffer
+       move and reconstruction stride change between jobs, each followed by
+       an IDR picture, the stream decoded by ffmpeg across the changes.
    * - DR-8
      - One ring burst of slice 3 gets SLVERR, and the picture is published
        with 64 bytes of stale ring data inside a NAL unit.

@@ -221,7 +221,7 @@ driven on the rising edge of ``clk``.
    * - ``m_axi_rready``
      - 1
      - out
-     - Read data ready, held high outside reset
+     - Read data ready, high from the third cycle after ``rst_n`` rises
    * - ``irq``
      - 1
      - out
@@ -252,8 +252,8 @@ AXI4
 Every burst is INCR with 16-byte beats and never crosses a 4 KB boundary.
 Reads are split into bursts of at most 4 beats and writes into bursts of at
 most 16 beats. At most 16 read bursts and 16 write bursts are outstanding.
-Both IDs are always 0, so responses are expected in order. RREADY is held
-high outside reset.
+Both IDs are always 0, so responses are expected in order. RREADY is high
+from the third cycle after ``rst_n`` rises.
 
 Register map
 ------------
@@ -657,9 +657,11 @@ Source
 Reconstruction buffers
    Each buffer holds the coded (MB-aligned) picture after deblocking. Luma is
    at RECON_BASEn with rows RECON_STRIDE apart, and interleaved CbCr follows
-   at RECON_BASEn + RECON_STRIDE x coded height, coded height/2 rows.
-   STATE.REF_BUF and the completion's REF_BUF name the buffer that holds the
-   reference.
+   at RECON_BASEn + RECON_STRIDE x coded height, coded height/2 rows. Every
+   coded picture, a skip-only picture included, writes its reconstruction
+   into the buffer that does not hold the reference (for a skip-only picture
+   a copy of the reference), and REF_BUF then names that buffer. STATE.REF_BUF
+   and the completion's REF_BUF name the buffer that holds the reference.
 
 ROI mask
    One bit per MB, read only when ROI_EN is set. MB row r starts at
@@ -690,7 +692,8 @@ Job life cycle
 The host writes the stream context and the job window, then writes
 JOB_SUBMIT. The checks below run in the order given, and the first one that
 fails gives the rejection code. A rejected job is never queued, raises
-IRQ_STATUS.REJECT and consumes no job ID.
+IRQ_STATUS.REJECT and consumes no job ID, and its JOB_SUBMIT write completes
+without PSLVERR.
 
 .. list-table::
    :header-rows: 1
@@ -824,7 +827,8 @@ and the stream stays decodable.
        RING_WRPTR stays where it was before the picture. Status RING_ERROR
      - IDR
    * - Abort of a queued job
-     - The job retires in order without running. Status ABORTED_QUEUED, no
+     - The job retires in order without running, once it reaches the head
+       of the queue while CTRL.ENABLE is set. Status ABORTED_QUEUED, no
        bytes
      - Unchanged
    * - Abort of the running job
@@ -856,17 +860,22 @@ An error counts for the job that is running when its response arrives, and
 the status follows the first rule that applies: the writer's own status
 (ABORTED, RING_FULL or RING_ERROR), then READ_ERROR, then WRITE_ERROR.
 
-An MB needs failed data when a beat of its source or of its reference window
-carried an error response. The source of MB row r is luma rows 16r to
-16r + 15 and chroma rows 8r to 8r + 7, and rows below the picture are not
-read. The reference window of MB row r holds reference luma rows 16r - 40
-to 16r + 55 and chroma rows 8r - 20 to 8r + 27 of the coded picture. It is
-read in P and skip-only pictures, and in IDR pictures whose stream has a
-valid reference of the same geometry. A failed beat marks every MB that
-needs it, and a failed burst marks all of its beats, so a failed read of a
-whole row makes each MB row that needs the row a filler row from its first
-MB. In an IDR picture only a failed source beat makes fillers (see below for
-a failed reference beat there).
+A beat that carries an error response is failed, and so is every later beat
+of the same burst. The beats before it in the burst are not failed. An MB
+needs failed data when its source or its reference window holds a failed
+beat. The source of MB (x, r) is luma rows 16r to 16r + 15 and chroma rows
+8r to 8r + 7, each at byte columns 16x to 16x + 15, and rows below the
+picture are not read. The reference window of MB (x, r) holds reference
+luma rows 16r - 40 to 16r + 55 and chroma rows 8r - 20 to 8r + 27, each at
+byte columns 16x - 64 to 16x + 79, cut to the coded picture. It is read in
+P and skip-only pictures, and in IDR pictures whose stream has a valid
+reference of the same geometry. A failed reference beat at byte columns 16c
+to 16c + 15 is therefore needed by MBs c - 4 to c + 4 of the MB row whose
+window it was read for. In a P or skip-only picture that MB row is a filler
+row from MB c - 4 (or MB 0), with c the lowest column of its failed beats,
+and a reference row whose every read fails makes each MB row that needs it
+a filler row from its first MB. In an IDR picture only a failed source beat
+makes fillers (see below for a failed reference beat there).
 
 Filler MBs are coded as follows, and they commit like other MBs.
 
@@ -880,7 +889,9 @@ Filler MBs are coded as follows, and they commit like other MBs.
      - P_Skip with the P_Skip vector, predicted from the reference window
        as it was read
    * - IDR
-     - I16x16 with DC luma and chroma prediction, no residual and the row QP
+     - I16x16 with DC luma and chroma prediction, no residual and the row
+       QP, or JOB_CTRL.QP for the MBs of an early close, which lie in slices
+       of that slice QP and carry an ``mb_qp_delta`` of 0
 
 The samples of a failed reference beat are used as the bus returned them, so
 a P_Skip filler whose prediction reads them reconstructs from that data and
@@ -978,11 +989,10 @@ A picture has history when all of these hold at its start:
 At the end of a job, STATE.MMAP_HIST is set when the picture was analysed,
 MMAP_EN was set and no write of the motion map failed, and cleared
 otherwise, and MMAP_PREV takes the job's MMAP_BASE. A skip-only picture
-leaves both unchanged, because it changes neither the reference nor the map,
-and so does a job completed with RING_NO_ROOM or aborted in the queue, which
-writes no map. RESET_STATE clears MMAP_HIST. Note that an IDR picture
-that is not analysed and a picture with MMAP_EN clear therefore leave no
-history.
+leaves both unchanged, because it is not analysed and writes no map, and so
+does a job completed with RING_NO_ROOM or aborted in the queue. RESET_STATE
+clears MMAP_HIST. Note that an IDR picture that is not analysed and a
+picture with MMAP_EN clear therefore leave no history.
 
 In a picture with history, the map row of MB row r is read once, before the
 MB row is searched. An MB has history when its picture has history and the
@@ -1059,7 +1069,7 @@ These rules fix results that a test compares with the reference model.
   stream's previous motion map when the picture has history, and with the
   cold gain and offset otherwise (section Motion-map history).
 * In a P picture, an MB that pre-analysis does not flag as moving is never
-  coded as an intra MB.
+  coded as an intra MB other than an I_PCM replay.
 * At job start the free ring space is compared with the closing cost of the
   picture type plus one slice cap. When it is short, the job completes with
   RING_NO_ROOM as described above.
@@ -1074,8 +1084,10 @@ These rules fix results that a test compares with the reference model.
   MB of an I slice 96 bytes plus 4 bytes per remaining MB.
 * The reference window replicates the left and right edge columns of the
   reference picture when it is read, so padding takes no window slots.
-* A picture whose size, crop, strides or buffer addresses differ from those
-  of the stream's reference picture is coded as IDR with new parameter sets.
+* A picture whose WIDTH, HEIGHT, RECON_STRIDE, RECON_BASE0 or RECON_BASE1
+  differs from the value stored with the stream's reference is coded as IDR
+  with new parameter sets. A change of SRC_STRIDE or of the source
+  addresses alone does not force an IDR picture.
 
 Requests that meet
 ------------------
@@ -1101,8 +1113,9 @@ Requests that meet
      - ABORT_STATUS is 2 and the completion keeps the status the encoder
        had already decided. The job still retires exactly once
    * - JOB_ABORT while the completion FIFO is full
-     - A queued job is marked at once without a wait state and retires
-       through the FIFO in order when there is room
+     - A queued job is marked at once without a wait state. It retires
+       through the FIFO in order when there is room, and only while
+       CTRL.ENABLE is set
    * - RING_RDPTR write while the encoder publishes RING_WRPTR
      - The two registers are independent and both take effect. The encoder
        reads the latest RING_RDPTR every cycle
@@ -1126,7 +1139,8 @@ reset while ``rst_n`` is low and in the first cycle after it rises. A single
 cycle of ``rst_n`` low is a full reset. In every cycle in which the block is
 in reset, PREADY, IRQ and every AXI valid and ready output are low, and the
 AXI valid and ready inputs are ignored, so no port offers or accepts a
-transfer. RREADY is high from the second cycle after ``rst_n`` rises.
+transfer. RREADY is high from the third cycle after ``rst_n`` rises. No
+read can be outstanding before then.
 
 Reset clears every register, the job queue, the completion FIFO, both stream
 contexts (the pre-analysis settings take their defaults) and both stream

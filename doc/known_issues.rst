@@ -35,11 +35,11 @@ Tests and checks not yet in place
        nothing, but no top-level case runs rate control with scene detection
        across a change of geometry.
    * - Read faults in the model
-     - The encoder model takes read faults as whole failed rows of a plane.
-       A failed burst of part of a row can mark MBs up to four columns away
-       as fillers, and the specification does not fix which, so no case
-       fails part of a row. Failed write bursts are kept with the oldest
-       pending job, which is the running job only while jobs run one at a
+     - The encoder model takes read faults as whole failed rows of a plane,
+       so no case fails part of a row, although section Bus errors of
+       :doc:`interface` gives the MBs that such a fault makes fillers.
+       Failed write bursts are kept with the oldest pending job, which is
+       the running job only while jobs run one at a
        time, as the fault cases run them. The model's command-line driver
        has no fault options.
    * - Bounded proofs

@@ -326,7 +326,7 @@ compared, their reconstruction is not.
 A monitor fails every AXI burst outside the buffers of the queued jobs, every
 burst while no job is queued, and every attribute other than the fixed values
 of :doc:`interface`. The ports must be quiet in reset, RREADY high from the
-second cycle after it, and an APB access starts in the first cycle after
+third cycle after it, and an APB access starts in the first cycle after
 every reset. A watchdog fails the run when the oldest job gets no completion
 within 20,000 cycles plus 5,000 per MB, and reports STATUS and the bus
 traffic it saw. It waits while a case leaves the completion FIFO unread on

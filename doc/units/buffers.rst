@@ -224,9 +224,10 @@ Read errors
 Each slot has a flag that is cleared when the slot is reserved and set by any
 beat written to it with ``data_bad``. ``bad`` shows the flag of the next MB
 for S1 while ``src_next_ready`` is high. A burst holds up to four MB columns
-and the DMA marks the whole burst, so the MBs next to the failing one in its
-group can be marked too. The issue unit codes a marked MB and the rest of its
-row as fillers, whose reconstruction never uses the source.
+and the DMA marks the failing beat and every later beat of the burst, so
+the MBs to the right of the failing one in its group can be marked too. The
+issue unit codes a marked MB and the rest of its row as fillers, whose
+reconstruction never uses the source.
 
 Throughput
 ~~~~~~~~~~

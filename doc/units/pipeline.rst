@@ -217,9 +217,9 @@ The decision is made on each MB after sub-pel refinement, in this order:
 #. Intra4x4 when ``cost4`` is below ``cost16``, and I16x16 otherwise.
 
 An MB of a P picture that pre-analysis does not flag as moving is never
-coded intra, because the intra estimate misjudges exactly those MBs. It
-predicts from source samples, while the inter cost is measured against the
-reconstructed reference. On noisy static content at high QP the reference of
+coded intra other than as an I_PCM replay, because the intra estimate
+misjudges exactly those MBs. It predicts from source samples, while the
+inter cost is measured against the reconstructed reference. On noisy static content at high QP the reference of
 some MBs holds a coding error of several levels per sample that the intra
 estimate does not see and that an intra MB at the same QP does not remove
 either. Such an MB was coded as I16x16 in every

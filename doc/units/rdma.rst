@@ -160,11 +160,11 @@ Read errors
 -----------
 
 A SLVERR or DECERR response does not change the flow of data. Every beat of
-the failing burst is delivered to its client with ``data_bad`` set, so the
-client receives exactly the number of beats it requested, and the content of
-a bad beat is undefined. Once one beat of a burst carries an error response,
-the remaining beats of that burst are marked bad too. Later bursts continue
-normally.
+the failing burst is delivered to its client, so the client receives
+exactly the number of beats it requested. The beat that carries the first
+error response of a burst and every later beat of that burst have
+``data_bad`` set, and the content of a bad beat is undefined. The beats
+before it are not marked. Later bursts continue normally.
 
 For each failing burst the DMA raises ``err.valid`` for one cycle, one cycle
 after the first erroring beat, with ``err.err`` holding ``is_write`` 0, the

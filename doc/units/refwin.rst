@@ -246,9 +246,10 @@ A beat with ``data_bad`` marks its slot bad until the slot is refilled. When a
 stage advances, its ``bad`` output is the OR of the bad marks of the slots in
 the new MB's window. The marks are sampled in the same cycle as the residency
 check, so a bad last beat is never missed. The issue unit codes such MBs as
-fillers, or in an IDR picture leaves them out of pre-analysis. The read DMA marks every beat of a failing burst, which covers up to
-four columns of one row, so MBs up to four columns away from the failed
-column can be reported bad too.
+fillers, or in an IDR picture leaves them out of pre-analysis. The read DMA
+marks the failing beat and every later beat of its burst, which covers up
+to four columns of one row, so the columns to the right of the failed one
+in its burst are marked too.
 
 Restart and reset
 -----------------

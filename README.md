@@ -38,7 +38,7 @@ Every unit below is instantiated in `gv_venc_top`.
 The block encodes IDR and P pictures end to end. The top-level testbench submits jobs over APB, and for every case in CI the bytes in the output ring equal the C reference model's, ffmpeg decodes the stream, and the decoded frames equal the reconstruction that the block wrote to memory (`make test-top`).
 
 - APB4 register file with two stream contexts, every submission check, the 4-entry job queue, the 8-entry completion FIFO and the interrupt (`gv_regs`)
-- Picture sequencer: IDR rules (first picture, period, forced, damaged reference, changed geometry or buffers), reconstruction buffer alternation, slice-cap and I_PCM replays with flush epochs, aborts of queued and running jobs, completion status, and the stream state written only after rate control's report is taken (`gv_seq`)
+- Picture sequencer: IDR rules (first picture, period, forced, damaged reference, changed size, reconstruction stride or reconstruction buffers), reconstruction buffer alternation, slice-cap and I_PCM replays with flush epochs, aborts of queued and running jobs, completion status, and the stream state written only after rate control's report is taken (`gv_seq`)
 - MB issue with the commit interlock and the neighbour store (`gv_issue`, `gv_nbr`)
 - Read DMA for the source, the reference window, the ROI mask and the previous motion map, with 16 outstanding reads, 4 KB splitting, per-client flush and error capture that drains every beat (`gv_rdma`)
 - Write DMA that holds each burst's data in one register file RAM before it issues the address, with 16 outstanding bursts and per-client responses (`gv_wdma`)
