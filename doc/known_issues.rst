@@ -4,7 +4,7 @@ Known issues
 This list holds every feature not yet built, every test that fails, every
 target not met or not yet measured, and every weakness found by a test, a
 probe or by reading the design. Each line gives its reason. Every feature
-is built and no data corruption or hang is known, but a target is missed
+is built and no data corruption or hang is known, but targets are missed
 (section Targets), so this state is not a release.
 
 Features not built
@@ -222,15 +222,27 @@ Targets
        47 (+16.4%).
    * - No mean row offset beyond 1 QP for more than two pictures after the
        step (design review)
-     - Met in 35 of the 36 runs of ``make rate-model``. The fractal pan at
+     - Met in 39 of the 40 runs of ``make rate-model``. The fractal pan at
        640x480 without scene detection keeps it for three pictures (-2.6,
        -1.3 and -1.1), after its step picture took the fractional QP from
        160 to 202 sixths. Met in all 11 sequences of ``make rate``, where
        ``rate_lavfi_pan`` and ``rate_vga_pan`` keep it for two pictures.
    * - Total size within 5% of target over 60 pictures
-     - Met in every model run of ``make rate-model`` (within +3.7%) and in
-       every 60-picture sequence of ``make rate`` that is held to it (within
-       +3.8%), in which the RTL equals the model.
+     - Met for sequences whose pictures need their target: every other run
+       of ``make rate-model`` (within +3.7%) and every 60-picture sequence
+       of ``make rate`` that is held to it (within +3.8%), in which the RTL
+       equals the model. Missed by a sequence with still pictures, the
+       64x32 walk-through of ``make rate-model`` (160 bytes a picture, a
+       figure that crosses a still scene with noise 4 in nine of every
+       twelve pictures, a light step at picture 20). Under the default
+       pre-analysis settings it ends 23.6% below its target with scene
+       detection and 25.3% below without it. A mostly still picture costs
+       only what its content needs, and the bucket holds only bytes sent
+       above the target, so the bytes that still pictures leave are never
+       spent later. With still detection off the same content ends 7.2% and
+       6.7% above its target, because the picture QP falls while the figure
+       is out of the picture, the pictures that it enters again run over the
+       target, and the bucket lowers the target by at most a 32nd.
    * - At most 900 cycles per MB on P pictures
      - Met, by the figures in the README (``make test-top``, cases
        ``throughput``, with the motion map and its history on, and
@@ -241,11 +253,26 @@ Targets
        at every QP from 0 to 51 and noise strengths 6, 12 and 18, the first
        P picture included (``make porch-model``, 312 runs), with the
        smallest margins at 176x144 and QP 51 (97.5% P_Skip, 0.83% false
-       motion, 95.8% of the figure). Also met by the porch under rate
-       control at 2,000 bytes a picture and by a figure that stands at the
+       motion, 95.8% of the figure). The 95% is counted over every MB that
+       the figure overlaps, on the figure of the porch cases, a sine
+       texture that moves 6 pixels a picture (64x96 at 176x144, 160x256 at
+       640x480). That figure covers at least 16 of the 256 luma samples of
+       every MB it overlaps (32 at 640x480). Also met by the porch under
+       rate control at 2,000 bytes a picture and by a figure that stands at the
        door (``make hist-model``). Met in the RTL at 176x144 and QP 0, 28
        and 51 (``make porch``, figures in the README), where the RTL equals
        the model in every picture.
+   * - At least 95% of a small moving figure flagged
+     - Missed on the model by a 28x60 ellipse of the same texture that
+       moves 20 pixels a picture over the 176x144 porch (``make porch-model
+       PORCH_SIZE=176x144``, noise 6, 12 and 18, every QP, 156 runs). Of
+       the MBs that it overlaps, 91.9% are flagged over all runs and 82.6%
+       to 96.7% in a run, and 114 runs lie below 95%. Of the MBs with at
+       least 16 luma samples inside it, 96.2% are flagged (99.1%, 95.9% and
+       93.8% at noise 6, 12 and 18). MBs that the figure covers with fewer
+       samples are often not flagged, because so few samples raise the MB's
+       SAD by less than the noise spreads the SAD of a still MB, and no
+       threshold that flags them keeps false motion below 1% under noise 18.
 
 Weaknesses
 ----------

@@ -13,9 +13,11 @@ This version is not release 1.0. The sign-off of its final RTL is not
 complete: ``make gate`` was not run on its netlist, ``gv_dbf`` was not laid
 out again after its picture setup port grew, and ``make rate`` ran on the
 RTL before the last change to rate control, which left every row QP and
-answer cycle of the unit test unchanged. One target of the
-requirements is missed, the picture band after an illumination step at
-176x144, which would not by itself stop a release.
+answer cycle of the unit test unchanged. Three targets of the
+requirements are missed in part: the picture band after an illumination
+step at 176x144, the 60-picture total of a sequence with still pictures and
+the flagged share of a small fast figure. None of them would by itself stop
+a release.
 
 Targets
 -------
@@ -39,10 +41,13 @@ those of the requirements, listed once in the Targets section of
        included
      - ``make test``
    * - Static noisy porch
-     - Met
+     - Met on the figure of the porch cases, missed on a small figure
      - on the model at 176x144 and 640x480, every QP and noise 6, 12 and
        18, lowest 97.5% P_Skip, highest 0.83% false motion, lowest 95.8% of
-       the figure flagged, and under rate control on the model at 640x480
+       the figure flagged, and under rate control on the model at 640x480.
+       Of the MBs that a 28x60 ellipse moving 20 pixels a picture overlaps
+       at 176x144, 91.9% are flagged (96.2% of those with at least 16 luma
+       samples inside it)
      - ``make porch-model``, ``make hist-model``
    * - Bus faults, aborts, a full ring, flare and illegal jobs
      - Met
@@ -61,8 +66,11 @@ those of the requirements, listed once in the Targets section of
        to +19.3% at 176x144
      - ``make rate``, ``make rate-model``
    * - Total size over 60 pictures
-     - Met
-     - within +3.8% on the RTL and +3.7% on the model
+     - Met for sequences whose pictures need their target, missed with
+       still pictures
+     - within +3.8% on the RTL and +3.7% on the model. On the model the
+       64x32 walk-through with still pictures ends 23.6% and 25.3% below
+       its target, and 7.2% and 6.7% above it with still detection off
      - ``make rate``, ``make rate-model``
    * - Cycles per MB over P pictures
      - Met
@@ -101,8 +109,11 @@ Sign-off checks
    * - ``make gate``
      - Not run on the netlist of this version.
    * - ``make porch-model``, ``make hist-model``, ``make rate-model``
-     - Run on the model of this version. The porch targets are met. Five of
-       the 36 rate runs miss a check (section Targets of
+     - Run on the model of this version. The porch targets are met in the
+       312 runs of the porch cases' figure and the 162 runs of ``make
+       hist-model``, and the small ellipse misses the figure target in 114
+       of 156 runs. Nine of the 40 rate runs miss a check, four of them the
+       total of the 64x32 walk-through (section Targets of
        :doc:`known_issues`).
    * - ``make rate``
      - Run on the RTL before the engine's lookup row was registered. Every
@@ -112,10 +123,12 @@ Sign-off checks
 Open items
 ----------
 
-Every open item is in :doc:`known_issues`, with its reason. The target
-missed is the picture band after an illumination step at 176x144, where a
-bright edge enters the bottom MB row after its QP is decided. The top case
-``rate_porch_light_on`` fails its own check on the step picture, whose
+Every open item is in :doc:`known_issues`, with its reason. The targets
+missed are the picture band after an illumination step at 176x144, where a
+bright edge enters the bottom MB row after its QP is decided, the total of a
+sequence whose still pictures leave bytes that are never spent later, and
+the share of a small figure whose MBs hold only a few of its samples. The
+top case ``rate_porch_light_on`` fails its own check on the step picture, whose
 rows cannot climb far enough in nine rows of one QP each, and ``pcm_skip``
 fails on its own check, because its I_PCM MBs predict the QP of the skipped
 MBs before them.

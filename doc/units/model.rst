@@ -737,8 +737,12 @@ of those MB rows fail in picture PIC. Each picture's line ends with ``hist``,
 ``--porch`` prints the porch figures of the requirements over the P
 pictures and fails when one misses its target, and ``--figure
 FROM,X,Y,WIDTH,HEIGHT,STEP`` gives it the figure of ``porch_cases.sh`` (section
-Results). ``--walk FROM,X,Y,WIDTH,HEIGHT,STEP,WALK,SWAY`` gives it the figure
-of ``walkin_cases.sh``, which stops after WALK pictures and then moves SWAY
+Results). ``--ellipse`` with the same values gives it the ellipse inside
+that rectangle, which ``porch_cases.sh`` draws when its last argument is
+``ellipse``, and the ``porch:`` line then also gives the flagged share of the
+MBs with at least 16 of their 256 luma samples inside it. ``--walk
+FROM,X,Y,WIDTH,HEIGHT,STEP,WALK,SWAY`` gives it the figure of
+``walkin_cases.sh``, which stops after WALK pictures and then moves SWAY
 pixels to the right and back in turn. The figure then moves in every
 picture it is in, so each of these pictures must reach the figure target of
 95% on its own, and a ``walk:`` line reports each of them.
@@ -803,6 +807,7 @@ The test content comes from ``dv/tests/cases``. ``gen_cases.py`` writes
 NumPy sequences (a moving figure over a noisy scene, a sub-pel pan, a static
 scene with Gaussian noise, an illumination step, a whole-pel pan with an
 illumination step, a growing flare, uniform noise, all-zero and saturated
+pictures, a figure that crosses a still scene in nine of every twelve
 pictures), and ``lavfi_cases.sh`` writes the same kinds of content from
 ffmpeg's lavfi sources and its noise filter. Both take the output folder on
 the command line. The illumination step comes half way through the
@@ -958,8 +963,40 @@ the table gives the worst content.
      - 0.28% (QP 51)
      - 95.8% (QP 51)
 
-All three targets hold at every QP, strength and size, in 312 runs. The
-margins are smallest at 176x144 and QP 51, where the scene has more bar
+At 176x144 the script also runs a 28x60 ellipse of the same texture, from
+``porch_cases.sh`` with the argument ``ellipse``, which appears in picture 4
+at (4, 40) and moves 20 pixels to the right in every later picture, and
+prints its flagged share at each strength and over all runs. Its still MBs
+meet the P_Skip and false motion targets, but the figure target is missed,
+and ``make porch-model PORCH_SIZE=176x144`` fails for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 20 34
+
+   * - Noise strength
+     - MBs that the ellipse overlaps, flagged
+     - Runs below 95%
+     - MBs with 16 or more of its samples, flagged
+   * - 6
+     - 95.1% (82.6% to 96.7% a run)
+     - 11 of 52
+     - 99.1%
+   * - 12
+     - 91.6% (82.6% to 95.7% a run)
+     - 51 of 52
+     - 95.9%
+   * - 18
+     - 88.9% (82.6% to 92.4% a run)
+     - 52 of 52
+     - 93.8%
+
+An MB that the ellipse covers with a few samples changes its SAD by less
+than the noise spreads the SAD of a still MB, so it is often not flagged.
+
+With the figure of the porch cases all three targets hold at every QP,
+strength and size, in 312 runs. The margins are smallest at 176x144 and QP
+51, where the scene has more bar
 edges per MB and the figure covers only 336 MBs over the 10 P pictures that
 show it. At the QPs of the porch cases the 176x144 runs give the figures
 below, over the 1,814 still MBs of both contents and the 336 figure MBs.
@@ -1220,8 +1257,14 @@ noise of 4 and 8 luma levels, and the porch is the NumPy scene with noise 4,
 half of every row over smooth shading in the left half, so the decision
 column of 176x144 (column 4) ends where the detail begins. The pan with an
 IDR period of 30 codes IDR pictures at 0 and 30 and steps at picture 40.
-These run with still detection off (``--pre 0,48,0,1024``). The moving
-texture and the static porch before the light switches on
+These run with still detection off (``--pre 0,48,0,1024``). The 64x32
+walk-through (``walk_through`` of ``gen_cases.py``, noise 4, 160 bytes a
+picture) has a 16x24 figure that crosses a still scene in nine of every
+twelve pictures and a step at picture 20. It runs once with still detection
+off and once with the default pre-analysis settings, and both are held to
+the 60-picture total alone, because its pictures without the figure cannot
+reach the 15% band. The moving texture and the static porch before the light
+switches on
 (``lavfi_texture_step`` and ``lavfi_porch_light_on``, both under noise 12)
 run with the default pre-analysis settings, and the runs with the light off,
 the texture and the porch have a slice cap. One run reads as below.
@@ -1402,8 +1445,18 @@ to picture after the step, which it did in no run.
      - +13.4%
      - 2
 
-The totals lie within -0.2% and +3.7% and no slice exceeds its cap. At
-640x480 every picture after the step lies within 15% (worst -7.5%), and the
+The 64x32 walk-through misses the total in all four runs: +7.23% and +6.69%
+with still detection off (scene detection on and off) and -23.58% and
+-25.33% with the default settings, with no run of mean row offsets beyond
+1 QP. Under the default settings the pictures without the figure are mostly
+still and code in about 10 bytes, and the bucket holds only the bytes sent
+above the target, so what they leave is never spent. With still detection
+off the fractional QP falls from about 168 to 145 while the figure is out
+of the picture, and the pictures that it enters again run over the target.
+
+In the other runs the totals lie within -0.2% and +3.7% and no slice
+exceeds its cap. At 640x480 every picture after the step lies within 15%
+(worst -7.5%), and the
 mean row offset stays within 1 QP after at most two pictures, except in the
 fractal pan without scene detection, whose step picture takes ``qp6`` from
 160 to 202 and whose rows need three pictures to bring it back (offsets
@@ -1432,9 +1485,9 @@ The self-test with 500
 random pictures (10,000 residual MBs) finds no difference between the
 encoder model and the other references.
 
-``make porch-model PORCH_SIZE=176x144`` and ``make hist-model`` were run
-again on the rules of the fractional picture QP, and every run met its
-targets (156 and 162 runs). The porch runs and the walk-in runs code at a
-fixed QP, which the rules do not change, and the walk-in figures above are
-those of this run, as is the table of the rate runs of ``make hist-model``. The 640x480 porch
-runs of ``make porch-model`` were not repeated.
+``make porch-model`` at both sizes and ``make hist-model`` were run again
+on the rules of the fractional picture QP. Every run of the figure of the
+porch cases met its targets (156 runs at each size), and so did every run
+of ``make hist-model`` (162 runs). The porch figures, the ellipse, the
+walk-in figures and the table of the rate runs of ``make hist-model`` above
+are those of these runs.

@@ -78,10 +78,10 @@ Every target runs from the repository root and writes only below `build/`.
 | `make equiv UNIT=gv_regs` | The routed netlist of `make pnr` proved equal to the unit's RTL by the equivalence checker, with the RAM macros compared at their pins. Results are in `build/equiv/UNIT/`. |
 | `make gate` | The top-level testbench on the netlist of `make synth` (case `idr_p`, `GATE_SEED=2`, or the case of another seed of `dv/tb/top/seeds`), with the kit's cell models and the macro models, started from unknown state. It passes when the case passes and every control output is known from the second reset edge on. Results are in `build/gate/`. |
 | `make porch` | The pre-analysis cases of the top-level testbench (seeds 48 to 59) in the simulator, with their P_Skip, false motion and moving figure shares. Logs are in `build/porch/`. |
-| `make porch-model` | The same figures on the encoder model at 640x480 (`PORCH_SIZE=176x144` for the size of the porch cases), three noise strengths and every QP, with the motion-map history, failing on a missed target. Results are in `build/porch-model-SIZE/`. |
+| `make porch-model` | The same figures on the encoder model at 640x480 (`PORCH_SIZE=176x144` for the size of the porch cases), three noise strengths and every QP, with the motion-map history, failing on a missed target. At 176x144 it also runs a 28x60 ellipse that moves 20 pixels a picture and gives its flagged share over every MB it touches and over those with at least 16 of its luma samples. Results are in `build/porch-model-SIZE/`. |
 | `make hist-model` | The porch and figure on the encoder model at 640x480 under rate control at 2,000 bytes a picture, and a figure that walks in and stands at the door at every QP, failing on a missed target. Results are in `build/hist-model/`. |
 | `make rate` | The rate cases of the top-level testbench (seeds 36 to 43 and 45 to 47) in the simulator in parallel, with every picture's size against its target, fractional QP and mean row offset, the worst picture error from the fifth picture after the step, the error of the total over 60 pictures, the longest run of pictures with a mean row offset beyond 1 QP, and the step, skip-only and IDR pictures of the cases that hold them to a figure, failing on a missed target. Logs are in `build/rate/`. |
-| `make rate-model` | The same figures on the encoder model at 176x144 and 640x480, with scene detection on and off, also for a pan with an IDR period of 30 and a pan whose detail sits in the right half of each row, with the fractional QP of every picture after the step, the longest run of pictures with a mean row offset beyond 1 QP and the fractional QP around each IDR picture. Results are in `build/rate-model/`. |
+| `make rate-model` | The same figures on the encoder model at 176x144 and 640x480, with scene detection on and off, also for a pan with an IDR period of 30 and a pan whose detail sits in the right half of each row, and for a 64x32 figure that crosses a still scene (held to the 60-picture total alone), with the fractional QP of every picture after the step, the longest run of pictures with a mean row offset beyond 1 QP and the fractional QP around each IDR picture. Results are in `build/rate-model/`. |
 | `make format`, `make format-check` | Verible formatting of the SystemVerilog in `rtl/` and `dv/`. |
 
 A run passes only when it exits with status 0 and prints exactly one line `TB_RESULT: PASS`. Runs that are known to fail are listed with their reasons in `dv/known_issues.txt`, and they are reported without failing `make test`. The summary ends with a line of the form `N passed, M failed`, where M counts only failures that are not listed.
@@ -103,10 +103,12 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | Cycles per MB over an IDR picture with 49% Intra4x4 MBs, same settings | 492 | `make test-top` (case `i4_throughput`) |
 | Static noisy porch at 640x480 on the model with the motion-map history, noise strengths 6, 12 and 18, every QP: lowest P_Skip share, highest false motion, lowest share of a moving figure flagged | 99.7%, 0.03%, 99.1% | `make porch-model` |
 | The same at 176x144 | 97.5%, 0.83%, 95.8% | `make porch-model PORCH_SIZE=176x144` |
+| Share flagged of a 28x60 ellipse moving 20 pixels a picture over the same porch at 176x144, over every MB it overlaps and over those with at least 16 of its luma samples | 91.9% (82.6% to 96.7% a run, missed in 114 of 156 runs) and 96.2% | `make porch-model PORCH_SIZE=176x144` |
 | Static noisy porch at 176x144 in the RTL with the motion-map history, noise 6, 12 and 18 at QP 0, 28 and 51, the first P picture included: lowest P_Skip share, highest false motion, lowest share of the figure flagged | 98.5%, 0.3%, 95.8% | `make test` (seeds 48 to 59, the cases of `make porch`) |
 | Worst picture after an illumination step and total over 60 pictures, against the target, 176x144 in the RTL, nine sequences held to them | +26.3% (missed on three sequences, met on six) and within +3.8% | `make rate` |
 | The same in the RTL at 640x480 (`rate_vga_pan`, 24 pictures, step at picture 12) | -6.23%, equal to the model in every picture (24 pictures, so no 60-picture total) | `make rate` (seed 41) |
 | The same on the model, 18 runs at 640x480 and 18 at 176x144 | -7.5% at 640x480; +19.3% at 176x144 (missed in four runs); totals within +3.7% | `make rate-model` |
+| Total over 60 pictures on the model for a 64x32 figure that crosses a still scene, scene detection on and off | -23.6% and -25.3% with the default pre-analysis settings, +7.2% and +6.7% with still detection off (missed) | `make rate-model` |
 | Line coverage of the RTL | 99.1% | `make coverage` |
 | Branch coverage of the RTL | 98.8% | `make coverage` |
 
