@@ -927,43 +927,43 @@ hold whatever the memory system left there. The next picture is IDR, and
 when it reads its reference for pre-analysis it reads it as memory holds it.
 
 An early close (an abort of the running job or ring exhaustion) ends the
-picture after its last committed MB. The
-open slice is closed after that MB, with the pending ``mb_skip_run`` of its
-skipped MBs, and the rest of the picture is coded in new slices whose slice
-QP is JOB_CTRL.QP, also under rate control. In a P or skip-only picture one
-new slice holds a single ``mb_skip_run`` over every remaining MB. Each of
-these MBs has unavailable neighbours or P_Skip neighbours with a zero
-vector, so its P_Skip vector is zero. In an IDR picture the remaining MBs
-are I16x16 fillers, and a filler that would take its slice over the cap
-starts the next slice. Their neighbours are fillers or lie in an earlier
-slice, so every filler predicts 128 in every sample. A close after the
-last MB has committed codes no new slice.
+picture after its last committed MB. The open slice is closed after that MB,
+with the pending ``mb_skip_run`` of its skipped MBs, and the rest of the
+picture is coded in new slices whose slice QP is JOB_CTRL.QP, also under
+rate control. In a P or skip-only picture one new slice holds a single
+``mb_skip_run`` over every remaining MB. Each of these MBs has unavailable
+neighbours or P_Skip neighbours with a zero vector, so its P_Skip vector is
+zero. In an IDR picture the remaining MBs are I16x16 fillers, and a filler
+that would take its slice over the cap starts the next slice. Their
+neighbours are fillers or lie in an earlier slice, so every filler predicts
+128 in every sample. A close after the last MB has committed codes no new
+slice.
 
 The reconstruction of an early-closed picture holds every MB as the stream
-codes it, apart from the samples of a failed copy read. The MBs of an early close in a P or skip-only picture are the
-co-located MBs of the reference, deblocked as P_Skip MBs with a zero vector
-and QP JOB_CTRL.QP. To build them the encoder reads the reference in memory
-after the close, 16 luma and 8 chroma beats per MB in raster order, with the
-client code of the reference window. An error on these reads is captured and
-drained like any read error, and its samples are used as the bus returned
-them. The MBs of an early close in an IDR picture are 128 in every sample
-before deblocking and are deblocked as intra MBs of QP JOB_CTRL.QP. The
-stream's reference is still marked damaged, so the next picture is IDR. A
-job that completes with RING_NO_ROOM issues no read, and the buffer that is
-not the reference receives 128 in every sample.
+codes it, apart from the samples of a failed copy read. The MBs of an early
+close in a P or skip-only picture are the co-located MBs of the reference,
+deblocked as P_Skip MBs with a zero vector and QP JOB_CTRL.QP. To build them
+the encoder reads the reference in memory after the close, 16 luma and 8
+chroma beats per MB in raster order, with the client code of the reference
+window. An error on these reads is captured and drained like any read error,
+and its samples are used as the bus returned them. The MBs of an early close
+in an IDR picture are 128 in every sample before deblocking and are
+deblocked as intra MBs of QP JOB_CTRL.QP. The stream's reference is still
+marked damaged, so the next picture is IDR. A job that completes with
+RING_NO_ROOM issues no read, and the buffer that is not the reference
+receives 128 in every sample.
 
 A ring burst that fails twice ends the picture, and no MB is coded after
 that. CPL_BYTES is 0, CPL_MBS counts the MBs committed before the end,
 CPL_SLICES the slices started by then, and CPL_FILLERS only the read error
 fillers among the committed MBs. The reconstruction holds the committed MBs
-and, after them, the MBs that an early close at that point would code,
-built as described above. When the picture ends before
-its last MB, rate control has no rate state for it. QP6 is then six times the
-job's QP (JOB_CTRL.QP, also under rate control), the stored picture size is
-0, and BUCKET_LEVEL, the scene flag and SKIP_NEXT keep their values. When
-the failure follows the last MB, rate control counts the picture as complete
-with the bytes it coded. NOISE_FLOOR is updated from the committed MBs in
-both cases.
+and, after them, the MBs that an early close at that point would code, built
+as described above. When the picture ends before its last MB, rate control
+has no rate state for it. QP6 is then six times the job's QP (JOB_CTRL.QP,
+also under rate control), the stored picture size is 0, and BUCKET_LEVEL,
+the scene flag and SKIP_NEXT keep their values. When the failure follows the
+last MB, rate control counts the picture as complete with the bytes it
+coded. NOISE_FLOOR is updated from the committed MBs in both cases.
 
 Motion-map history
 ~~~~~~~~~~~~~~~~~~
