@@ -32,6 +32,7 @@ rtl/buf/gv_srcbuf_lookup.sv
 rtl/buf/gv_srcbuf.sv
 rtl/buf/gv_rowbuf_port.sv
 rtl/buf/gv_rowbuf.sv
+rtl/buf/gv_recq_copy.sv
 rtl/buf/gv_recq.sv
 rtl/refwin/gv_refwin_pkg.sv
 rtl/refwin/gv_win_crd_if.sv

@@ -1,6 +1,7 @@
 module gv_recq_chk
   import gv_pkg::*;
   import gv_dbf_pkg::*;
+  import gv_buf_pkg::*;
 #(
     parameter  int unsigned Slots = 8,
     localparam int unsigned SlotW = $clog2(Slots),
@@ -36,7 +37,25 @@ module gv_recq_chk
     input logic                     fill_active,
     input logic                     begin_accept,
     input logic                     end_accept,
-    input logic                     blk_accept
+    input logic                     blk_accept,
+    input logic                     blk_we,
+    input logic                     copy_wr_en,
+    input logic                     copy_owned,
+    input logic       [StrideW-1:0] copy_stride,
+    input logic                     win_req_valid,
+    input logic                     win_req_ready,
+    input gv_rd_req_t               win_req,
+    input logic                     win_flush,
+    input logic                     win_flush_done,
+    input logic                     win_data_valid,
+    input logic                     ref_req_valid,
+    input logic                     ref_req_ready,
+    input gv_rd_req_t               ref_req,
+    input logic                     ref_flush,
+    input logic                     ref_flush_done,
+    input logic                     ref_data_valid,
+    input logic                     ref_data_last,
+    input logic       [ RdTagW-1:0] ref_data_tag
 );
 
   localparam int unsigned Blocks = 24;
@@ -185,7 +204,103 @@ module gv_recq_chk
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_idle_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (idle) |-> !dbf_valid && !assembling && held == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (idle) |-> !dbf_valid && !assembling && held == '0
+      && !copy_owned)
+  else gv_chk_pkg::fail($sformatf("%m"));
+
+  // reference port: the window's traffic passes unchanged unless the copy
+  // owns the port, and then the window sees nothing
+  typedef struct {
+    int unsigned beats;
+    logic [RdTagW-1:0] tag;
+  } copy_read_t;
+
+  copy_read_t copy_reads[$];
+  logic owned_q;
+  logic waiting_q;
+  logic flushed;
+  logic copy_beat_ok;
+  gv_copy_tag_t ref_tag;
+
+  assign ref_tag = gv_copy_tag_t'(ref_req.tag);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      copy_reads.delete();
+      owned_q   <= 1'b0;
+      waiting_q <= 1'b0;
+      flushed   <= 1'b0;
+    end else begin
+      owned_q   <= copy_owned;
+      waiting_q <= ref_req_valid && !ref_req_ready;
+      flushed   <= copy_owned && (flushed || ref_flush_done);
+      if (!copy_owned) begin
+        copy_reads.delete();
+      end else begin
+        if (ref_data_valid && copy_reads.size() != 0) begin
+          if (copy_reads[0].beats <= 1) void'(copy_reads.pop_front());
+          else copy_reads[0].beats--;
+        end
+        if (ref_req_valid && ref_req_ready) begin
+          automatic copy_read_t entry;
+          entry.beats = int'(ref_req.rows) * int'(ref_req.row_beats);
+          entry.tag   = ref_req.tag;
+          copy_reads.push_back(entry);
+        end
+      end
+    end
+  end
+
+  // a beat of the copy belongs to its oldest read, in number and tag, so no
+  // beat of the window's reads reaches it
+  always_comb begin
+    copy_beat_ok = copy_reads.size() != 0;
+    if (copy_beat_ok) begin
+      copy_beat_ok = (ref_data_tag == copy_reads[0].tag) &&
+          (ref_data_last == (copy_reads[0].beats == 1));
+    end
+  end
+
+  a_port_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !copy_owned |-> ref_req_valid ==
+      win_req_valid && ref_req === win_req && ref_flush == win_flush && win_req_ready ==
+      ref_req_ready && win_data_valid == ref_data_valid && win_flush_done == ref_flush_done)
+  else gv_chk_pkg::fail($sformatf("%m"));
+
+  a_port_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && copy_owned |-> !win_req_ready &&
+      !win_data_valid && !win_flush_done)
+  else gv_chk_pkg::fail($sformatf("%m"));
+
+  // the read DMA takes no withdrawn request, so the copy takes the port only
+  // when no window request waits there
+  a_port_take :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && copy_owned && !owned_q |-> !waiting_q)
+  else gv_chk_pkg::fail($sformatf("%m"));
+
+  a_copy_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && copy_owned |-> (ref_flush == !flushed) &&
+      (!ref_req_valid || flushed))
+  else gv_chk_pkg::fail($sformatf("%m"));
+
+  a_copy_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && copy_owned && ref_data_valid |->
+      copy_beat_ok)
+  else gv_chk_pkg::fail($sformatf("%m: beat with tag %0d", ref_data_tag));
+
+  a_copy_release :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !copy_owned && owned_q |->
+      copy_reads.size() == 0)
+  else gv_chk_pkg::fail($sformatf("%m: %0d reads outstanding", copy_reads.size()));
+
+  a_copy_request :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && copy_owned && ref_req_valid |->
+      ref_req.row_beats == 5'd1 && ref_req.addr[3:0] == '0 && ref_req.stride == copy_stride &&
+      ref_req.rows == (ref_tag.chroma ? 8'(ChromaRows) : 8'(LumaRows)))
+  else gv_chk_pkg::fail($sformatf("%m"));
+
+  a_copy_write_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && copy_wr_en |-> !blk_we)
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_known :

@@ -6,4 +6,5 @@ rtl/buf/gv_srcbuf_lookup.sv
 rtl/buf/gv_srcbuf.sv
 rtl/buf/gv_rowbuf_port.sv
 rtl/buf/gv_rowbuf.sv
+rtl/buf/gv_recq_copy.sv
 rtl/buf/gv_recq.sv

@@ -20,5 +20,15 @@ package gv_buf_pkg;
   // reconstruction queue: 4x4 block rows of an MB (4 luma, 2 chroma)
   localparam int unsigned RecBlockRows = 6;
   localparam int unsigned RecBanks = 4;
+  localparam int unsigned RecBlockRowW = 3;
+
+  // reference copy of an early close: two MB slots beside the ring
+  localparam int unsigned CopySlots = 2;
+
+  typedef struct packed {
+    logic [RdTagW-3:0] spare;
+    logic              chroma;
+    logic              slot;
+  } gv_copy_tag_t;
 
 endpackage

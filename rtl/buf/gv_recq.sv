@@ -27,13 +27,16 @@ module gv_recq
     output logic            [       15:0][7:0] row_wr_luma,
     output logic            [       15:0][7:0] row_wr_chroma,
     input  logic                               close_fill,
+           gv_rd_if.dma                        win_rd,
+           gv_rd_if.client                     ref_rd,
            gv_dbf_in_if.src                    dbf,
     output logic                               idle
 );
 
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned PtrW = SlotW + 1;
-  localparam int unsigned Depth = RecBlockRows * Slots;
+  localparam int unsigned CopyBase = RecBlockRows * Slots;
+  localparam int unsigned Depth = RecBlockRows * (Slots + CopySlots);
   localparam int unsigned RamAddrW = $clog2(Depth);
   localparam logic [7:0] FillSample = 8'd128;
 
@@ -62,6 +65,10 @@ module gv_recq
   logic [MbXW-1:0] pic_cols;
   logic [MbRowsW-1:0] pic_rows;
   logic [JobIdW-1:0] pic_job;
+  logic pic_copy;
+  logic [QpW-1:0] pic_qp;
+  logic [AddrW-1:0] pic_ref_base;
+  logic [StrideW-1:0] pic_stride;
   logic pic_known;
   logic expect_first;
   logic [MbXW-1:0] last_x;
@@ -75,6 +82,23 @@ module gv_recq
   logic [MbYW-1:0] fill_y;
   logic [MbXW-1:0] fill_cols;
   logic [MbRowsW-1:0] fill_rows;
+  logic fill_copy;
+  logic [QpW-1:0] fill_qp;
+  logic [AddrW-1:0] fill_ref_base;
+  logic [StrideW-1:0] fill_stride;
+
+  // reference copy for the fill of a P picture
+  logic copy_pending;
+  logic copy_start;
+  logic copy_take;
+  logic copy_filled;
+  logic copy_read_slot;
+  logic copy_wr_en;
+  logic copy_wr_slot;
+  logic [RecBlockRowW-1:0] copy_wr_block_row;
+  logic [RecBanks-1:0][AxiDataW-1:0] copy_wr_data;
+  logic copy_busy;
+  logic copy_owned;
 
   logic begin_accept;
   logic in_mb;
@@ -86,6 +110,7 @@ module gv_recq
   logic commit_keep;
   logic row_go;
   logic fill_active;
+  logic fill_ready;
   logic dbf_take;
   gv_dbf_mb_t fill_rec;
 
@@ -94,7 +119,8 @@ module gv_recq
   assign row_slot = row_ptr[SlotW-1:0];
   assign dbf_slot = dbf_ptr[SlotW-1:0];
 
-  assign mb_ready = rst_n && !assembling && (PtrW'(wr_ptr - dbf_ptr) < PtrW'(Slots));
+  assign mb_ready = rst_n && !assembling && !copy_pending && !copy_busy &&
+      (PtrW'(wr_ptr - dbf_ptr) < PtrW'(Slots));
   assign begin_accept = mb_ready && mb_begin && (mb_begin_epoch == flush.epoch) && !flush.flush;
   assign in_mb = assembling || begin_accept;
   assign blk_accept = blk_valid && in_mb && !flush.flush;
@@ -111,6 +137,7 @@ module gv_recq
 
   assign row_go = (row_ptr != commit_ptr) && slot_ended[row_slot];
   assign fill_active = fill_pending && (dbf_ptr == fill_at);
+  assign fill_ready = !fill_copy || copy_filled;
   assign dbf_take = dbf.valid && dbf.ready;
 
   always_ff @(posedge clk) begin
@@ -220,6 +247,12 @@ module gv_recq
     end
   end
 
+  // copy slots follow the ring slots, one block row per word
+  logic [RamAddrW-1:0] copy_waddr;
+
+  assign copy_waddr = RamAddrW'(CopyBase) + (copy_wr_slot ? RamAddrW'(RecBlockRows) : '0) +
+      RamAddrW'(copy_wr_block_row);
+
   // sample reads of the filter
   logic [RamAddrW-1:0] pix_addr;
   logic [2:0] pix_block_row;
@@ -227,20 +260,24 @@ module gv_recq
   logic read_chroma;
   logic read_fill;
   logic [1:0] read_line;
+  logic fill_const;
 
+  assign fill_const = fill_active && !fill_copy;
   assign pix_block_row = dbf.pix_row[4] ? {2'b10, dbf.pix_row[2]} : {1'b0, dbf.pix_row[3:2]};
-  assign pix_addr = RamAddrW'({pix_block_row, dbf_slot});
+  assign pix_addr = fill_active ? RamAddrW'(CopyBase) + (copy_read_slot ? RamAddrW'(RecBlockRows) :
+      '0) + RamAddrW'(pix_block_row) : RamAddrW'({pix_block_row, dbf_slot});
 
+  // the copy runs only while S3 writes nothing, so the write port never has two users
   for (genvar b = 0; b < RecBanks; b++) begin : g_bank
     gv_ram_1r1w #(
         .Width(AxiDataW),
         .Depth(Depth)
     ) u_bank (
         .clk  (clk),
-        .we   (blk_we && (blk_bank == 2'(b))),
-        .waddr(blk_addr),
-        .wdata(blk_data),
-        .re   (dbf.pix_re && !fill_active),
+        .we   (copy_wr_en || (blk_we && (blk_bank == 2'(b)))),
+        .waddr(copy_wr_en ? copy_waddr : blk_addr),
+        .wdata(copy_wr_en ? copy_wr_data[b] : blk_data),
+        .re   (dbf.pix_re && !fill_const),
         .raddr(pix_addr),
         .rdata(bank_data[b])
     );
@@ -249,7 +286,7 @@ module gv_recq
   always_ff @(posedge clk) begin
     if (dbf.pix_re) begin
       read_chroma <= dbf.pix_row[4];
-      read_fill   <= fill_active;
+      read_fill   <= fill_const;
       read_line   <= dbf.pix_row[1:0];
     end
   end
@@ -300,10 +337,12 @@ module gv_recq
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pic_known <= 1'b0;
+      pic_copy <= 1'b0;
       expect_first <= 1'b1;
     end else begin
       if (run_start) begin
         pic_known <= 1'b1;
+        pic_copy  <= (run_pic.pic_type == PIC_P) || (run_pic.pic_type == PIC_P_SKIP);
         if (!pic_known || (run_pic.job_id != pic_job)) begin
           expect_first <= 1'b1;
         end
@@ -318,9 +357,12 @@ module gv_recq
 
   always_ff @(posedge clk) begin
     if (run_start) begin
-      pic_job  <= run_pic.job_id;
+      pic_job <= run_pic.job_id;
       pic_cols <= run_pic.mb_cols;
       pic_rows <= run_pic.mb_rows;
+      pic_qp <= run_pic.qp;
+      pic_ref_base <= run_pic.ref_base;
+      pic_stride <= run_pic.recon_stride;
     end
     if (flush.flush && early_commit) begin
       last_x <= undo_x;
@@ -339,10 +381,15 @@ module gv_recq
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fill_pending <= 1'b0;
+      fill_copy <= 1'b0;
     end else if (close_fill) begin
-      fill_at   <= commit_ptr;
+      fill_at <= commit_ptr;
       fill_cols <= pic_cols;
       fill_rows <= pic_rows;
+      fill_copy <= pic_copy;
+      fill_qp <= pic_qp;
+      fill_ref_base <= pic_ref_base;
+      fill_stride <= pic_stride;
       if (expect_first) begin
         fill_pending <= 1'b1;
         fill_x <= '0;
@@ -377,17 +424,57 @@ module gv_recq
     fill_rec.mb_y = fill_y;
     fill_rec.left_avail = fill_x != '0;
     fill_rec.top_avail = fill_y != '0;
-    fill_rec.intra = 1'b1;
+    fill_rec.intra = !fill_copy;
+    fill_rec.qp = fill_qp;
   end
 
-  assign dbf.valid = rst_n && (fill_active || (dbf_ptr != row_ptr));
+  assign dbf.valid = rst_n && (fill_active ? fill_ready : (dbf_ptr != row_ptr));
   assign dbf.rec = fill_active ? fill_rec : slot_rec[dbf_slot];
 
-  assign idle = !assembling && !blk_we && !row_wr_pending && !fill_pending && (wr_ptr == dbf_ptr);
+  // The copy of a P picture's fill starts once no MB is being written. It
+  // reads the reference from the first filler on, ahead of the filter.
+  assign copy_start = copy_pending && fill_pending && !assembling && !flush.flush;
+  assign copy_take = dbf_take && fill_active && fill_copy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_pending <= 1'b0;
+    end else if (close_fill) begin
+      copy_pending <= pic_copy;
+    end else if (copy_start || !fill_pending) begin
+      copy_pending <= 1'b0;
+    end
+  end
+
+  gv_recq_copy u_copy (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (copy_start),
+      .first_x     (fill_x),
+      .first_y     (fill_y),
+      .mb_cols     (fill_cols),
+      .mb_rows     (fill_rows),
+      .ref_base    (fill_ref_base),
+      .stride      (fill_stride),
+      .take        (copy_take),
+      .filled      (copy_filled),
+      .read_slot   (copy_read_slot),
+      .wr_en       (copy_wr_en),
+      .wr_slot     (copy_wr_slot),
+      .wr_block_row(copy_wr_block_row),
+      .wr_data     (copy_wr_data),
+      .busy        (copy_busy),
+      .owned       (copy_owned),
+      .win_rd      (win_rd),
+      .ref_rd      (ref_rd)
+  );
+
+  assign idle = !assembling && !blk_we && !row_wr_pending && !fill_pending && !copy_pending &&
+      !copy_busy && (wr_ptr == dbf_ptr);
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
-  assign unused_inputs = ^{run_pic, commit.commit};
+  assign unused_inputs = ^{run_pic, commit.commit, copy_owned};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

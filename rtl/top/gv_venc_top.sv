@@ -170,6 +170,7 @@ module gv_venc_top
   gv_err_if wr_err ();
   gv_rd_if src_rd ();
   gv_rd_if ref_rd ();
+  gv_rd_if win_rd ();
   gv_rd_if roi_rd ();
   gv_rd_if hist_rd ();
   gv_wr_if recon_wr ();
@@ -496,7 +497,7 @@ module gv_venc_top
       .s2_bad      (s2_bad),
       .s2_win      (s2_win),
       .s2_cwin     (s2_cwin),
-      .rd          (ref_rd)
+      .rd          (win_rd)
   );
 
   // pre-analysis
@@ -677,6 +678,8 @@ module gv_venc_top
       .row_wr_luma   (row_wr_luma),
       .row_wr_chroma (row_wr_chroma),
       .close_fill    (recq_close_fill),
+      .win_rd        (win_rd),
+      .ref_rd        (ref_rd),
       .dbf           (dbf_in),
       .idle          (recq_idle)
   );

@@ -5,6 +5,12 @@ module tb_recq;
   localparam longint unsigned WatchdogCycles = 4_000_000;
   localparam int unsigned StallLimit = 20_000;
   localparam int unsigned RowWriteLimit = 3;
+  localparam logic [AddrW-1:0] MemBase = 32'h0020_0000;
+  localparam int unsigned WindowOutstanding = 6;
+  localparam int unsigned ThroughputLatency = 150;
+  localparam int unsigned FilterCycles = 260;
+  // picture kinds of add_typed_picture: P, skip-only and IDR
+  localparam int FillKinds[3] = '{1, 0, 5};
 
   typedef logic [23:0][15:0][7:0] mb_pix_t;
 
@@ -23,6 +29,7 @@ module tb_recq;
   typedef struct {
     bit fill;
     int index;
+    int pic;
     int x;
     int y;
   } dbf_entry_t;
@@ -30,7 +37,19 @@ module tb_recq;
   typedef struct {
     int cols;
     int rows;
+    pic_type_e pic_type;
+    logic [QpW-1:0] qp;
+    logic [AddrW-1:0] ref_base;
+    int stride;
   } picture_t;
+
+  // a read of the window stand-in, one entry per beat
+  typedef struct {
+    logic [AddrW-1:0] addr;
+    logic [RdTagW-1:0] tag;
+    bit last;
+    bit maybe_bad;
+  } win_beat_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -46,6 +65,10 @@ module tb_recq;
   gv_commit_if commit_if ();
   gv_dbf_in_if dbf_if ();
   gv_rowbuf_rd_if row_rd[2] ();
+  gv_rd_if win_if ();
+  gv_rd_if rd[NumRdClients] ();
+  gv_axi_rd_if axi ();
+  gv_err_if err ();
 
   logic run_start;
   gv_pic_t run_pic;
@@ -66,6 +89,7 @@ module tb_recq;
   logic [15:0][7:0] row_wr_chroma;
   logic close_fill;
   logic recq_idle;
+  logic rdma_idle;
 
   gv_recq u_dut (
       .clk           (clk),
@@ -90,8 +114,37 @@ module tb_recq;
       .row_wr_luma   (row_wr_luma),
       .row_wr_chroma (row_wr_chroma),
       .close_fill    (close_fill),
+      .win_rd        (win_if),
+      .ref_rd        (rd[RD_CLIENT_REF]),
       .dbf           (dbf_if),
       .idle          (recq_idle)
+  );
+
+  // the reference client of the read DMA and the behavioural memory behind it
+  for (genvar c = 0; c < NumRdClients; c++) begin : g_quiet
+    if (c != RD_CLIENT_REF) begin : g_client
+      assign rd[c].req_valid = 1'b0;
+      assign rd[c].req = '0;
+      assign rd[c].flush = 1'b0;
+    end
+  end
+
+  gv_rdma u_rdma (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .src_rd (rd[RD_CLIENT_SRC]),
+      .ref_rd (rd[RD_CLIENT_REF]),
+      .roi_rd (rd[RD_CLIENT_ROI]),
+      .hist_rd(rd[RD_CLIENT_MMAP]),
+      .axi    (axi),
+      .err    (err),
+      .idle   (rdma_idle)
+  );
+
+  gv_axi_rd_mem u_rd_mem (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .axi  (axi)
   );
 
   gv_rowbuf u_rowbuf (
@@ -152,6 +205,14 @@ module tb_recq;
   int last_pic = -1;
   int last_addr = -1;
 
+  // reference memory and its failing beats
+  logic [AddrW-1:0] next_free = MemBase;
+  logic [AddrW-1:0] error_beats[$];
+
+  // S3 starts no MB after this one, for a close at a chosen place
+  localparam int NoLimit = 1 << 30;
+  int s3_limit = NoLimit;
+
   // writer side
   int commit_wait;
   int replay_percent = 0;
@@ -177,6 +238,25 @@ module tb_recq;
   int row_pic = -1;
   int row_addr;
   int row_cols = 1;
+
+  // window stand-in on the port that the queue passes through
+  bit win_active = 1'b1;
+  bit win_flushing = 1'b0;
+  bit win_checking = 1'b0;
+  int win_requests = 0;
+  int unsigned win_tag = 0;
+  win_beat_t win_expected[$];
+  int unsigned win_beats_checked = 0;
+
+  // filler counts and timing
+  int unsigned copy_fills = 0;
+  int unsigned copy_fill_bad = 0;
+  int unsigned takes_with_traffic = 0;
+  int unsigned takes_waiting = 0;
+  longint unsigned fill_first_cycle = 0;
+  longint unsigned fill_last_cycle = 0;
+  int unsigned fill_run = 0;
+  int filter_fixed = -1;
 
   // commands from the test steps
   bit cmd_close = 1'b0;
@@ -238,15 +318,71 @@ module tb_recq;
     gv_pic_t value = '0;
     value.mb_cols = MbXW'(pics[p].cols);
     value.mb_rows = MbRowsW'(pics[p].rows);
-    value.job_id  = JobIdW'(job);
+    value.job_id = JobIdW'(job);
+    value.pic_type = pics[p].pic_type;
+    value.qp = pics[p].qp;
+    value.ref_base = pics[p].ref_base;
+    value.recon_stride = StrideW'(pics[p].stride);
     return value;
   endfunction
 
-  function automatic void add_picture(input int cols, input int rows);
+  // a picture of the given type, or of a random one, with a reference of
+  // random beats that also fill the stride padding
+  task automatic add_typed_picture(input int cols, input int rows, input int kind);
     picture_t pic;
+    int unsigned bytes;
     pic.cols = cols;
     pic.rows = rows;
+    if (kind < 0) kind = $urandom_range(0, 9);
+    pic.pic_type = (kind == 0) ? PIC_P_SKIP : (kind < 5) ? PIC_P : PIC_IDR;
+    pic.qp = QpW'($urandom_range(0, 51));
+    pic.stride = 16 * (cols + $urandom_range(0, 3));
+    pic.ref_base = next_free + 16 * $urandom_range(0, 255);
+    bytes = pic.stride * 24 * rows;
+    for (int unsigned offset = 0; offset < bytes; offset += BeatBytes) begin
+      u_rd_mem.u_mem.write_beat_data(pic.ref_base + offset, {$urandom, $urandom, $urandom, $urandom
+                                     }, '1);
+    end
+    next_free = (pic.ref_base + bytes + 32'h1fff) & ~32'hfff;
     pics.push_back(pic);
+  endtask
+
+  task automatic add_picture(input int cols, input int rows);
+    add_typed_picture(cols, rows, -1);
+  endtask
+
+  // a failing beat in the luma and one in the chroma of MB (x, y) of picture p
+  task automatic add_error_beats(input int p, input int x, input int y);
+    logic [AddrW-1:0] luma;
+    logic [AddrW-1:0] chroma;
+    luma   = reference_addr(p, x, y, $urandom_range(0, 15));
+    chroma = reference_addr(p, x, y, 16 + $urandom_range(0, 7));
+    error_beats.push_back(luma);
+    error_beats.push_back(chroma);
+    u_rd_mem.u_mem.add_error(1'b0, luma, luma + BeatBytes - 1, AXI_RESP_SLVERR, 1'b1);
+    u_rd_mem.u_mem.add_error(1'b0, chroma, chroma + BeatBytes - 1, AXI_RESP_DECERR, 1'b1);
+  endtask
+
+  // row r of the co-located reference MB: luma rows 0 to 15, then the
+  // interleaved chroma rows below the luma plane
+  function automatic logic [AddrW-1:0] reference_addr(input int p, input int x, input int y,
+                                                      input int r);
+    int stride = pics[p].stride;
+    if (r < 16) return pics[p].ref_base + (16 * y + r) * stride + 16 * x;
+    return pics[p].ref_base + 16 * pics[p].rows * stride + (8 * y + r - 16) * stride + 16 * x;
+  endfunction
+
+  function automatic bit error_beat(input logic [AddrW-1:0] addr);
+    foreach (error_beats[i]) if (error_beats[i] == addr) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic logic [AxiDataW-1:0] memory_beat(input logic [AddrW-1:0] addr);
+    return error_beat(addr) ? u_rd_mem.u_mem.error_beat() : u_rd_mem.u_mem.read_beat_data(addr);
+  endfunction
+
+  function automatic bit copy_picture(input int p);
+    return pics[p].pic_type != PIC_IDR;
   endfunction
 
   // fillers from the MB after the last committed one to the end of its picture
@@ -256,6 +392,7 @@ module tb_recq;
       dbf_entry_t entry;
       entry.fill = 1'b1;
       entry.index = -1;
+      entry.pic = p;
       entry.x = a % pics[p].cols;
       entry.y = a / pics[p].cols;
       expected_dbf.push_back(entry);
@@ -389,7 +526,7 @@ module tb_recq;
             run_start <= 1'b1;
             run_pic   <= make_run_pic(s3_pic);
           end
-        end else if (s3_run) begin
+        end else if (s3_run && s3_next <= s3_limit) begin
           begin_mb();
         end
       end
@@ -478,6 +615,9 @@ module tb_recq;
         commit_if.valid <= 1'b0;
         close_fill <= 1'b1;
         expect_fill(p);
+        // the copy flushes the window's reads, which the window drops at its
+        // next run start
+        if (copy_picture(p)) win_checking = 1'b0;
         @(posedge clk);
         close_fill <= 1'b0;
         closing = 1'b0;
@@ -572,7 +712,13 @@ module tb_recq;
     if (pix_pending) begin
       automatic dbf_entry_t entry = expected_dbf[0];
       automatic logic [AxiDataW-1:0] expected;
-      expected = entry.fill ? {AxiStrbW{8'd128}} : mbs[entry.index].rows[pix_pending_row];
+      if (!entry.fill) begin
+        expected = mbs[entry.index].rows[pix_pending_row];
+      end else if (copy_picture(entry.pic)) begin
+        expected = memory_beat(reference_addr(entry.pic, entry.x, entry.y, pix_pending_row));
+      end else begin
+        expected = {AxiStrbW{8'd128}};
+      end
       if (dbf_if.pix_data !== expected) begin
         fail($sformatf(
              "filter row %0d of MB (%0d, %0d) is %032h, expected %032h",
@@ -594,22 +740,38 @@ module tb_recq;
       end
       entry = expected_dbf.pop_front();
       if (entry.fill) begin
+        // P_Skip with a zero vector in a P picture, I16x16 without residual in
+        // an IDR picture, both at the picture's setup QP
         expected.mb_x = MbXW'(entry.x);
         expected.mb_y = MbYW'(entry.y);
         expected.left_avail = entry.x != 0;
         expected.top_avail = entry.y != 0;
-        expected.intra = 1'b1;
+        expected.intra = !copy_picture(entry.pic);
+        expected.qp = pics[entry.pic].qp;
         fill_taken++;
+        if (copy_picture(entry.pic)) begin
+          copy_fills++;
+          for (int r = 0; r < 24; r++) begin
+            copy_fill_bad += error_beat(reference_addr(entry.pic, entry.x, entry.y, r));
+          end
+        end
+        if (fill_run == 0) fill_first_cycle = cycle;
+        fill_last_cycle = cycle;
+        fill_run++;
       end else begin
         expected = mbs[entry.index].rec;
       end
       if (dbf_if.rec !== expected) begin
         fail($sformatf(
-             "record (%0d, %0d) to the filter, expected (%0d, %0d)%s",
+             "record (%0d, %0d) intra %0d qp %0d to the filter, expected (%0d, %0d) intra %0d qp %0d%s",
              dbf_if.rec.mb_x,
              dbf_if.rec.mb_y,
+             dbf_if.rec.intra,
+             dbf_if.rec.qp,
              expected.mb_x,
              expected.mb_y,
+             expected.intra,
+             expected.qp,
              entry.fill ? " filler" : ""
              ));
       end
@@ -629,15 +791,16 @@ module tb_recq;
       0: begin
         if (dbf_if.valid && !dbf_if.ready) begin
           dbf_state = 1;
-          dbf_wait  = dbf_slow ? $urandom_range(20, 300) : $urandom_range(0, 6);
-          dbf_row   = 0;
+          dbf_wait = (filter_fixed >= 0) ? 0 :
+              dbf_slow ? $urandom_range(20, 300) : $urandom_range(0, 6);
+          dbf_row = 0;
         end
       end
       1: begin
         if (dbf_wait > 0) begin
           dbf_wait--;
         end else if (dbf_row < 24) begin
-          if ($urandom_range(0, 9) != 0) begin
+          if (filter_fixed >= 0 || $urandom_range(0, 9) != 0) begin
             dbf_if.pix_re  <= 1'b1;
             dbf_if.pix_row <= 5'(dbf_row);
             dbf_row++;
@@ -645,12 +808,148 @@ module tb_recq;
           end
         end
       end
-      default: begin
+      2: begin
         dbf_if.ready <= 1'b1;
-        dbf_state = 0;
+        dbf_state = (filter_fixed > 0) ? 3 : 0;
+        dbf_wait  = filter_fixed;
+      end
+      // the filter's own work on the MB it took, in the timing step
+      default: begin
+        if (dbf_wait > 1) dbf_wait--;
+        else dbf_state = 0;
       end
     endcase
   endtask
+
+  // window stand-in: reads of the running picture's reference, held until
+  // taken, and a flush at every run start that ends once no request waits,
+  // as the reference window does
+  logic win_req_valid;
+  gv_rd_req_t win_req;
+  logic win_flush;
+  int win_open = 0;
+
+  assign win_if.req_valid = win_req_valid;
+  assign win_if.req = win_req;
+  assign win_if.flush = win_flush;
+
+  function automatic gv_rd_req_t window_request(input int p);
+    gv_rd_req_t value = '0;
+    int x = $urandom_range(0, pics[p].cols - 1);
+    int max_beats = (pics[p].cols - x < 4) ? pics[p].cols - x : 4;
+    int row = $urandom_range(0, 24 * pics[p].rows - 1);
+    int max_rows = (24 * pics[p].rows - row < 16) ? 24 * pics[p].rows - row : 16;
+    value.addr = pics[p].ref_base + row * pics[p].stride + 16 * x;
+    value.stride = StrideW'(pics[p].stride);
+    value.row_beats = 5'($urandom_range(1, max_beats));
+    value.rows = 8'($urandom_range(1, max_rows));
+    value.tag = RdTagW'(win_tag);
+    return value;
+  endfunction
+
+  task automatic window_accepted(input gv_rd_req_t req);
+    for (int r = 0; r < int'(req.rows); r++) begin
+      automatic bit row_bad = 1'b0;
+      for (int b = 0; b < int'(req.row_beats); b++) begin
+        row_bad |= error_beat(req.addr + r * req.stride + 16 * b);
+      end
+      for (int b = 0; b < int'(req.row_beats); b++) begin
+        automatic win_beat_t beat;
+        beat.addr = req.addr + r * req.stride + 16 * b;
+        beat.tag = req.tag;
+        beat.last = (r == int'(req.rows) - 1) && (b == int'(req.row_beats) - 1);
+        // a failed burst returns error data in every beat, and a row may be
+        // split in two bursts at a 4 KB boundary
+        beat.maybe_bad = row_bad;
+        win_expected.push_back(beat);
+      end
+    end
+    win_open++;
+  endtask
+
+  task automatic window_beat();
+    automatic win_beat_t beat;
+    if (win_flushing) begin
+      fail("window beat during its own flush");
+      return;
+    end
+    if (win_expected.size() == 0) begin
+      if (win_checking) fail("window beat without a request");
+      return;
+    end
+    beat = win_expected.pop_front();
+    if (beat.last && win_open > 0) win_open--;
+    if (!win_checking) return;
+    begin
+      automatic logic [AddrW-1:0] addr = beat.addr;
+      automatic logic [AxiDataW-1:0] good = u_rd_mem.u_mem.read_beat_data(addr);
+      automatic
+      bit
+      data_ok = (win_if.data === good) ||
+          (beat.maybe_bad && win_if.data === u_rd_mem.u_mem.error_beat());
+      if (!data_ok || win_if.data_tag !== beat.tag || win_if.data_last !== beat.last) begin
+        fail($sformatf(
+             "window beat at %08h: data %0s, tag %0d, expected %0d, last %0d",
+             addr,
+             data_ok ? "right" : "wrong",
+             win_if.data_tag,
+             beat.tag,
+             win_if.data_last
+             ));
+      end
+      win_beats_checked++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      win_req_valid <= 1'b0;
+      win_req <= '0;
+      win_flush <= 1'b0;
+      win_flushing = 1'b0;
+      win_checking = 1'b0;
+      win_expected.delete();
+      win_open = 0;
+    end else begin
+      automatic bit waiting = win_req_valid;
+      if (win_if.data_valid) window_beat();
+      if (win_req_valid && win_if.req_ready) begin
+        waiting = 1'b0;
+        win_req_valid <= 1'b0;
+        if (!win_flushing) window_accepted(win_req);
+      end
+      if (win_flushing && win_if.flush_done && !waiting) begin
+        win_flushing = 1'b0;
+        win_flush <= 1'b0;
+        win_checking = 1'b1;
+      end
+      if (run_start) begin
+        win_flushing = 1'b1;
+        win_flush <= 1'b1;
+        win_checking = 1'b0;
+        win_expected.delete();
+        win_open = 0;
+      end else if (!waiting && !win_flushing && win_active && win_open < WindowOutstanding &&
+                   s3_pic < pics.size() && $urandom_range(
+              0, 99
+          ) < 70) begin
+        win_req_valid <= 1'b1;
+        win_req <= window_request(s3_pic);
+        win_tag++;
+      end
+    end
+  end
+
+  // the copy takes the port with window reads in flight, or with one waiting
+  logic copy_owned_q = 1'b0;
+
+  always @(posedge clk) begin
+    copy_owned_q <= rst_n && u_dut.copy_owned;
+    if (rst_n && u_dut.copy_owned && !copy_owned_q && win_open > 0) takes_with_traffic++;
+    if (rst_n && int'(u_dut.u_copy.state) == 1 && win_req_valid && !rd[RD_CLIENT_REF].req_ready) begin
+      takes_waiting++;
+    end
+  end
 
   // cases reached
   int unsigned early_commits = 0;
@@ -723,9 +1022,61 @@ module tb_recq;
     do @(posedge clk); while (cmd_close || flush_pending || closing);
   endtask
 
+  // a picture whose MBs up to limit commit before it closes, so that the
+  // fill starts at MB limit + 1
+  task automatic start_limited(input int cols, input int rows, input int kind, input int limit,
+                               input bit with_error, output int p);
+    int unsigned waited = 0;
+    s3_limit = limit;
+    add_typed_picture(cols, rows, kind);
+    p = pics.size() - 1;
+    // the failing beats are set before the window stand-in reads the picture
+    if (with_error && limit + 1 < cols * rows) begin
+      automatic int bad = $urandom_range(limit + 1, cols * rows - 1);
+      add_error_beats(p, bad % cols, bad / cols);
+    end
+    while (waited < 200_000 && !(s3_pic == p && s3_next == limit + 1 && !s3_active &&
+                                 coded.size() == 0 && commit_wait == 0)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 200_000) fail($sformatf("picture %0d did not reach MB %0d", p, limit));
+  endtask
+
+  task automatic close_at(input int cols, input int rows, input int kind, input int limit,
+                          input string step);
+    int p;
+    start_limited(cols, rows, kind, limit, 1'b1, p);
+    close_after($urandom_range(0, 40));
+    s3_limit = NoLimit;
+    drain(step);
+  endtask
+
+  // cycles per filler MB of a P picture closed before its first commit
+  task automatic fill_timing(input int filter_cycles);
+    int p;
+    filter_fixed = filter_cycles;
+    start_limited(11, 9, 1, -1, 1'b0, p);
+    fill_run = 0;
+    close_after(0);
+    s3_limit = NoLimit;
+    drain("fill timing");
+    filter_fixed = -1;
+    if (fill_run < 2) begin
+      fail("fill timing: no fillers");
+    end else begin
+      $display(
+          "fill of %0d MBs at a read latency of %0d, filter busy %0d cycles: %0d cycles per filler MB",
+          fill_run, ThroughputLatency, filter_cycles,
+          (fill_last_cycle - fill_first_cycle) / (fill_run - 1));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    u_rd_mem.u_mem.set_seed(seed);
+    u_rd_mem.u_mem.set_read_latency(1, 8);
     commit_if.valid = 1'b0;
     commit_if.commit = '0;
     flush_if.flush = 1'b0;
@@ -789,6 +1140,56 @@ module tb_recq;
     end
     early_percent = 5;
 
+    // fills of P, skip-only and IDR pictures closed before their first
+    // commit, in mid-row and after the end of a row, with window reads on the
+    // port, read latency and a failing luma and chroma beat in a filler
+    u_rd_mem.u_mem.set_read_latency(20, 150);
+    u_rd_mem.u_mem.set_read_gaps(20);
+    u_rd_mem.u_mem.set_ar_backpressure(20);
+    foreach (FillKinds[k]) begin
+      for (int place = 0; place < 3; place++) begin
+        automatic int cols = $urandom_range(4, 8);
+        automatic int rows = $urandom_range(2, 4);
+        automatic
+        int
+        limit = (place == 0) ? -1 : (place == 1) ? cols * $urandom_range(
+            0, rows - 2
+        ) + $urandom_range(
+            0, cols - 2
+        ) : cols * $urandom_range(
+            1, rows - 1
+        ) - 1;
+        close_at(cols, rows, FillKinds[k], limit, "fill");
+      end
+    end
+
+    // a reset while the copy owns the port
+    begin
+      automatic int p;
+      automatic int unsigned waited = 0;
+      start_limited(6, 3, 1, int'($urandom_range(0, 9)) - 1, 1'b0, p);
+      cmd_close = 1'b1;
+      while (waited < 100_000 && !u_dut.copy_owned) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!u_dut.copy_owned) fail("reset in a copy: the copy did not start");
+      run_cycles($urandom_range(0, 200));
+      s3_limit = NoLimit;
+      add_picture($urandom_range(4, 10), $urandom_range(2, 5));
+      reset_for($urandom_range(1, 4));
+      drain("reset in a copy");
+    end
+
+    // fill timing at the read latency of the requirements, with the filter
+    // busy for a typical MB and with a filter that waits for nothing
+    u_rd_mem.u_mem.set_read_latency(ThroughputLatency, ThroughputLatency);
+    u_rd_mem.u_mem.set_read_gaps(0);
+    u_rd_mem.u_mem.set_ar_backpressure(0);
+    fill_timing(FilterCycles);
+    fill_timing(0);
+    u_rd_mem.u_mem.set_read_latency(1, 8);
+
     // resets in mid-traffic
     for (int i = 0; i < 2; i++) begin
       add_picture($urandom_range(4, 10), $urandom_range(2, 5));
@@ -803,8 +1204,14 @@ module tb_recq;
         committed, dbf_taken, fill_taken, row_reads, pending_reads, cycle);
     $display("commits ahead of the MB end %0d, of them dropped by a flush %0d, replays %0d",
              early_commits, dropped_early, replays);
+    $display(
+        "fillers copied from the reference %0d (failing beats %0d), copies taking the port with window reads in flight %0d, cycles a window request waited %0d, window beats checked %0d",
+        copy_fills, copy_fill_bad, takes_with_traffic, takes_waiting, win_beats_checked);
     if (fill_taken == 0) fail("no filler record");
     if (early_commits == 0 || replays == 0) fail("a case was not reached");
+    if (copy_fills == 0 || copy_fill_bad == 0 || takes_with_traffic == 0 || win_beats_checked == 0) begin
+      fail("a case of the reference copy was not reached");
+    end
     failures += gv_chk_pkg::failures;
     gv_tb_pkg::end_run(failures);
   end
