@@ -288,6 +288,10 @@ commits it with ``COMMIT_OK``, then its bottom rows go to the row buffer and
 the MB goes to the deblocking filter in order, which frees the slot once it
 has read the MB. The slots cover the MBs that the CAVLC coder and the writer
 hold between the end of S3 and the commit, and the MB that the filter reads.
+After an early close the queue also hands the filter the rest of the picture,
+and in a P or skip-only picture it reads those MBs from the reference through
+the reference window's read DMA client, which it passes through at all other
+times.
 
 .. list-table::
    :header-rows: 1
@@ -301,7 +305,8 @@ hold between the end of S3 and the commit, and the MB that the filter reads.
      - clock, synchronous reset active low
    * - ``run_start``, ``run_pic``
      - input
-     - ``job_id``, ``mb_cols`` and ``mb_rows`` are latched
+     - ``job_id``, ``pic_type``, ``qp``, ``mb_cols``, ``mb_rows``,
+       ``ref_base`` and ``recon_stride`` are latched
    * - ``flush``
      - ``gv_flush_if.dst``
      - drops every MB not committed
@@ -310,7 +315,8 @@ hold between the end of S3 and the commit, and the MB that the filter reads.
      - commit reports of the writer
    * - ``mb_ready``
      - output
-     - no MB is being written and a slot is free
+     - no MB is being written, a slot is free and no reference copy is
+       pending or running
    * - ``mb_begin``, ``mb_begin_addr``, ``mb_begin_epoch``
      - input
      - S3 starts an MB
@@ -326,12 +332,19 @@ hold between the end of S3 and the commit, and the MB that the filter reads.
    * - ``close_fill``
      - input
      - one-cycle pulse, hand the filter the rest of a picture closed early
+   * - ``win_rd``
+     - ``gv_rd_if.dma``
+     - read client of the reference window
+   * - ``ref_rd``
+     - ``gv_rd_if.client``
+     - reference client of the read DMA
    * - ``dbf``
      - ``gv_dbf_in_if.src``
      - records and samples to ``gv_dbf``
    * - ``idle``
      - output
-     - no MB held or being written, no row write and no fill pending
+     - no MB held or being written, no row write, no fill pending and no
+       reference copy pending or running
 
 Writing an MB
 ~~~~~~~~~~~~~
@@ -342,8 +355,9 @@ equals ``flush.epoch``. Blocks and ``mb_end`` may come in the cycle of
 one of the 24 blocks is written once, in any order. Blocks and ``mb_end``
 outside an MB, and everything from S3 in a flush cycle, are ignored.
 
-The samples are held in four ``gv_ram_1r1w`` banks of 48 words of 128 bits,
-one block per word at word ``8 r + slot``:
+The samples are held in four ``gv_ram_1r1w`` banks of 60 words of 128 bits,
+one block per word at word ``8 r + slot``. Words 48 to 59 hold the two copy
+slots of the fill, block row ``r`` of copy slot ``c`` at word ``48 + 6 c + r``:
 
 .. list-table::
    :header-rows: 1
@@ -402,33 +416,108 @@ one filler record for every MB from the one after the picture's last
 committed MB to the end of the picture, so that the filter receives exactly
 ``mb_cols`` x ``mb_rows`` records. The fillers follow every MB committed
 before ``close_fill``, and the MBs of the next picture follow the fillers.
+Each filler is the MB that the stream codes there (section Bus errors of the
+interface document): a P_Skip MB with a zero vector in a P or skip-only
+picture, and an I16x16 MB that predicts 128 in every sample in an IDR
+picture, both at the picture's setup QP.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 76
+   :widths: 24 38 38
 
    * - Filler field
-     - Value
+     - P or skip-only picture
+     - IDR picture
    * - ``mb_x``, ``mb_y``
+     - the MB position
      - the MB position
    * - ``left_avail``, ``top_avail``
      - ``mb_x`` not 0, ``mb_y`` not 0
+     - ``mb_x`` not 0, ``mb_y`` not 0
    * - ``intra``
+     - 0
      - 1
-   * - ``pcm``, ``qp``, ``nz``, ``mv_x``, ``mv_y``
+   * - ``qp``
+     - ``run_pic.qp``
+     - ``run_pic.qp``
+   * - ``pcm``, ``nz``, ``mv_x``, ``mv_y``
+     - 0
      - 0
    * - samples
+     - the co-located MB of the reference
      - 128
 
 The queue knows the picture's last committed MB from the commit reports. A
 ``run_start`` whose ``job_id`` differs from the previous one starts a new
 picture, which has no committed MB until its address 0 commits. The fill
 therefore starts at MB 0 when the picture closes before its first commit.
+The picture type, QP, reference base and stride of the fill are those latched
+at the last ``run_start`` before ``close_fill``.
+
+Reference copy
+~~~~~~~~~~~~~~
+
+The reference window's client (``win_rd``) reaches the read DMA (``ref_rd``)
+unchanged, except while the queue copies the reference for the fill of a P or
+skip-only picture. The copy starts after ``close_fill`` once no MB is being
+written, and in such a picture ``mb_ready`` is low from ``close_fill`` until
+the copy has ended, so S3 and the copy never write the banks in the same
+cycle. To take the port the queue waits for a cycle in which no window
+request waits at the DMA, because the DMA takes no withdrawn request. It then
+flushes the DMA client until ``flush_done``, so that no beat of the window's
+reads reaches the copy. While the queue owns the port, the window's requests and flush wait
+and the window sees no ``req_ready``, data or ``flush_done``. The window's
+reads that the flush dropped are never waited for, because the window uses
+its store only after its next start, which flushes the client again.
+
+Each filler MB (x, y) takes two requests of one beat per row, issued one
+after the other, both with the stride ``S`` (``recon_stride``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 10 20
+
+   * - Request
+     - Address
+     - Rows
+     - Tag (``gv_copy_tag_t``)
+   * - luma
+     - ``ref_base + 16 y S + 16 x``
+     - 16
+     - ``chroma`` 0, copy slot
+   * - chroma
+     - ``ref_base + 16 mb_rows S + 8 y S + 16 x``
+     - 8
+     - ``chroma`` 1, copy slot
+
+The row addresses of the first filler are formed by shift and add in 11
+cycles from the start of the copy, and the first request waits for them and
+for the flush. Later MBs step by 16 bytes, and by ``16 S`` and ``8 S`` at the
+start of an MB row. The requests of an MB are
+issued when one of the two copy slots is free, so the reads of the next MB
+overlap the filter's work on the current one. Beats arrive in request order
+and are taken in the cycle in which they arrive. Four rows of an MB are
+gathered in registers and written as one word in every bank, in the block
+layout of the ring slots, so the filter reads a filler through
+``pix_re``, ``pix_row`` and ``pix_data`` like any MB. A beat with
+``data_bad`` is stored as it arrived, and the read DMA reports the error with
+the reference client. A filler record is offered once all 24 rows of its
+copy slot are written, and the slot is free again when the filter takes the
+record. The port goes back to the window once every request has returned its
+last beat, and ``idle`` stays low until then.
+
+At a read latency of 150 cycles ``tb_recq`` measures 286 cycles per filler
+MB with a filter that works 260 cycles on each MB after taking it, and 228
+cycles with a filter that waits for nothing, which is the rate of the copy
+alone.
+
+In an IDR picture no copy runs, the banks are not read, and every sample
+read returns 128.
 
 Sizes
 -----
 
-The three buffers hold 23,552 bytes of RAM, behind ``gv_ram_1r1w``:
+The three buffers hold 24,320 bytes of RAM, behind ``gv_ram_1r1w``:
 
 .. list-table::
    :header-rows: 1
@@ -451,9 +540,9 @@ The three buffers hold 23,552 bytes of RAM, behind ``gv_ram_1r1w``:
      - 10,240
      - 160 MB columns of 32 bytes, one copy per read port
    * - reconstruction queue
-     - 4 x 48 words of 128 bits
-     - 3,072
-     - 8 slots of 384 bytes
+     - 4 x 60 words of 128 bits
+     - 3,840
+     - 8 ring slots and 2 copy slots of 384 bytes
 
 The source buffer needs 16 slots. S1 to S3 hold up to 8 MBs (the metric
 ``srcbuf_taken_peak`` of the cases ``throughput`` and ``throughput_cap`` of
@@ -479,7 +568,9 @@ read it after its commit. Up to 7 MBs are held at once (the metrics
 and ``throughput_cap`` of ``make test-top``),
 because MBs wait for their commit in the CAVLC coder and the writer, and the
 filter is slowed by write backpressure. The ring pointers
-need a power of two, so the queue has 8 slots.
+need a power of two, so the queue has 8 slots. The two copy slots take words
+that the 64-word macros of each bank leave free after the ring's 48, so they
+add no macro.
 
 Checks
 ------
@@ -535,8 +626,21 @@ itself, and ``gv_rowbuf_chk`` follows the MB row held in each column.
      - S3 begins only with ``mb_ready``, writes blocks only inside an MB, and
        writes each of the 24 blocks once
    * - ``a_quiet_in_reset``, ``a_idle_*``, ``a_known``
-     - no valid or ready output in reset, idle only when empty, no unknown
-       control output
+     - no valid or ready output in reset, idle only when empty and the port
+       is the window's, no unknown control output
+   * - ``a_port_pass``, ``a_port_held``
+     - the window's port passes unchanged unless the copy owns it, and then
+       the window sees no ready, data or flush done
+   * - ``a_port_take``, ``a_copy_flush``
+     - the copy takes the port only when no window request waits there, and
+       it flushes the client until ``flush_done`` before its first request
+   * - ``a_copy_beat``, ``a_copy_release``
+     - every beat while the copy owns the port belongs to its oldest read, in
+       tag and count with ``data_last`` on the last beat, and every read has
+       returned when the port goes back
+   * - ``a_copy_request``, ``a_copy_write_alone``
+     - one beat per row, 16 luma or 8 chroma rows at the reference stride,
+       and no copy write in a cycle of a block write
 
 Testbenches
 -----------
@@ -569,18 +673,30 @@ steps are:
    first cycle after reset.
 #. The throughput measurement above.
 
-``tb_recq`` runs the queue with the row buffer. The testbench plays S3 (the
+``tb_recq`` runs the queue with the row buffer, the read DMA and the
+behavioral memory. The testbench plays S3 (the
 blocks of each MB in random order with gaps), the writer (commits in order
-after random delays, some before the MB's end, replays followed by a flush)
-and a filter that reads the 24 rows with gaps and takes the record with row
-23. Records, samples and row buffer writes are compared with the MBs that
-the writer committed. Both row buffer ports read in half of the cycles, each
+after random delays, some before the MB's end, replays followed by a flush),
+a filter that reads the 24 rows with gaps and takes the record with row
+23, and a reference window that keeps up to six reads of the running
+picture's reference in flight on ``win_rd`` and flushes its client at every
+run start. Records, samples and row buffer writes are compared with the MBs
+that the writer committed, the fillers with the table above, the samples of
+a P filler with the reference in the memory image, and every beat of the
+window with the memory until a copy takes the port. Both row buffer ports read in half of the cycles, each
 read of an MB from the newest row write to one MB row after it that the rule
 above allows, and every read is compared with the model. The steps are: plain flow from the first cycle after reset with
 a 160-column picture, replays with a slow filter, four early closes each
 followed by a picture, a close before any commit, early closes with most
-commits ahead of the MB end, and two resets in mid-traffic. A record of an
-old epoch is sent after some flushes and must be ignored.
+commits ahead of the MB end, closes of a P, a skip-only and an IDR picture
+before the first commit, in mid-row and after the end of a row at a read
+latency of 20 to 150 cycles with R gaps and AR backpressure and with one
+failing luma and one failing chroma beat in a filler, a reset while the copy
+owns the port, the fill timing above, and two resets in mid-traffic.
+Pictures are P, skip-only or IDR at random. A record of an old epoch is sent
+after some flushes and must be ignored. The run fails unless P fillers with
+a failing beat were copied, a copy took the port with window reads in
+flight, and window beats were checked.
 
 Both testbenches pass on seeds 1 and 2 in the simulator and in Verilator,
 and once from random initial state.
@@ -613,10 +729,10 @@ macros. The area includes the macros.
      - 4,748
      - +343
    * - ``gv_recq``
-     - 12,152
-     - 3,251
-     - 3,592
-     - +248
+     - 16,501
+     - 4,184
+     - 4,192
+     - +142
 
 The row buffer of two MB rows took 6,716 um\ :sup:`2` in the same run.
 
