@@ -333,6 +333,9 @@ times.
    * - ``close_fill``
      - input
      - one-cycle pulse, hand the filter the rest of a picture closed early
+   * - ``fill_blank``
+     - input
+     - with ``close_fill``, the picture never started for want of ring room
    * - ``win_rd``
      - ``gv_rd_if.dma``
      - read client of the reference window
@@ -453,7 +456,10 @@ The queue knows the picture's last committed MB from the commit reports. A
 picture, which has no committed MB until its address 0 commits. The fill
 therefore starts at MB 0 when the picture closes before its first commit.
 The picture type, QP, reference base and stride of the fill are those latched
-at the last ``run_start`` before ``close_fill``.
+at the last ``run_start`` before ``close_fill``. A picture that never started
+for want of ring room (``fill_blank``) is filled as an IDR picture whatever its
+type, so it reads nothing, because its reconstruction buffer is not the
+stream's reference after the job.
 
 Reference copy
 ~~~~~~~~~~~~~~

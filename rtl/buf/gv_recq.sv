@@ -27,6 +27,7 @@ module gv_recq
     output logic            [       15:0][7:0] row_wr_luma,
     output logic            [       15:0][7:0] row_wr_chroma,
     input  logic                               close_fill,
+    input  logic                               fill_blank,
            gv_rd_if.dma                        win_rd,
            gv_rd_if.client                     ref_rd,
            gv_dbf_in_if.src                    dbf,
@@ -386,7 +387,7 @@ module gv_recq
       fill_at <= commit_ptr;
       fill_cols <= pic_cols;
       fill_rows <= pic_rows;
-      fill_copy <= pic_copy;
+      fill_copy <= pic_copy && !fill_blank;
       fill_qp <= pic_qp;
       fill_ref_base <= pic_ref_base;
       fill_stride <= pic_stride;
@@ -440,7 +441,7 @@ module gv_recq
     if (!rst_n) begin
       copy_pending <= 1'b0;
     end else if (close_fill) begin
-      copy_pending <= pic_copy;
+      copy_pending <= pic_copy && !fill_blank;
     end else if (copy_start || !fill_pending) begin
       copy_pending <= 1'b0;
     end

@@ -678,6 +678,7 @@ module gv_venc_top
       .row_wr_luma   (row_wr_luma),
       .row_wr_chroma (row_wr_chroma),
       .close_fill    (recq_close_fill),
+      .fill_blank    (pre_pic_empty),
       .win_rd        (win_rd),
       .ref_rd        (ref_rd),
       .dbf           (dbf_in),

@@ -41,6 +41,7 @@ module tb_recq;
     logic [QpW-1:0] qp;
     logic [AddrW-1:0] ref_base;
     int stride;
+    bit blank;
   } picture_t;
 
   // a read of the window stand-in, one entry per beat
@@ -88,6 +89,7 @@ module tb_recq;
   logic [15:0][7:0] row_wr_luma;
   logic [15:0][7:0] row_wr_chroma;
   logic close_fill;
+  logic fill_blank;
   logic recq_idle;
   logic rdma_idle;
 
@@ -114,6 +116,7 @@ module tb_recq;
       .row_wr_luma   (row_wr_luma),
       .row_wr_chroma (row_wr_chroma),
       .close_fill    (close_fill),
+      .fill_blank    (fill_blank),
       .win_rd        (win_if),
       .ref_rd        (rd[RD_CLIENT_REF]),
       .dbf           (dbf_if),
@@ -337,6 +340,7 @@ module tb_recq;
     pic.pic_type = (kind == 0) ? PIC_P_SKIP : (kind < 5) ? PIC_P : PIC_IDR;
     pic.qp = QpW'($urandom_range(0, 51));
     pic.stride = 16 * (cols + $urandom_range(0, 3));
+    pic.blank = 1'b0;
     pic.ref_base = next_free + 16 * $urandom_range(0, 255);
     bytes = pic.stride * 24 * rows;
     for (int unsigned offset = 0; offset < bytes; offset += BeatBytes) begin
@@ -382,7 +386,7 @@ module tb_recq;
   endfunction
 
   function automatic bit copy_picture(input int p);
-    return pics[p].pic_type != PIC_IDR;
+    return pics[p].pic_type != PIC_IDR && !pics[p].blank;
   endfunction
 
   // fillers from the MB after the last committed one to the end of its picture
@@ -614,12 +618,14 @@ module tb_recq;
         end
         commit_if.valid <= 1'b0;
         close_fill <= 1'b1;
+        fill_blank <= pics[p].blank;
         expect_fill(p);
         // the copy flushes the window's reads, which the window drops at its
         // next run start
         if (copy_picture(p)) win_checking = 1'b0;
         @(posedge clk);
         close_fill <= 1'b0;
+        fill_blank <= 1'b0;
         closing = 1'b0;
       end
     join_none
@@ -942,9 +948,11 @@ module tb_recq;
 
   // the copy takes the port with window reads in flight, or with one waiting
   logic copy_owned_q = 1'b0;
+  int unsigned copy_takes = 0;
 
   always @(posedge clk) begin
     copy_owned_q <= rst_n && u_dut.copy_owned;
+    if (rst_n && u_dut.copy_owned && !copy_owned_q) copy_takes++;
     if (rst_n && u_dut.copy_owned && !copy_owned_q && win_open > 0) takes_with_traffic++;
     if (rst_n && int'(u_dut.u_copy.state) == 1 && win_req_valid && !rd[RD_CLIENT_REF].req_ready) begin
       takes_waiting++;
@@ -1084,6 +1092,7 @@ module tb_recq;
     run_start = 1'b0;
     run_pic = '0;
     close_fill = 1'b0;
+    fill_blank = 1'b0;
     mb_begin = 1'b0;
     blk_valid = 1'b0;
     mb_end = 1'b0;
@@ -1160,6 +1169,22 @@ module tb_recq;
             1, rows - 1
         ) - 1;
         close_at(cols, rows, FillKinds[k], limit, "fill");
+      end
+    end
+
+    // a P picture that never started for want of ring room is filled with
+    // 128 and reads nothing
+    begin
+      automatic int p;
+      automatic int unsigned copies_before = copy_fills;
+      automatic int unsigned takes_before = copy_takes;
+      start_limited($urandom_range(4, 8), $urandom_range(2, 4), 1, -1, 1'b0, p);
+      pics[p].blank = 1'b1;
+      close_after(0);
+      s3_limit = NoLimit;
+      drain("fill without ring room");
+      if (copy_fills != copies_before || copy_takes != takes_before) begin
+        fail("a fill without ring room read the reference");
       end
     end
 
