@@ -118,7 +118,7 @@ file. A testbench that writes a file fails when it is given no folder.
        reference
    * - ``bsw``
      - emulation prevention on adversarial payloads, parameter sets and
-       slice headers parsed back, the slice cap swept by one byte over coded
+       slice headers parsed back, pictures of 128 MB rows, the slice cap swept by one byte over coded
        MBs followed by 40 skipped MBs, replay and I_PCM replay requests, ring
        wrap, single and repeated ring write errors, no room at picture start
        and the ring filling in mid-picture. Early closes of P and IDR

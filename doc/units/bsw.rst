@@ -181,7 +181,8 @@ The level is the first entry of this table for which the frame size in MBs is at
 most the size limit and both the width and the height in MBs are at most the
 side limit. The size limit is the smaller of MaxFS and MaxMBPS / 30, and the side
 limit is the square root of 8 times MaxFS (H.264 Table A-1 and clause A.3.1), so
-2560x1920 gives level 5.0 and 640x480 gives level 3.0.
+2560x1920 gives level 5.0, 640x480 gives level 3.0 and 64x2048 (4 by 128 MBs)
+gives level 3.1 by its height.
 
 .. list-table::
    :header-rows: 1
@@ -490,6 +491,9 @@ several capped slices.
    * - Payloads with long zero runs, ``00 00 0x`` bytes, and zero bytes at the
        end of an MB, on IDR and P pictures of both streams
      - Bytes equal to the model, headers parsed back
+   * - IDR and mostly skipped P pictures of 128 MB rows (4 and 30 MBs wide)
+     - MB count and ``level_idc`` (3.1 and 3.2) at setup, picture closed at
+       its last MB, SPS parsed back, bytes equal to the model
    * - Slice cap swept from 3 bytes below to 2 above the fitting point, 8 coded
        then 40 skipped MBs
      - Every slice NAL unit within the cap, bytes equal to the model

@@ -321,9 +321,9 @@ module gv_bsw
 
         ST_SETUP: begin
           product_low <= MbAddrW'(pic.mb_cols * pic.mb_rows[3:0]);
-          product_high <= MbAddrW'(pic.mb_cols * pic.mb_rows[MbYW-1:4]);
+          product_high <= MbAddrW'(pic.mb_cols * pic.mb_rows[MbRowsW-1:4]);
           total_mbs <= product_low + (product_high << 4);
-          level_idc <= level_for(total_mbs, MbXW'(pic.mb_cols), MbYW'(pic.mb_rows));
+          level_idc <= level_for(total_mbs, pic.mb_cols, pic.mb_rows);
           ring_start <= ring.wr_ptr[pic.stream];
           wait_count <= wait_count + 1'b1;
           if (wait_count == WaitW'(SetupCycles - 1)) begin

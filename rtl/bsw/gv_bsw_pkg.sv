@@ -75,9 +75,9 @@ package gv_bsw_pkg;
   // smallest level whose frame size, 30 fps macroblock rate and aspect limits hold
   function automatic logic [7:0] level_for(input logic [MbAddrW-1:0] frame_mbs,
                                            input logic [MbXW-1:0] cols,
-                                           input logic [MbYW-1:0] rows);
+                                           input logic [MbRowsW-1:0] rows);
     logic [MbXW:0] side;
-    side = (cols > MbXW'(rows)) ? {1'b0, cols} : {2'b00, rows};
+    side = (cols > MbXW'(rows)) ? {1'b0, cols} : (MbXW + 1)'(rows);
     if (frame_mbs <= 49 && side <= 28) return 8'd10;
     if (frame_mbs <= 100 && side <= 56) return 8'd11;
     if (frame_mbs <= 200 && side <= 56) return 8'd12;

@@ -2,6 +2,8 @@ module tb_bsw;
   import gv_pkg::*;
 
   localparam int unsigned WatchdogCycles = 3_000_000;
+  localparam int unsigned PictureCycles = 20_000;
+  localparam int unsigned PictureCyclesPerMb = 400;
   localparam int unsigned PcmBits = 3200;
   // I16x16 with DC prediction and no residual: mb_type, chroma mode, mb_qp_delta, coeff_token
   localparam int unsigned FillerMb = 8'b0010_0111;
@@ -61,7 +63,7 @@ module tb_bsw;
   gv_pic_t pic;
   int unsigned n_mbs;
   mb_desc mbs[$];
-  mb_desc pcm_mbs[$];
+  mb_desc pcm_mbs[int];
   int unsigned mb_qp[$];
   int abort_after;
   bit close_after_cap;
@@ -260,7 +262,7 @@ module tb_bsw;
       // that was a cap replay its slice is closed before the picture
       closing = abort_after >= 0 && m >= abort_after;
       if (closing && !close_after_cap) break;
-      d = pcm_now.exists(m) ? pcm_mbs[m] : mbs[m];
+      d = pcm_now.exists(m) ? pcm_of(m) : mbs[m];
       t = rbsp;
       if (!in_slice) slice_header(t, m, mb_qp[m]);
       if (p && !d.skip) put_ue(t, pending);
@@ -406,6 +408,12 @@ module tb_bsw;
     return d;
   endfunction
 
+  // the I_PCM form of an MB, made when it is first needed
+  function automatic mb_desc pcm_of(input int m);
+    if (!pcm_mbs.exists(m)) pcm_mbs[m] = pcm_mb();
+    return pcm_mbs[m];
+  endfunction
+
   // ---------------------------------------------------------------- drivers
   int unsigned next_to_send;
   int unsigned committed;
@@ -423,7 +431,7 @@ module tb_bsw;
 
   // driven at the falling edge so that ready is settled when it is sampled
   task automatic send_mb(input int m, input int unsigned ep);
-    mb_desc d = use_pcm.exists(m) ? pcm_mbs[m] : mbs[m];
+    mb_desc d = use_pcm.exists(m) ? pcm_of(m) : mbs[m];
     int nchunks = d.skip ? 1 : d.len.size();
     for (int i = 0; i < nchunks; i++) begin
       @(negedge clk);
@@ -480,6 +488,7 @@ module tb_bsw;
   int unsigned filler_mbs;
   int unsigned filler_cycles;
   int unsigned filler_decisions;
+  int unsigned setups_checked;
 
   always @(posedge clk) begin
     if (rst_n && commit_if.valid) begin
@@ -660,6 +669,19 @@ module tb_bsw;
     if (rst_n && dut.state == dut.ST_FILL_DECIDE) filler_decisions++;
   end
 
+  // the picture setup against the geometry: MB count and level
+  always @(posedge clk) begin
+    if (rst_n && dut.state == dut.ST_SETUP && dut.wait_count == 4'(dut.SetupCycles - 1)) begin
+      if (int'(dut.total_mbs) != n_mbs)
+        fail($sformatf("setup of %0d MBs, expected %0d", dut.total_mbs, n_mbs));
+      if (int'(dut.level_idc) != level_of(pic.mb_cols, pic.mb_rows))
+        fail($sformatf(
+             "setup level_idc %0d, expected %0d", dut.level_idc, level_of(pic.mb_cols, pic.mb_rows)
+             ));
+      setups_checked++;
+    end
+  end
+
   always @(posedge clk) begin
     cycle++;
     if (cycle > WatchdogCycles) begin
@@ -813,7 +835,7 @@ module tb_bsw;
     pic.new_sps = (t == PIC_IDR);
     pic.qp = QpW'($urandom_range(10, 45));
     pic.mb_cols = MbXW'(cols);
-    pic.mb_rows = MbYW'(rows);
+    pic.mb_rows = MbRowsW'(rows);
     pic.crop_right = ($urandom_range(0, 1) != 0) ? 4'd8 : 4'd0;
     pic.crop_bottom = ($urandom_range(0, 1) != 0) ? 4'd14 : 4'd0;
     if (t == PIC_IDR) begin
@@ -836,7 +858,6 @@ module tb_bsw;
     close_after_cap = 0;
     for (int m = 0; m < n_mbs; m++) begin
       mb_qp.push_back(pic.qp + ((m / cols) % 3) - 1);
-      pcm_mbs.push_back(pcm_mb());
     end
   endfunction
 
@@ -878,6 +899,12 @@ module tb_bsw;
           close_req <= 1'b1;
         end
         while (!done_if.valid) @(posedge clk);
+      end
+      begin
+        // a picture that never ends stops the run here, ahead of the watchdog
+        repeat (PictureCycles + PictureCyclesPerMb * n_mbs) @(posedge clk);
+        fail($sformatf("picture of %0d MBs not done, %0d MBs committed", n_mbs, committed));
+        gv_tb_pkg::end_run(errors);
       end
     join_any
     disable fork;
@@ -984,6 +1011,17 @@ module tb_bsw;
       fill_content(40, -1);
       run_picture(STATUS_OK);
     end
+
+    // 128 MB rows, the most the size check allows: the MB count, the last MB and the
+    // level of the SPS (3.1 and 3.2) on an IDR and a mostly skipped P picture, capped
+    // to keep the slices of the model short
+    new_picture(STREAM_MAIN, PIC_IDR, 4, 128, 400, 16384);
+    fill_content(0, 0);
+    run_picture(STATUS_OK);
+    new_picture(STREAM_MAIN, PIC_P, 30, 128, 300, 16384);
+    pic.new_sps = 1'b1;
+    fill_content(95, 0);
+    run_picture(STATUS_OK);
 
     // an MB over the MB layer limit is replayed as I_PCM, also as first of a slice
     new_picture(STREAM_MAIN, PIC_IDR, 4, 2, 0, 16384);
@@ -1189,6 +1227,7 @@ module tb_bsw;
     $display(
         "closing slice headers %0d in P and %0d in IDR pictures, %0d MBs closed, %0d I16x16 filler decisions in %0d cycles",
         close_headers[0], close_headers[1], filler_mbs, filler_decisions, filler_cycles);
+    $display("%0d picture setups checked, %0d cycles", setups_checked, cycle);
     gv_tb_pkg::end_run(errors);
   end
 

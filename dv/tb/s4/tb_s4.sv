@@ -594,11 +594,7 @@ module tb_s4;
     crop = p.crop_right != 0 || p.crop_bottom != 0;
     if (get_u(8) != 66) fail("SPS profile_idc");
     if (get_u(8) != 8'hc0) fail("SPS constraint flags");
-    if (get_u(
-            8
-        ) != int'(gv_bsw_pkg::level_for(
-            MbAddrW'(width * height), p.mb_cols, MbYW'(p.mb_rows)
-        )))
+    if (get_u(8) != int'(gv_bsw_pkg::level_for(MbAddrW'(width * height), p.mb_cols, p.mb_rows)))
       fail("SPS level_idc");
     if (get_ue() != 0) fail("SPS id");
     if (get_ue() != 12) fail("SPS log2_max_frame_num_minus4");
