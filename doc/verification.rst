@@ -79,7 +79,7 @@ file. A testbench that writes a file fails when it is given no folder.
      - reset values and access of every register, byte strobes and
        unmapped addresses, every submission check and its priority, job
        capture, queue order and full queue, completion FIFO order and full
-       back-pressure, abort of queued and running jobs with the completion
+       back-pressure, CPL_RING_START without the wrap bit, abort of queued and running jobs with the completion
        FIFO full, interrupt set, mask and clear, bus error capture, stream
        state readback with both history bits set and clear, stream state
        reset and its refusal, reset in mid-traffic and an access in the

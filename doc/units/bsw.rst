@@ -127,7 +127,8 @@ fields.
    * - ``bytes``
      - Bytes published for the picture (0 for a ring error or no room)
    * - ``ring_start``
-     - Write pointer at picture start, wrap bit included
+     - Write pointer at picture start, wrap bit included. The register file
+       shows the offset alone in CPL_RING_START
    * - ``slices``
      - Slice NAL units written
    * - ``fillers``

@@ -219,7 +219,12 @@ module gv_regs
           end
         end
         RegCplBytes:     read_data = cpl_head_valid ? cpl_head.bytes : '0;
-        RegCplRingStart: read_data = cpl_head_valid ? cpl_head.ring_start : '0;
+        // the offset alone, the wrap bit of the pointer reads as 0
+        RegCplRingStart: begin
+          if (cpl_head_valid) begin
+            read_data[CplRingOffsetW-1:0] = cpl_head.ring_start[CplRingOffsetW-1:0];
+          end
+        end
         RegCplSlices:    read_data = cpl_head_valid ? 32'(cpl_head.slices) : '0;
         RegCplFillers:   read_data = cpl_head_valid ? 32'(cpl_head.fillers) : '0;
         RegCplMbs:       read_data = cpl_head_valid ? 32'(cpl_head.committed_mbs) : '0;

@@ -151,6 +151,7 @@ package gv_regs_pkg;
   localparam int unsigned CplRefBufBit = 18;
   localparam int unsigned CplWakeBit = 19;
   localparam int unsigned CplValidBit = 31;
+  localparam int unsigned CplRingOffsetW = 31;
   localparam int unsigned CplPopBit = 0;
 
   // abort outcomes

@@ -417,6 +417,8 @@ module tb_regs;
   int seq_run_max = 12;
   bit seq_hold = 0;
   int seq_error_pct = 10;
+  bit seq_ring_forced = 0;
+  logic [31:0] seq_ring_start;
   seq_state_e seq_state;
   gv_job_t seq_job;
   int seq_timer;
@@ -443,7 +445,7 @@ module tb_regs;
     cpl.pic_type = pic_type_e'($urandom_range(3));
     cpl.ref_buf = 1'($urandom);
     cpl.bytes = $urandom;
-    cpl.ring_start = $urandom;
+    cpl.ring_start = seq_ring_forced ? seq_ring_start : $urandom;
     cpl.slices = 16'($urandom);
     cpl.fillers = 15'($urandom);
     cpl.committed_mbs = 15'($urandom);
@@ -612,7 +614,7 @@ module tb_regs;
       fail($sformatf("CPL_INFO 0x%08h for job %0d", info, cpl.job_id));
     end
     rd_check(CPL_BYTES, cpl.bytes, "bytes");
-    rd_check(CPL_RING_START, cpl.ring_start, "ring start");
+    rd_check(CPL_RING_START, {1'b0, cpl.ring_start[30:0]}, "ring start");
     rd_check(CPL_SLICES, 32'(cpl.slices), "slices");
     rd_check(CPL_FILLERS, 32'(cpl.fillers), "fillers");
     rd_check(CPL_MBS, 32'(cpl.committed_mbs), "mbs");
@@ -1072,6 +1074,33 @@ module tb_regs;
     rd_check(STATUS, 32'h0, "all retired");
   endtask
 
+  // a picture that starts after the ring offset wrapped: the writer reports the
+  // start with its wrap bit, and CPL_RING_START holds the offset alone
+  task automatic test_cpl_ring_start();
+    bit ok;
+    write_cfg_valid(0, 64, 32);
+    seq_auto = 1;
+    seq_ready_pct = 100;
+    seq_run_max = 3;
+    seq_error_pct = 0;
+    seq_ring_forced = 1;
+    seq_ring_start = 32'h8000_056A;
+    wr(CTRL, 1);
+    submit(0, ok);
+    idle(20);
+    rd_check(CPL_RING_START, 32'h0000_056A, "ring start after a wrap");
+    seq_ring_start = 32'h7FFF_FFF0;
+    submit(0, ok);
+    idle(20);
+    drain();
+    check_received();
+    wr(CTRL, 0);
+    seq_auto = 0;
+    seq_error_pct = 10;
+    seq_ring_forced = 0;
+    rd_check(CPL_RING_START, 32'h0, "empty FIFO");
+  endtask
+
   // abort against hand-over and against completion, then a running abort
   task automatic test_abort_races();
     bit ok;
@@ -1391,6 +1420,7 @@ module tb_regs;
     test_registers();
     test_checks();
     test_cpl_full();
+    test_cpl_ring_start();
     test_abort_races();
     test_irq_and_errors();
     test_stream_cmd();
