@@ -118,14 +118,15 @@ file. A testbench that writes a file fails when it is given no folder.
        reference
    * - ``bsw``
      - emulation prevention on adversarial payloads, parameter sets and
-       slice headers parsed back, pictures of 128 MB rows, the slice cap swept by one byte over coded
-       MBs followed by 40 skipped MBs, replay and I_PCM replay requests, ring
-       wrap, single and repeated ring write errors, no room at picture start
-       and the ring filling in mid-picture. Early closes of P and IDR
+       slice headers parsed back, pictures of 128 MB rows, the slice cap
+       swept by one byte over coded MBs followed by 40 skipped MBs, replay
+       and I_PCM replay requests, ring wrap, single and repeated ring write
+       errors, no room at picture start and the ring filling in mid-picture. Early closes of P and IDR
        pictures by abort and ring exhaustion, in mid-slice, right after a cap
        or PCM replay and with the open slice within a few bytes of its cap,
        with I16x16 fillers over many capped slices, every slice checked
-       against the cap
+       against the cap, the skip slice of every P close parsed back, and
+       ring exhaustion at the MB that the ring reserve gives
    * - ``bsw_stage``
      - the writer's staging buffer alone: rollbacks to a mark inside a word,
        a commit and a rollback on and right after the last byte of a word,
@@ -135,8 +136,10 @@ file. A testbench that writes a file fails when it is given no folder.
    * - ``s4``
      - the CAVLC coder, the writer, the write DMA and the AXI memory model
        together on random legal MBs with cap and I_PCM replays, ring wrap and
-       a lagging host read pointer, and a 640x384 IDR picture aborted after a
-       few MBs, whose rest is I16x16 fillers in capped slices. The published
+       a lagging host read pointer, a 64x1080 P picture aborted after a few
+       MBs, whose rest is skipped in a slice of its own, and a 640x384 IDR
+       picture aborted after a few MBs, whose rest is I16x16 fillers in
+       capped slices. The published
        stream is decoded by ffmpeg, every slice is parsed back and its MB
        bits compared with the C writer, and no NAL unit may exceed the cap
    * - ``rc``

@@ -328,8 +328,8 @@ order.
 The closing cost is computed from ``n``, the number of bytes that the closing
 bits fill: the bits left in the accumulator, plus ``ue(r)`` when ``r`` is nonzero,
 plus the stop bit, rounded up to bytes. In a P slice ``r`` is the skip run to the
-end of the picture (the pending run after this MB plus every MB after it), so an
-abort always fits. In an IDR slice ``r`` is 0. The cost is
+end of the picture (the pending run after this MB plus every MB after it), so the
+close of the slice by an abort always fits. In an IDR slice ``r`` is 0. The cost is
 ``n + 1 + floor((n - 1) / 3)``, which covers the worst-case emulation prevention
 of those bytes after two zero bytes. The first MB of a slice always commits,
 because the cap minimum makes the largest MB fit in an empty slice. A skipped MB
@@ -425,8 +425,8 @@ cost plus one cap (640 bytes when no cap is set). The closing cost is 64 bytes
 for a P picture and 96 bytes plus 4 bytes per MB for an IDR picture. Otherwise
 the picture ends at once with ``STATUS_RING_NO_ROOM`` and no bytes. During the
 picture the read pointer is followed live, and the reserve after each MB is the
-closing cost of the slice for a P picture, or 96 bytes plus 4 bytes per
-remaining MB for an IDR picture.
+closing cost of the slice plus 96 bytes for the slice of an early close in a P
+picture, or 96 bytes plus 4 bytes per remaining MB in an IDR picture.
 
 Early close
 -----------
@@ -434,14 +434,21 @@ Early close
 ``close_req`` and ring exhaustion close the picture at an MB boundary. The
 status is ``STATUS_ABORTED`` or ``STATUS_RING_FULL``, ``fillers`` counts the
 MBs coded by the close and ``committed_mbs`` the MBs before them, so the
-picture can be reproduced from the committed count. A slice that the close
-opens has ``first_mb_in_slice`` set to the first MB not committed and the
-picture QP as its slice QP. The header unit registers both fields while the
-header is sent, so they are held for the whole header.
+picture can be reproduced from the committed count. The open slice, if any,
+is closed after the last committed MB, and the rest of the picture is coded
+in new slices. A slice that the close opens has ``first_mb_in_slice`` set to
+the first MB not committed and the picture QP as its slice QP, and it counts
+in ``slices``. The header unit registers both fields while the header is
+sent, so they are held for the whole header.
 
-In a P picture the rest of the picture becomes one ``mb_skip_run`` in the open
-slice, or in a new slice when none is open. The commit check has already
-reserved room for that run in the open slice, so it never exceeds the cap.
+In a P picture the open slice ends with the pending ``mb_skip_run`` of its own
+skipped MBs, if any, and its trailing bits. One new slice then holds a single
+``mb_skip_run`` over every remaining MB and its trailing bits, so no MB of the
+close takes a P_Skip vector from a committed neighbour. The commit check has
+reserved room in the open slice for a run to the end of the picture, which is
+at least as long as the run it closes with, so the open slice never exceeds
+the cap. The ring reserve holds that closing cost plus 96 bytes for the new
+slice. With no slice open, only the new slice is written.
 
 In an IDR picture the open slice is closed with its trailing bits, and each
 remaining MB is coded as an I16x16 filler in new slices. A filler has
@@ -481,8 +488,15 @@ reports. It parses the SPS, PPS and slice headers back from the ring and checks
 every slice NAL unit against the cap. After an early close the model rebuilds
 the picture from ``committed_mbs``, and from the slice count it learns whether
 the writer had already closed the open slice for a cap replay of the next MB.
-``make test-s4`` has ffmpeg decode an IDR picture whose close codes fillers in
-several capped slices.
+Where the testbench sets the free ring space, the model also gives the MB at
+which the ring reserve closes the picture. After every early close of a P
+picture the testbench counts one slice per slice that the committed MBs opened
+and one for the close, and parses the last slice back: first MB, picture QP,
+one ``mb_skip_run`` over the rest and the trailing bits. It fails when no
+close has been seen with a slice open or with none open.
+``make test-s4`` has ffmpeg decode a P picture whose close skips the rest in a
+slice of its own, and an IDR picture whose close codes fillers in several
+capped slices.
 
 .. list-table::
    :header-rows: 1
@@ -512,7 +526,11 @@ several capped slices.
    * - Repeated failure
      - ``STATUS_RING_ERROR``, pointer unchanged, ``idr_next``, next IDR correct
    * - Abort after 7 and after 13 MBs (with a cap)
-     - Closing skip run, bytes equal to the model from ``committed_mbs``
+     - Bytes equal to the model from ``committed_mbs``
+   * - Abort of a P picture after at least 7 MBs, of which MBs 4 on are
+       skipped
+     - Two slices, the first closed with its own skip run, the second at
+       the first MB not committed
    * - Aborts of P and IDR pictures with random caps in mid-slice, and right
        after a cap replay
      - A slice of its own for the close, with the next MB and the picture QP,
@@ -530,8 +548,9 @@ several capped slices.
        decodable prefix
    * - Ring exhaustion in 12 P and 12 IDR pictures with a cap, the free space
        swept in 5-byte steps
-     - The close lands on the first MB of a slice as well as inside one,
-       every slice within the cap, bytes equal to the model
+     - The close lands on the first MB of a slice as well as inside one, at
+       the MB that the model's ring reserve gives, every slice within the
+       cap, bytes equal to the model
    * - Reset in mid-picture, next picture offered during reset
      - No output in reset, next pictures correct
 

@@ -73,6 +73,7 @@ module gv_bsw
   logic abort_pending;
   logic closing_picture;
   logic filling;
+  logic skip_slice;
   logic [31:0] pic_bytes;
   logic [15:0] slices;
   logic [MbAddrW-1:0] committed_mbs;
@@ -180,7 +181,7 @@ module gv_bsw
 
   // the closing reserve already holds the fillers, so only the cap is checked
   assign filler_commit = (state == ST_FILL_DECIDE) && !(cap_fail && in_slice);
-  assign fill_more = filling && (next_mb != total_mbs);
+  assign fill_more = (filling && (next_mb != total_mbs)) || skip_slice;
   assign close_slice_hdr = (state == ST_ABORT_HDR) || (state == ST_ABORT_WAIT);
 
   // no picture is taken in the first cycle out of reset
@@ -265,6 +266,7 @@ module gv_bsw
       abort_pending <= 1'b0;
       closing_picture <= 1'b0;
       filling <= 1'b0;
+      skip_slice <= 1'b0;
       slices <= '0;
       committed_mbs <= '0;
       fillers <= '0;
@@ -309,6 +311,7 @@ module gv_bsw
             abort_pending <= 1'b0;
             closing_picture <= 1'b0;
             filling <= 1'b0;
+            skip_slice <= 1'b0;
             slices <= '0;
             committed_mbs <= '0;
             fillers <= '0;
@@ -460,13 +463,14 @@ module gv_bsw
           end
         end
 
-        // early close: the rest of a P picture becomes one skip run, the rest of
-        // an IDR picture I16x16 fillers in slices of their own
+        // early close: the open slice ends after its last committed MB, and the
+        // rest of a P picture becomes one skip run in a slice of its own, the
+        // rest of an IDR picture I16x16 fillers in slices of their own
         ST_ABORT: begin
           closing_picture <= 1'b1;
           fillers <= total_mbs - next_mb;
           if (p_pic) begin
-            pending_run <= pending_run + (MbAddrW + 1)'(total_mbs - next_mb);
+            skip_slice <= 1'b1;
             state <= in_slice ? ST_CLOSE_RUN : ST_ABORT_HDR;
           end else begin
             filling <= 1'b1;
@@ -483,7 +487,13 @@ module gv_bsw
         ST_ABORT_WAIT: begin
           if (!hdr_busy) begin
             slices <= slices + 1'b1;
-            state  <= p_pic ? ST_CLOSE_RUN : ST_FILL_MB;
+            if (p_pic) begin
+              skip_slice <= 1'b0;
+              pending_run <= (MbAddrW + 1)'(total_mbs - next_mb);
+              state <= ST_CLOSE_RUN;
+            end else begin
+              state <= ST_FILL_MB;
+            end
           end
         end
 

@@ -103,9 +103,10 @@ module gv_bsw_check
       // stage 4
       close_total <= close_bytes(3'((close_bit_count + 6'd7) >> 3));
 
-      // stage 5
+      // stage 5: a P slice also keeps room for the slice of an early close
       slice_total <= WideW'(base_bytes) + WideW'(close_total);
-      ring_need <= WideW'(mb_bytes) + (p_slice ? WideW'(close_total) : filler_reserve);
+      ring_need <= WideW'(mb_bytes) + (p_slice ? WideW'(close_total) + WideW'(HeaderReserve) :
+          filler_reserve);
 
       // stage 6
       cap_fail <= (slice_cap != '0) && (slice_total > WideW'(slice_cap));

@@ -5,6 +5,9 @@ module tb_bsw;
   localparam int unsigned PictureCycles = 20_000;
   localparam int unsigned PictureCyclesPerMb = 400;
   localparam int unsigned PcmBits = 3200;
+  // ring reserve after an MB: the slice of an early close, and each IDR filler
+  localparam int unsigned CloseSliceBytes = 96;
+  localparam int unsigned FillerRingBytes = 4;
   // I16x16 with DC prediction and no residual: mb_type, chroma mode, mb_qp_delta, coeff_token
   localparam int unsigned FillerMb = 8'b0010_0111;
 
@@ -67,6 +70,9 @@ module tb_bsw;
   int unsigned mb_qp[$];
   int abort_after;
   bit close_after_cap;
+  // free ring bytes at picture start when the model predicts ring exhaustion
+  int ring_free;
+  int exp_ring_close;
   bit use_pcm[int];
   bit first_flag[int];
 
@@ -243,6 +249,7 @@ module tb_bsw;
     exp_addr.delete();
     exp_need.delete();
     exp_slices = 0;
+    exp_ring_close = -1;
     if (pic.pic_type == PIC_IDR || pic.new_sps) begin
       emit_nal(8'h67, sps_rbsp());
       emit_nal(8'h68, pps_rbsp());
@@ -290,6 +297,15 @@ module tb_bsw;
       run_end = p ? pend_after + (n_mbs - 1 - m) : 0;
       nb = (carry + (run_end > 0 ? ue_bits(run_end) : 0) + 1 + 7) / 8;
       close_cost = nb + 1 + (nb - 1) / 3;
+      if (ring_free >= 0 && !closing) begin
+        int reserve;
+        reserve = p ? close_cost + CloseSliceBytes :
+            CloseSliceBytes + FillerRingBytes * (n_mbs - 1 - m);
+        if (exp_bytes.size() + count + reserve > ring_free) begin
+          exp_ring_close = m;
+          break;
+        end
+      end
       if (in_slice && cap != 0 && count + close_cost > cap) begin
         exp_kind.push_back(COMMIT_REPLAY_CAP);
         exp_addr.push_back(m);
@@ -309,12 +325,12 @@ module tb_bsw;
     end
     if (m < n_mbs) begin
       if (p) begin
-        if (!in_slice) begin
-          slice_header(rbsp, m, pic.qp);
-          in_slice = 1;
-          exp_slices++;
-        end
-        pending += n_mbs - m;
+        // the open slice ends with its own run, and one slice of its own skips the rest
+        if (in_slice) close_slice(rbsp, pending, in_slice);
+        slice_header(rbsp, m, pic.qp);
+        in_slice = 1;
+        exp_slices++;
+        pending = n_mbs - m;
       end else begin
         // I16x16 fillers in slices of their own, each slice within the cap
         if (in_slice) close_slice(rbsp, pending, in_slice);
@@ -489,6 +505,9 @@ module tb_bsw;
   int unsigned filler_cycles;
   int unsigned filler_decisions;
   int unsigned setups_checked;
+  int unsigned ring_closes_checked;
+  // early closes of P pictures with and without an open slice
+  int unsigned p_closes[2];
 
   always @(posedge clk) begin
     if (rst_n && commit_if.valid) begin
@@ -496,10 +515,10 @@ module tb_bsw;
       int m;
       c = commit_if.commit;
       m = int'(c.rec.mb_addr);
-      if (event_index >= exp_kind.size()) begin
-        fail($sformatf("unexpected commit report for MB %0d", m));
-      end else if (c.kind == COMMIT_CLOSED) begin
+      if (c.kind == COMMIT_CLOSED) begin
         stop_sending = 1;
+      end else if (event_index >= exp_kind.size()) begin
+        fail($sformatf("unexpected commit report for MB %0d", m));
       end else if (exp_addr[event_index] != m || exp_kind[event_index] != c.kind) begin
         fail($sformatf(
              "commit report %0d: MB %0d kind %0d, expected MB %0d kind %0d",
@@ -667,6 +686,7 @@ module tb_bsw;
         dut.ST_FILL_DECIDE})
       filler_cycles++;
     if (rst_n && dut.state == dut.ST_FILL_DECIDE) filler_decisions++;
+    if (rst_n && dut.state == dut.ST_ABORT && pic.pic_type != PIC_IDR) p_closes[dut.in_slice]++;
   end
 
   // the picture setup against the geometry: MB count and level
@@ -738,9 +758,9 @@ module tb_bsw;
     return (k % 2) ? int'((k + 1) / 2) : -int'(k / 2);
   endfunction
 
-  task automatic check_nal(input byte unsigned b[$], input int slice_qp);
+  // the RBSP bits of a NAL unit, emulation prevention removed
+  function automatic void load_rbsp(input byte unsigned b[$]);
     int zeros = 0;
-    int hdr = b[4];
     rd_q.delete();
     rd_pos = 0;
     for (int i = 5; i < b.size(); i++) begin
@@ -751,6 +771,11 @@ module tb_bsw;
       for (int k = 7; k >= 0; k--) rd_q.push_back(b[i][k]);
       zeros = (b[i] == 0) ? zeros + 1 : 0;
     end
+  endfunction
+
+  task automatic check_nal(input byte unsigned b[$], input int slice_qp);
+    int hdr = b[4];
+    load_rbsp(b);
     case (hdr)
       8'h67: begin
         if (get_u(8) != 66) fail("profile_idc");
@@ -822,6 +847,52 @@ module tb_bsw;
     end
   endtask
 
+  // An early close of a P picture: one slice per slice opened by the committed
+  // MBs, then one slice at the first uncommitted MB with the picture QP and a
+  // single mb_skip_run over the rest of the picture.
+  int unsigned p_closes_checked;
+  task automatic check_p_close(input byte unsigned b[$], input int committed_mbs, input int slices);
+    int starts[$];
+    int opened;
+    int run;
+    bit tail_clear;
+    byte unsigned nal[$];
+    opened = 0;
+    if (committed_mbs > 0) begin
+      opened = 1;
+      foreach (first_flag[m]) if (m > 0 && m < committed_mbs) opened++;
+    end
+    if (slices != opened + 1)
+      fail($sformatf(
+           "P close after %0d MBs: %0d slices, expected %0d", committed_mbs, slices, opened + 1));
+    for (int i = 0; i + 3 < b.size(); i++) begin
+      if (b[i] == 0 && b[i+1] == 0 && b[i+2] == 0 && b[i+3] == 1) starts.push_back(i);
+    end
+    if (starts.size() == 0) begin
+      fail("P close without a NAL unit");
+      return;
+    end
+    nal = b[starts[starts.size()-1]:b.size()-1];
+    if (nal.size() < 6 || nal[4] != 8'h61) begin
+      fail("P close does not end with a P slice");
+      return;
+    end
+    load_rbsp(nal);
+    if (get_ue() != committed_mbs) fail("closing slice does not start at the first MB left");
+    if (get_ue() != 0 || get_ue() != 0) fail("closing slice type or pps id");
+    if (get_u(16) != pic.frame_num) fail("closing slice frame_num");
+    if (get_u(3) != 0) fail("closing slice flags");
+    if (get_se() + 26 != pic.qp) fail("closing slice QP is not the picture QP");
+    run = get_ue();
+    if (run != n_mbs - committed_mbs)
+      fail($sformatf("closing mb_skip_run %0d, expected %0d", run, n_mbs - committed_mbs));
+    if (get_u(1) != 1) fail("closing slice stop bit");
+    tail_clear = 1;
+    while (rd_pos < rd_q.size()) if (get_u(1) != 0) tail_clear = 0;
+    if (!tail_clear) fail("closing slice holds more after its run");
+    p_closes_checked++;
+  endtask
+
   // ---------------------------------------------------------------- scenarios
   int unsigned frame_num[NumStreams];
   int unsigned idr_id[NumStreams];
@@ -856,6 +927,7 @@ module tb_bsw;
     first_flag.delete();
     abort_after = -1;
     close_after_cap = 0;
+    ring_free = -1;
     for (int m = 0; m < n_mbs; m++) begin
       mb_qp.push_back(pic.qp + ((m / cols) % 3) - 1);
     end
@@ -879,6 +951,7 @@ module tb_bsw;
     int slices;
     int fillers;
     bit idr_next;
+    int ring_close;
     next_to_send = 0;
     committed = 0;
     event_index = 0;
@@ -886,6 +959,7 @@ module tb_bsw;
     bits_before = acct_bits_total;
     start_ptr = wr_ptr[pic.stream];
     build_expected();
+    ring_close = exp_ring_close;
     pic_if.valid <= 1'b1;
     pic_if.pic   <= pic;
     @(posedge clk);
@@ -925,6 +999,18 @@ module tb_bsw;
     abort_on_kind = -1;
     @(posedge clk);
 
+    if (ring_free >= 0) begin
+      if (ring_close >= 0 && (st != STATUS_RING_FULL || committed_mbs != ring_close))
+        fail($sformatf(
+             "status %0d after %0d MBs, the ring reserve closes the picture after %0d",
+             st,
+             committed_mbs,
+             ring_close
+             ));
+      if (ring_close < 0 && st == STATUS_RING_FULL)
+        fail($sformatf("ring full after %0d MBs, the ring reserve holds", committed_mbs));
+      if (st == STATUS_RING_FULL) ring_closes_checked++;
+    end
     if (st == STATUS_ABORTED || st == STATUS_RING_FULL) begin
       // the model reproduces the picture from the committed count, and from the
       // slice count whether a cap replay came just before the close
@@ -958,6 +1044,8 @@ module tb_bsw;
       if (slices != exp_slices) fail($sformatf("%0d slices, expected %0d", slices, exp_slices));
       parse_headers(got);
       if (st == STATUS_OK && committed_mbs != n_mbs) fail("committed MB count");
+      if ((st == STATUS_ABORTED || st == STATUS_RING_FULL) && pic.pic_type != PIC_IDR)
+        check_p_close(got, committed_mbs, slices);
     end
     if (consume) rd_ptr[pic.stream] = wr_ptr[pic.stream];
   endtask
@@ -1089,6 +1177,12 @@ module tb_bsw;
     fill_content(20, -1);
     run_picture(STATUS_ABORTED, 13);
 
+    // a P picture closed inside a slice with skipped MBs pending: the open slice
+    // ends with its own run, and a second slice skips the rest
+    new_picture(STREAM_MAIN, PIC_P, 6, 4, 0, 16384);
+    for (int m = 0; m < n_mbs; m++) mbs.push_back(m < 4 ? coded_mb(0) : skip_mb());
+    run_picture(STATUS_ABORTED, 7);
+
     // no room at picture start, then the reader catches up
     consume = 0;
     new_picture(STREAM_PREVIEW, PIC_P, 4, 2, 0, 1024);
@@ -1111,6 +1205,7 @@ module tb_bsw;
     new_picture(STREAM_PREVIEW, PIC_P, 8, 4, 0, 1024);
     for (int m = 0; m < n_mbs; m++) mbs.push_back(big_mb(400));
     rd_ptr[1] = ptr_sub(wr_ptr[1], 1024 - 750);
+    ring_free = 750;
     run_picture(STATUS_RING_FULL);
     consume   = 1;
     rd_ptr[1] = wr_ptr[1];
@@ -1175,6 +1270,7 @@ module tb_bsw;
       for (int m = 0; m < n_mbs; m++) mbs.push_back(big_mb(400));
       free_bytes = (k < 12 ? 420 : 560) + 5 * (k % 12);
       rd_ptr[1]  = ptr_sub(wr_ptr[1], 1024 - free_bytes);
+      ring_free  = free_bytes;
       run_picture(STATUS_RING_FULL);
       rd_ptr[1] = wr_ptr[1];
     end
@@ -1186,6 +1282,15 @@ module tb_bsw;
            close_headers[1]
            ));
     end
+
+    if (p_closes[0] == 0 || p_closes[1] == 0 || p_closes_checked == 0 || ring_closes_checked == 0)
+      fail($sformatf(
+           "P closes: %0d without and %0d with an open slice, %0d checked, %0d ring closes checked",
+           p_closes[0],
+           p_closes[1],
+           p_closes_checked,
+           ring_closes_checked
+           ));
 
     // reset in mid-picture, then a picture offered in the first cycle after reset
     new_picture(STREAM_MAIN, PIC_IDR, 6, 4, 0, 16384);
@@ -1227,6 +1332,9 @@ module tb_bsw;
     $display(
         "closing slice headers %0d in P and %0d in IDR pictures, %0d MBs closed, %0d I16x16 filler decisions in %0d cycles",
         close_headers[0], close_headers[1], filler_mbs, filler_decisions, filler_cycles);
+    $display(
+        "P closes %0d without and %0d with an open slice, %0d closing slices parsed, %0d ring closes at the predicted MB",
+        p_closes[0], p_closes[1], p_closes_checked, ring_closes_checked);
     $display("%0d picture setups checked, %0d cycles", setups_checked, cycle);
     gv_tb_pkg::end_run(errors);
   end

@@ -776,6 +776,28 @@ module tb_s4;
     return count;
   endfunction
 
+  // the slice of an early close in a P picture, one mb_skip_run over the rest;
+  // returns the MBs it skips
+  function automatic int check_skip_slice(pic_item record, int first_addr, int nal_type);
+    int run;
+    int value;
+    string what;
+    what = $sformatf("picture %0d closing slice at MB %0d", int'(record.pic.frame_num), first_addr);
+    if (nal_type != 8'h61) fail($sformatf("%s: NAL header %h", what, nal_type));
+    if (get_ue() != first_addr) fail($sformatf("%s: first_mb_in_slice", what));
+    if (get_ue() != 0) fail($sformatf("%s: slice_type", what));
+    if (get_ue() != 0) fail($sformatf("%s: pps id", what));
+    if (get_u(16) != int'(record.pic.frame_num)) fail($sformatf("%s: frame_num", what));
+    if (get_u(2) != 0) fail($sformatf("%s: override or modification flag", what));
+    if (get_u(1) != 0) fail($sformatf("%s: dec_ref_pic_marking", what));
+    value = get_se();
+    if (value != int'(record.pic.qp) - 26)
+      fail($sformatf("%s: slice_qp_delta %0d, picture QP %0d", what, value, record.pic.qp));
+    run = get_ue();
+    check_trailing(what);
+    return run;
+  endfunction
+
   function automatic void check_picture(pic_item record, input byte unsigned bytes[$]);
     int starts[$];
     int nal_end;
@@ -843,7 +865,9 @@ module tb_s4;
         check_slice(record, group_first[slice_index], group_last[slice_index], nal_type);
       end else begin
         filler_slices++;
-        fillers_seen += check_filler_slice(record, filler_next, nal_type);
+        if (record.pic.pic_type == PIC_IDR)
+          fillers_seen += check_filler_slice(record, filler_next, nal_type);
+        else fillers_seen += check_skip_slice(record, filler_next, nal_type);
         filler_next = record.committed.size() + fillers_seen - fillers_before;
       end
       slice_index++;
@@ -976,7 +1000,7 @@ module tb_s4;
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
 
-    total = 1;
+    total = 2;
     foreach (seq_pictures[size]) total += seq_pictures[size];
     fork
       consumer(total);
@@ -992,6 +1016,15 @@ module tb_s4;
                      record.done_bytes, record.done_slices, record.replays_cap, record.replays_pcm);
           end
         end
+
+        // a P picture aborted early, whose rest is skipped in a slice of its own
+        record = make_picture(2, seq_pictures[2], 2);
+        record.abort_at = urange(3, 40);
+        $display("tb_s4: P picture %0dx%0d aborted after %0d MBs, cap %0d", seq_cols[2],
+                 seq_rows[2], record.abort_at, record.pic.cfg.slice_cap);
+        run_picture(record);
+        $display("tb_s4:   %0d bytes, %0d slices, %0d skipped by the close", record.done_bytes,
+                 record.done_slices, record.fillers);
 
         // an IDR picture aborted early, whose rest becomes I16x16 fillers in slices
         // of at most one cap each
