@@ -715,7 +715,7 @@ without PSLVERR.
      - REJ_STRIDE (12)
    * - Two written buffers overlap, or a written buffer overlaps a source
      - REJ_OVERLAP (13)
-   * - RING_SIZE below 2 x coded MBs + 1024 + the effective cap (SLICE_CAP,
+   * - RING_SIZE below 4 x coded MBs + 1024 + the effective cap (SLICE_CAP,
        or 65536 when it is 0), or SLICE_CAP not 0 and below 800
      - REJ_RING (14)
    * - BUCKET_HIGH above 100, or IDR_RATIO below 4

@@ -136,7 +136,7 @@ int gv_model_check(const gv_model_job_t *job) {
   }
 
   long long cap_for_ring = prm.cap ? prm.cap : RING_CAP_UNCAPPED;
-  if ((long long)job->ring_size < 2LL * prm.mb_count + RING_MARGIN + cap_for_ring ||
+  if ((long long)job->ring_size < 4LL * prm.mb_count + RING_MARGIN + cap_for_ring ||
       (prm.cap != 0 && prm.cap < CAP_MIN))
     return GV_MODEL_REJ_RING;
 

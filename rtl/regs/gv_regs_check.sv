@@ -215,7 +215,7 @@ module gv_regs_check
         end_low[index] <= {1'b0, buf_start[index][EndLowW-1:0]} +
             {1'b0, units_next[index][EndLowW-1:0]};
       end
-      ring_need <= (NeedW'(mbs_product) << 1) + NeedW'(RingSlackBytes) +
+      ring_need <= (NeedW'(mbs_product) << 2) + NeedW'(RingSlackBytes) +
           ((job.cfg.slice_cap == '0) ? NeedW'(NoCapBytes) : NeedW'(job.cfg.slice_cap));
     end
   end

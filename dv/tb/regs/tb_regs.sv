@@ -357,7 +357,7 @@ module tb_regs;
         end
       end
     end
-    if (ring_size < 2 * mb_cols * mb_rows + 1024 + (cap == 0 ? 65536 : cap) ||
+    if (ring_size < 4 * mb_cols * mb_rows + 1024 + (cap == 0 ? 65536 : cap) ||
         (cap != 0 && cap < 800)) begin
       return STATUS_REJ_RING;
     end
@@ -734,7 +734,7 @@ module tb_regs;
     roi = 32'h3100_0000 + 16 * $urandom_range(0, 4096);
     ring_base = 32'h4000_0000 + 16 * $urandom_range(0, 4096);
     cap = ($urandom_range(3) == 0) ? 0 : $urandom_range(800, 60000);
-    ring = 2 * mb_cols * mb_rows + 1024 + (cap == 0 ? 65536 : cap);
+    ring = 4 * mb_cols * mb_rows + 1024 + (cap == 0 ? 65536 : cap);
     ring = (ring + 15) / 16 * 16 + 16 * $urandom_range(0, 256);
     qmin = $urandom_range(0, 30);
     qmax = $urandom_range(qmin, 51);
@@ -783,7 +783,7 @@ module tb_regs;
           default: recon0 = ring_base + 32'(ring) - 16;
         endcase
       end
-      10: ring = ring - 16 * $urandom_range(1, 64) - 2 * mb_cols * mb_rows;
+      10: ring = ring - 16 * $urandom_range(1, 64) - 4 * mb_cols * mb_rows;
       11: cap = $urandom_range(1, 799);
       12: high = $urandom_range(101, 127);
       13: begin
@@ -921,11 +921,11 @@ module tb_regs;
 
     // exactly at the limits
     write_cfg_valid(1, 64, 32);
-    wr(CTX_BASE[1] + RING_SIZE, 2 * 4 * 2 + 1024 + 1200 - 16);
+    wr(CTX_BASE[1] + RING_SIZE, 4 * 4 * 2 + 1024 + 1200 - 16);
     wr(CTX_BASE[1] + RC_CTRL, 100);
     submit(0, ok);
     if (ok) fail("ring one beat short accepted");
-    wr(CTX_BASE[1] + RING_SIZE, 2 * 4 * 2 + 1024 + 1200);
+    wr(CTX_BASE[1] + RING_SIZE, 4 * 4 * 2 + 1024 + 1200);
     wr(CTX_BASE[1] + RC_IDR, 3);
     submit(0, ok);
     if (ok) fail("IDR_RATIO 3 accepted");
@@ -988,10 +988,10 @@ module tb_regs;
     // edges of the ring floor without a cap, the motion map row and the chroma plane
     write_cfg_valid(1, 64, 32);
     wr(CTX_BASE[1] + SLICE_CAP, 0);
-    wr(CTX_BASE[1] + RING_SIZE, 2 * 4 * 2 + 1024 + 65536 - 16);
+    wr(CTX_BASE[1] + RING_SIZE, 4 * 4 * 2 + 1024 + 65536 - 16);
     submit(accepted - retired, ok);
     if (ok) fail("uncapped ring one beat short accepted");
-    wr(CTX_BASE[1] + RING_SIZE, 2 * 4 * 2 + 1024 + 65536);
+    wr(CTX_BASE[1] + RING_SIZE, 4 * 4 * 2 + 1024 + 65536);
     submit(accepted - retired, ok);
     if (!ok) fail("uncapped ring at its floor rejected");
     wr(CTX_BASE[1] + RING_BASE, model_rw(CTX_BASE[1] + MMAP_BASE) + 16);

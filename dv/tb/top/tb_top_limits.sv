@@ -258,7 +258,7 @@ module tb_top_limits;
     int unsigned   mmap = legal.mmap_stride() * legal.mb_rows();
     int unsigned   luma = legal.src_stride * legal.height;
     int unsigned   chroma = luma / 2;
-    int unsigned   minimum_ring = 2 * legal.mb_cols() * legal.mb_rows() + RingSlack;
+    int unsigned   minimum_ring = 4 * legal.mb_cols() * legal.mb_rows() + RingSlack;
     entries.delete();
 
     // sizes

@@ -362,7 +362,7 @@ module tb_top_regs;
         return "motion map over the end of the ring";
       end
       RingSmall: begin
-        cfg.ring_size = 2 * Mbs + RingSlack + NoCapBytes - 16;
+        cfg.ring_size = 4 * Mbs + RingSlack + NoCapBytes - 16;
         code = StRejRing;
         return "RING_SIZE 16 below the minimum without a cap";
       end
@@ -467,7 +467,7 @@ module tb_top_regs;
 
     cfg = legal();
     cfg.slice_cap = MinimumCap;
-    cfg.ring_size = 2 * Mbs + RingSlack + MinimumCap;
+    cfg.ring_size = 4 * Mbs + RingSlack + MinimumCap;
     cfg.rc_idr = 4;
     jobs[3] = legal_job(cfg, "smallest ring for a cap of 800 and IDR_RATIO 4");
     tb_top.u_host.program_stream(0, cfg);
