@@ -24,7 +24,9 @@ module gv_cavlc_chk
     input logic                             item_push,
     input logic          [        1:0]      item_count,
     input logic                             chunk_we,
-    input logic          [        9:0]      chunk_occupancy
+    input logic          [        9:0]      chunk_occupancy,
+    input logic          [        8:0]      chunk_wr_ptr,
+    input logic          [        8:0]      chunk_wr_ptr_inc
 );
 
   localparam int unsigned PendingW = $clog2(MaxPending + 1);
@@ -178,5 +180,9 @@ module gv_cavlc_chk
   a_chunk_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     rst_n && chunk_we |-> chunk_occupancy < 10'(ChunkDepth));
+
+  // the chunk pointer's successor register always holds the pointer plus one
+  a_chunk_ptr_next :
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_wr_ptr_inc == chunk_wr_ptr + 9'd1);
 
 endmodule

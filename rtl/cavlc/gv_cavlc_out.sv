@@ -46,6 +46,7 @@ module gv_cavlc_out
   logic [ChunkAddrW-1:0] mb_first;
   logic [ChunkAddrW-1:0] mb_chunks;
   logic [ChunkAddrW-1:0] wr_ptr;
+  logic [ChunkAddrW-1:0] wr_ptr_inc;
   logic [ChunkCountW-1:0] occupancy;
   logic [ChunkCountW-1:0] occupancy_next;
   logic chunk_we_q;
@@ -168,12 +169,16 @@ module gv_cavlc_out
       bit_count <= '0;
       mb_first <= '0;
       wr_ptr <= '0;
+      wr_ptr_inc <= ChunkAddrW'(1);
     end else begin
+      // the next pointer is kept in a register of its own, so that the late
+      // write decision only selects it and no increment follows it
       if (chunk_we) begin
-        wr_ptr <= wr_ptr + 1'b1;
+        wr_ptr <= wr_ptr_inc;
+        wr_ptr_inc <= wr_ptr_inc + 1'b1;
       end
       if (desc_push) begin
-        mb_first <= wr_ptr + ChunkAddrW'(chunk_we);
+        mb_first <= chunk_we ? wr_ptr_inc : wr_ptr;
       end
       if (desc_push) begin
         acc <= '0;
