@@ -413,3 +413,77 @@ step it belonged to.
        ``i4_throughput`` with the interlock (cycles per MB in the README),
        top cases ``rate_right_detail`` and ``rate_narrow`` (4 and 6 MBs
        wide), and the right-detail runs of ``make rate-model``
+
+Review of the early close
+-------------------------
+
+One reviewer read the requirements and the changed plan, in which an early
+close codes the rest of the picture in new slices at the job's QP, so that
+the reconstruction queue can build the closed MBs from the reference (P) or
+as 128 (IDR) without the pipeline. The reviewer confirmed the zero P_Skip
+vector of every MB of a P close and the prediction of 128 for every filler
+of an IDR close, and found the 96-byte reserve of the new slice sufficient
+at 2560x1920 (22 bytes at most). Each fault below is fixed, and the last
+column names its test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-22
+     - A ring burst that fails twice after MB 100 of a 320x240 P picture is
+       listed as an early close in one section and as an end that codes
+       nothing more in another. Under the first reading a 2560x1920 IDR
+       picture would push 19,100 fillers into a ring that has stopped, and
+       the writer would wait for room forever.
+     - Medium
+     - A ring failure is not an early close. It codes nothing more, and the
+       reconstruction queue still fills the rest of the picture as a close
+       at that point would code it.
+     - Top cases ``ring_error`` and ``ring_error_rc`` (completion, map and
+       reconstruction against the model), and the model's self-test of the
+       close after a ring error
+   * - DR-23
+     - The reference window flushes its read client only at a run start,
+       which a close does not give. A 2560x1920 P picture aborted right after
+       the window issued a group of 144 bursts leaves them queued on the
+       client, so the first 576 beats that reach the copy are window data.
+     - Medium
+     - The queue takes the client only in a cycle in which no window
+       request waits, flushes it until ``flush_done`` before its first
+       request, and hides the port from the window until the copy ends.
+     - Queue testbench (copies taking the port with window reads in flight,
+       assertions on the ownership, the flush and every copy beat), top case
+       ``close_abort`` (decoded frame against the reconstruction)
+   * - DR-24
+     - The submission floor of the ring was 2 bytes per coded MB plus 1024
+       and the cap, while an IDR picture starts only with 96 bytes plus 4 per
+       MB plus the cap free. A 640x480 stream with a cap of 800 and a ring of
+       4,224 bytes is accepted, and every IDR job ends with RING_NO_ROOM, so
+       the stream never starts.
+     - Medium
+     - The floor is 4 bytes per coded MB plus 1024 and the effective cap.
+     - Register testbench at the exact floor, top cases ``regs`` and
+       ``reject`` at the floor, top case ``ring_start_wrap`` at the least
+       legal ring
+   * - DR-25
+     - Read literally, a close after the last MB has committed would open a
+       slice whose first MB lies past the picture, which a decoder rejects.
+     - Low
+     - The writer takes a close only while an MB is left, and the interface
+       document says that such a close codes no new slice.
+     - Writer testbench (closes with and without an open slice), sequencer
+       testbench (abort around the last MB)
+   * - DR-26
+     - A 2560x1920 P job that completes with RING_NO_ROOM would copy every
+       reference MB (460,800 reads) for a buffer that is not the stream's
+       reference after the job, and a failed read would report a bus error
+       for a job that coded nothing.
+     - Low
+     - Such a picture is filled with 128 and reads nothing.
+     - Queue testbench (fill without ring room)
