@@ -4,9 +4,7 @@ set clock_period 1667
 
 # external budgets: the APB and AXI peers register their side of every port
 set input_delay_max 500
-set input_delay_min 50
 set output_delay_max 500
-set output_delay_min 50
 
 # Port delays are set against a virtual clock whose source latency stands for
 # the insertion delay of the clock tree, because the peers' registers sit on
@@ -17,6 +15,18 @@ set output_delay_min 50
 # (about half of it), so that the inputs at the slow corner and the outputs
 # at the fast corner both need few hold buffers.
 set clock_insertion 200
+
+# Hold budgets between units. A driving unit holds its outputs until 175 ps
+# and a receiving unit takes a change from 150 ps on, so that the 25 ps
+# between them cover the skew between the clock roots of two units whose
+# trees are built apart. The clock distribution of the top level must keep
+# that skew within 25 ps. Most of the budget lies on the inputs, because the
+# fast corner's tree delay falls by about 40 ps from the global route
+# estimate to the extracted wires, which leaves outputs short of hold after
+# routing where their check is later.
+set skew_between_units 25
+set output_delay_min 25
+set input_delay_min [expr {-$output_delay_min - $skew_between_units}]
 
 create_clock -name clk -period $clock_period [get_ports $clock_port]
 create_clock -name clk_ports -period $clock_period
