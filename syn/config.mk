@@ -36,3 +36,4 @@ export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
 export POST_CTS_TCL = $(GV_ROOT)/syn/cts.tcl
+export POST_GLOBAL_ROUTE_TCL = $(GV_ROOT)/syn/global_route.tcl
