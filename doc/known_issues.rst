@@ -51,59 +51,44 @@ Tests and checks not yet in place
        drop after 47 steps.
    * - Layout
      - ``make pnr`` lays the design out unit by unit from one configuration
-       and constraint file, never whole, and every unit at full size.
-       All twenty units pass at both corners with every net routed, no
-       router DRC violation and no short found by extraction (the units of
-       ``PNR_UNITS``, ``gv_s3`` among them), laid out on the current RTL,
-       configuration and constraints. The constraints set the port delays
-       against a virtual clock with a source latency of 200 ps, which stands
-       for the insertion delay of the clock tree. Against the ideal clock at
-       the port, hold repair had padded the inputs of ``gv_s3`` with about
-       16,800 hold buffers, and its paths from the ``flush`` input missed
-       setup by 19.1 ps. With the virtual clock the unit takes about 1,800
-       hold buffers and meets setup by +359.1 ps, and ``gv_seq`` takes about
-       1,200 instead of 9,500. The outputs of a unit whose tree is short at
-       the fast corner take hold buffers instead. The latency of 200 ps lies
-       between the trees' delays at the two corners, and 250 ps left
-       ``gv_seq`` 15.4 ps short of hold at the fast corner. ``gv_bsw``
-       and ``gv_refwin`` failed at their RAM macro pins in earlier runs.
-       ``gv_bsw`` ended with 57 router DRC violations and 14 shorts found
-       by extraction before the macro placement rule (162 in its first
-       run), and with 138 and 13 after a first form of the rule. It passed
-       with the final rule, which mirrors the macros whose pins face right.
-       ``gv_refwin`` ended with 312 violations and 81 shorts with that rule
-       (2,722 violations at best before), nearly all at one of its 48
-       macros. A metal 5 supply stripe ran 84 nm outside the pin edge of
-       that macro, too close for a wire on the track outside, so the
-       router reached the pins from the first track inside, and its via
-       pads came within the end-of-line rule of the macro's supply straps.
-       The unit passed once metal 5 was blocked over a strip of 0.2 um
-       inside the pin edge of every macro before global routing
-       (``syn/macro_pins.tcl``). Every unit with RAM macros was laid out
-       again with the strips and passes. On the current RTL, whose picture
-       record gained a field that ``gv_bsw`` carries, that unit ended 3.2 ps
-       short of hold at the fast corner after routing, at the address pins
-       of its ring RAM, and it passes with a hold margin 20 ps wider than
-       the other units' in the repair after the clock tree
-       (``syn/cts.tcl``), the one rule of the layout hooks that names a
-       unit.
-       The unit runs apply the top level's port delays to the ports of
-       each unit, so the wires between units are timed only by the
-       synthesis estimate.
+       and constraint file, never whole, and every unit at full size. All
+       twenty units pass at both corners with every net routed and no
+       router DRC violation, laid out on the current RTL, configuration and
+       constraints. The constraints set the port delays against a virtual
+       clock with a source latency of 200 ps, which stands for the insertion
+       delay of the clock tree. The minimum delays make the hold budgets of
+       two units add up: a unit holds its outputs until 175 ps and a unit
+       takes a change at its inputs from 150 ps, and the 25 ps between them
+       cover the skew between the clock roots of two units whose trees are
+       built apart. No top-level layout is made, so the clock distribution of
+       the top level is assumed, not shown, to keep that skew within 25 ps,
+       and the wires between units are timed only by the synthesis
+       estimate. The budget lies mostly on the inputs, because the fast
+       corner's tree delay falls by up to 40 ps from the estimates on which
+       hold is repaired to the extracted wires, which left outputs short of
+       hold after routing in trials that held them until 225 or 250 ps
+       (``gv_seq`` 15.7 ps short). For the same reason the repair after the
+       clock tree sees a hold uncertainty of 20 ps on paths to the outputs,
+       which a hook after global routing removes (``syn/cts.tcl``,
+       ``syn/global_route.tcl``). The new budgets cost ``gv_seq`` about
+       3,600 hold buffers and ``gv_s3`` about 2,300 more than the earlier
+       ones. ``gv_bsw`` repairs hold with a margin 20 ps wider than the
+       other units', the one rule of the layout hooks that names a unit,
+       because the address pins of its ring RAM once ended 3.2 ps short of
+       hold at the fast corner. Metal 5 is blocked over a strip inside the
+       pin edge of every macro before global routing
+       (``syn/macro_pins.tcl``), because a supply stripe outside the pin
+       edge of a ``gv_refwin`` macro had pushed the router's vias within the
+       end-of-line rule of the macro's supply straps.
    * - Equivalence and gate level
      - ``make equiv`` proved the routed netlist of each of the twenty
        units equal to its RTL, with registers matched by the checker rather
        than by name, the RAM macros compared at their pins and both designs
-       started from a reset of ``rst_n``. ``make
-       gate`` runs a top-level case on the synthesized netlist of the whole
-       design from unknown state. The cases ``idr_p``, ``regs`` and ``crop``
-       passed on the netlist of the RTL before the rate control of the
-       fractional QP with every control output known after reset. On the
-       netlist of the current RTL ``make gate`` has not been run. The run has
-       no delays, so it checks function and reset, not timing. ``gv_dbf``
-       was not laid out again after its picture setup port gained the six
-       bits of IDR_RATIO, which it does not use, so its routed netlist
-       predates that port.
+       started from a reset of ``rst_n``. ``make gate`` runs the top-level
+       cases ``idr_p``, ``regs`` and ``crop`` on the synthesized netlist of
+       the current RTL from unknown state, and all three pass with every
+       control output known after reset. The run has no delays, so it checks
+       function and reset, not timing.
    * - Long cases in Verilator
      - The top-level cases marked ``sim-only`` in the seeds file (the rate
        sequences, the porch cases, ``ring_write_error``, ``vga`` and
@@ -345,9 +330,17 @@ Weaknesses
        thresholds from FLOOR_MAX, so an MB of that
        picture is still below twice FLOOR_MAX plus the still offset (4,352
        with the defaults).
-   * - ``gv_bsw``
-     - An IDR picture closed early near its start takes about 14 cycles per
-       filler MB, about 270,000 cycles at 2560x1920.
+   * - Early close
+     - A picture closed near its start holds the encoder until the
+       deblocking filter has passed over every MB of the close, about 260 to
+       290 cycles per MB, so about 5 million cycles (8 ms) at 2560x1920 in a
+       P or an IDR picture. The writer's part is about 14 cycles per IDR
+       filler, and a P picture's copy reads 24 beats per MB, which the filter
+       outpaces. A job that ends with RING_NO_ROOM also waits for the
+       filter's pass over its whole picture. The closing cost of a P slice
+       still counts a skip run to the end of the picture, which a close no
+       longer writes into the open slice, so a capped P slice can end up to
+       5 bytes short of the cap where a close would not have needed them.
    * - ``gv_rc``
      - The two banks of both streams' row tables (512 words of 32 bits)
        take four 128x64 register file macros at half their width, because
