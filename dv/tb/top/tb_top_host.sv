@@ -595,6 +595,7 @@ module tb_top_host
   endtask
 
   function automatic longint unsigned job_bound(input tb_job job);
+    if (job.cycle_bound != 0) return job.cycle_bound;
     return longint'(JobCyclesBase + JobCyclesPerMb * job.cfg.mb_cols() * job.cfg.mb_rows());
   endfunction
 
@@ -776,6 +777,7 @@ module tb_top_host
     job.ref_buf = int'(info[CplRefBufBit]);
     job.wake = info[CplWakeBit];
     job.bytes = int'(value[0]);
+    job.ring_start_word = value[1];
     job.ring_start = int'(value[1] & RingOffsetMask);
     job.slices = int'(value[2][15:0]);
     job.fillers = int'(value[3][14:0]);
@@ -893,6 +895,9 @@ module tb_top_host
            total
            ));
 
+    // CPL_RING_START has no wrap bit
+    if (job.ring_start_word[31])
+      fail($sformatf("%s: CPL_RING_START %08h, expected bit 31 clear", what, job.ring_start_word));
     job.ring_before = ring_ptr[s];
     if (published) begin
       if (job.ring_start != int'(ring_ptr[s] & RingOffsetMask))

@@ -173,11 +173,12 @@ module tb_top_out;
     read_mmap(job);
 
     expect_frame.job = job;
-    // fillers of a failed source read reconstruct as the decoder does, those of a failed
-    // reference read in a P picture do not, and an IDR picture makes none of the latter
-    expect_frame.compare = (job.status == StOk || (job.status == StReadError &&
-        (job.pic_type == PicIdr || (job.ref_luma_failed[1] == 0 && job.ref_chroma_failed[1] == 0)
-        ))) && !job.late_pop;
+    // An early-closed picture reconstructs as the decoder shows it, and so do fillers of a failed
+    // source read. Those of a failed reference read in a P picture predict from what the bus
+    // returned, and an IDR picture makes none of them.
+    expect_frame.compare = job.status inside {StOk, StReadError, StAborted, StRingFull} &&
+        (job.pic_type == PicIdr || (job.ref_luma_failed[1] == 0 && job.ref_chroma_failed[1] == 0))
+        && !job.late_pop;
     expect_frame.frame = new[c.width * c.height * 3 / 2];
     for (int row = 0; row < c.height * 3 / 2; row++) begin
       int unsigned base = c.recon_base[job.ref_buf] + 32'(row) * c.recon_stride;

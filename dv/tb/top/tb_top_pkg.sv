@@ -489,12 +489,15 @@ package tb_top_pkg;
     int abort_result;
     longint unsigned submit_cycle;
     longint unsigned done_cycle;
+    // cycles the watchdog allows the job, or 0 for the bound of its size
+    longint unsigned cycle_bound;
     bit checked;
     int status;
     int pic_type;
     int ref_buf;
     int bytes;
     int ring_start;
+    logic [31:0] ring_start_word;
     int slices;
     int fillers;
     int mbs;
@@ -617,6 +620,37 @@ package tb_top_pkg;
     endfunction
   endclass
 
+  // The lowest level of H.264 Table A-1 that holds the picture at 30 frames per second: the
+  // frame within MaxFS and MaxMBPS / 30, and each side within sqrt(8 x MaxFS) (clause A.3.1).
+  // Levels 1b, 2 and 4.1 are left out, because an earlier row has the same limits.
+  function automatic int level_for(input int width_mbs, input int height_mbs);
+    int level_idc[13] = '{10, 11, 12, 13, 21, 22, 30, 31, 32, 40, 42, 50, 51};
+    int max_mbps[13] = '{
+        1485,
+        3000,
+        6000,
+        11880,
+        19800,
+        20250,
+        40500,
+        108000,
+        216000,
+        245760,
+        522240,
+        589824,
+        983040
+    };
+    int max_fs[13] = '{99, 396, 396, 396, 792, 1620, 1620, 3600, 5120, 8192, 8704, 22080, 36864};
+    longint frame = longint'(width_mbs) * longint'(height_mbs);
+    foreach (level_idc[k]) begin
+      if (frame <= max_fs[k] && 30 * frame <= max_mbps[k] &&
+          longint'(width_mbs) * width_mbs <= 8 * longint'(max_fs[k]) &&
+          longint'(height_mbs) * height_mbs <= 8 * longint'(max_fs[k]))
+        return level_idc[k];
+    end
+    return 0;
+  endfunction
+
   // checks one picture's bytes as a sequence of NAL units and returns the problems found
   function automatic string check_picture_nals(input byte unsigned data[$], input bit idr,
                                                input int cap, input tb_stream_cfg cfg,
@@ -697,6 +731,16 @@ package tb_top_pkg;
               "SPS crop %0d %0d %0d %0d for %s", crop[0], crop[1], crop[2], crop[3], cfg.geometry()
           );
         if (reader.overrun) return "SPS ends early";
+        if (level != level_for(width_mbs, height_mbs))
+          return $sformatf(
+              "SPS has level_idc %0d for %0dx%0d MBs, expected %0d",
+              level,
+              width_mbs,
+              height_mbs,
+              level_for(
+                  width_mbs, height_mbs
+              )
+          );
         if (level == 0 || sps_id > 31 || log2_frame_num > 16 || gaps != 0 || direct > 1)
           return $sformatf(
               "SPS has level %0d, id %0d, log2_max_frame_num %0d, gaps %0d",
