@@ -14,6 +14,7 @@ dv/tb/top/tb_top_fault.sv
 dv/tb/top/tb_top_limits.sv
 dv/tb/top/tb_top_hist.sv
 dv/tb/top/tb_top_rcfault.sv
+dv/tb/top/tb_top_close.sv
 dv/tb/top/tb_top.sv
 dv/tb/top/tb_top_io.c
 dv/tb/top/tb_top_model.c

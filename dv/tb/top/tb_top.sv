@@ -122,6 +122,7 @@ module tb_top;
   tb_top_limits u_limits ();
   tb_top_hist u_hist ();
   tb_top_rcfault u_rcfault ();
+  tb_top_close u_close ();
 
   // ports quiet in reset, an access in the first cycle after it, fixed AXI fields
   logic in_reset = 1'b1;
@@ -574,6 +575,7 @@ module tb_top;
   localparam int ModuleLimits = 7;
   localparam int ModuleHist = 8;
   localparam int ModuleRcfault = 9;
+  localparam int ModuleClose = 10;
 
   int case_module = 0;
   bit case_done = 1'b0;
@@ -628,7 +630,8 @@ module tb_top;
     if (index >= 60 && index <= 70) return u_fault.name_of(index);
     if (index >= 71 && index <= 79) return u_hist.name_of(index);
     if (index >= 80 && index <= 89) return u_limits.name_of(index);
-    if (index >= 90 && index <= 99) return u_rcfault.name_of(index);
+    if (index >= 90 && index <= 95) return u_rcfault.name_of(index);
+    if (index >= 96 && index <= 99) return u_close.name_of(index);
     return "unknown";
   endfunction
 
@@ -672,6 +675,7 @@ module tb_top;
       else if (u_limits.owns(case_name)) run_in_module(ModuleLimits);
       else if (u_hist.owns(case_name)) run_in_module(ModuleHist);
       else if (u_rcfault.owns(case_name)) run_in_module(ModuleRcfault);
+      else if (u_close.owns(case_name)) run_in_module(ModuleClose);
       else u_host.fail($sformatf("no case named %s (seed %0d)", case_name, seed));
     endcase
     u_host.final_checks();
