@@ -393,7 +393,7 @@ module tb_top_close;
     lead_in(close_scene(0), close_scene(1), CapQp, 1'b0, span);
     ring_full(noisy_scene(2), 1'b0, PCloseCost + MinimumCap, "P picture with the least room", job);
     recover(3, "a full ring");
-    ring_full(noisy_scene(4), 1'b1, IdrCloseCost + IdrCloseCostPerMb * close_mbs() + MinimumCap,
+    ring_full(close_scene(4), 1'b1, IdrCloseCost + IdrCloseCostPerMb * close_mbs() + MinimumCap,
               "forced IDR picture with the least room", job);
     recover(5, "a full ring");
     tb_top.u_host.close_streams();
