@@ -221,7 +221,7 @@ driven on the rising edge of ``clk``.
    * - ``m_axi_rready``
      - 1
      - out
-     - Read data ready, held high outside reset
+     - Read data ready, high from the third cycle after ``rst_n`` rises
    * - ``irq``
      - 1
      - out
@@ -252,8 +252,8 @@ AXI4
 Every burst is INCR with 16-byte beats and never crosses a 4 KB boundary.
 Reads are split into bursts of at most 4 beats and writes into bursts of at
 most 16 beats. At most 16 read bursts and 16 write bursts are outstanding.
-Both IDs are always 0, so responses are expected in order. RREADY is held
-high outside reset.
+Both IDs are always 0, so responses are expected in order. RREADY is high
+from the third cycle after ``rst_n`` rises.
 
 Register map
 ------------
@@ -657,9 +657,11 @@ Source
 Reconstruction buffers
    Each buffer holds the coded (MB-aligned) picture after deblocking. Luma is
    at RECON_BASEn with rows RECON_STRIDE apart, and interleaved CbCr follows
-   at RECON_BASEn + RECON_STRIDE x coded height, coded height/2 rows.
-   STATE.REF_BUF and the completion's REF_BUF name the buffer that holds the
-   reference.
+   at RECON_BASEn + RECON_STRIDE x coded height, coded height/2 rows. Every
+   coded picture, a skip-only picture included, writes its reconstruction
+   into the buffer that does not hold the reference (for a skip-only picture
+   a copy of the reference), and REF_BUF then names that buffer. STATE.REF_BUF
+   and the completion's REF_BUF name the buffer that holds the reference.
 
 ROI mask
    One bit per MB, read only when ROI_EN is set. MB row r starts at
@@ -690,7 +692,8 @@ Job life cycle
 The host writes the stream context and the job window, then writes
 JOB_SUBMIT. The checks below run in the order given, and the first one that
 fails gives the rejection code. A rejected job is never queued, raises
-IRQ_STATUS.REJECT and consumes no job ID.
+IRQ_STATUS.REJECT and consumes no job ID, and its JOB_SUBMIT write completes
+without PSLVERR.
 
 .. list-table::
    :header-rows: 1
@@ -824,7 +827,8 @@ and the stream stays decodable.
        RING_WRPTR stays where it was before the picture. Status RING_ERROR
      - IDR
    * - Abort of a queued job
-     - The job retires in order without running. Status ABORTED_QUEUED, no
+     - The job retires in order without running, once it reaches the head
+       of the queue while CTRL.ENABLE is set. Status ABORTED_QUEUED, no
        bytes
      - Unchanged
    * - Abort of the running job
@@ -837,8 +841,9 @@ and the stream stays decodable.
        the closing reserve. Status RING_FULL
      - IDR
    * - Too little ring space at job start
-     - The job completes at once with no bytes and the stream state
-       unchanged. Status RING_NO_ROOM
+     - The job completes with no bytes and the stream state unchanged,
+       after the deblocking filter has passed over the picture. Status
+       RING_NO_ROOM
      - Unchanged
    * - Illegal job parameters
      - Rejected at submission
@@ -856,17 +861,22 @@ An error counts for the job that is running when its response arrives, and
 the status follows the first rule that applies: the writer's own status
 (ABORTED, RING_FULL or RING_ERROR), then READ_ERROR, then WRITE_ERROR.
 
-An MB needs failed data when a beat of its source or of its reference window
-carried an error response. The source of MB row r is luma rows 16r to
-16r + 15 and chroma rows 8r to 8r + 7, and rows below the picture are not
-read. The reference window of MB row r holds reference luma rows 16r - 40
-to 16r + 55 and chroma rows 8r - 20 to 8r + 27 of the coded picture. It is
-read in P and skip-only pictures, and in IDR pictures whose stream has a
-valid reference of the same geometry. A failed beat marks every MB that
-needs it, and a failed burst marks all of its beats, so a failed read of a
-whole row makes each MB row that needs the row a filler row from its first
-MB. In an IDR picture only a failed source beat makes fillers (see below for
-a failed reference beat there).
+A beat that carries an error response is failed, and so is every later beat
+of the same burst. The beats before it in the burst are not failed. An MB
+needs failed data when its source or its reference window holds a failed
+beat. The source of MB (x, r) is luma rows 16r to 16r + 15 and chroma rows
+8r to 8r + 7, each at byte columns 16x to 16x + 15, and rows below the
+picture are not read. The reference window of MB (x, r) holds reference
+luma rows 16r - 40 to 16r + 55 and chroma rows 8r - 20 to 8r + 27, each at
+byte columns 16x - 64 to 16x + 79, cut to the coded picture. It is read in
+P and skip-only pictures, and in IDR pictures whose stream has a valid
+reference of the same geometry. A failed reference beat at byte columns 16c
+to 16c + 15 is therefore needed by MBs c - 4 to c + 4 of the MB row whose
+window it was read for. In a P or skip-only picture that MB row is a filler
+row from MB c - 4 (or MB 0), with c the lowest column of its failed beats,
+and a reference row whose every read fails makes each MB row that needs it
+a filler row from its first MB. In an IDR picture only a failed source beat
+makes fillers (see below for a failed reference beat there).
 
 Filler MBs are coded as follows, and they commit like other MBs.
 
@@ -880,7 +890,9 @@ Filler MBs are coded as follows, and they commit like other MBs.
      - P_Skip with the P_Skip vector, predicted from the reference window
        as it was read
    * - IDR
-     - I16x16 with DC luma and chroma prediction, no residual and the row QP
+     - I16x16 with DC luma and chroma prediction, no residual and the row
+       QP, or JOB_CTRL.QP for the MBs of an early close, which lie in slices
+       of that slice QP and carry an ``mb_qp_delta`` of 0
 
 The samples of a failed reference beat are used as the bus returned them, so
 a P_Skip filler whose prediction reads them reconstructs from that data and
@@ -914,40 +926,44 @@ error, apart from the status and REF_DAMAGED. The bytes of the failed burst
 hold whatever the memory system left there. The next picture is IDR, and
 when it reads its reference for pre-analysis it reads it as memory holds it.
 
-An early close (an abort of the running job, ring exhaustion, or a ring
-burst that fails twice) ends the picture after its last committed MB. The
-open slice is closed after that MB, with the pending ``mb_skip_run`` of its
-skipped MBs, and the rest of the picture is coded in new slices whose slice
-QP is JOB_CTRL.QP, also under rate control. In a P or skip-only picture one
-new slice holds a single ``mb_skip_run`` over every remaining MB. Each of
-these MBs has unavailable neighbours or P_Skip neighbours with a zero
-vector, so its P_Skip vector is zero. In an IDR picture the remaining MBs
-are I16x16 fillers, and a filler that would take its slice over the cap
-starts the next slice. Their neighbours are fillers or lie in an earlier
-slice, so every filler predicts 128 in every sample.
+An early close (an abort of the running job or ring exhaustion) ends the
+picture after its last committed MB. The open slice is closed after that MB,
+with the pending ``mb_skip_run`` of its skipped MBs, and the rest of the
+picture is coded in new slices whose slice QP is JOB_CTRL.QP, also under
+rate control. In a P or skip-only picture one new slice holds a single
+``mb_skip_run`` over every remaining MB. Each of these MBs has unavailable
+neighbours or P_Skip neighbours with a zero vector, so its P_Skip vector is
+zero. In an IDR picture the remaining MBs are I16x16 fillers, and a filler
+that would take its slice over the cap starts the next slice. Their
+neighbours are fillers or lie in an earlier slice, so every filler predicts
+128 in every sample. A close after the last MB has committed codes no new
+slice.
 
 The reconstruction of an early-closed picture holds every MB as the stream
-codes it. The MBs of an early close in a P or skip-only picture are the
-co-located MBs of the reference, deblocked as P_Skip MBs with a zero vector
-and QP JOB_CTRL.QP. To build them the encoder reads the reference in memory
-after the close, 16 luma and 8 chroma beats per MB in raster order, with the
-client code of the reference window. An error on these reads is captured and
-drained like any read error, and its samples are used as the bus returned
-them. The MBs of an early close in an IDR picture are 128 in every sample
-before deblocking and are deblocked as intra MBs of QP JOB_CTRL.QP. The
-stream's reference is still marked damaged, so the next picture is IDR.
+codes it, apart from the samples of a failed copy read. The MBs of an early
+close in a P or skip-only picture are the co-located MBs of the reference,
+deblocked as P_Skip MBs with a zero vector and QP JOB_CTRL.QP. To build them
+the encoder reads the reference in memory after the close, 16 luma and 8
+chroma beats per MB in raster order, with the client code of the reference
+window. An error on these reads is captured and drained like any read error,
+and its samples are used as the bus returned them. The MBs of an early close
+in an IDR picture are 128 in every sample before deblocking and are
+deblocked as intra MBs of QP JOB_CTRL.QP. The stream's reference is still
+marked damaged, so the next picture is IDR. A job that completes with
+RING_NO_ROOM issues no read, and the buffer that is not the reference
+receives 128 in every sample.
 
 A ring burst that fails twice ends the picture, and no MB is coded after
 that. CPL_BYTES is 0, CPL_MBS counts the MBs committed before the end,
 CPL_SLICES the slices started by then, and CPL_FILLERS only the read error
 fillers among the committed MBs. The reconstruction holds the committed MBs
-and, after them, the fillers of an early close. When the picture ends before
-its last MB, rate control has no rate state for it. QP6 is then six times the
-job's QP (JOB_CTRL.QP, also under rate control), the stored picture size is
-0, and BUCKET_LEVEL, the scene flag and SKIP_NEXT keep their values. When
-the failure follows the last MB, rate control counts the picture as complete
-with the bytes it coded. NOISE_FLOOR is updated from the committed MBs in
-both cases.
+and, after them, the MBs that an early close at that point would code, built
+as described above. When the picture ends before its last MB, rate control
+has no rate state for it. QP6 is then six times the job's QP (JOB_CTRL.QP,
+also under rate control), the stored picture size is 0, and BUCKET_LEVEL,
+the scene flag and SKIP_NEXT keep their values. When the failure follows the
+last MB, rate control counts the picture as complete with the bytes it
+coded. NOISE_FLOOR is updated from the committed MBs in both cases.
 
 Motion-map history
 ~~~~~~~~~~~~~~~~~~
@@ -978,11 +994,10 @@ A picture has history when all of these hold at its start:
 At the end of a job, STATE.MMAP_HIST is set when the picture was analysed,
 MMAP_EN was set and no write of the motion map failed, and cleared
 otherwise, and MMAP_PREV takes the job's MMAP_BASE. A skip-only picture
-leaves both unchanged, because it changes neither the reference nor the map,
-and so does a job completed with RING_NO_ROOM or aborted in the queue, which
-writes no map. RESET_STATE clears MMAP_HIST. Note that an IDR picture
-that is not analysed and a picture with MMAP_EN clear therefore leave no
-history.
+leaves both unchanged, because it is not analysed and writes no map, and so
+does a job completed with RING_NO_ROOM or aborted in the queue. RESET_STATE
+clears MMAP_HIST. Note that an IDR picture that is not analysed and a
+picture with MMAP_EN clear therefore leave no history.
 
 In a picture with history, the map row of MB row r is read once, before the
 MB row is searched. An MB has history when its picture has history and the
@@ -1059,7 +1074,7 @@ These rules fix results that a test compares with the reference model.
   stream's previous motion map when the picture has history, and with the
   cold gain and offset otherwise (section Motion-map history).
 * In a P picture, an MB that pre-analysis does not flag as moving is never
-  coded as an intra MB.
+  coded as an intra MB other than an I_PCM replay.
 * At job start the free ring space is compared with the closing cost of the
   picture type plus one slice cap. When it is short, the job completes with
   RING_NO_ROOM as described above.
@@ -1074,8 +1089,10 @@ These rules fix results that a test compares with the reference model.
   MB of an I slice 96 bytes plus 4 bytes per remaining MB.
 * The reference window replicates the left and right edge columns of the
   reference picture when it is read, so padding takes no window slots.
-* A picture whose size, crop, strides or buffer addresses differ from those
-  of the stream's reference picture is coded as IDR with new parameter sets.
+* A picture whose WIDTH, HEIGHT, RECON_STRIDE, RECON_BASE0 or RECON_BASE1
+  differs from the value stored with the stream's reference is coded as IDR
+  with new parameter sets. A change of SRC_STRIDE or of the source
+  addresses alone does not force an IDR picture.
 
 Requests that meet
 ------------------
@@ -1100,9 +1117,13 @@ Requests that meet
        room in the FIFO, or is pushed in the cycle after the abort
      - ABORT_STATUS is 2 and the completion keeps the status the encoder
        had already decided. The job still retires exactly once
+   * - JOB_ABORT of a running job while its reconstruction copies the
+       reference after an early close
+     - ABORT_STATUS is 2, and the job keeps the status of its close
    * - JOB_ABORT while the completion FIFO is full
-     - A queued job is marked at once without a wait state and retires
-       through the FIFO in order when there is room
+     - A queued job is marked at once without a wait state. It retires
+       through the FIFO in order when there is room, and only while
+       CTRL.ENABLE is set
    * - RING_RDPTR write while the encoder publishes RING_WRPTR
      - The two registers are independent and both take effect. The encoder
        reads the latest RING_RDPTR every cycle
@@ -1126,7 +1147,8 @@ reset while ``rst_n`` is low and in the first cycle after it rises. A single
 cycle of ``rst_n`` low is a full reset. In every cycle in which the block is
 in reset, PREADY, IRQ and every AXI valid and ready output are low, and the
 AXI valid and ready inputs are ignored, so no port offers or accepts a
-transfer. RREADY is high from the second cycle after ``rst_n`` rises.
+transfer. RREADY is high from the third cycle after ``rst_n`` rises. No
+read can be outstanding before then.
 
 Reset clears every register, the job queue, the completion FIFO, both stream
 contexts (the pre-analysis settings take their defaults) and both stream
