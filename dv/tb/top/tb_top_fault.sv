@@ -321,13 +321,16 @@ module tb_top_fault;
     cap_moved.noise_patch(0, 48, 16, 16, 32);
   endtask
 
-  function automatic int last_nal_bytes(input tb_job job);
-    int last = 0;
+  // the slice that the abort closed, which lies ahead of the slice of the close
+  function automatic int closed_nal_bytes(input tb_job job);
+    int starts[$];
     for (int i = 0; i + 3 < job.stream_bytes.size(); i++)
     if (job.stream_bytes[i] == 0 && job.stream_bytes[i+1] == 0 && job.stream_bytes[i+2] == 0 &&
         job.stream_bytes[i+3] == 1)
-      last = i;
-    return job.stream_bytes.size() - last;
+      starts.push_back(i);
+    starts.push_back(job.stream_bytes.size());
+    if (starts.size() < 3) return 0;
+    return starts[starts.size()-2] - starts[starts.size()-3];
   endfunction
 
   // an IDR picture, then the P picture aborted delay cycles after it starts running
@@ -384,7 +387,7 @@ module tb_top_fault;
       tb_top.u_host.close_streams();
       return;
     end
-    slice_bytes = last_nal_bytes(job);
+    slice_bytes = closed_nal_bytes(job);
     if (slice_bytes < 800) begin
       fail($sformatf("the closed slice holds %0d bytes, below the smallest cap", slice_bytes));
       tb_top.u_host.close_streams();
@@ -415,15 +418,15 @@ module tb_top_fault;
         continue;
       end
       $display("tb_top: abort_cap: cap %0d, closing slice %0d bytes, %0d below the cap",
-               capped.slice_cap, last_nal_bytes(job), capped.slice_cap - last_nal_bytes(job));
+               capped.slice_cap, closed_nal_bytes(job), capped.slice_cap - closed_nal_bytes(job));
 
       // the commit check keeps room for the run and its emulation prevention byte, so MB 3
       // stays in slice 0 from one byte above the closed slice on
-      if (distance > 0 && capped.slice_cap - last_nal_bytes(job) != distance)
+      if (distance > 0 && capped.slice_cap - closed_nal_bytes(job) != distance)
         fail($sformatf(
              "%s: the closing slice is %0d bytes, expected %0d with MB %0d in slice 0",
              job.describe(),
-             last_nal_bytes(
+             closed_nal_bytes(
                  job
              ),
              slice_bytes,
