@@ -114,8 +114,8 @@ module tb_top_close;
     tb_top.u_host.drain();
     tb_top.u_host.close_streams();
     foreach (jobs[s]) begin
-      $display("tb_top: %s: %0d cycles from submission to completion", jobs[s].describe(),
-               jobs[s].done_cycle - jobs[s].submit_cycle);
+      longint unsigned start = (s == 0) ? jobs[0].submit_cycle : jobs[0].done_cycle;
+      $display("tb_top: %s: %0d cycles", jobs[s].describe(), jobs[s].done_cycle - start);
       tb_top.u_host.expect_pic_type(jobs[s], PicIdr);
     end
   endtask
