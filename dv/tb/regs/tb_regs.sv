@@ -357,7 +357,7 @@ module tb_regs;
         end
       end
     end
-    if (ring_size < 2 * mb_cols * mb_rows + 1024 + (cap == 0 ? 65536 : cap) ||
+    if (ring_size < 4 * mb_cols * mb_rows + 1024 + (cap == 0 ? 65536 : cap) ||
         (cap != 0 && cap < 800)) begin
       return STATUS_REJ_RING;
     end
@@ -417,6 +417,8 @@ module tb_regs;
   int seq_run_max = 12;
   bit seq_hold = 0;
   int seq_error_pct = 10;
+  bit seq_ring_forced = 0;
+  logic [31:0] seq_ring_start;
   seq_state_e seq_state;
   gv_job_t seq_job;
   int seq_timer;
@@ -443,7 +445,7 @@ module tb_regs;
     cpl.pic_type = pic_type_e'($urandom_range(3));
     cpl.ref_buf = 1'($urandom);
     cpl.bytes = $urandom;
-    cpl.ring_start = $urandom;
+    cpl.ring_start = seq_ring_forced ? seq_ring_start : $urandom;
     cpl.slices = 16'($urandom);
     cpl.fillers = 15'($urandom);
     cpl.committed_mbs = 15'($urandom);
@@ -612,7 +614,7 @@ module tb_regs;
       fail($sformatf("CPL_INFO 0x%08h for job %0d", info, cpl.job_id));
     end
     rd_check(CPL_BYTES, cpl.bytes, "bytes");
-    rd_check(CPL_RING_START, cpl.ring_start, "ring start");
+    rd_check(CPL_RING_START, {1'b0, cpl.ring_start[30:0]}, "ring start");
     rd_check(CPL_SLICES, 32'(cpl.slices), "slices");
     rd_check(CPL_FILLERS, 32'(cpl.fillers), "fillers");
     rd_check(CPL_MBS, 32'(cpl.committed_mbs), "mbs");
@@ -732,7 +734,7 @@ module tb_regs;
     roi = 32'h3100_0000 + 16 * $urandom_range(0, 4096);
     ring_base = 32'h4000_0000 + 16 * $urandom_range(0, 4096);
     cap = ($urandom_range(3) == 0) ? 0 : $urandom_range(800, 60000);
-    ring = 2 * mb_cols * mb_rows + 1024 + (cap == 0 ? 65536 : cap);
+    ring = 4 * mb_cols * mb_rows + 1024 + (cap == 0 ? 65536 : cap);
     ring = (ring + 15) / 16 * 16 + 16 * $urandom_range(0, 256);
     qmin = $urandom_range(0, 30);
     qmax = $urandom_range(qmin, 51);
@@ -781,7 +783,7 @@ module tb_regs;
           default: recon0 = ring_base + 32'(ring) - 16;
         endcase
       end
-      10: ring = ring - 16 * $urandom_range(1, 64) - 2 * mb_cols * mb_rows;
+      10: ring = ring - 16 * $urandom_range(1, 64) - 4 * mb_cols * mb_rows;
       11: cap = $urandom_range(1, 799);
       12: high = $urandom_range(101, 127);
       13: begin
@@ -919,11 +921,11 @@ module tb_regs;
 
     // exactly at the limits
     write_cfg_valid(1, 64, 32);
-    wr(CTX_BASE[1] + RING_SIZE, 2 * 4 * 2 + 1024 + 1200 - 16);
+    wr(CTX_BASE[1] + RING_SIZE, 4 * 4 * 2 + 1024 + 1200 - 16);
     wr(CTX_BASE[1] + RC_CTRL, 100);
     submit(0, ok);
     if (ok) fail("ring one beat short accepted");
-    wr(CTX_BASE[1] + RING_SIZE, 2 * 4 * 2 + 1024 + 1200);
+    wr(CTX_BASE[1] + RING_SIZE, 4 * 4 * 2 + 1024 + 1200);
     wr(CTX_BASE[1] + RC_IDR, 3);
     submit(0, ok);
     if (ok) fail("IDR_RATIO 3 accepted");
@@ -986,10 +988,10 @@ module tb_regs;
     // edges of the ring floor without a cap, the motion map row and the chroma plane
     write_cfg_valid(1, 64, 32);
     wr(CTX_BASE[1] + SLICE_CAP, 0);
-    wr(CTX_BASE[1] + RING_SIZE, 2 * 4 * 2 + 1024 + 65536 - 16);
+    wr(CTX_BASE[1] + RING_SIZE, 4 * 4 * 2 + 1024 + 65536 - 16);
     submit(accepted - retired, ok);
     if (ok) fail("uncapped ring one beat short accepted");
-    wr(CTX_BASE[1] + RING_SIZE, 2 * 4 * 2 + 1024 + 65536);
+    wr(CTX_BASE[1] + RING_SIZE, 4 * 4 * 2 + 1024 + 65536);
     submit(accepted - retired, ok);
     if (!ok) fail("uncapped ring at its floor rejected");
     wr(CTX_BASE[1] + RING_BASE, model_rw(CTX_BASE[1] + MMAP_BASE) + 16);
@@ -1070,6 +1072,33 @@ module tb_regs;
     seq_auto = 0;
     seq_error_pct = 10;
     rd_check(STATUS, 32'h0, "all retired");
+  endtask
+
+  // a picture that starts after the ring offset wrapped: the writer reports the
+  // start with its wrap bit, and CPL_RING_START holds the offset alone
+  task automatic test_cpl_ring_start();
+    bit ok;
+    write_cfg_valid(0, 64, 32);
+    seq_auto = 1;
+    seq_ready_pct = 100;
+    seq_run_max = 3;
+    seq_error_pct = 0;
+    seq_ring_forced = 1;
+    seq_ring_start = 32'h8000_056A;
+    wr(CTRL, 1);
+    submit(0, ok);
+    idle(20);
+    rd_check(CPL_RING_START, 32'h0000_056A, "ring start after a wrap");
+    seq_ring_start = 32'h7FFF_FFF0;
+    submit(0, ok);
+    idle(20);
+    drain();
+    check_received();
+    wr(CTRL, 0);
+    seq_auto = 0;
+    seq_error_pct = 10;
+    seq_ring_forced = 0;
+    rd_check(CPL_RING_START, 32'h0, "empty FIFO");
   endtask
 
   // abort against hand-over and against completion, then a running abort
@@ -1391,6 +1420,7 @@ module tb_regs;
     test_registers();
     test_checks();
     test_cpl_full();
+    test_cpl_ring_start();
     test_abort_races();
     test_irq_and_errors();
     test_stream_cmd();
