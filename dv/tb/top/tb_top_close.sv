@@ -22,6 +22,7 @@ module tb_top_close;
   localparam int TallQp = 51;
 
   // the ring of the least legal size wraps twice
+  localparam int RingBytesPerMb = 4;
   localparam int WrapPictures = 12;
   localparam int WrapQp = 10;
   localparam int WrapsNeeded = 2;
@@ -130,7 +131,7 @@ module tb_top_close;
     logic [31:0] end_pointer;
     int wraps = 0;
     cfg.slice_cap = MinimumCap;
-    cfg.ring_size = 2 * cfg.mb_cols() * cfg.mb_rows() + RingSlack + MinimumCap;
+    cfg.ring_size = RingBytesPerMb * cfg.mb_cols() * cfg.mb_rows() + RingSlack + MinimumCap;
 
     // one beat less is refused
     short_cfg = cfg.copy();
