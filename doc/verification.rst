@@ -263,20 +263,25 @@ source is also written to the run folder as raw NV12. With ``+content=NAME``
 the cases that show a moving square take their pictures from that sequence of
 the content generator instead. The cases of the design review live in
 ``tb_top_review``, the corner cases of the requirements in
-``tb_top_corner``, the Intra4x4 cases in ``tb_top_i4`` and the content and
-parameter limit cases in ``tb_top_limits``.
+``tb_top_corner``, the Intra4x4 cases in ``tb_top_i4``, the content and
+parameter limit cases in ``tb_top_limits`` and the cases of early closes, the
+ring start and 128 MB rows in ``tb_top_close``.
 
 Every completion entry is checked as follows.
 
 - JOB_ID, STREAM and the order of entries, the status, PIC_TYPE and REF_BUF
   against the testbench's model of the stream state (the picture setup rules
   of :doc:`units/pipeline`), CPL_MBS and CPL_FILLERS.
-- CPL_RING_START against the end of the previous picture of the stream.
+- CPL_RING_START against the end of the previous picture of the stream, with
+  bit 31 clear in every entry.
 - The picture's bytes, read out of the ring with the wrap: 4-byte start codes,
   no forbidden three-byte pattern, SPS and PPS ahead of the slices of an IDR
   picture, the NAL type and ``slice_type`` of each slice, increasing
   ``first_mb_in_slice``, no slice NAL unit over the cap, the SPS profile, size
-  and cropping, and the number of slices against CPL_SLICES.
+  and cropping, and the number of slices against CPL_SLICES. The SPS
+  ``level_idc`` must be the lowest level of H.264 Table A-1 whose MaxFS and
+  MaxMBPS / 30 hold the frame and whose square root of 8 x MaxFS holds both
+  sides in MBs (clause A.3.1), from a table of the testbench's own.
 - Every MB of the picture, parsed from the picture's bytes by the
   testbench's slice parser (``tb_top_parse.c``, which reads the slice
   headers itself and each ``macroblock_layer()`` with the C model's CAVLC
@@ -313,8 +318,10 @@ Every completion entry is checked as follows.
 
 The bytes of each stream are appended to a file of their own, and ffmpeg
 decodes it at the end of the case. Every decoded frame of a picture with
-status OK must equal, inside the crop window, the reconstruction buffer that
-REF_BUF named when the picture completed. ffmpeg scales every frame after a
+status OK, ABORTED or RING_FULL must equal, inside the crop window, the
+reconstruction buffer that REF_BUF named when the picture completed, and so
+must that of a READ_ERROR picture, unless it is a P picture whose reference
+reads failed, because its fillers predict from the data the bus returned. ffmpeg scales every frame after a
 size change to the first size, so a case that changes the size closes the
 file at the change and ffmpeg decodes the parts on their own for the frame
 comparison, and the whole stream once more, which must decode without an
@@ -331,7 +338,8 @@ burst while no job is queued, and every attribute other than the fixed values
 of :doc:`interface`. The ports must be quiet in reset, RREADY high from the
 third cycle after it, and an APB access starts in the first cycle after
 every reset. A watchdog fails the run when the oldest job gets no completion
-within 20,000 cycles plus 5,000 per MB, and reports STATUS and the bus
+within 20,000 cycles plus 5,000 per MB, or within the bound that a case
+sets for its job, and reports STATUS and the bus
 traffic it saw. It waits while a case leaves the completion FIFO unread on
 purpose. A covergroup samples the picture type, status, size, QP and stream
 of every completion.
@@ -1382,6 +1390,77 @@ decode in ffmpeg, each run alone in the simulator (``make test-top``, seeds
 runs the ring out after column 4 at 176x144 and column 0 at 64x160. They
 take 490,000 to 1,500,000 cycles each and are marked ``sim-only``, so
 Verilator does not run them and ``make coverage`` does not count them.
+
+Early closes, the ring start and 128 MB rows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases of ``tb_top_close`` (seeds 96 to 99) close pictures early by
+JOB_ABORT and by ring exhaustion, run a ring of the least legal size through
+several wraps, and code pictures of 128 MB rows. Each early close must start
+a slice at the first MB not committed, which in a P picture is one slice
+that holds the rest of the picture, and the stream's next picture must be
+IDR and decode like any other. Every picture is compared with the model and
+decoded by ffmpeg as in every other case, early-closed pictures included.
+
+An abort is aimed at a number of committed MBs by bisection of its time. The
+time is a share of the run time of the picture before it, counted from
+STATUS.BUSY, and each try starts with RESET_STATE and the same IDR and P
+pictures, so that every try codes from the same reference. A try that misses
+is checked like any other picture, and the case fails when no try of six
+lands. The abort at a cap replay instead follows the first burst address of
+the picture's source luma plane that is read a second time, which happens
+only when the pipeline refills after a replay. The model must then replay the
+MB of the close for the cap.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 16 46 32
+
+   * - Seed
+     - Case
+     - Stimulus
+     - Checks beyond the above
+   * - 96
+     - ``rows_128``
+     - flat grey with noise of amplitude 2 at QP 51, one 64x2048 picture on
+       the main stream with the motion map on and one 64x2034 picture on the
+       preview stream, both submitted at once
+     - OK in about 143,000 cycles each, ``level_idc`` 31, and a watchdog
+       bound of 20,000 cycles plus 1,000 per MB, so that a hang fails at
+       532,000 cycles
+   * - 97
+     - ``ring_start_wrap``
+     - twelve 64x32 pictures at QP 10 with a cap of 800 through a ring of
+       1,856 bytes, the least legal size, after a submission with 16 bytes
+       less is rejected with REJ_RING
+     - CPL_RING_START equal to RING_WRPTR before the picture without its
+       wrap bit, and to the model, and at least two wraps (the offset wraps
+       three times)
+   * - 98
+     - ``close_abort``
+     - 96x48 texture at QP 26: a P picture aborted with 1 to 5 MBs
+       committed, one with 7 to 11 and a forced IDR picture with 7 to 11,
+       each after an IDR and a P picture. Then with a cap of 800 and noise
+       over MB row 0 at QP 20, a P picture aborted at its first cap replay
+     - the decoded frame equal to the reconstruction for every close,
+       the close after MB 3 and MB 7 of the P pictures and MB 8 of the IDR
+       picture, one try with no MB committed, and the close at the cap
+       replay of MB 2 with no slice open
+   * - 99
+     - ``close_ring``
+     - 96x48 at QP 20 with a cap of 800, an IDR and a P picture, then a P
+       picture with noise over MB row 0 and later a forced IDR picture of
+       texture, each started with RING_RDPTR held so that the free space is
+       exactly the room of the start check (864 and 968 bytes)
+     - RING_FULL inside the picture (after MB 2 of the P picture and MB 12
+       of the IDR picture), the decoded frame equal to the reconstruction
+
+All four cases pass on this version of the RTL in the simulator and in
+Verilator, and so do the existing cases that close a picture early (seeds 7,
+19 to 22, 60 to 70, 78, 79, 92 and 93), each run alone in the simulator. The
+Verilator build without optimization takes about 150 seconds for case 96,
+140 for case 98 and under 40 for the other two, so none is marked
+``sim-only``.
 
 Coverage
 --------
