@@ -41,6 +41,7 @@ The block encodes IDR and P pictures end to end. The top-level testbench submits
 - Picture sequencer: IDR rules (first picture, period, forced, damaged reference, changed size, reconstruction stride or reconstruction buffers), reconstruction buffer alternation, slice-cap and I_PCM replays with flush epochs, aborts of queued and running jobs, completion status, and the stream state written only after rate control's report is taken (`gv_seq`)
 - MB issue with the commit interlock and the neighbour store (`gv_issue`, `gv_nbr`)
 - Read DMA for the source, the reference window, the ROI mask and the previous motion map, with 16 outstanding reads, 4 KB splitting, per-client flush and error capture that drains every beat (`gv_rdma`)
+- Reconstruction queue that holds each MB until commit and, after an early close, hands the deblocking filter the MBs that the stream codes, copying each P_Skip MB from the reference through the reference window's read client (`gv_recq`)
 - Write DMA that holds each burst's data in one register file RAM before it issues the address, with 16 outstanding bursts and per-client responses (`gv_wdma`)
 - Source buffer with edge repetition for sizes that are not a multiple of 16 (`gv_srcbuf`)
 - Reference window cache with edge replication at read time (`gv_refwin`)
@@ -50,7 +51,7 @@ The block encodes IDR and P pictures end to end. The top-level testbench submits
 - Intra16x16, Intra4x4 and chroma cost estimation and the P_Skip, P_L0_16x16, Intra16x16 and Intra4x4 decision (`gv_intra`)
 - Exact Intra16x16 and chroma prediction, the Intra4x4 predict-transform-reconstruct loop over the nine modes, transform, quantization, Hadamard DC paths, reconstruction, level buffer and MB syntax (`gv_s3`, `gv_tq`)
 - CAVLC MB coder with the level escapes and I_PCM (`gv_cavlc`)
-- Bitstream writer: SPS, PPS and slice headers with cropping, emulation prevention, slice byte cap with replay, I_PCM fallback, early close with skip runs or I16x16 fillers, and the output ring (`gv_bsw`)
+- Bitstream writer: SPS, PPS and slice headers with cropping, emulation prevention, slice byte cap with replay, I_PCM fallback, early close that ends the open slice and codes the rest in slices of its own (one skip run or I16x16 fillers), and the output ring (`gv_bsw`)
 - Deblocking filter with its own edge row and full-width line buffers (`gv_dbf`)
 - Rate control: a fractional picture QP in sixths, moved from the mean coded QP of each P picture and never lowered by a mostly still one, rows decided seven MBs ahead from the committed bits and a two-bank row table of the stream, an IDR target of its own, the fractional QP and table held over a scene change, the leaky bucket and skip-only requests (`gv_rc`), compared with the model at the top level in the rate cases
 - Registered internal reset, one flop per unit, with the ports gated while any unit is in reset
@@ -74,7 +75,7 @@ Every target runs from the repository root and writes only below `build/`.
 | `make formal` | Every SymbiYosys task under `dv/formal/`, in parallel. |
 | `make mutants-equiv` | The eqy proofs that surviving mutants are equivalent to the design (outside CI, minutes each). |
 | `make synth` | The whole design synthesized for ASAP7 at the slow corner and timed at 1667 ps, with the RAM macros as library cells. `SYNTH_TOP=gv_regs` takes one unit. Reports are in `build/synth/TOP/`. It fails on a missing report section or a negative slack. |
-| `make pnr UNIT=gv_regs` | Synthesis of one unit, then the stock OpenROAD flow with the router, from `syn/config.mk` and `syn/gv_venc.sdc`, timed at the slow (WC) and fast (BC) corners by `syn/corners.tcl`. Without `UNIT` it lays out each unit of `PNR_UNITS` in turn (`gv_regs`, `gv_rdma`, `gv_wdma`, `gv_issue`, `gv_rc`, `gv_ime`, `gv_tq`, `gv_dbf`, `gv_pre`, `gv_recq`, `gv_seq`, `gv_srcbuf`, `gv_rowbuf`, `gv_fme`, `gv_intra`, `gv_cavlc`, `gv_nbr`, `gv_s3`, `gv_bsw`, `gv_refwin`). The design (about 435,000 cells) is laid out unit by unit, never whole, with one configuration and constraint file for every unit. Every unit is laid out at full size, `gv_fme` (about 63,000 cells after synthesis) and `gv_s3` (about 105,000, `gv_tq` included) too. The constraints set the port delays against a virtual clock whose latency stands for the insertion delay of the clock tree, so that hold repair does not pad the inputs by the whole tree delay. The configuration's hooks lower the utilization of a unit whose pins need a longer die edge (`syn/floorplan.tcl`), place the RAM macros so that the router's vias stay off their supply straps (`syn/macro_place.tcl`), block metal 5 over a strip inside the pin edge of each macro before routing (`syn/macro_pins.tcl`) and repair hold after the clock tree without a cap on hold buffers, with a wider margin for `gv_bsw` (`syn/cts.tcl`). Results are in `build/pnr/UNIT/`, and the run fails on a missing report, an unrouted net, a router DRC violation or a negative setup or hold slack at either corner. |
+| `make pnr UNIT=gv_regs` | Synthesis of one unit, then the stock OpenROAD flow with the router, from `syn/config.mk` and `syn/gv_venc.sdc`, timed at the slow (WC) and fast (BC) corners by `syn/corners.tcl`. Without `UNIT` it lays out each unit of `PNR_UNITS` in turn (`gv_regs`, `gv_rdma`, `gv_wdma`, `gv_issue`, `gv_rc`, `gv_ime`, `gv_tq`, `gv_dbf`, `gv_pre`, `gv_recq`, `gv_seq`, `gv_srcbuf`, `gv_rowbuf`, `gv_fme`, `gv_intra`, `gv_cavlc`, `gv_nbr`, `gv_s3`, `gv_bsw`, `gv_refwin`). The design (about 435,000 cells) is laid out unit by unit, never whole, with one configuration and constraint file for every unit. Every unit is laid out at full size, `gv_fme` (about 63,000 cells after synthesis) and `gv_s3` (about 105,000, `gv_tq` included) too. The constraints set the port delays against a virtual clock whose latency stands for the insertion delay of the clock tree, so that hold repair does not pad the inputs by the whole tree delay. The configuration's hooks lower the utilization of a unit whose pins need a longer die edge (`syn/floorplan.tcl`), place the RAM macros so that the router's vias stay off their supply straps (`syn/macro_place.tcl`), block metal 5 over a strip inside the pin edge of each macro before routing (`syn/macro_pins.tcl`) and repair hold after the clock tree without a cap on hold buffers, with a wider margin for `gv_bsw` and 20 ps more on paths to the outputs until global routing ends (`syn/cts.tcl`, `syn/global_route.tcl`). Results are in `build/pnr/UNIT/`, and the run fails on a missing report, an unrouted net, a router DRC violation or a negative setup or hold slack at either corner. |
 | `make equiv UNIT=gv_regs` | The routed netlist of `make pnr` proved equal to the unit's RTL by the equivalence checker, with the RAM macros compared at their pins. Results are in `build/equiv/UNIT/`. |
 | `make gate` | The top-level testbench on the netlist of `make synth` (case `idr_p`, `GATE_SEED=2`, or the case of another seed of `dv/tb/top/seeds`), with the kit's cell models and the macro models, started from unknown state. It passes when the case passes and every control output is known from the second reset edge on. Results are in `build/gate/`. |
 | `make porch` | The pre-analysis cases of the top-level testbench (seeds 48 to 59) in the simulator, with their P_Skip, false motion and moving figure shares. Logs are in `build/porch/`. |
@@ -94,9 +95,9 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 
 | Result | Value | Measured by |
 |---|---|---|
-| Cells after synthesis | 428,019 (99,566 registers) | `make synth` |
-| Area after synthesis, macros included | 103,196 um² | `make synth` |
-| Worst setup slack after synthesis, against the 90% aim | +11.6 ps (in `gv_rc`, the IDR target sum of its plan), and +197 ps in the synthesis estimate of the layout | `make synth` |
+| Cells after synthesis | 432,378 (100,489 registers) | `make synth` |
+| Area after synthesis, macros included | 103,769 um² | `make synth` |
+| Worst setup slack after synthesis, against the 90% aim | +4.9 ps (in `gv_rc`, the IDR target sum of its plan), and +171 ps in the synthesis estimate of the layout | `make synth` |
 | Total negative slack after synthesis | 0 ps | `make synth` |
 | Cycles per MB over P pictures, 176x144, 150-cycle reads, 10% write backpressure, motion map with history on, with the row QP interlock (which adds none in the three throughput cases) | 466 | `make test-top` (case `throughput`) |
 | The same with a slice cap and the motion map off | 550 | `make test-top` (case `throughput_cap`) |
@@ -112,30 +113,30 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | Line coverage of the RTL | 99.1% | `make coverage` |
 | Branch coverage of the RTL | 98.8% | `make coverage` |
 
-Every unit passes the layout at both corners with every net routed, no router DRC violation and no short found by extraction (`make pnr UNIT=...`), and the routed netlist of each is proved equal to its RTL by the equivalence checker (`make equiv UNIT=...`). The table below gives the figures of those runs (the cells and registers after synthesis from their synthesis step), with the configuration and constraints of this version, the metal 5 strips of `syn/macro_pins.tcl` and the wider hold margin of `gv_bsw` included. The rows of `gv_rc`, `gv_issue`, `gv_seq`, `gv_regs`, `gv_pre`, `gv_ime`, `gv_recq`, `gv_bsw`, `gv_cavlc`, `gv_intra`, `gv_fme` and `gv_s3` come from runs on the current RTL. The rows of `gv_nbr`, `gv_rowbuf`, `gv_rdma`, `gv_wdma`, `gv_srcbuf`, `gv_tq` and `gv_refwin` come from earlier runs, and none of these units reads a structure that changed since. The row of `gv_dbf` also comes from an earlier run, before its picture setup port gained the six bits of IDR_RATIO, which the unit does not use, and it was not laid out again on the current RTL.
+Every unit passes the layout at both corners with every net routed and no router DRC violation counted (`make pnr UNIT=...`), and the routed netlist of each is proved equal to its RTL by the equivalence checker (`make equiv UNIT=...`). The table below gives the figures of those runs, all twenty on the current RTL, configuration and constraints (the cells and registers after synthesis from their synthesis step). The constraints hold a unit's outputs until 175 ps and let its inputs change from 150 ps against the virtual clock of 200 ps, so that the hold budgets of two units add up with 25 ps for the skew between their clock roots (see the known issues document, section Layout).
 
 | Unit | Cells after synthesis | Registers | Standard cells after layout | RAM macros | Standard cell area (um²) | Worst setup slack, slow corner (ps) | Worst hold slack, fast corner (ps) |
 |---|---|---|---|---|---|---|---|
-| `gv_nbr` | 210 | 2 | 3,658 | 8 | 159 | +842.0 | +14.7 |
-| `gv_issue` | 3,275 | 684 | 4,312 | 0 | 493 | +240.8 | +10.9 |
-| `gv_rowbuf` | 2,203 | 534 | 10,070 | 16 | 680 | +624.6 | +14.7 |
-| `gv_rdma` | 8,211 | 2,001 | 10,176 | 0 | 1,287 | +489.1 | +4.5 |
-| `gv_ime` | 8,871 | 2,111 | 11,605 | 0 | 1,507 | +494.5 | +9.8 |
-| `gv_wdma` | 9,306 | 2,535 | 12,378 | 3 | 1,523 | +542.3 | +12.2 |
-| `gv_srcbuf` | 7,301 | 1,298 | 15,009 | 16 | 1,357 | +268.1 | +4.4 |
-| `gv_bsw` | 11,021 | 2,427 | 16,733 | 4 | 1,863 | +219.7 | +28.2 |
-| `gv_recq` | 12,144 | 3,251 | 17,039 | 8 | 2,011 | +468.4 | +4.7 |
-| `gv_seq` | 8,207 | 1,399 | 20,732 | 0 | 1,744 | +278.1 | +36.3 |
-| `gv_cavlc` | 19,138 | 4,775 | 23,791 | 4 | 3,087 | +524.7 | +6.2 |
-| `gv_regs` | 24,995 | 6,682 | 30,329 | 0 | 4,089 | +408.9 | +5.4 |
-| `gv_rc` | 25,531 | 5,850 | 30,762 | 4 | 3,998 | +139.4 | +8.6 |
-| `gv_intra` | 29,748 | 7,496 | 34,322 | 0 | 4,777 | +357.1 | +8.3 |
-| `gv_pre` | 33,680 | 7,980 | 38,648 | 0 | 5,236 | +415.9 | +7.0 |
-| `gv_tq` | 45,085 | 10,654 | 52,926 | 8 | 7,365 | +300.7 | +10.4 |
-| `gv_dbf` | 41,587 | 8,971 | 54,403 | 6 | 6,812 | +518.9 | +18.6 |
-| `gv_refwin` | 29,357 | 2,383 | 56,083 | 48 | 5,328 | +197.9 | +15.4 |
-| `gv_fme` | 63,599 | 17,428 | 77,025 | 2 | 10,804 | +343.5 | +15.8 |
-| `gv_s3` | 104,468 | 24,217 | 121,542 | 12 | 16,749 | +359.1 | +17.4 |
+| `gv_nbr` | 211 | 2 | 4,683 | 8 | 221 | +755.4 | +25.3 |
+| `gv_issue` | 3,275 | 684 | 5,884 | 0 | 639 | +144.6 | +21.4 |
+| `gv_rowbuf` | 2,203 | 534 | 11,087 | 16 | 781 | +594.5 | +20.1 |
+| `gv_rdma` | 8,211 | 2,001 | 11,805 | 0 | 1,417 | +380.0 | +24.4 |
+| `gv_ime` | 8,871 | 2,111 | 13,417 | 0 | 1,657 | +372.6 | +20.9 |
+| `gv_wdma` | 9,306 | 2,535 | 14,377 | 3 | 1,677 | +419.8 | +16.5 |
+| `gv_srcbuf` | 7,240 | 1,298 | 16,167 | 16 | 1,470 | +248.6 | +21.9 |
+| `gv_bsw` | 11,014 | 2,428 | 19,155 | 4 | 2,104 | +239.4 | +31.8 |
+| `gv_recq` | 16,529 | 4,184 | 23,946 | 8 | 2,817 | +303.3 | +16.7 |
+| `gv_seq` | 8,207 | 1,399 | 24,326 | 0 | 2,169 | +229.4 | +23.5 |
+| `gv_cavlc` | 19,170 | 4,784 | 25,187 | 4 | 3,209 | +450.4 | +12.3 |
+| `gv_rc` | 25,531 | 5,850 | 33,051 | 4 | 4,187 | +114.5 | +18.8 |
+| `gv_regs` | 24,854 | 6,674 | 34,172 | 0 | 4,428 | +408.8 | +20.1 |
+| `gv_intra` | 29,748 | 7,496 | 36,246 | 0 | 4,939 | +348.1 | +20.8 |
+| `gv_pre` | 33,680 | 7,980 | 42,354 | 0 | 5,542 | +424.6 | +22.8 |
+| `gv_tq` | 45,085 | 10,654 | 54,709 | 8 | 7,516 | +298.4 | +15.4 |
+| `gv_dbf` | 41,628 | 8,971 | 55,803 | 6 | 6,917 | +430.2 | +19.6 |
+| `gv_refwin` | 29,413 | 2,383 | 56,940 | 48 | 5,400 | +71.7 | +16.0 |
+| `gv_fme` | 63,599 | 17,428 | 86,764 | 2 | 11,566 | +284.0 | +19.5 |
+| `gv_s3` | 104,468 | 24,217 | 123,950 | 12 | 16,929 | +320.5 | +17.1 |
 
 The synthesized netlist of the whole design (`make synth` on the current RTL) passes the top-level cases `idr_p`, `regs` and `crop` from unknown state and leaves reset with every control output known (`make gate`, `make gate GATE_SEED=1` and `make gate GATE_SEED=4`).
 
