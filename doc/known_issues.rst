@@ -79,7 +79,14 @@ Tests and checks not yet in place
        pin edge of every macro before global routing
        (``syn/macro_pins.tcl``), because a supply stripe outside the pin
        edge of a ``gv_refwin`` macro had pushed the router's vias within the
-       end-of-line rule of the macro's supply straps.
+       end-of-line rule of the macro's supply straps. In nine units with RAM
+       macros the router also reports 1 to 8 violations that it leaves out of
+       its count as lying among cells or between supplies, fill and
+       blockages (a short or a spacing fault on metal 5, where the supply
+       stripes meet the strips of ``syn/macro_pins.tcl``). They were not
+       listed one by one, because the router of this flow has no command
+       that lists them, and no extraction check for shorts was run on the
+       layouts of this version.
    * - Equivalence and gate level
      - ``make equiv`` proved the routed netlist of each of the twenty
        units equal to its RTL, with registers matched by the checker rather
