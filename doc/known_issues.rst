@@ -82,8 +82,8 @@ Tests and checks not yet in place
        end-of-line rule of the macro's supply straps. In nine units with RAM
        macros the router also reports 1 to 8 violations that it leaves out of
        its count as lying among cells or between supplies, fill and
-       blockages (a short or a spacing fault on metal 5, where the supply
-       stripes meet the strips of ``syn/macro_pins.tcl``). They were not
+       blockages (a short or a spacing fault on metal 5, the layer of the
+       supply stripes and of the strips of ``syn/macro_pins.tcl``). They were not
        listed one by one, because the router of this flow has no command
        that lists them, and no extraction check for shorts was run on the
        layouts of this version.
