@@ -1458,9 +1458,10 @@ MB of the close for the cap.
 All four cases pass on this version of the RTL in the simulator and in
 Verilator, and so do the existing cases that close a picture early (seeds 7,
 19 to 22, 60 to 70, 78, 79, 92 and 93), each run alone in the simulator. The
-Verilator build without optimization takes about 150 seconds for case 96,
-140 for case 98 and under 40 for the other two, so none is marked
-``sim-only``.
+Verilator build without optimization took 140 to 150 seconds for cases 96
+and 98 and under 40 for the other two with three runs at once, and up to 430
+seconds for cases 96 and 98 on a machine loaded five times over, inside the
+ten minutes a run is given, so none is marked ``sim-only``.
 
 Coverage
 --------
