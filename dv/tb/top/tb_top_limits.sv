@@ -245,7 +245,7 @@ module tb_top_limits;
     item.cfg.recon_base[1] = 32'h6100_0000;
     item.cfg.mmap_base = 32'h6200_0000;
     item.cfg.ring_base = 32'h6300_0000;
-    item.cfg.ring_size = 32'h0002_0000;
+    item.cfg.ring_size = 32'h0004_0000;
     item.luma = 32'h6400_0000;
     item.chroma = 32'h6500_0000;
   endfunction
