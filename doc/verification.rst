@@ -296,10 +296,13 @@ Every completion entry is checked as follows.
   NOISE_FLOOR, the stream bytes, the reconstruction at coded size and every
   motion map byte that the model writes must be equal, and so must the kind
   and bit count of every committed MB, fillers of read errors included.
-  After an abort the model gets CPL_MBS as the committed MB count, and it
-  takes the abort at a cap replay when a slice of the picture starts at the
-  first MB not committed. Ring exhaustion follows in the model from the ring
-  pointers.
+  After an abort the model gets CPL_MBS as the committed MB count. The
+  testbench also sets the model's flag of an abort at a cap replay whenever
+  a slice starts at the first MB not committed, which every close now
+  opens, so the flag changes only the model's list of writer decisions (a
+  cap replay of that MB where the writer made one), never its bytes,
+  reconstruction, map or completion. Ring exhaustion follows in the model
+  from the ring pointers.
 - Bus faults, which the model takes as inputs: the rows whose reads the case
   made fail, with the data of a failed beat, CPL_MBS after a ring burst that
   failed twice, and the write bursts answered with an error, which a monitor
