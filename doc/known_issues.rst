@@ -173,20 +173,21 @@ Targets
      - State
    * - 1667 ps on the whole design (``make synth``)
      - Met by the last run of ``make synth`` on the current RTL, which aims
-       at 90% of the period, by +11.6 ps (the IDR target sum of rate
+       at 90% of the period, by +4.9 ps (the IDR target sum of rate
        control's plan), with no negative path, while the synthesis estimate
-       of the layout meets the clock by +197 ps. The margin is thin and not
+       of the layout meets the clock by +171 ps. The margin is thin and not
        stable. Synthesis trades spare time for area, so a change in any unit
        moves the worst paths of the others by up to about a hundred
        picoseconds. The first run on the merged RTL of this version missed by
-       -195.3 ps in rate control's row QP lookup behind the engine's state
-       decode, which the engine now avoids by registering the lookup row a
-       state ahead. Runs on earlier RTL missed inside ``gv_cavlc`` (-123.6
-       ps, its item buffer, since restructured) and ``gv_s3`` (-213.6 ps,
-       unbuffered select nets of its transform feed). Paths within 50 ps in
-       the current run lie in rate control's plan (+11.6 ps) and row table
-       (+37.7 ps), the DC dequantizer of ``gv_tq`` (+30.5 ps) and the repeat
-       row of ``gv_srcbuf``'s fetch (+35.4 ps).
+       -29.4 ps in the increment of ``gv_cavlc``'s chunk write pointer
+       behind its full-chunk decision, a unit that had not changed, and the
+       pointer now loads a register that holds its successor. Earlier
+       versions missed in rate control's row QP lookup (-195.3 ps), the
+       item buffer of ``gv_cavlc`` (-123.6 ps) and the transform feed of
+       ``gv_s3`` (-213.6 ps). Paths within 25 ps in the current run lie in
+       rate control's plan (+4.9 ps and +16.7 ps), the repeat row of
+       ``gv_srcbuf``'s fetch (+16.6 ps) and the chunk write data of
+       ``gv_cavlc`` (+20.7 ps).
    * - Picture size within 15% of target within five pictures after an
        illumination step
      - Met on the model at 640x480 in all 16 held runs of ``make
