@@ -80,13 +80,15 @@ Tests and checks not yet in place
        (``syn/macro_pins.tcl``), because a supply stripe outside the pin
        edge of a ``gv_refwin`` macro had pushed the router's vias within the
        end-of-line rule of the macro's supply straps. In nine units with RAM
-       macros the router also reports 1 to 8 violations that it leaves out of
-       its count as lying among cells or between supplies, fill and
-       blockages (a short or a spacing fault on metal 5, the layer of the
-       supply stripes and of the strips of ``syn/macro_pins.tcl``). They were not
-       listed one by one, because the router of this flow has no command
-       that lists them, and no extraction check for shorts was run on the
-       layouts of this version.
+       macros the router also reports 1 to 8 violations on metal 5 that it
+       leaves out of its count as lying between supplies, fill and
+       blockages. The router's DRC listing of a trial run showed each of
+       them as a supply stripe against a strip of ``syn/macro_pins.tcl``,
+       which is a routing blockage and not metal. A form of that hook that
+       keeps the strips clear of the supply stripes removed them in trial
+       layouts, but it is not in this version, because the layouts given
+       here were run without it, and no extraction check for shorts was
+       run on them.
    * - Equivalence and gate level
      - ``make equiv`` proved the routed netlist of each of the twenty
        units equal to its RTL, with registers matched by the checker rather

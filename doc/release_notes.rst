@@ -18,8 +18,9 @@ still not named release 1.0, for two reasons. Three targets of the
 requirements are missed in part (the picture band after an illumination
 step at 176x144, the 60-picture total of a sequence with still pictures and
 the flagged share of a small fast figure), and in nine units with RAM macros
-the router leaves 1 to 8 metal 5 violations out of its count, which were not
-examined one by one (section Layout of :doc:`known_issues`).
+the router leaves 1 to 8 metal 5 violations out of its count, which a trial
+listing showed as supply stripes against routing blockages and which the
+layouts of this version still carry (section Layout of :doc:`known_issues`).
 
 Targets
 -------
