@@ -253,7 +253,7 @@ the luma plane. A source whose luma plane is larger than 128 KB (the 640x480
 preview stream of ``porch_rc``) is placed in a 1 MB slot instead, with the
 chroma plane 512 KB after the luma plane, because its chroma plane would
 otherwise overwrite the bottom of its own luma plane in memory. A case is
-chosen with ``+case=NAME``, or else by the seed modulo 100, and the ``seeds``
+chosen with ``+case=NAME``, or else by the seed modulo 1000, and the ``seeds``
 file lists one seed per case, three for ``backpressure``.
 Pictures come from the testbench's own seeded generator (gradients, a
 value-noise texture, noise, squares and smooth ramps), or from the NumPy
@@ -423,7 +423,7 @@ of every completion.
        picture
      - READ_ERROR, 1 to ``mb_cols`` filler MBs, BUS_ERROR with its address
        and client, a picture after it
-   * - 12, 112, 212
+   * - 12, 1012, 2012
      - ``backpressure``
      - 64x64, an IDR and four P pictures of a moving square over a pan at
        QP 22, reads of 1 to 150 cycles with 10% gaps and 20% AR

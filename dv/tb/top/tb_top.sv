@@ -623,7 +623,7 @@ module tb_top;
         "i4_throughput",
         "pcm_skip"
     };
-    int index = value % 100;
+    int index = value % 1000;
     if (index >= 1 && index <= 35) return names[index-1];
     if (index >= 36 && index <= 47) return u_rate.name_of(index);
     if (index >= 48 && index <= 59) return u_porch.name_of(index);
@@ -632,6 +632,8 @@ module tb_top;
     if (index >= 80 && index <= 89) return u_limits.name_of(index);
     if (index >= 90 && index <= 95) return u_rcfault.name_of(index);
     if (index >= 96 && index <= 99) return u_close.name_of(index);
+    if (index >= 100 && index <= 109) return u_close.name_of(index);
+    if (index >= 110 && index <= 119) return u_rate.name_of(index);
     return "unknown";
   endfunction
 
