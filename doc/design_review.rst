@@ -487,3 +487,99 @@ column names its test.
      - Low
      - Such a picture is filled with 128 and reads nothing.
      - Queue testbench (fill without ring room)
+
+Review of the take-over of the window's read client
+---------------------------------------------------
+
+One reviewer read the requirements, the documents and the changed take-over,
+in which the reconstruction queue counts the window's requests that the read
+DMA has accepted and whose last beat has not returned, clears the count when
+a flush of the window completes, takes the port only when the count is zero
+and no window request waits, flushes it, copies, and returns the port once
+every copy read has returned. The reviewer worked through closes in the
+first cycles of a picture, at the hand-over between jobs and just after a
+replay's run start, a window request in the cycle of the close, window reads
+split at 4 KB or failing with SLVERR or DECERR, a window flush still in
+progress at the take-over, an S1 advance pending at the close, resets, aborts
+of queued jobs, ring exhaustion, RING_NO_ROOM, skip-only and IDR closes, and
+found no hang. Window requests raised during the copy wait for the hand-back,
+and a pending S1 advance then completes, because nothing in the copy waits
+for the window.
+
+The wait is bounded. After the close's flush the issue unit offers no MB,
+``s2_release`` is 0, and each stage completes at most the one advance that
+the flush left pending, so the window fetches no more than its 16 slots and
+the columns that one S2 advance frees. At 150-cycle reads that is about five
+groups of about 1,100 cycles at 2560x1920, about 5,500 cycles against about
+5 million for the close, and the two groups of 48 bursts of a whole 64x32
+picture, under 1,000 cycles against about 2,300. The count stays
+small. Every window request is at least 16 bursts long (16 chroma rows at a
+height of 32), so at most one of them can have every burst in the 16 tag
+entries, and the read DMA holds at most five accepted window requests: two in
+its request queue, one in its splitter, one in the tag entries and one whose
+last beat is in its data register. A client of one-burst requests could reach
+20.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-27
+     - The documents still give the take-over that hung. The architecture's
+       section Early close has the queue hold the client from the close to
+       the next run start. The buffers document's section Reference copy,
+       the assertion ``a_port_take`` and the fix of DR-23 take the port in
+       any cycle without a waiting window request, and say that the window
+       never waits for the reads that the flush drops because it uses its
+       store only after its next start. An S1 advance pending at the close
+       disproves this. The issue unit keeps the advance across the flush,
+       the window answers it only once the MB's columns are resident, and
+       the sequencer completes the job only with the issue unit idle.
+     - Medium
+     - Both documents give the count, its clear at a completed window
+       flush, the take-over only with the count at zero and no window
+       request waiting, the hand-back once the last copy read has returned,
+       the window requests that wait during the copy, the bound of the wait
+       and the largest count above. ``a_port_take`` also requires the count
+       at zero.
+     - Assertion ``a_port_take`` in ``gv_recq_chk`` against the checker's
+       own count of unanswered window requests, in the queue testbench and
+       the top-level cases
+   * - DR-28
+     - With the wait in place the queue testbench cannot pass. Its run fails
+       unless a copy took the port with window reads in flight, which the
+       change forbids. Its window model checks beats only until a copy takes
+       the port and never checks that each of its requests is answered, so
+       the testbench passed while the copy dropped window reads, and the
+       hang was found only at the top level.
+     - Medium
+     - The window model counts its requests, fails when one has no last
+       beat by its next flush, and holds an advance that waits for its last
+       read, as the window does. The run fails unless a copy waited for
+       window reads in flight, a window request waited through a copy and
+       was served after it, and a close came in the cycle of a window
+       request.
+     - Queue testbench with that window model. Top-level cases that abort a
+       P picture at random moments at 4 to 150-cycle reads, and in every
+       cycle from 16 before to 16 after the previous job's completion at
+       4-cycle reads, each job required to complete within a cycle limit
+   * - DR-29
+     - The read DMA drops a request that it accepts while the client's flush
+       is high, and the count is cleared when a window flush completes. A
+       request accepted in the cycle of ``flush_done`` is both counted and
+       dropped, and if the increment is applied after the clear the count
+       stays at 1, so the next close of a P picture waits for ever. The
+       window presents no request while it flushes, but the queue's window
+       port is a DMA client port, whose rules allow such a request, and the
+       source buffer presents one during its own flush.
+     - Low
+     - Only requests accepted while the window's flush is low are counted,
+       and the clear takes precedence over an increment in the same cycle.
+     - Queue testbench whose window model presents requests during its
+       flush, some in the ``flush_done`` cycle, with the count checked
+       against the model's own
