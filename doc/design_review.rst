@@ -417,10 +417,10 @@ step it belonged to.
 Review of the early close
 -------------------------
 
-One reviewer read the requirements and the changed plan, in which an early
+The review took the requirements and the changed plan, in which an early
 close codes the rest of the picture in new slices at the job's QP, so that
 the reconstruction queue can build the closed MBs from the reference (P) or
-as 128 (IDR) without the pipeline. The reviewer confirmed the zero P_Skip
+as 128 (IDR) without the pipeline. It confirmed the zero P_Skip
 vector of every MB of a P close and the prediction of 128 for every filler
 of an IDR close, and found the 96-byte reserve of the new slice sufficient
 at 2560x1920 (22 bytes at most). Each fault below is fixed, and the last
@@ -491,12 +491,12 @@ column names its test.
 Review of the take-over of the window's read client
 ---------------------------------------------------
 
-One reviewer read the requirements, the documents and the changed take-over,
+The review took the requirements, the documents and the changed take-over,
 in which the reconstruction queue counts the window's requests that the read
 DMA has accepted and whose last beat has not returned, clears the count when
 a flush of the window completes, takes the port only when the count is zero
 and no window request waits, flushes it, copies, and returns the port once
-every copy read has returned. The reviewer worked through closes in the
+every copy read has returned. It worked through closes in the
 first cycles of a picture, at the hand-over between jobs and just after a
 replay's run start, a window request in the cycle of the close, window reads
 split at 4 KB or failing with SLVERR or DECERR, a window flush still in
