@@ -7,55 +7,58 @@ module gv_recq_chk
     localparam int unsigned SlotW = $clog2(Slots),
     localparam int unsigned PtrW  = SlotW + 1
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     flush,
-    input logic       [ EpochW-1:0] flush_epoch,
-    input logic                     commit_valid,
-    input logic       [ EpochW-1:0] commit_epoch,
-    input logic       [MbAddrW-1:0] commit_mb_addr,
-    input logic                     mb_ready,
-    input logic                     mb_begin,
-    input logic                     blk_valid,
-    input logic       [        1:0] blk_plane,
-    input logic       [        3:0] blk_pos,
-    input logic                     mb_end,
-    input logic                     row_wr_valid,
-    input logic       [   MbXW-1:0] row_wr_mb_x,
-    input logic       [   MbYW-1:0] row_wr_mb_y,
-    input logic                     dbf_valid,
-    input logic                     dbf_ready,
-    input gv_dbf_mb_t               dbf_rec,
-    input logic                     pix_re,
-    input logic       [PixRowW-1:0] pix_row,
-    input logic                     idle,
-    input logic       [   PtrW-1:0] wr_ptr,
-    input logic       [   PtrW-1:0] commit_ptr,
-    input logic       [   PtrW-1:0] row_ptr,
-    input logic       [   PtrW-1:0] dbf_ptr,
-    input logic                     assembling,
-    input logic                     fill_active,
-    input logic                     begin_accept,
-    input logic                     end_accept,
-    input logic                     blk_accept,
-    input logic                     blk_we,
-    input logic                     copy_wr_en,
-    input logic                     copy_owned,
-    input logic       [StrideW-1:0] copy_stride,
-    input logic                     win_req_valid,
-    input logic                     win_req_ready,
-    input gv_rd_req_t               win_req,
-    input logic                     win_flush,
-    input logic                     win_flush_done,
-    input logic                     win_data_valid,
-    input logic                     ref_req_valid,
-    input logic                     ref_req_ready,
-    input gv_rd_req_t               ref_req,
-    input logic                     ref_flush,
-    input logic                     ref_flush_done,
-    input logic                     ref_data_valid,
-    input logic                     ref_data_last,
-    input logic       [ RdTagW-1:0] ref_data_tag
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          flush,
+    input logic       [      EpochW-1:0] flush_epoch,
+    input logic                          commit_valid,
+    input logic       [      EpochW-1:0] commit_epoch,
+    input logic       [     MbAddrW-1:0] commit_mb_addr,
+    input logic                          mb_ready,
+    input logic                          mb_begin,
+    input logic                          blk_valid,
+    input logic       [             1:0] blk_plane,
+    input logic       [             3:0] blk_pos,
+    input logic                          mb_end,
+    input logic                          row_wr_valid,
+    input logic       [        MbXW-1:0] row_wr_mb_x,
+    input logic       [        MbYW-1:0] row_wr_mb_y,
+    input logic                          dbf_valid,
+    input logic                          dbf_ready,
+    input gv_dbf_mb_t                    dbf_rec,
+    input logic                          pix_re,
+    input logic       [     PixRowW-1:0] pix_row,
+    input logic                          idle,
+    input logic       [        PtrW-1:0] wr_ptr,
+    input logic       [        PtrW-1:0] commit_ptr,
+    input logic       [        PtrW-1:0] row_ptr,
+    input logic       [        PtrW-1:0] dbf_ptr,
+    input logic                          assembling,
+    input logic                          fill_active,
+    input logic                          begin_accept,
+    input logic                          end_accept,
+    input logic                          blk_accept,
+    input logic                          blk_we,
+    input logic                          copy_wr_en,
+    input logic                          copy_owned,
+    input logic                          copy_waiting,
+    input logic       [WindowReadsW-1:0] window_reads,
+    input logic       [     StrideW-1:0] copy_stride,
+    input logic                          win_req_valid,
+    input logic                          win_req_ready,
+    input gv_rd_req_t                    win_req,
+    input logic                          win_flush,
+    input logic                          win_flush_done,
+    input logic                          win_data_valid,
+    input logic                          win_data_last,
+    input logic                          ref_req_valid,
+    input logic                          ref_req_ready,
+    input gv_rd_req_t                    ref_req,
+    input logic                          ref_flush,
+    input logic                          ref_flush_done,
+    input logic                          ref_data_valid,
+    input logic                          ref_data_last,
+    input logic       [      RdTagW-1:0] ref_data_tag
 );
 
   localparam int unsigned Blocks = 24;
@@ -209,31 +212,52 @@ module gv_recq_chk
   else gv_chk_pkg::fail($sformatf("%m"));
 
   // reference port: the window's traffic passes unchanged unless the copy
-  // owns the port, and then the window sees nothing
+  // waits for the port or owns it
   typedef struct {
     int unsigned beats;
     logic [RdTagW-1:0] tag;
   } copy_read_t;
 
   copy_read_t copy_reads[$];
+  int unsigned window_open[$];
   logic owned_q;
   logic waiting_q;
-  logic flushed;
   logic copy_beat_ok;
+  logic window_beat_ok;
+  logic window_pass;
   gv_copy_tag_t ref_tag;
 
   assign ref_tag = gv_copy_tag_t'(ref_req.tag);
+
+  // beats left of every window read that the read DMA took, until its last
+  // beat or the end of a window flush, which drops them in the DMA
+  always @(posedge clk) begin
+    if (!rst_n || win_flush_done) begin
+      window_open.delete();
+    end else begin
+      if (win_data_valid && window_open.size() != 0) begin
+        if (window_open[0] <= 1) void'(window_open.pop_front());
+        else window_open[0]--;
+      end
+      if (win_req_valid && win_req_ready) begin
+        window_open.push_back(int'(win_req.rows) * int'(win_req.row_beats));
+      end
+    end
+  end
+
+  always_comb begin
+    window_beat_ok = window_open.size() != 0;
+    if (window_beat_ok) window_beat_ok = win_data_last == (window_open[0] == 1);
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       copy_reads.delete();
       owned_q   <= 1'b0;
       waiting_q <= 1'b0;
-      flushed   <= 1'b0;
     end else begin
       owned_q   <= copy_owned;
       waiting_q <= ref_req_valid && !ref_req_ready;
-      flushed   <= copy_owned && (flushed || ref_flush_done);
       if (!copy_owned) begin
         copy_reads.delete();
       end else begin
@@ -261,10 +285,15 @@ module gv_recq_chk
     end
   end
 
+  // while the copy waits only a window request that the DMA has already seen
+  // reaches it
+  assign window_pass = !copy_waiting || waiting_q;
+
   a_port_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !copy_owned |-> ref_req_valid ==
-      win_req_valid && ref_req === win_req && ref_flush == win_flush && win_req_ready ==
-      ref_req_ready && win_data_valid == ref_data_valid && win_flush_done == ref_flush_done)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !copy_owned |-> ref_req_valid == (
+      win_req_valid && window_pass) && ref_req === win_req && ref_flush == win_flush &&
+      win_req_ready == (ref_req_ready && window_pass) && win_data_valid == ref_data_valid &&
+      win_flush_done == ref_flush_done)
   else gv_chk_pkg::fail($sformatf("%m"));
 
   a_port_held :
@@ -273,15 +302,40 @@ module gv_recq_chk
   else gv_chk_pkg::fail($sformatf("%m"));
 
   // the read DMA takes no withdrawn request, so the copy takes the port only
-  // when no window request waits there
+  // when no window request waits there, and only with every window read back
   a_port_take :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && copy_owned && !owned_q |-> !waiting_q)
   else gv_chk_pkg::fail($sformatf("%m"));
 
+  a_port_window_done :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && copy_owned |-> window_open.size() == 0)
+  else gv_chk_pkg::fail($sformatf("%m: %0d window reads outstanding", window_open.size()));
+
+  // the DMA drops beats only for a flush, which is only ever the window's own
   a_copy_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && copy_owned |-> (ref_flush == !flushed) &&
-      (!ref_req_valid || flushed))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && copy_owned |-> !ref_flush)
   else gv_chk_pkg::fail($sformatf("%m"));
+
+  // every window beat belongs to an outstanding window read, with data_last
+  // on its last beat
+  a_window_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && win_data_valid |-> window_beat_ok)
+  else gv_chk_pkg::fail($sformatf("%m: %0d window reads outstanding", window_open.size()));
+
+  // the queue's count of window reads follows them, within its range
+  a_window_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> int'(window_reads) == window_open.size()
+      && window_reads <= WindowReadsW'(WindowReadsMax))
+  else
+    gv_chk_pkg::fail(
+        $sformatf("%m: count %0d, window reads outstanding %0d", window_reads, window_open.size()));
+
+  a_window_reads_step :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !win_flush_done |->
+      !(win_data_valid && win_data_last && !(win_req_valid && win_req_ready) && window_reads == '0) &&
+      !(win_req_valid && win_req_ready && !(win_data_valid && win_data_last) &&
+        window_reads == WindowReadsW'(WindowReadsMax)))
+  else gv_chk_pkg::fail($sformatf("%m: count %0d", window_reads));
 
   a_copy_beat :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && copy_owned && ref_data_valid |->

@@ -25,6 +25,11 @@ package gv_buf_pkg;
   // reference copy of an early close: two MB slots beside the ring
   localparam int unsigned CopySlots = 2;
 
+  // window reads that the read DMA can hold at once: its request queue, one
+  // request per burst in flight and the beat in its data register
+  localparam int unsigned WindowReadsMax = MaxReadsOutstanding + 3;
+  localparam int unsigned WindowReadsW = $clog2(WindowReadsMax + 1);
+
   typedef struct packed {
     logic [RdTagW-3:0] spare;
     logic              chroma;

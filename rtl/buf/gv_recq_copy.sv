@@ -27,7 +27,6 @@ module gv_recq_copy
   typedef enum logic [1:0] {
     PORT_PASS,
     PORT_WAIT,
-    PORT_FLUSH,
     PORT_COPY
   } port_state_e;
 
@@ -41,6 +40,14 @@ module gv_recq_copy
   localparam logic [7:0] ChromaRows = 8'd8;
 
   port_state_e state;
+  logic waiting;
+
+  // window reads taken by the read DMA whose last beat has not come back
+  logic [WindowReadsW-1:0] window_reads;
+  logic window_accept;
+  logic window_last;
+  logic window_offered;
+  logic window_pass;
 
   // copy slots, oldest first: taken by the filter < written < requested
   logic [CopyPtrW-1:0] issue_ptr;
@@ -85,8 +92,12 @@ module gv_recq_copy
   logic slot_done;
 
   // port ownership
-  assign owned = rst_n && ((state == PORT_FLUSH) || (state == PORT_COPY));
+  assign owned   = rst_n && (state == PORT_COPY);
+  assign waiting = (state == PORT_WAIT);
 
+  // The copy takes the port once no window request waits at the read DMA and
+  // every window read has returned its last beat, so the DMA holds nothing of
+  // the window's and no flush is needed.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= PORT_PASS;
@@ -98,16 +109,8 @@ module gv_recq_copy
           end
         end
 
-        // a request that the read DMA has not taken stays with the window,
-        // because the DMA takes no withdrawn request
         PORT_WAIT: begin
-          if (!(win_rd.req_valid && !ref_rd.req_ready)) begin
-            state <= PORT_FLUSH;
-          end
-        end
-
-        PORT_FLUSH: begin
-          if (ref_rd.flush_done) begin
+          if (!window_offered && (window_reads == '0)) begin
             state <= PORT_COPY;
           end
         end
@@ -117,17 +120,51 @@ module gv_recq_copy
             state <= PORT_PASS;
           end
         end
+
+        default: state <= PORT_PASS;
       endcase
     end
   end
 
   assign busy = (state != PORT_PASS) || wr_en;
 
+  // A window request that the DMA has seen stays offered until it is taken,
+  // because the DMA takes no withdrawn request. While the copy waits, a new
+  // one is held back, so the window reads drain.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_offered <= 1'b0;
+    end else begin
+      window_offered <= window_pass && win_rd.req_valid && !ref_rd.req_ready;
+    end
+  end
+
+  assign window_pass   = (state == PORT_PASS) || (waiting && window_offered);
+  assign window_accept = window_pass && win_rd.req_valid && ref_rd.req_ready;
+  assign window_last   = win_rd.data_valid && ref_rd.data_last;
+
+  // a finished window flush leaves nothing of the window's in the DMA
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_reads <= '0;
+    end else if (win_rd.flush_done) begin
+      window_reads <= '0;
+    end else begin
+      case ({
+        window_accept, window_last
+      })
+        2'b10:   window_reads <= window_reads + 1'b1;
+        2'b01:   window_reads <= window_reads - 1'b1;
+        default: window_reads <= window_reads;
+      endcase
+    end
+  end
+
   // the window sees nothing of the port while the copy owns it
-  assign ref_rd.req_valid = owned ? req_valid : win_rd.req_valid;
+  assign ref_rd.req_valid = owned ? req_valid : (window_pass && win_rd.req_valid);
   assign ref_rd.req = owned ? req : win_rd.req;
-  assign ref_rd.flush = owned ? (state == PORT_FLUSH) : win_rd.flush;
-  assign win_rd.req_ready = !owned && ref_rd.req_ready;
+  assign ref_rd.flush = !owned && win_rd.flush;
+  assign win_rd.req_ready = window_pass && ref_rd.req_ready;
   assign win_rd.data_valid = !owned && ref_rd.data_valid;
   assign win_rd.flush_done = !owned && ref_rd.flush_done;
   assign win_rd.data = ref_rd.data;

@@ -9,6 +9,7 @@ module tb_recq;
   localparam int unsigned WindowOutstanding = 6;
   localparam int unsigned ThroughputLatency = 150;
   localparam int unsigned FilterCycles = 260;
+  localparam int unsigned WindowLimit = 20_000;
   // picture kinds of add_typed_picture: P, skip-only and IDR
   localparam int FillKinds[3] = '{1, 0, 5};
 
@@ -254,8 +255,10 @@ module tb_recq;
   // filler counts and timing
   int unsigned copy_fills = 0;
   int unsigned copy_fill_bad = 0;
-  int unsigned takes_with_traffic = 0;
+  int unsigned starts_with_traffic = 0;
+  int unsigned starts_in_flush = 0;
   int unsigned takes_waiting = 0;
+  int unsigned requests_held = 0;
   longint unsigned fill_first_cycle = 0;
   longint unsigned fill_last_cycle = 0;
   int unsigned fill_run = 0;
@@ -267,6 +270,7 @@ module tb_recq;
   bit s3_run = 1'b1;
   bit closing = 1'b0;
   bit flush_now = 1'b0;
+  bit cmd_restart = 1'b0;
 
   function automatic mb_pix_t random_pixels();
     mb_pix_t value;
@@ -563,6 +567,13 @@ module tb_recq;
       end
       return;
     end
+    // a run start from the oldest MB not committed, as after a replay
+    if (cmd_restart) begin
+      cmd_restart   = 1'b0;
+      flush_pending = 1'b1;
+      flush_delay   = 0;
+      return;
+    end
     if (cmd_close) begin
       flush_pending = 1'b1;
       flush_delay   = $urandom_range(0, 3);
@@ -620,9 +631,6 @@ module tb_recq;
         close_fill <= 1'b1;
         fill_blank <= pics[p].blank;
         expect_fill(p);
-        // the copy flushes the window's reads, which the window drops at its
-        // next run start
-        if (copy_picture(p)) win_checking = 1'b0;
         @(posedge clk);
         close_fill <= 1'b0;
         fill_blank <= 1'b0;
@@ -907,6 +915,10 @@ module tb_recq;
     end
   endtask
 
+  // the copy owns the port only once every window read has returned its last
+  // beat, and it leaves a request that the window raises meanwhile waiting
+  bit win_owned_q = 1'b0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       win_req_valid <= 1'b0;
@@ -916,8 +928,14 @@ module tb_recq;
       win_checking = 1'b0;
       win_expected.delete();
       win_open = 0;
+      win_owned_q = 1'b0;
     end else begin
       automatic bit waiting = win_req_valid;
+      if (u_dut.copy_owned && !win_owned_q && win_open > 0) begin
+        fail($sformatf("the copy took the port with %0d window reads outstanding", win_open));
+      end
+      if (u_dut.copy_owned && win_req_valid) requests_held++;
+      win_owned_q = u_dut.copy_owned;
       if (win_if.data_valid) window_beat();
       if (win_req_valid && win_if.req_ready) begin
         waiting = 1'b0;
@@ -946,15 +964,18 @@ module tb_recq;
     end
   end
 
-  // the copy takes the port with window reads in flight, or with one waiting
+  // the copy starts with window reads in flight, in the window's flush, or
+  // with a window request waiting at the read DMA
   logic copy_owned_q = 1'b0;
   int unsigned copy_takes = 0;
 
   always @(posedge clk) begin
     copy_owned_q <= rst_n && u_dut.copy_owned;
     if (rst_n && u_dut.copy_owned && !copy_owned_q) copy_takes++;
-    if (rst_n && u_dut.copy_owned && !copy_owned_q && win_open > 0) takes_with_traffic++;
-    if (rst_n && int'(u_dut.u_copy.state) == 1 && win_req_valid && !rd[RD_CLIENT_REF].req_ready) begin
+    if (rst_n && u_dut.copy_start && win_open > 0) starts_with_traffic++;
+    if (rst_n && u_dut.copy_start && win_flushing) starts_in_flush++;
+    if (rst_n && int'(u_dut.u_copy.state) == 1 && rd[RD_CLIENT_REF].req_valid &&
+        !rd[RD_CLIENT_REF].req_ready) begin
       takes_waiting++;
     end
   end
@@ -1080,6 +1101,41 @@ module tb_recq;
     end
   endtask
 
+  // every window read accepted before the close returns all of its beats
+  task automatic window_complete(input string step);
+    int unsigned waited = 0;
+    win_active = 1'b0;
+    while (waited < WindowLimit && win_open != 0) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (win_open != 0) fail($sformatf("%s: %0d window reads never returned", step, win_open));
+    win_active = 1'b1;
+  endtask
+
+  // a close of a P or skip-only picture with window reads in flight, and one
+  // while the window flushes its client after a run start
+  task automatic close_in_traffic(input bit in_flush, input string step);
+    int p;
+    int unsigned waited = 0;
+    automatic int cols = $urandom_range(4, 8);
+    automatic int rows = $urandom_range(2, 4);
+    start_limited(cols, rows, $urandom_range(0, 1), int'($urandom_range(0, cols * rows - 2)) - 1,
+                  1'b0, p);
+    while (waited < WindowLimit && win_open < WindowOutstanding / 2) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (in_flush) begin
+      cmd_restart = 1'b1;
+      do @(posedge clk); while (cmd_restart || flush_pending);
+    end
+    close_after(in_flush ? 0 : $urandom_range(0, 20));
+    s3_limit = NoLimit;
+    drain(step);
+    window_complete(step);
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1172,6 +1228,14 @@ module tb_recq;
       end
     end
 
+    // closes with window reads in flight at a read latency of up to 150
+    // cycles, some with a window request waiting at the read DMA, and closes
+    // in the window's flush after a run start
+    u_rd_mem.u_mem.set_read_latency(100, 150);
+    for (int i = 0; i < 8; i++) close_in_traffic(1'b0, "close in window traffic");
+    for (int i = 0; i < 4; i++) close_in_traffic(1'b1, "close in the window's flush");
+    u_rd_mem.u_mem.set_read_latency(20, 150);
+
     // a P picture that never started for want of ring room is filled with
     // 128 and reads nothing
     begin
@@ -1230,11 +1294,13 @@ module tb_recq;
     $display("commits ahead of the MB end %0d, of them dropped by a flush %0d, replays %0d",
              early_commits, dropped_early, replays);
     $display(
-        "fillers copied from the reference %0d (failing beats %0d), copies taking the port with window reads in flight %0d, cycles a window request waited %0d, window beats checked %0d",
-        copy_fills, copy_fill_bad, takes_with_traffic, takes_waiting, win_beats_checked);
+        "fillers copied from the reference %0d (failing beats %0d), copies started with window reads in flight %0d, in the window's flush %0d, cycles a window request waited at the read DMA while the copy waited %0d, and while the copy owned the port %0d, window beats checked %0d",
+        copy_fills, copy_fill_bad, starts_with_traffic, starts_in_flush, takes_waiting,
+        requests_held, win_beats_checked);
     if (fill_taken == 0) fail("no filler record");
     if (early_commits == 0 || replays == 0) fail("a case was not reached");
-    if (copy_fills == 0 || copy_fill_bad == 0 || takes_with_traffic == 0 || win_beats_checked == 0) begin
+    if (copy_fills == 0 || copy_fill_bad == 0 || starts_with_traffic == 0 || starts_in_flush == 0 ||
+        takes_waiting == 0 || requests_held == 0 || win_beats_checked == 0) begin
       fail("a case of the reference copy was not reached");
     end
     failures += gv_chk_pkg::failures;
