@@ -293,11 +293,16 @@ P picture therefore has a zero P_Skip vector and reconstructs as the
 co-located MB of the reference, and every filler that the close codes in
 an IDR picture predicts 128. The reconstruction queue hands these MBs to the deblocking filter in
 raster order after the committed ones. For a P picture it reads each
-co-located reference MB through the reference window's read client, which
-it takes over from the close to the next run start and flushes before its
-first request, so the filter writes the picture that a decoder shows. A ring
-burst that fails twice ends the picture without coding more MBs, and the
-queue fills the reconstruction in the same way. The writer's ring reserve holds the bytes of the new
+co-located reference MB through the reference window's read client, so the
+filter writes the picture that a decoder shows. The queue takes the client
+once no window request waits at the read DMA and every window read that the
+DMA has taken has returned its last beat. Newer window requests are held
+back while it waits. The client is never flushed for the copy, and it goes
+back to the window when the copy's last read has returned. The window
+therefore receives every beat that it asked for, answers a search advance
+that was pending at the close, and finds the client empty at its next run
+start. A ring burst that fails twice ends the picture without coding more
+MBs, and the queue fills the reconstruction in the same way. The writer's ring reserve holds the bytes of the new
 slice, so a close never overruns the ring.
 
 Jobs

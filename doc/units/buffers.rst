@@ -469,13 +469,44 @@ unchanged, except while the queue copies the reference for the fill of a P or
 skip-only picture. The copy starts after ``close_fill`` once no MB is being
 written, and in such a picture ``mb_ready`` is low from ``close_fill`` until
 the copy has ended, so S3 and the copy never write the banks in the same
-cycle. To take the port the queue waits for a cycle in which no window
-request waits at the DMA, because the DMA takes no withdrawn request. It then
-flushes the DMA client until ``flush_done``, so that no beat of the window's
-reads reaches the copy. While the queue owns the port, the window's requests and flush wait
-and the window sees no ``req_ready``, data or ``flush_done``. The window's
-reads that the flush dropped are never waited for, because the window uses
-its store only after its next start, which flushes the client again.
+cycle. The port has three states:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - State
+     - Port
+     - Left when
+   * - ``PORT_PASS``
+     - the window's
+     - the copy starts
+   * - ``PORT_WAIT``
+     - the window's, except that a window request which the DMA has not yet
+       seen is held back without ``req_ready``
+     - no window request waits at the DMA and no window read is outstanding
+   * - ``PORT_COPY``
+     - the copy's, and the window sees no ``req_ready``, data or
+       ``flush_done`` while its requests and flush wait
+     - every copy request has returned its last beat
+
+The queue counts the window's outstanding reads from reset. A request taken
+by the DMA adds one, and a beat with ``data_last`` that reaches the window
+subtracts one. The DMA marks the last beat of every request, also of one that
+it splits at a 4 KB boundary or that fails, so the count returns to 0 when
+every read has ended. A ``flush_done`` of the window clears the count, because
+the DMA has then dropped every beat of the window's reads. The DMA holds at
+most 19 reads of one client (``WindowReadsMax``), two in its request queue,
+one per burst in flight and one in its data register.
+
+A window request that the DMA has seen stays presented in ``PORT_WAIT`` until
+it is taken, because the DMA takes no withdrawn request. Newer requests are
+held back, so the wait ends within the read latency of the reads already
+taken. The copy never flushes the client, and no beat of the window's reads
+is dropped or reaches the copy. A window request raised while the queue
+waits or owns the port is presented once the port is back. The window's own
+flush passes through in ``PORT_PASS`` and ``PORT_WAIT``, and waits in
+``PORT_COPY``.
 
 Each filler MB (x, y) takes two requests of one beat per row, issued one
 after the other, both with the stride ``S`` (``recon_stride``):
@@ -499,7 +530,7 @@ after the other, both with the stride ``S`` (``recon_stride``):
 
 The row addresses of the first filler are formed by shift and add in 11
 cycles from the start of the copy, and the first request waits for them and
-for the flush. Later MBs step by 16 bytes, and by ``16 S`` and ``8 S`` at the
+for the port. Later MBs step by 16 bytes, and by ``16 S`` and ``8 S`` at the
 start of an MB row. The requests of an MB are
 issued when one of the two copy slots is free, so the reads of the next MB
 overlap the filter's work on the current one. Beats arrive in request order
@@ -636,11 +667,18 @@ itself, and ``gv_rowbuf_chk`` follows the MB row held in each column.
      - no valid or ready output in reset, idle only when empty and the port
        is the window's, no unknown control output
    * - ``a_port_pass``, ``a_port_held``
-     - the window's port passes unchanged unless the copy owns it, and then
-       the window sees no ready, data or flush done
-   * - ``a_port_take``, ``a_copy_flush``
-     - the copy takes the port only when no window request waits there, and
-       it flushes the client until ``flush_done`` before its first request
+     - the window's port passes unchanged unless the copy waits for it or
+       owns it. While the copy waits only a window request that the DMA has
+       seen reaches it, and while the copy owns it the window sees no ready,
+       data or flush done
+   * - ``a_port_take``, ``a_port_window_done``, ``a_copy_flush``
+     - the copy takes the port only when no window request waits there and
+       no window read is outstanding, and it never flushes the client
+   * - ``a_window_beat``, ``a_window_reads``, ``a_window_reads_step``
+     - every window beat belongs to an outstanding window read, with
+       ``data_last`` on its last beat, and the queue's count equals the
+       outstanding window reads and never steps below 0 or above
+       ``WindowReadsMax``
    * - ``a_copy_beat``, ``a_copy_release``
      - every beat while the copy owns the port belongs to its oldest read, in
        tag and count with ``data_last`` on the last beat, and every read has
@@ -690,7 +728,9 @@ picture's reference in flight on ``win_rd`` and flushes its client at every
 run start. Records, samples and row buffer writes are compared with the MBs
 that the writer committed, the fillers with the table above, the samples of
 a P filler with the reference in the memory image, and every beat of the
-window with the memory until a copy takes the port. Both row buffer ports read in half of the cycles, each
+window with the memory. Every window read taken before a close must return
+all of its beats, and the copy must never own the port while one is
+outstanding. Both row buffer ports read in half of the cycles, each
 read of an MB from the newest row write to one MB row after it that the rule
 above allows, and every read is compared with the model. The steps are: plain flow from the first cycle after reset with
 a 160-column picture, replays with a slow filter, four early closes each
@@ -698,12 +738,17 @@ followed by a picture, a close before any commit, early closes with most
 commits ahead of the MB end, closes of a P, a skip-only and an IDR picture
 before the first commit, in mid-row and after the end of a row at a read
 latency of 20 to 150 cycles with R gaps and AR backpressure and with one
-failing luma and one failing chroma beat in a filler, a reset while the copy
-owns the port, the fill timing above, and two resets in mid-traffic.
-Pictures are P, skip-only or IDR at random. A record of an old epoch is sent
-after some flushes and must be ignored. The run fails unless P fillers with
-a failing beat were copied, a copy took the port with window reads in
-flight, and window beats were checked.
+failing luma and one failing chroma beat in a filler, eight closes of a P or
+skip-only picture with window reads in flight at a read latency of 100 to
+150 cycles and four in the window's flush after a run start, each followed
+by a check that every window read returns within 20,000 cycles, a reset
+while the copy owns the port, the fill timing above, and two resets in
+mid-traffic. Pictures are P, skip-only or IDR at random. A record of an old
+epoch is sent after some flushes and must be ignored. The run fails unless P
+fillers with a failing beat were copied, a copy started with window reads in
+flight and one in the window's flush, a window request waited at the DMA
+while the copy waited, one waited while the copy owned the port, and window
+beats were checked.
 
 Both testbenches pass on seeds 1 and 2 in the simulator and in Verilator,
 and once from random initial state.
