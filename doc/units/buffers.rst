@@ -781,10 +781,10 @@ macros. The area includes the macros.
      - 4,748
      - +343
    * - ``gv_recq``
-     - 16,501
-     - 4,184
-     - 4,192
-     - +142
+     - 16,544
+     - 4,190
+     - 4,197
+     - +141
 
 The row buffer of two MB rows took 6,716 um\ :sup:`2` in the same run.
 
