@@ -3,6 +3,7 @@ dv/common/gv_axi_mem.sv
 dv/common/gv_apb_bfm.sv
 dv/tb/top/tb_top_pkg.sv
 dv/tb/top/tb_top_out.sv
+dv/tb/top/tb_top_drain.sv
 dv/tb/top/tb_top_host.sv
 dv/tb/top/tb_top_regs.sv
 dv/tb/top/tb_top_review.sv

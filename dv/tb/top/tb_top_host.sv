@@ -145,6 +145,33 @@ module tb_top_host
       .m_axi_rready (m_axi_rready)
   );
 
+  tb_top_drain u_drain (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .paddr        (paddr),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .prdata       (prdata),
+      .pready       (pready),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .irq          (irq)
+  );
+
   string case_name = "top";
   string out_dir;
   int errors = 0;
@@ -237,6 +264,7 @@ module tb_top_host
   task automatic finish_run();
     errors += int'(gv_chk_pkg::failures) + int'(u_apb.timeouts);
     errors += u_out.summary();
+    u_drain.summary();
     $display("tb_top: %s done at cycle %0d, %0d jobs completed, output in %s", case_name, cycle,
              done.size(), out_dir);
 `ifndef VERILATOR
