@@ -340,7 +340,25 @@ A monitor fails every AXI burst outside the buffers of the queued jobs, every
 burst while no job is queued, and every attribute other than the fixed values
 of :doc:`interface`. The ports must be quiet in reset, RREADY high from the
 third cycle after it, and an APB access starts in the first cycle after
-every reset. A watchdog fails the run when the oldest job gets no completion
+every reset.
+
+A drain monitor (``tb_top_drain``) checks that the bus traffic of a job has
+ended when its completion entry is pushed, as :doc:`interface` requires of
+an abort, of ring exhaustion and of the status of every job (sections Errors
+and aborts and Bus errors). It follows every burst from its address
+handshake to its last R beat or its B response. The push is seen at the
+rising edge of ``irq`` when only DONE and ERROR are enabled and the FIFO was
+last read empty with ``irq`` low, and otherwise at the CPL_INFO read that
+shows the entry, which comes later. When no other job is queued, no burst may
+be outstanding at that point, and no AR or AW may be issued from then until
+the next JOB_SUBMIT write. A job queued behind may start at once, so then
+only the completed job's own buffers are checked until the next completion
+or JOB_SUBMIT write: its source planes and, when at most one later job of
+its stream is queued and no queued job shares its reconstruction buffers,
+reads of its reference buffer and writes of the buffer that it wrote. A
+failure names the job, its status, the cycle, the channel and the address.
+
+A watchdog fails the run when the oldest job gets no completion
 within 20,000 cycles plus 5,000 per MB, or within the bound that a case
 sets for its job, and reports STATUS and the bus
 traffic it saw. It waits while a case leaves the completion FIFO unread on
