@@ -663,19 +663,36 @@ module tb_top_host
     end
   endtask
 
-  task automatic abort(input tb_job job, input int expected);
+  task automatic request_abort(input tb_job job);
     logic [31:0] result;
     reg_write(RegJobAbort, 32'(job.id));
     reg_read(RegAbortStatus, result);
     job.abort_result = int'(result[1:0]);
-    job.abort_kind   = expected;
+  endtask
+
+  // a job aborted in the queue never reads its source
+  function automatic void forbid_source(input tb_job job);
+    for (int i = ranges.size() - 1; i >= 0; i--)
+    if (ranges[i].name == $sformatf("source %0d", job.serial)) ranges.delete(i);
+  endfunction
+
+  task automatic abort(input tb_job job, input int expected);
+    request_abort(job);
+    job.abort_kind = expected;
     if (job.abort_result != expected)
       fail($sformatf(
            "%s: ABORT_STATUS %0d, expected %0d", job.describe(), job.abort_result, expected));
-    if (expected == AbortQueued) begin
-      for (int i = ranges.size() - 1; i >= 0; i--)
-      if (ranges[i].name == $sformatf("source %0d", job.serial)) ranges.delete(i);
-    end
+    if (expected == AbortQueued) forbid_source(job);
+  endtask
+
+  // An abort whose outcome the case cannot foresee. The result read back decides what the job
+  // must complete with, and 0 is left to the case, which alone knows whether the job was done.
+  task automatic abort_either(input tb_job job);
+    request_abort(job);
+    job.abort_kind = (job.abort_result == AbortQueued) ? AbortQueued : AbortRunning;
+    if (job.abort_result == 3)
+      fail($sformatf("%s: ABORT_STATUS 3, not a defined result", job.describe()));
+    if (job.abort_kind == AbortQueued) forbid_source(job);
   endtask
 
   task automatic enable(input bit on);
