@@ -1397,8 +1397,9 @@ Verilator does not run them and ``make coverage`` does not count them.
 Early closes, the ring start and 128 MB rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The cases of ``tb_top_close`` (seeds 96 to 99) close pictures early by
-JOB_ABORT and by ring exhaustion, run a ring of the least legal size through
+The cases of ``tb_top_close`` (seeds 96 to 102) close pictures early by
+JOB_ABORT and by ring exhaustion, also under read latency and around the
+hand-over between two jobs, run a ring of the least legal size through
 several wraps, and code pictures of 128 MB rows. Each early close must start
 a slice at the first MB not committed, which in a P picture is one slice
 that holds the rest of the picture, and the stream's next picture must be
@@ -1414,6 +1415,39 @@ lands. The abort at a cap replay instead follows the first burst address of
 the picture's source luma plane that is read a second time, which happens
 only when the pipeline refills after a replay. The model must then replay the
 MB of the close for the cap.
+
+Seeds 100 and 102 answer each read burst after a latency drawn from 4 cycles
+up to a top that is drawn once per run from 40 to 150, and each write burst
+after 2 cycles. Seed 101 answers every read after 4 cycles. An abort in these
+cases may find its job queued, running or already complete, so the outcome
+is taken from ABORT_STATUS. A result of 1 must end in ABORTED_QUEUED without
+a read of the source, and a result of 2 in ABORTED or OK. A result of 0 is
+accepted only when ``irq`` has risen for the job's completion since its
+JOB_SUBMIT write.
+
+The completion of a job aborted in these cases must be seen within 4,000
+cycles plus 1,000 per MB of the picture after the JOB_ABORT write, which is
+12,000 cycles at 64x32, or after the IDR picture's completion in
+``close_handover`` when that comes later. This holds the drain of 16 reads of 150 cycles, the
+reference reads of the close (24 beats per MB) and the deblocking filter's
+400 cycles per MB. A ring close is not seen at the ports, so its bound counts
+from the JOB_SUBMIT write and adds 3,000 cycles and 980 per MB for the
+picture. A late completion fails with the job, the cycle of the event and
+the bus traffic since it, and it ends the run, because every later job
+would wait behind the hung one.
+
+In ``close_handover`` the abort is aimed at an offset from the cycle in which
+``irq`` rises for the IDR picture's completion. A first pair without abort
+gives the time from the IDR picture's JOB_SUBMIT write to that cycle, and
+every try takes the time that it saw as the aim of the next. The completion
+FIFO is left unread until the abort, so that the interrupt service does not
+hold the APB bus in the cycles aimed at. The case fails when an offset from
+-16 to 16 is not reached in 41 tries, or when no try finds the P picture
+running.
+
+The host cannot ask for a skip-only picture, so ``close_ring_latency``
+reaches one through rate control. With a bucket of 600 bytes, a target of 60
+and BUCKET_HIGH 50, the bucket passes its high mark after every P picture.
 
 .. list-table::
    :header-rows: 1
@@ -1457,10 +1491,46 @@ MB of the close for the cap.
        exactly the room of the start check (864 and 968 bytes)
      - RING_FULL inside the picture (after MB 2 of the P picture and MB 12
        of the IDR picture), the decoded frame equal to the reconstruction
+   * - 100
+     - ``close_latency``
+     - 64x32 with the motion map on and a 256 KB ring, ten rounds of an IDR
+       picture of a textured square over a texture at QP 10 and a P picture
+       of it moved 3 pixels right and 1 down with noise of amplitude 10 at
+       QP 4 to 14, aborted 300 to 6,000 cycles after its JOB_SUBMIT write.
+       Alternate rounds have a cap of 800 and no cap
+     - the outcome that ABORT_STATUS gives, the completion within its bound,
+       at least one P picture closed early
+   * - 101
+     - ``close_handover``
+     - 64x32 at QP 30, RESET_STATE and then an IDR and a P picture of the
+       same texture submitted together, the P picture aborted in each cycle
+       from 16 before to 16 after the cycle in which ``irq`` rises for the
+       IDR picture's completion
+     - ABORT_STATUS 1 or 2 and the outcome it gives, the completion within
+       its bound, every offset reached, at least one abort of the running P
+       picture
+   * - 102
+     - ``close_ring_latency``
+     - 160x32 with a cap of 800 and a 16 KB ring, twelve rounds of an IDR
+       picture at QP 10 and a P picture moved as in ``close_latency`` with
+       noise of amplitude 40 at QP 4 to 14, started with RING_RDPTR held so
+       that the free space is 864 to 1,400 bytes. Then 64x32 with rate
+       control, six rounds of an IDR picture, a P picture and a skip-only
+       picture aborted 50 to 700 cycles (even rounds) or 700 to 2,000 cycles
+       after its JOB_SUBMIT write
+     - RING_FULL inside every P picture, SKIP_NEXT after every P picture
+       that fills the bucket, a skip-only picture next, the completion
+       within its bound, at least one skip-only picture closed early
 
-All four cases pass on this version of the RTL in the simulator and in
+Cases 96 to 99 pass on this version of the RTL in the simulator and in
 Verilator, and so do the existing cases that close a picture early (seeds 7,
-19 to 22, 60 to 70, 78, 79, 92 and 93), each run alone in the simulator. The
+19 to 22, 60 to 70, 78, 79, 92 and 93), each run alone in the simulator.
+Cases 100 to 102 fail on this version, each at a close whose completion never
+comes: ``close_latency`` in round 0 (JOB_ABORT 4,977 cycles after the
+JOB_SUBMIT write), ``close_handover`` at the abort 12 cycles after the IDR
+picture's completion, and ``close_ring_latency`` at the first skip-only
+picture (JOB_ABORT 148 cycles after the JOB_SUBMIT write). None of the twelve
+ring closes before it waits. Each run stops at its first hang. The
 Verilator build without optimization took 140 to 150 seconds for cases 96
 and 98 and under 40 for the other two with three runs at once, and up to 430
 seconds for cases 96 and 98 on a machine loaded five times over, inside the
