@@ -32,6 +32,7 @@ bind gv_pre gv_pre_chk u_pre_chk (
     .hist_map_ready (hist_map_ready),
     .roi_map_ready  (roi_map_ready),
     .walking        (phase_q == PH_WALK),
+    .walk_flag      (walk_q),
     .walk_row       (walk_y_q),
     .mmap_req_valid (mmap_wr.req_valid),
     .mmap_req_ready (mmap_wr.req_ready),

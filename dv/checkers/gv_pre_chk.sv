@@ -35,6 +35,7 @@ module gv_pre_chk
     input logic                                         hist_map_ready,
     input logic                                         roi_map_ready,
     input logic                                         walking,
+    input logic                                         walk_flag,
     input logic             [ MbRowsW-1:0]              walk_row,
     input logic                                         mmap_req_valid,
     input logic                                         mmap_req_ready,
@@ -186,6 +187,11 @@ module gv_pre_chk
 
   assign map_end  = pic_q.cfg.mmap_base + AddrW'(pic_q.mb_rows) * pitch;
   assign prev_end = pic_q.mmap_prev_base + AddrW'(pic_q.mb_rows) * pitch;
+
+  // the walk flag mirrors the phase
+  a_walk_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_flag == walking)
+  else gv_chk_pkg::fail($sformatf("%m"));
 
   // reset
   a_reset_quiet :

@@ -42,6 +42,7 @@ module gv_pre
   localparam int unsigned SumLowW = 20;
 
   pre_phase_e                                          phase_q;
+  logic                                                walk_q;
   // the picture setup is kept whole, only some of its fields are used here
   // verilator lint_off UNUSEDSIGNAL
   gv_pic_t                                             pic_q;
@@ -176,6 +177,7 @@ module gv_pre
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       phase_q       <= PH_IDLE;
+      walk_q        <= 1'b0;
       drain_count_q <= '0;
     end else begin
       case (phase_q)
@@ -192,11 +194,13 @@ module gv_pre
         PH_SETTLE: begin
           if (settle_count_q == DrainW'(SettleCycles)) begin
             phase_q <= PH_WALK;
+            walk_q  <= 1'b1;
           end
         end
         PH_WALK: begin
           if (walk_done || !map_on || empty_q) begin
             phase_q       <= PH_DRAIN;
+            walk_q        <= 1'b0;
             drain_count_q <= '0;
           end
         end
@@ -575,8 +579,10 @@ module gv_pre
   end
 
   // the map rows are looked up for the committed MB, or for the MB walked
-  assign map_x = (phase_q == PH_WALK) ? walk_x_q : commit_x_q;
-  assign map_y = (phase_q == PH_WALK) ? walk_y_q[MbYW-1:0] : commit_y_q;
+  // the walk flag is a register of its own, because the map lookup behind
+  // these selects is the longest path of the unit
+  assign map_x = walk_q ? walk_x_q : commit_x_q;
+  assign map_y = walk_q ? walk_y_q[MbYW-1:0] : commit_y_q;
   assign level_valid = (c_valid_q || walk_go) && pic_q.cfg.mmap_enable;
   assign level_mask_bit = !pic_q.cfg.roi_enable || roi_map_bit;
 
