@@ -454,9 +454,10 @@ column names its test.
        the window issued a group of 144 bursts leaves them queued on the
        client, so the first 576 beats that reach the copy are window data.
      - Medium
-     - The queue takes the client only in a cycle in which no window
-       request waits, flushes it until ``flush_done`` before its first
-       request, and hides the port from the window until the copy ends.
+     - The queue takes the client only once no window request waits at
+       the read DMA and every window read has returned its last beat
+       (DR-27), so the DMA holds nothing of the window's, and hides the
+       port from the window until the copy ends.
      - Queue testbench (copies taking the port with window reads in flight,
        assertions on the ownership, the flush and every copy beat), top case
        ``close_abort`` (decoded frame against the reconstruction)
@@ -495,8 +496,8 @@ The review took the requirements, the documents and the changed take-over,
 in which the reconstruction queue counts the window's requests that the read
 DMA has accepted and whose last beat has not returned, clears the count when
 a flush of the window completes, takes the port only when the count is zero
-and no window request waits, flushes it, copies, and returns the port once
-every copy read has returned. It worked through closes in the
+and no window request waits, copies, and returns the port once every copy
+read has returned. It worked through closes in the
 first cycles of a picture, at the hand-over between jobs and just after a
 replay's run start, a window request in the cycle of the close, window reads
 split at 4 KB or failing with SLVERR or DECERR, a window flush still in
@@ -541,15 +542,15 @@ last beat is in its data register. A client of one-burst requests could reach
        the window answers it only once the MB's columns are resident, and
        the sequencer completes the job only with the issue unit idle.
      - Medium
-     - Both documents give the count, its clear at a completed window
-       flush, the take-over only with the count at zero and no window
-       request waiting, the hand-back once the last copy read has returned,
-       the window requests that wait during the copy, the bound of the wait
-       and the largest count above. ``a_port_take`` also requires the count
-       at zero.
-     - Assertion ``a_port_take`` in ``gv_recq_chk`` against the checker's
-       own count of unanswered window requests, in the queue testbench and
-       the top-level cases
+     - The architecture's section Early close and the buffers document
+       give the count, its clear at a completed window flush, the window
+       requests held back during the wait, the take-over without a flush,
+       the hand-back once the last copy read has returned and the bound of
+       the count.
+     - Assertions ``a_port_window_done``, ``a_window_reads`` and
+       ``a_window_beat`` in ``gv_recq_chk`` against the checker's own list
+       of unanswered window reads, in the queue testbench and every
+       top-level case
    * - DR-28
      - With the wait in place the queue testbench cannot pass. Its run fails
        unless a copy took the port with window reads in flight, which the
@@ -558,16 +559,18 @@ last beat is in its data register. A client of one-burst requests could reach
        the testbench passed while the copy dropped window reads, and the
        hang was found only at the top level.
      - Medium
-     - The window model counts its requests, fails when one has no last
-       beat by its next flush, and holds an advance that waits for its last
-       read, as the window does. The run fails unless a copy waited for
-       window reads in flight, a window request waited through a copy and
-       was served after it, and a close came in the cycle of a window
-       request.
-     - Queue testbench with that window model. Top-level cases that abort a
-       P picture at random moments at 4 to 150-cycle reads, and in every
-       cycle from 16 before to 16 after the previous job's completion at
-       4-cycle reads, each job required to complete within a cycle limit
+     - The window model checks every beat after a close too and requires
+       each of its reads to return within 20,000 cycles. The run fails
+       unless a copy waited for window reads in flight at 100 to 150-cycle
+       reads, a close fell in the window's flush after a run start, a
+       window request waited through the wait and one was raised while the
+       copy owned the port. The model has no search advance, so an advance
+       pending at the close is covered only at the top level.
+     - Queue testbench. Top cases ``close_latency`` (P pictures aborted at
+       random moments at 4 to 150-cycle reads), ``close_handover`` (an abort
+       in every cycle from 16 before to 16 after the previous job's
+       completion) and ``close_ring_latency``, each job required to complete
+       within a cycle limit
    * - DR-29
      - The read DMA drops a request that it accepts while the client's flush
        is high, and the count is cleared when a window flush completes. A
@@ -578,8 +581,11 @@ last beat is in its data register. A client of one-burst requests could reach
        port is a DMA client port, whose rules allow such a request, and the
        source buffer presents one during its own flush.
      - Low
-     - Only requests accepted while the window's flush is low are counted,
-       and the clear takes precedence over an increment in the same cycle.
-     - Queue testbench whose window model presents requests during its
-       flush, some in the ``flush_done`` cycle, with the count checked
-       against the model's own
+     - The clear at a completed window flush takes precedence over an
+       increment in the same cycle, and a client keeps its flush high until
+       ``flush_done``, so a request accepted during the flush is cleared
+       with the reads that the flush drops.
+     - Assertion ``a_window_reads`` (the count against the checker's list,
+       which the same ``flush_done`` clears). Not exercised, because the
+       window and the testbench's window model present no request while
+       they flush

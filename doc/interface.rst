@@ -754,6 +754,9 @@ stream they belong to, and only while CTRL.ENABLE is set. Clearing ENABLE
 does not stop a running job.
 
 A job ends with exactly one completion entry, pushed in job order. The
+entry is pushed only once every AXI transfer of the job has ended, the reads
+of the reconstruction after an early close included, and the block issues no
+AXI request while no job is running. The
 completion FIFO holds 8 entries. When it is full the encoder waits before it
 retires the next job, so an entry is never lost. Every push sets
 IRQ_STATUS.DONE, and a push with a status other than OK also sets
@@ -951,7 +954,9 @@ in an IDR picture are 128 in every sample before deblocking and are
 deblocked as intra MBs of QP JOB_CTRL.QP. The stream's reference is still
 marked damaged, so the next picture is IDR. A job that completes with
 RING_NO_ROOM issues no read, and the buffer that is not the reference
-receives 128 in every sample.
+receives 128 in every sample. A job closed early completes once the
+deblocking filter has passed over every MB of the close, at most 400 cycles
+per MB after the reads outstanding at the close have returned.
 
 A ring burst that fails twice ends the picture, and no MB is coded after
 that. CPL_BYTES is 0, CPL_MBS counts the MBs committed before the end,
@@ -1113,10 +1118,13 @@ Requests that meet
        unaborted
    * - JOB_ABORT in the cycle in which the job's completion is pushed
      - ABORT_STATUS is 0 and the completion keeps its own status
-   * - JOB_ABORT of a running job whose completion is already waiting for
-       room in the FIFO, or is pushed in the cycle after the abort
+   * - JOB_ABORT of a running job after the stream writer has closed its
+       picture (the last MB coded while the filter and the writes still
+       finish), and in particular while its completion waits for room in
+       the FIFO or is pushed in the cycle after the abort
      - ABORT_STATUS is 2 and the completion keeps the status the encoder
-       had already decided. The job still retires exactly once
+       had already decided, OK for a picture coded to its end. The job
+       still retires exactly once
    * - JOB_ABORT of a running job while its reconstruction copies the
        reference after an early close
      - ABORT_STATUS is 2, and the job keeps the status of its close
