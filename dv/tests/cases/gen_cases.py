@@ -15,6 +15,7 @@ CASES = (
     "pan_step",
     "right_detail",
     "walk_through",
+    "detail_pan",
     "flare",
     "random_noise",
     "all_zero",
@@ -75,6 +76,17 @@ def shifted(plane, dx, dy):
     top = plane[y0, x0] * (1 - fx) + plane[y0, x1] * fx
     bottom = plane[y1, x0] * (1 - fx) + plane[y1, x1] * fx
     return top * (1 - fy) + bottom * fy
+
+
+def detail(rng, height, width):
+    """Near-white random texture of a standard deviation of 20 over broad shading, so that new
+    content enters at the edges of a pan in every picture."""
+    fine = smooth_field(rng, height, width, 1)
+    broad = smooth_field(rng, height, width, 20)
+    luma = 110 + 25 * (broad - broad.mean()) / broad.std() + 20 * (fine - fine.mean()) / fine.std()
+    cb = 128 + 40 * (smooth_field(rng, height // 2, width // 2, 3) - 0.5)
+    cr = 128 + 40 * (smooth_field(rng, height // 2, width // 2, 3) - 0.5)
+    return luma, cb, cr
 
 
 def stripes(rng, height, width, cell, phase):
@@ -184,6 +196,8 @@ def frames_of(case, rng, height, width, count, sigma, step_at):
         # a window moving over a wider scene, so that every picture costs bits
         margin = 2 * count + 16
         luma, cb, cr = scene(rng, height + margin, width + 2 * margin)
+    elif case == "detail_pan":
+        luma, cb, cr = detail(rng, height + 2 * (count // 8 + 1), width + 8 * count)
     else:
         luma, cb, cr = scene(rng, height, width)
     y, x = np.mgrid[0:height, 0:width]
@@ -230,6 +244,17 @@ def frames_of(case, rng, height, width, count, sigma, step_at):
             frame_cr = shifted(cr, -dx / 2, -dy / 2)[: height // 2, : width // 2]
             if n >= step_at:
                 frame_y = 40 + 1.5 * frame_y
+        elif case == "detail_pan":
+            # 7 pixels right every picture and 1 down every fourth, seen through a window that
+            # starts at the far corner of the texture, so that no repeated edge comes into view
+            left, top = 8 * count, 2 * (count // 8 + 1)
+            dx, dy = 7 * n, n // 4
+            frame_y = luma[top - dy : top - dy + height, left - dx : left - dx + width]
+            chroma = (slice(top // 2, (top + height) // 2), slice(left // 2, (left + width) // 2))
+            frame_cb = shifted(cb, dx / 2, dy / 2)[chroma]
+            frame_cr = shifted(cr, dx / 2, dy / 2)[chroma]
+            if n >= step_at:
+                frame_y = frame_y + 50
         elif case == "right_detail":
             # the pan of pan_step in the right half of every row, smooth shading in the left half
             dx = 8 + 2 * n
