@@ -24,12 +24,17 @@ for size in 176x144 640x480; do
 done
 python3 dv/tests/cases/gen_cases.py "$out/walk" --size 64x32 --frames $frames \
   --case walk_through --sigma 4 --step-at 20 > /dev/null
+for size in 64x32 96x48; do
+  python3 dv/tests/cases/gen_cases.py "$out/detail" --size $size --frames $frames \
+    --case detail_pan --sigma 4 --step-at 20 > /dev/null
+done
 
 # name, size, content, target in bytes, slice cap, picture of the step, IDR period, and the
 # settings: still detection off and held to the targets, the default pre-analysis settings held
 # to the targets, the default settings held only to the caps and to a step picture that leaves
 # the bucket below its high mark without a skip-only picture after it, or either pre-analysis
-# setting held to the 60-picture total alone
+# setting held to the 60-picture total alone; then, where given, the QP of every job, the QP
+# limits and row step, and the scene threshold of the runs with scene detection on
 cat > "$out/runs" <<RUNS
 pan_noise4 176x144 noise4/pan_step 700 0 30 0 held
 pan_noise8 176x144 noise8/pan_step 1500 0 30 0 held
@@ -51,6 +56,11 @@ idr_pan 640x480 idr/pan_step 6000 0 40 30 held
 right_detail 640x480 noise4/right_detail 4500 0 30 0 held
 walk_held 64x32 walk/walk_through 160 0 20 0 held_total
 walk_through 64x32 walk/walk_through 160 0 20 0 total
+detail_pan_qp30 64x32 detail/detail_pan 160 0 20 0 product 30 0,51,1 1024
+detail_pan_qp37 64x32 detail/detail_pan 160 0 20 0 product 37 0,51,1 1024
+detail_pan_qp30 96x48 detail/detail_pan 360 0 20 0 product 30 0,51,1 1024
+detail_pan_qp37 96x48 detail/detail_pan 360 0 20 0 product 37 0,51,1 1024
+detail_pan_cap 96x48 detail/detail_pan 360 800 20 0 product 30 0,51,1 1024
 RUNS
 
 # the settings of the top-level rate cases, with scene detection on and off
@@ -64,6 +74,9 @@ run() {
   period=$7
   kind=$8
   scene=$9
+  qp=${10:-30}
+  limits=${11:-10,45,1}
+  [ "$scene" -eq 0 ] || scene=${12:-$scene}
   log="$out/${name}_${size}_$scene.log"
   bucket=$((8 * target))
   pre="--pre 0,48,0,1024"
@@ -78,8 +91,8 @@ run() {
   esac
   verdict=met
   # shellcheck disable=SC2086
-  "$driver" --input "$out/${file}_$size.nv12" --size $size --qp 30 --cap $cap \
-    --idr-period $period --rc "$target,$bucket,80,$scene" --qp-limits 10,45,1 $pre $check \
+  "$driver" --input "$out/${file}_$size.nv12" --size $size --qp $qp --cap $cap \
+    --idr-period $period --rc "$target,$bucket,80,$scene" --qp-limits $limits $pre $check \
     > "$log" || verdict=missed
 
   # fields of a picture line by name
@@ -121,9 +134,10 @@ run() {
 running=0
 index=0
 for scene in 2000 0; do
-  while read -r name size file target cap step period kind; do
+  while read -r name size file target cap step period kind qp limits threshold; do
     index=$((index + 1))
-    run "$name" "$size" "$file" "$target" "$cap" "$step" "$period" "$kind" $scene \
+    run "$name" "$size" "$file" "$target" "$cap" "$step" "$period" "$kind" $scene "$qp" "$limits" \
+      "$threshold" \
       > "$out/result_$index" &
     running=$((running + 1))
     # a batch at a time, because a command substitution does not see the jobs of this shell
