@@ -15,6 +15,8 @@ module tb_top_rate;
 
   localparam int FirstSeed = 36;
   localparam int Cases = 12;
+  localparam int DetailSeed = 110;
+  localparam int DetailCases = 5;
   localparam int Pictures = 60;
   localparam int VgaPictures = 24;
   localparam longint unsigned VgaRunCycles = 20_000_000;
@@ -61,6 +63,12 @@ module tb_top_rate;
   localparam int unsigned PreGain = 32'h0000_3000;
   localparam int unsigned PreStillOffset = 0;
 
+  // the detailed pan of the 60-picture total: settings at reset apart from rate control, the
+  // motion map, QP 0 to 51 and the scene threshold
+  localparam int DetailStep = 20;
+  localparam int DetailSceneThreshold = 1024;
+  localparam int DetailCap = 800;
+
   // one sequence: content, size, target, step picture and settings
   typedef struct {
     string command;
@@ -75,11 +83,17 @@ module tb_top_rate;
     int idr_ratio;
     int bucket_targets;
     int bucket_high;
+    int first_qp;
+    int qp_min;
+    int qp_max;
+    int scene_threshold;
+    bit mmap;
     bit product_settings;
     bit held_to_band;
     bit held_to_total;
     bit step_checked;
     bit skip_expected;
+    bit cap_expected;
   } scenario_t;
 
   // what the model reports of one picture, with its error against its own target and against
@@ -103,6 +117,15 @@ module tb_top_rate;
   endfunction
 
   function automatic string name_of(input int index);
+    if (index >= DetailSeed)
+      case (index - DetailSeed)
+        0: return "rate_detail_pan";
+        1: return "rate_detail_pan_qp37";
+        2: return "rate_detail_pan_large";
+        3: return "rate_detail_pan_large_qp37";
+        4: return "rate_detail_pan_cap";
+        default: return "unknown";
+      endcase
     case (index - FirstSeed)
       0: return "rate_pan_noise4";
       1: return "rate_pan_noise8";
@@ -123,6 +146,8 @@ module tb_top_rate;
   function automatic bit owns(input string name);
     for (int index = FirstSeed; index < FirstSeed + Cases; index++)
     if (name == name_of(index)) return 1'b1;
+    for (int index = DetailSeed; index < DetailSeed + DetailCases; index++)
+    if (name == name_of(index)) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -142,11 +167,17 @@ module tb_top_rate;
     scenario.idr_ratio = int'(RcIdrReset);
     scenario.bucket_targets = BucketTargets;
     scenario.bucket_high = BucketHigh;
+    scenario.first_qp = FirstQp;
+    scenario.qp_min = QpMin;
+    scenario.qp_max = QpMax;
+    scenario.scene_threshold = SceneThreshold;
+    scenario.mmap = 1'b0;
     scenario.product_settings = 1'b0;
     scenario.held_to_band = 1'b1;
     scenario.held_to_total = 1'b1;
     scenario.step_checked = 1'b0;
     scenario.skip_expected = 1'b0;
+    scenario.cap_expected = 1'b0;
     return scenario;
   endfunction
 
@@ -176,6 +207,23 @@ module tb_top_rate;
     scenario_t scenario = settings(folder, name, width, height, target, Pictures, step_at);
     scenario.command = $sformatf("sh dv/tests/cases/lavfi_cases.sh %s %0dx%0d %0d", folder, width,
                                  height, Pictures);
+    return scenario;
+  endfunction
+
+  // Pictures that need their target all the way and a light step at picture 20, so the total and
+  // the band after the step are both held. No picture is mostly still under these settings.
+  function automatic scenario_t detail_pan(input string folder, input int width, input int height,
+                                           input int unsigned target, input int first_qp,
+                                           input int scene_threshold);
+    scenario_t scenario = numpy(
+        folder, "detail_pan", width, height, 4, target, Pictures, DetailStep
+    );
+    scenario.first_qp = first_qp;
+    scenario.qp_min = 0;
+    scenario.qp_max = 51;
+    scenario.scene_threshold = scene_threshold;
+    scenario.mmap = 1'b1;
+    scenario.product_settings = 1'b1;
     return scenario;
   endfunction
 
@@ -223,6 +271,19 @@ module tb_top_rate;
       scenario.idr_period = 30;
     end else if (name == "rate_right_detail") begin
       scenario = numpy(folder, "right_detail", 176, 144, 4, 500, Pictures);
+    end else if (name == "rate_detail_pan") begin
+      scenario = detail_pan(folder, 64, 32, 160, 30, DetailSceneThreshold);
+    end else if (name == "rate_detail_pan_qp37") begin
+      scenario = detail_pan(folder, 64, 32, 160, 37, 0);
+    end else if (name == "rate_detail_pan_large") begin
+      scenario = detail_pan(folder, 96, 48, 360, 30, DetailSceneThreshold);
+    end else if (name == "rate_detail_pan_large_qp37") begin
+      scenario = detail_pan(folder, 96, 48, 360, 37, 0);
+    end else if (name == "rate_detail_pan_cap") begin
+      // the smallest cap that a job takes, which splits the first pictures into slices
+      scenario = detail_pan(folder, 96, 48, 360, 30, DetailSceneThreshold);
+      scenario.slice_cap = DetailCap;
+      scenario.cap_expected = 1'b1;
     end else if (name == "rate_cap_rows") begin
       scenario = numpy(folder, "illumination_off", 176, 144, 4, CapRowsTarget, CapRowsPictures);
       scenario.slice_cap = CapRowsCap;
@@ -296,15 +357,15 @@ module tb_top_rate;
     tb_stream_cfg cfg = tb_top.stream_cfg(
         0, scenario.width, scenario.height, scenario.width > 176 ? VgaRing : RateRing
     );
-    cfg.mode = 1 << ModeRcEn;
+    cfg.mode = 1 << ModeRcEn | int'(scenario.mmap) << ModeMmapEn;
     cfg.slice_cap = scenario.slice_cap;
     cfg.idr_period = scenario.idr_period;
     cfg.rc_target = scenario.target;
     cfg.rc_bucket = scenario.bucket_targets * scenario.target;
-    cfg.rc_ctrl = scenario.bucket_high | SceneThreshold << 16;
+    cfg.rc_ctrl = scenario.bucket_high | scenario.scene_threshold << 16;
     cfg.rc_idr = scenario.idr_ratio;
-    cfg.qp_min = QpMin;
-    cfg.qp_max = QpMax;
+    cfg.qp_min = scenario.qp_min;
+    cfg.qp_max = scenario.qp_max;
     cfg.row_step = RowStep;
     if (!scenario.product_settings) begin
       cfg.pre_gain = PreGain;
@@ -349,6 +410,7 @@ module tb_top_rate;
     int longest_end = -1;
     int previous_change = 0;
     string alternations = "";
+    int split_pictures = 0;
 
     load_content(scenario, pictures);
     if (scenario.width > 176) tb_top.max_run_cycles = VgaRunCycles;
@@ -359,9 +421,11 @@ module tb_top_rate;
       tb_job job;
       picture_t pic;
       logic [31:0] level;
-      tb_top.encode(0, pictures[k], FirstQp, 1'b0, $sformatf("%s picture %0d", name, k), job);
+      tb_top.encode(0, pictures[k], scenario.first_qp, 1'b0, $sformatf("%s picture %0d", name, k),
+                    job);
       pic = model_picture(scenario.target);
       coded.push_back(pic);
+      if (job.slices > 1) split_pictures++;
       tb_top.u_host.reg_read(ctx_addr(0, CtxBucketLevel), level);
       $display("tb_top: rate %s picture %0d %s: %s, qp6 %s to %0d, mean row offset %s, bucket %0d",
                name, k, pic_type_name(pic.pic_type), size_of(pic), qp6_of(pic.qp6_plan),
@@ -477,6 +541,19 @@ module tb_top_rate;
                total_error
            ),
            TotalBand
+           ));
+    if (scenario.slice_cap != 0)
+      $display(
+          "tb_top: rate %s: %0d pictures in more than one slice under the cap of %0d bytes",
+          name,
+          split_pictures,
+          scenario.slice_cap
+      );
+    if (scenario.cap_expected && split_pictures == 0)
+      fail($sformatf(
+           "%s: no picture reaches the cap of %0d bytes, so the case misses its condition",
+           name,
+           scenario.slice_cap
            ));
     if (scenario.step_checked) check_step(name, scenario, coded, skip_after);
     if (scenario.skip_expected) check_skip(name, scenario, coded, skip_after);
