@@ -271,7 +271,7 @@ hist-model:
 # 176x144 and 640x480
 
 # the 640x480 case first, because it takes longest
-RATE_SEEDS := 41 $(filter-out 41 44,$(shell seq 36 47))
+RATE_SEEDS := 41 $(filter-out 41 44,$(shell seq 36 47)) $(shell seq 110 114)
 RATE_JOBS ?= 4
 
 rate:
