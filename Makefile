@@ -79,7 +79,7 @@ help:
 	@echo "make porch-model   the porch figures on the encoder model at every QP (PORCH_SIZE=640x480)"
 	@echo "make hist-model    the porch under rate control and the figure that stands at the door, on the model"
 	@echo "make rate          the rate cases of the requirements in the top-level testbench"
-	@echo "make rate-model    the rate figures on the encoder model at 176x144 and 640x480"
+	@echo "make rate-model    the rate figures on the encoder model from 64x32 to 640x480"
 	@echo "make format        format the SystemVerilog in place"
 	@echo "make format-check  list SystemVerilog files that need formatting"
 	@echo "make check-tools   check that every tool is on PATH"
@@ -268,7 +268,7 @@ hist-model:
 	sh scripts/hist_model.sh $(BUILD)/model/gv_enc_model_main $(BUILD)/hist-model $(PORCH_JOBS)
 
 # the rate use case of the requirements: top-level cases in the simulator, and the model at
-# 176x144 and 640x480
+# sizes from 64x32 to 640x480
 
 # the 640x480 case first, because it takes longest
 RATE_SEEDS := 41 $(filter-out 41 44,$(shell seq 36 47)) $(shell seq 110 114)
