@@ -716,8 +716,8 @@ MBs as P_Skip with no false motion and flag 100.0% of the figure.
 Rate cases
 ~~~~~~~~~~
 
-Seeds 36 to 43 and 45 to 47 of ``tb_top_rate`` measure the rate use case of
-the requirements and the rate rows of the design review in the RTL, and
+Seeds 36 to 43, 45 to 47 and 110 to 114 of ``tb_top_rate`` measure the rate
+use case of the requirements and the rate rows of the design review in the RTL, and
 ``make rate`` runs them in parallel in the simulator, each in its own folder
 below ``build/rate``, prints their figures and fails when one misses its
 target. Each case encodes 60 pictures on the main stream with rate control
@@ -726,9 +726,10 @@ compared with the model as in every other case, its slices are checked
 against the cap, and ffmpeg decodes the stream. The settings are those of
 the rate figures in the encoder model's document: a first QP of 30, a bucket
 of eight targets, BUCKET_HIGH 80, SCENE_THRESHOLD 2000, QP 10 to 45 with a
-row step of 1 and RC_IDR at its reset value. The cases that measure the band
+row step of 1 and RC_IDR at its reset value, except in seeds 110 to 114
+(below). The cases that measure the band
 set PRE_GAIN.STILL_GAIN and PRE_STILL_OFFSET to 0, so that no MB is forced to
-P_Skip as still, because a still MB costs the same at every QP. Seeds 42 and 43 keep the default
+P_Skip as still, because a still MB costs the same at every QP. Seeds 42, 43 and 110 to 114 keep the default
 pre-analysis settings of the product.
 
 .. list-table::
@@ -814,8 +815,40 @@ pre-analysis settings of the product.
      - 176x144
      - 500
      - none
+   * - 110
+     - ``rate_detail_pan``
+     - ``gen_cases.py``, ``detail_pan`` with noise 4, first QP 30,
+       SCENE_THRESHOLD 1024
+     - 64x32
+     - 160
+     - none
+   * - 111
+     - ``rate_detail_pan_qp37``
+     - ``detail_pan``, first QP 37, SCENE_THRESHOLD 0
+     - 64x32
+     - 160
+     - none
+   * - 112
+     - ``rate_detail_pan_large``
+     - ``detail_pan``, first QP 30, SCENE_THRESHOLD 1024
+     - 96x48
+     - 360
+     - none
+   * - 113
+     - ``rate_detail_pan_large_qp37``
+     - ``detail_pan``, first QP 37, SCENE_THRESHOLD 0
+     - 96x48
+     - 360
+     - none
+   * - 114
+     - ``rate_detail_pan_cap``
+     - ``detail_pan``, first QP 30, SCENE_THRESHOLD 1024
+     - 96x48
+     - 360
+     - 800
 
-The step comes at picture 30, at picture 20 in ``rate_porch_light_on``, at
+The step comes at picture 30, at picture 20 in ``rate_porch_light_on`` and
+seeds 110 to 114, at
 picture 40 in ``rate_idr_period`` and at picture 12 of 24 in
 ``rate_vga_pan``, because a 640x480 picture takes about 450,000 cycles. The
 requirement's total is taken over 60 pictures, so ``rate_vga_pan`` prints
@@ -852,20 +885,40 @@ picture passes the high mark and that of the IDR picture does not. It fails
 when no skip-only picture follows the step, when that picture moves the
 fractional QP, or when the picture after it lies more than 15% from
 RC_TARGET. ``rate_idr_period`` prints the fractional QP before and after each
-IDR picture, and it fails when an IDR picture after the first moves it. A
-176x144 case takes about 3.6 million cycles, which the simulator runs in four
+IDR picture, and it fails when an IDR picture after the first moves it.
+
+Seeds 110 to 114 measure the 60-picture total on a pan whose pictures all
+need their target. Their content (``detail_pan``) is a near-white random
+texture over broad shading with noise 4, moved 7 pixels right in every
+picture and 1 pixel down in every fourth, with luma 50 higher from picture
+20 on. New content enters at the picture edges in every picture, so motion
+search never predicts a whole picture. Every setting is at its reset value
+except MODE (MMAP_EN and RC_EN set), RC_TARGET, a bucket of eight targets,
+BUCKET_HIGH 80, QP 0 to 51 with a row step of 1, and the first QP,
+SCENE_THRESHOLD and slice cap of the table above. Under the default
+pre-analysis settings no picture of the pan is mostly still. The light step
+is a full-frame illumination step and every picture needs its target, as in
+the other pans, so these cases are held to the band as well as to the total.
+Only content that codes below its target by design is exempt, the still
+porch of ``rate_porch_light_on`` from both and the figure that crosses a
+still scene in ``make rate-model`` from the band. ``rate_detail_pan_cap``
+also fails when no picture is coded in more than one slice, because its cap
+would then not be tested. A 64x32 case takes about 330,000 cycles and a
+96x48 case about 700,000.
+
+A 176x144 case takes about 3.6 million cycles, which the simulator runs in four
 to fifteen minutes on a shared machine, so CI runs them in the simulator
 alone. ``rate_vga_pan`` takes about 16.7 million cycles and 15 to 30 minutes
 in the simulator, more than
 a CI run is given, so it is not in the seeds file, and only ``make rate``
-runs it, beside the other ten.
+runs it, beside the other fifteen.
 
 ``make rate`` on the current RTL and model gave the figures below, and every
 picture of every case matched the model, so the figures equal the model's.
 The worst picture and the total are taken against the configured target, and
 the run column gives the longest run of pictures after the step with a mean
-row offset beyond 1 QP. No case moved its fractional QP up and down by more
-than 1 QP in consecutive pictures.
+row offset beyond 1 QP. Only ``rate_detail_pan_large_qp37`` moved its
+fractional QP up and down by more than 1 QP in consecutive pictures.
 
 .. list-table::
    :header-rows: 1
@@ -940,6 +993,41 @@ than 1 QP in consecutive pictures.
      - 0
      - 170 171 167 164 164 165 163 162 163 162 163 165 163 163 162 163 162
        164 164 163 164 162 163 166 165 163 163 163 163 163
+   * - ``rate_detail_pan`` (step at picture 20)
+     - -93.75% (picture 30)
+     - +10.27%
+     - 0
+     - 225 219 217 213 216 216 219 224 226 229 229s 232 223 228 230 228 229
+       222 223 225 224 223 216 213 213 213 211 214 219 225 217 221 221 224
+       224s 224 229 229s 231 231
+   * - ``rate_detail_pan_qp37``
+     - +129.37% (picture 44)
+     - +9.29%
+     - 0
+     - 226 216 214 210 213 214 215 218 224 227 226 227 230 230s 233 230 225
+       228 229 220 217 210 209 208 218 215 220 220s 228 228s 233 230 230 224
+       219 224 228 228s 233 223
+   * - ``rate_detail_pan_large``
+     - +137.50% (picture 54)
+     - +9.69%
+     - 0
+     - 216 216s 223 223s 228 228 223 214 209 205 200 196 194 192 192 189 195
+       199 203 200 206 210 201 199 196 192 189 187 193 196 195 201 193 191
+       204 200 208 202 212 212s
+   * - ``rate_detail_pan_large_qp37``
+     - +112.22% (picture 54)
+     - +7.89%
+     - 0
+     - 230 220 225 214 211 205 203 201 199 194 191 189 189 189 189 185 190
+       185 194 196 196 202 194 202 198 194 198 190 195 194 188 194 193 190
+       202 200 210 199 203 202
+   * - ``rate_detail_pan_cap``
+     - +153.88% (picture 56)
+     - +10.34%
+     - 0
+     - 230s 230 230s 232 218 212 209 204 202 197 197 192 192 200 194 195 198
+       193 201 201 201 207 200 200 195 191 194 194 195 198 190 187 190 192
+       193 189 205 205s 211 211
 
 In ``rate_porch_light_on`` the porch codes 11 bytes a picture at a fractional
 QP of 180, and its rows stay at their plan because the MBs counted at each
@@ -958,6 +1046,22 @@ lies within 5%. ``rate_pan_noise8``, ``rate_lavfi_pan``, ``rate_porch_light``,
 pass. ``rate_pan_noise4``, ``rate_scene_skip`` and ``rate_right_detail`` miss
 the picture band as the model does (see the rate figures in the encoder
 model's document). The runs used RC_IDR at 6.
+
+The five detailed pans miss both the total and the band, as the model does
+on the same content. They end 7.9% to 10.3% above 60 targets. Their first
+pictures climb from the job's QP over the target (the IDR picture of
+``rate_detail_pan`` is 746 bytes against an IDR target of 240, and pictures 1
+and 2 are 186 and 237 bytes), and the bucket pays the excess back by at most
+a 32nd of the target a picture. Pictures of 8 and 18 MBs also swing beyond
+the band with their content, before the step as well as after it, and a
+skip-only picture of 10 or 11 bytes follows whenever the bucket passes its
+high mark. ``rate_detail_pan_large_qp37`` also moves its fractional QP up
+and down by more than 1 QP at pictures 43 and 57. In ``rate_detail_pan_cap``
+five pictures are coded in more than one slice, and no slice exceeds the cap
+of 800 bytes. ``make test`` reports the five cases as known failures. ``make
+rate-model`` runs the same content at both sizes from QP 30 and 37 with scene
+detection on and off. Its totals lie between +7.9% and +10.5%, and 8 to 14
+of pictures 5 to 19, before the step, lie outside the band.
 
 Seed 44 (``rate_cap_rows``) measures no target. It codes five pictures of the
 porch with the light switched off from picture 2, at a target of 3,000 bytes
