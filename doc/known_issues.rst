@@ -343,8 +343,8 @@ Weaknesses
    * - Early close
      - A picture closed near its start holds the encoder until the
        deblocking filter has passed over every MB of the close, about 260 to
-       290 cycles per MB, so about 5 million cycles (8 ms) at 2560x1920 in a
-       P or an IDR picture. The writer's part is about 14 cycles per IDR
+       290 cycles per MB, so 5.0 to 5.6 million cycles (8.3 to 9.3 ms) at
+       2560x1920 in a P or an IDR picture. The writer's part is about 14 cycles per IDR
        filler, and a P picture's copy reads 24 beats per MB, which the filter
        outpaces. A job that ends with RING_NO_ROOM also waits for the
        filter's pass over its whole picture. The closing cost of a P slice

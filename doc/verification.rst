@@ -1613,7 +1613,7 @@ and BUCKET_HIGH 50, the bucket passes its high mark after every P picture.
        exactly the room of the start check (864 and 968 bytes)
      - RING_FULL inside the picture (after MB 2 of the P picture and MB 12
        of the IDR picture), the decoded frame equal to the reconstruction
-   * - 100
+   * - 100, 2100
      - ``close_latency``
      - 64x32 with the motion map on and a 256 KB ring, ten rounds of an IDR
        picture of a textured square over a texture at QP 10 and a P picture
@@ -1644,19 +1644,16 @@ and BUCKET_HIGH 50, the bucket passes its high mark after every P picture.
        that fills the bucket, a skip-only picture next, the completion
        within its bound, at least one skip-only picture closed early
 
-Cases 96 to 99 pass on this version of the RTL in the simulator and in
-Verilator, and so do the existing cases that close a picture early (seeds 7,
-19 to 22, 60 to 70, 78, 79, 92 and 93), each run alone in the simulator.
-Cases 100 to 102 fail on this version, each at a close whose completion never
-comes: ``close_latency`` in round 0 (JOB_ABORT 4,977 cycles after the
-JOB_SUBMIT write), ``close_handover`` at the abort 12 cycles after the IDR
-picture's completion, and ``close_ring_latency`` at the first skip-only
-picture (JOB_ABORT 148 cycles after the JOB_SUBMIT write). None of the twelve
-ring closes before it waits. Each run stops at its first hang. The
-Verilator build without optimization took 140 to 150 seconds for cases 96
-and 98 and under 40 for the other two with three runs at once, and up to 430
-seconds for cases 96 and 98 on a machine loaded five times over, inside the
-ten minutes a run is given, so none is marked ``sim-only``.
+Cases 96 to 102 pass on this version of the RTL in the simulator, and so do
+the existing cases that close a picture early (seeds 7, 19 to 22, 60 to 70,
+78, 79, 92 and 93). Cases 100 and 102 also pass on seeds 1100, 2100, 3100,
+1102 and 2102, and ``make test`` runs ``close_latency`` on seeds 100 and 2100
+as well, whose draws abort running P pictures in different rounds. The
+closes of case 100 completed 1,278 to 2,846 cycles after the abort. The Verilator build without optimization
+took 140 to 150 seconds for cases 96 and 98 and under 40 for the other two
+with three runs at once, and up to 430 seconds for cases 96 and 98 on a
+machine loaded five times over, inside the ten minutes a run is given, so
+none is marked ``sim-only``.
 
 Coverage
 --------
