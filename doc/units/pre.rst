@@ -438,15 +438,16 @@ clocks and fan-out wire loads, before any buffer is inserted.
    * - Measure
      - Result
    * - cells
-     - 33,926
+     - 33,652
    * - registers
-     - 8,018
+     - 7,981
    * - area
-     - 4,910 um\ :sup:`2`
+     - 4,893 um\ :sup:`2`
    * - worst setup slack
-     - +129 ps
+     - +134 ps
 
-The worst path adds the offset of ROI row 1 to the registered ROI base, and
+The worst path adds the offset of a row to the registered base in the row
+reader of the motion-map history (the ROI reader has the same adder), and
 the next ones multiply the committed MB count by a half of the floor
 percentile for the floor target. Each threshold product is formed from four 8 by 4 bit partial
 products of the floor and gain halves in one cycle, summed per floor half in
