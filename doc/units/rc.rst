@@ -107,14 +107,18 @@ Targets
 ~~~~~~~
 
 The bucket holds the bytes sent above the P target and not yet paid back. A
-P picture aims at a target lowered by an eighth of the bucket level, and by
-at most a 32nd of the target, so that the bucket drains over the following
-pictures. An IDR picture has a target of its own, ``I / 4`` times the P
-target, and the bucket does not lower it:
+P picture aims at a target lowered by an eighth of the bucket level, so that
+the bucket drains over the following pictures. The pull ``Dc`` is at most a
+32nd of the target, or a quarter of it while the bucket is more than half
+full after a picture that was not mostly still (section Bucket). An IDR
+picture has a target of its own, ``I / 4`` times the P target, and the
+bucket does not lower it:
 
 .. code-block:: none
 
-   Te = T - min(s.bucket_level >> 3, T >> 5)
+   Dc = T >> 2      when s.bucket_level > B >> 1 and s.prev_still is clear
+      = T >> 5      otherwise
+   Te = T - min(s.bucket_level >> 3, Dc)
    Ti = (T * I) >> 2
    Tp = Ti for an IDR picture, Te for a P picture
 
@@ -495,7 +499,8 @@ the picture's size against its target:
 
    Pb   = the picture's size in bytes (Bucket)
    Kq   = sum over j < R of q(j)
-   qm6  = (12 * Kq + R) div (2 * R)
+   c    = ((R mod 6) * f) mod 6
+   qm6  = (12 * Kq + max(R, 2 * c)) div (2 * R)
    d6   = count(256 * Pb >= E[i] * Te, i = 1 to 18)
           - count(256 * Pb < Dl[i] * Te, i = 1 to 18)          (signed)
    n6   = min(max(qm6 + d6, 6 * Qmin), 6 * Qmax)
@@ -580,6 +585,15 @@ A mostly still picture never lowers the QP, because its size does not
 depend on it, and a long static porch therefore keeps the QP it had when the
 scene became still.
 
+``c`` is the number of sixths of the fraction that the plan of ``R`` rows
+leaves out, that is ``R f`` less six times the number of rows planned at
+``Qi + 1``. The rounding term is raised to ``2c`` where that is above ``R``,
+so that ``qm6`` equals ``q6`` for a picture whose rows all took their plan.
+This matters only for pictures of 2 to 5 and of 7 rows. A picture of two
+rows plans no row up for a fraction of 1 or 2 and one row for 3 to 5, and
+with the plain rounding the loop would fall back to those two steps and hold
+a picture up to about 20% over its target without moving.
+
 Bucket
 ~~~~~~
 
@@ -593,11 +607,22 @@ fills. The bucket level becomes:
    Lb = min(max(s.bucket_level + Pb - T, 0), B)      (signed)
 
 IDR pictures enter the bucket against ``T`` like P pictures, so their excess
-over the P target is paid back by the P pictures that follow. The pull of a
-32nd of the target pays back at most about 1.8 targets over 60 pictures, and
-less as the level falls, so the reset value of IDR_RATIO keeps the excess of
-an IDR picture at half a target, which leaves room for two IDR pictures and
-an illumination step within 5% of a 60-picture total. A P picture
+over the P target is paid back by the P pictures that follow. Up to half the
+bucket, the pull of a 32nd of the target pays back at most about 1.8 targets
+over 60 pictures, and less as the level falls, so the reset value of
+IDR_RATIO keeps the excess of an IDR picture at half a target, which leaves
+room for two IDR pictures and an illumination step within 5% of a
+60-picture total. A stream whose first QP lies several QP below the QP that
+its target needs overshoots by more. Its IDR picture and first P pictures
+can fill a bucket of eight targets to near its high mark, which a 32nd
+cannot pay back within 60 pictures. The pull of a quarter brings such a
+bucket below half in a few pictures. It takes pictures up to 25% below
+``T``, outside the 15% band that pictures after an illumination step are
+held to, so it applies only above half the bucket, which none of the
+illumination steps of ``make rate-model`` reaches (at most 44% of the
+bucket). It does not apply after a mostly still picture either, because such a
+picture costs what its content needs whatever its target, and a lower
+target would only raise a QP that a still scene never lowers. A P picture
 that is complete and not skip-only asks for a skip-only picture next when
 the level passes the high mark:
 
@@ -857,8 +882,11 @@ The weight of ``x`` sixths is found without a divider as ``(x + 90) * 57 >>
 6`` as ``q6 * 171 >> 10``, exact up to 306. The same multiplier forms the
 picture loop's products of ``Te`` at picture end. The plan of a picture is
 formed in the seven cycles after the setup handshake by its own small
-datapath, which adds ``T * I`` two bits of ``I`` a cycle.
-The picture loop walks ``(12 Kq + R) div 2R`` by nine restoring steps and
+datapath, which adds ``T * I`` two bits of ``I`` a cycle. It registers the
+cap ``Dc`` in its first cycle, so the comparison of the bucket level with
+half the bucket lies ahead of the drain, and it forms ``max(R, 2c)`` for the
+picture loop from ``R mod 6``, found as ``R - 6 * (R * 171 >> 10)``.
+The picture loop walks ``(12 Kq + max(R, 2c)) div 2R`` by nine restoring steps and
 then issues the 36 products of its ladder. The bucket level, the high mark,
 the scene test and the still count keep their own short pipeline, which
 forms the flags of the picture 12 cycles after the ``pic_end`` event.
@@ -1168,7 +1196,7 @@ keeps the stream contexts as the sequencer does, pulses ``pic_over`` up to 40
 cycles after each picture end, and drives ``state_ready`` at random, now and
 then low for up to 60 cycles.
 
-Each seed runs 320 pictures of both streams. About 45 of them form directed
+Each seed runs 320 pictures of both streams. About 50 of them form directed
 groups on the main stream, in a random order of the groups and with pictures
 of the preview stream between them.
 
@@ -1203,6 +1231,10 @@ of the preview stream between them.
      - 16 pictures whose MB size depends only on the row QP (1.12 to 1.40 per
        QP), with twice the size from the fifth picture on. Every picture from
        the fifth after the step must lie within 15% of its target
+   * - Full bucket and two rows
+     - Three pictures with the bucket over half full after a picture that
+       was not mostly still, then three complete P pictures of two rows and 4
+       to 6 columns whose ``qp6`` has a fraction of 1, 2, 4 or 5
 
 The other pictures are random: sizes (seven streams in ten are 4 to 12 MBs
 wide, so decision points fall one and two rows up), limits, targets, IDR
@@ -1234,11 +1266,11 @@ down, budgets spent, each of the three clamps, rows kept up by still MBs,
 commits before and after their events, every fraction, pictures on the
 table, on the flat table and with floored rows, tables accepted and dropped,
 each directed sequence, holds, still pictures that keep ``qp6``, size steps
-both ways, replays next to decision MBs, aimed values, early closes by
-fillers, reports without state and held, and the reset.
+both ways, pulls of a quarter that lower the target, loops whose rounding
+term is raised to ``2c``, replays next to decision MBs, aimed values, early
+closes by fillers, reports without state and held, and the reset.
 
 On the RTL of this document, ``make test-rc`` passes seeds 1 to 4 in the
-simulator, in Verilator and from a random start state. Seeds 5 to 12 were
-also run once in the simulator on the RTL before its lookup row was
-registered, and seed 11 again after it. Every row QP, answer cycle and state
-of them equals the reference.
+simulator, in Verilator and from a random start state, and seeds 5 to 12
+were also run once in the simulator. Every row QP, answer cycle and state of
+them equals the reference.

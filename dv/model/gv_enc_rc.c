@@ -92,7 +92,9 @@ void gv_enc_rc_start(gv_enc_rc_t *rc, gv_enc_rc_table_t *table, const gv_enc_par
 
   /* targets and units */
   long long target = prm->rc_target;
-  rc->effective_target = target - min_ll(start->bucket_level >> 3, target >> 5);
+  int full = !start->prev_still && start->bucket_level > prm->rc_bucket >> 1;
+  long long drain_cap = full ? target >> 2 : target >> 5;
+  rc->effective_target = target - min_ll(start->bucket_level >> 3, drain_cap);
   rc->target = rc->idr ? (target * prm->rc_idr_ratio) >> 2 : rc->effective_target;
   rc->unit = (int)max_ll(bit_length(8 * target) - 16, 0);
   rc->budget = (8 * rc->target) >> rc->unit;
@@ -268,10 +270,12 @@ void gv_enc_rc_finish(gv_enc_rc_t *rc, const gv_enc_params_t *prm, const gv_mode
     table->unit = rc->unit;
   }
 
-  /* picture loop from the mean coded QP */
+  /* picture loop from the mean coded QP, whose rounding term takes back the sixths of the
+     fraction that a plan of few rows leaves out */
   long long sum = 0;
   for (int r = 0; r < rc->rows; r++) sum += rc->row_qp[r];
-  long long mean6 = (12 * sum + rc->rows) / (2LL * rc->rows);
+  long long dropped = ((rc->rows % 6) * rc->fraction) % 6;
+  long long mean6 = (12 * sum + max_ll(rc->rows, 2 * dropped)) / (2LL * rc->rows);
   int step = 0;
   for (int i = 0; i < LOOP_STEPS; i++) {
     step += 256 * result->bytes >= loop_raise[i] * rc->effective_target;

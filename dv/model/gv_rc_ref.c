@@ -260,7 +260,9 @@ void gv_rc_ref_start(int pic_type, int pic_qp, int stream, int mb_cols, int mb_r
   if (pic_type == GV_RC_PIC_IDR && !pic.analysed) tables[pic.stream].valid = 0;
 
   /* targets */
-  pic.p_target = cfg.target - min64(st.bucket_level >> 3, cfg.target >> 5);
+  int full = !st.prev_still && st.bucket_level > (cfg.bucket_size >> 1);
+  pic.p_target = cfg.target - min64(st.bucket_level >> 3, cfg.target >> (full ? 2 : 5));
+  pic.info[GV_RC_INFO_FULL_DRAIN] = full;
   pic.target = pic_type == GV_RC_PIC_IDR ? (cfg.target * cfg.idr_ratio) >> 2 : pic.p_target;
   pic.unit = max64(bit_length((uint64_t)(8 * cfg.target)) - 16, 0);
   pic.budget = (8 * pic.target) >> pic.unit;
@@ -271,6 +273,9 @@ void gv_rc_ref_start(int pic_type, int pic_qp, int stream, int mb_cols, int mb_r
   pic.q6 = min64(max64(pic.q6, 6 * cfg.qp_min), 6 * cfg.qp_max);
   pic.qi = pic.q6 / 6;
   pic.fraction = pic.q6 % 6;
+  /* c, the sixths of the fraction that the plan of R rows leaves out */
+  int64_t left_out = (pic.rows % 6) * pic.fraction % 6;
+  pic.info[GV_RC_INFO_ROUND] = max64(pic.rows, 2 * left_out);
   pic.lead = pic.cols >= 7 ? 1 : 2;
   pic.column = pic.lead * pic.cols - 7;
   for (int r = 0; r < pic.rows; r++) {
@@ -525,7 +530,7 @@ static void picture_end(void) {
   /* picture loop and row table, from a complete P picture that is not held */
   if (complete && p_picture && !hold) {
     for (int r = 0; r < pic.rows; r++) sum += pic.row_qp[r];
-    mean = (12 * sum + pic.rows) / (2 * pic.rows);
+    mean = (12 * sum + pic.info[GV_RC_INFO_ROUND]) / (2 * pic.rows);
     step = size_step(bytes);
     next = min64(max64(mean + step, 6 * cfg.qp_min), 6 * cfg.qp_max);
     if (mostly_still && next < pic.q6) {

@@ -121,6 +121,7 @@ module gv_rc
   logic [ UnitBitsW-1:0] minimum_units;
   logic [   TargetW-1:0] target_eff;
   logic [   BudgetW-1:0] budget_bits;
+  logic [   MbRowsW-1:0] loop_round;
 
   always_ff @(posedge clk) begin
     if (!rst_n || pic_fire) begin
@@ -523,6 +524,9 @@ module gv_rc
       .target       (target),
       .idr_ratio    (idr_ratio),
       .bucket_level (start_state.bucket_level),
+      .prev_still   (start_state.prev_still),
+      .bucket_size  (bucket_size),
+      .mb_rows      (mb_rows),
       .state_qp6    (start_state.qp6),
       .plan_done    (plan_done),
       .q6           (q6),
@@ -534,7 +538,8 @@ module gv_rc
       .budget       (budget),
       .minimum_units(minimum_units),
       .target_eff   (target_eff),
-      .budget_bits  (budget_bits)
+      .budget_bits  (budget_bits),
+      .loop_round   (loop_round)
   );
 
   gv_rc_engine u_engine (
@@ -576,6 +581,7 @@ module gv_rc
       .loop_go      (loop_go),
       .row_qp_sum   (row_qp_sum),
       .mb_rows      (mb_rows),
+      .loop_round   (loop_round),
       .pic_bytes    (PicBytesW'(pic_bits >> 3)),
       .loop_done    (loop_done),
       .loop_qp6     (loop_qp6),

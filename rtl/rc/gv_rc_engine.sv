@@ -40,6 +40,7 @@ module gv_rc_engine
     input  logic                  loop_go,
     input  logic [ RowQpSumW-1:0] row_qp_sum,
     input  logic [   MbRowsW-1:0] mb_rows,
+    input  logic [   MbRowsW-1:0] loop_round,
     input  logic [ PicBytesW-1:0] pic_bytes,
     output logic                  loop_done,
     output logic [      Qp6W-1:0] loop_qp6,
@@ -753,12 +754,12 @@ module gv_rc_engine
   assign decided_row = row_n;
   assign decided_qp = clip(stepped, qp_min, qp_max);
 
-  // picture loop: qm6 = (12 Kq + R) div 2R by a restoring walk, then the size
-  // ladder against the effective target
+  // picture loop: qm6 = (12 Kq + max(R, 2c)) div 2R by a restoring walk, then
+  // the size ladder against the effective target
   always_ff @(posedge clk) begin
     unique case (state)
       EN_LOOP_LOAD: begin
-        walk_rest <= (WalkW'(row_qp_sum) << 3) + (WalkW'(row_qp_sum) << 2) + WalkW'(mb_rows);
+        walk_rest <= (WalkW'(row_qp_sum) << 3) + (WalkW'(row_qp_sum) << 2) + WalkW'(loop_round);
         walk_divisor <= WalkW'(mb_rows) << QuotientW;
         quotient <= '0;
       end

@@ -13,6 +13,9 @@ module gv_rc_plan
     input  logic [     TargetW-1:0] target,
     input  logic [   IdrRatioW-1:0] idr_ratio,
     input  logic [BucketLevelW-1:0] bucket_level,
+    input  logic                    prev_still,
+    input  logic [     BucketW-1:0] bucket_size,
+    input  logic [     MbRowsW-1:0] mb_rows,
     input  logic [        Qp6W-1:0] state_qp6,
     output logic                    plan_done,
     output logic [        Qp6W-1:0] q6,
@@ -24,13 +27,24 @@ module gv_rc_plan
     output logic [   UnitBitsW-1:0] budget,
     output logic [   UnitBitsW-1:0] minimum_units,
     output logic [     TargetW-1:0] target_eff,
-    output logic [     BudgetW-1:0] budget_bits
+    output logic [     BudgetW-1:0] budget_bits,
+    output logic [     MbRowsW-1:0] loop_round
 );
 
   localparam int unsigned SixthScale = 171;
   localparam int unsigned SixthShift = 10;
   localparam int unsigned RatioBitsPerStep = 2;
   localparam int unsigned IdrSumW = TargetW + IdrRatioW;
+  localparam int unsigned RowsDivW = MbRowsW + SixthShift;
+
+  function automatic logic [2:0] mod_six(input logic [5:0] value);
+    logic [5:0] rest;
+    rest = value;
+    for (int step = 4; step >= 1; step--) begin
+      if (rest >= 6'(6 * step)) rest = rest - 6'(6 * step);
+    end
+    return 3'(rest);
+  endfunction
 
   typedef enum logic [2:0] {
     PL_IDLE,
@@ -53,7 +67,12 @@ module gv_rc_plan
   logic        [     IdrSumW-1:0] ratio_addend;
   logic        [BucketLevelW-1:0] bucket_level_q;
   logic        [        Qp6W-1:0] state_qp6_q;
+  logic        [     TargetW-1:0] drain_cap;
   logic        [     TargetW-1:0] drain;
+  logic        [     MbRowsW-1:0] rows_q;
+  logic        [     MbRowsW-1:0] rows_sixes;
+  logic        [             2:0] rows_mod;
+  logic        [             2:0] left_out;
   logic        [     IdrSumW-1:0] idr_sum;
   logic        [  TargetPicW-1:0] pic_target;
   logic        [         QpW-1:0] job_clipped;
@@ -94,6 +113,14 @@ module gv_rc_plan
       target_q <= target;
       bucket_level_q <= bucket_level;
       state_qp6_q <= state_qp6;
+      rows_q <= mb_rows;
+      // a bucket over half full drains by up to a quarter of the target,
+      // unless the last picture was mostly still
+      if (!prev_still && bucket_level > BucketLevelW'(bucket_size >> 1)) begin
+        drain_cap <= target >> DrainFullCapShift;
+      end else begin
+        drain_cap <= target >> DrainCapShift;
+      end
     end
   end
 
@@ -118,6 +145,9 @@ module gv_rc_plan
     end
   end
 
+  // R mod 6 as R - 6 (R * 171 >> 10)
+  assign rows_sixes = MbRowsW'((RowsDivW'(rows_q) * RowsDivW'(SixthScale)) >> SixthShift);
+
   always_comb begin
     if (job_qp_q < qp_min_q) begin
       job_clipped = qp_min_q;
@@ -131,8 +161,8 @@ module gv_rc_plan
   always_ff @(posedge clk) begin
     unique case (state)
       PL_LOAD: begin
-        if ((bucket_level_q >> DrainShift) > BucketLevelW'(target_q >> DrainCapShift)) begin
-          drain <= target_q >> DrainCapShift;
+        if ((bucket_level_q >> DrainShift) > BucketLevelW'(drain_cap)) begin
+          drain <= drain_cap;
         end else begin
           drain <= TargetW'(bucket_level_q >> DrainShift);
         end
@@ -146,6 +176,7 @@ module gv_rc_plan
         q6_low <= Qp6W'(qp_min_q) * Qp6W'(6);
         q6_high <= Qp6W'(qp_max_q) * Qp6W'(6);
         q6 <= ref_valid_q ? state_qp6_q : Qp6W'(job_clipped) * Qp6W'(6);
+        rows_mod <= 3'(rows_q - rows_sixes * MbRowsW'(6));
       end
       PL_TARGET: begin
         target_eff <= target_q - drain;
@@ -163,10 +194,16 @@ module gv_rc_plan
       end
       PL_PICTURE: begin
         pic_target <= idr_q ? TargetPicW'(idr_sum >> 2) : TargetPicW'(target_eff);
+        left_out   <= mod_six(6'(rows_mod) * 6'(fraction));
       end
       PL_BUDGET: begin
         budget <= UnitBitsW'(((TargetPicW + 3)'(pic_target) << 3) >> unit_shift);
         minimum_units <= UnitBitsW'((((TargetPicW + 3)'(pic_target) << 3) >> unit_shift) >> 3);
+        if (MbRowsW'({left_out, 1'b0}) > rows_q) begin
+          loop_round <= MbRowsW'({left_out, 1'b0});
+        end else begin
+          loop_round <= rows_q;
+        end
       end
       default: begin
       end

@@ -394,12 +394,12 @@ static int check_rate_rules(void) {
   prm.rc_target = 1000;
   prm.rc_idr_ratio = 8;
   prm.rc_bucket = 2800;
-  prm.bucket_high = 80;
+  prm.bucket_high = 50;
   prm.scene_threshold = 2000;
   start.ref_valid = 1;
   start.pics_since_idr = 3;
   start.qp6 = 181;
-  start.bucket_level = 2400;
+  start.bucket_level = 1240;
   start.prev_sad_sum = 100000;
 
   /* Te 1000 - 31, units of 1 bit, QP 30 and a sixth: row 5 at 31; IDR target twice T */
@@ -450,7 +450,7 @@ static int check_rate_rules(void) {
   gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P_SKIP, 1);
   errors += rc.planned[5] != 30 || rc.row_qp[5] != 30;
 
-  /* a complete P picture of 1,200 bytes coded at 30 and 8 rows of 32: bucket 2,600 over 80%,
+  /* a complete P picture of 1,200 bytes coded at 30 and 8 rows of 32: bucket 1,440 over 50%,
      mean 3441 div 18 = 191 sixths, size term 9 log2(1200 / 969) = +3 */
   gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P, 1);
   for (int r = 1; r < 9; r++) rc.row_qp[r] = 32;
@@ -463,7 +463,7 @@ static int check_rate_rules(void) {
   result.still = 10;
   after = start;
   gv_enc_rc_finish(&rc, &prm, &start, &result, &after);
-  errors += after.bucket_level != 2600 || !after.skip_next || after.scene_change ||
+  errors += after.bucket_level != 1440 || !after.skip_next || after.scene_change ||
             after.qp6 != 194 || after.prev_still || !table.valid || table.in_use != 1 ||
             table.q6 != 181 || table.rows != 9 || table.cols != 11;
 
@@ -515,8 +515,32 @@ static int check_rate_rules(void) {
   gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P_SKIP, 1);
   after = start;
   gv_enc_rc_finish(&rc, &prm, &start, &result, &after);
-  errors += rc.pic_qp != 20 || after.qp6 != 120 || after.bucket_level != 2400 ||
+  errors += rc.pic_qp != 20 || after.qp6 != 120 || after.bucket_level != 1240 ||
             after.skip_next || after.prev_still;
+  prm.rc_enable = 1;
+  start.skip_next = 0;
+  start.prev_still = 0;
+
+  /* a bucket over half full lowers the target by up to a quarter: 1000 - min(300, 250) */
+  start.bucket_level = 2400;
+  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P, 1);
+  errors += rc.effective_target != 750 || rc.budget != 6000;
+  start.bucket_level = 1240;
+
+  /* two rows at 30 plan no row at 31 for qp6 181, and the loop takes the sixth back: mean
+     (720 + 4) div 4 = 181 at the target */
+  prm.mb_rows = 2;
+  prm.mb_count = 22;
+  table.valid = 0;
+  gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P, 1);
+  result.pic_type = GV_MODEL_PIC_P;
+  result.bytes = 969;
+  result.counted = 22;
+  result.still = 0;
+  result.sad_sum = 100000;
+  after = start;
+  gv_enc_rc_finish(&rc, &prm, &start, &result, &after);
+  errors += rc.planned[1] != 30 || after.qp6 != 181;
   return errors;
 }
 

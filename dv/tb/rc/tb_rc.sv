@@ -81,7 +81,9 @@ module tb_rc;
     STEP_STEP_CLAMP,
     STEP_RANGE_CLAMP,
     STEP_LIMIT_CLAMP,
-    STEP_STEADY
+    STEP_STEADY,
+    STEP_FULL_BUCKET,
+    STEP_SHORT
   } step_e;
 
   logic             clk = 1'b0;
@@ -264,6 +266,8 @@ module tb_rc;
   int unsigned aimed_marks = 0;
   int unsigned resets = 0;
   int unsigned steady_checked = 0;
+  int unsigned full_drains = 0;
+  int unsigned short_loops = 0;
 
   // steady content: bits of an MB at the phase's QP, and the picture sizes
   int unsigned steady_bits = 0;
@@ -342,6 +346,8 @@ module tb_rc;
     check_cover("foreign events", foreign_events);
     check_cover("resets", resets);
     check_cover("steady phases", steady_checked);
+    check_cover("drains of a full bucket", full_drains);
+    check_cover("short loops rounded up", short_loops);
     gv_tb_pkg::end_run(errors);
   endtask
 
@@ -451,7 +457,7 @@ module tb_rc;
   // the directed steps of a seed, in a random order of their groups
   task automatic plan_steps();
     int unsigned order[$];
-    order = '{0, 1, 2, 3, 4, 5, 6};
+    order = '{0, 1, 2, 3, 4, 5, 6, 7};
     order.shuffle();
     foreach (order[i]) begin
       plan_head.push_back(1'b1);
@@ -465,6 +471,10 @@ module tb_rc;
         3: plan = {plan, STEP_RIGHT, STEP_RIGHT, STEP_RIGHT, STEP_RIGHT};
         4: for (int k = 0; k < 6; k++) plan.push_back(STEP_FRACTION);
         5: plan = {plan, STEP_STEP_CLAMP, STEP_RANGE_CLAMP, STEP_RANGE_CLAMP, STEP_LIMIT_CLAMP};
+        7: begin
+          plan = {plan, STEP_FULL_BUCKET, STEP_FULL_BUCKET, STEP_FULL_BUCKET};
+          plan = {plan, STEP_SHORT, STEP_SHORT, STEP_SHORT};
+        end
         default: for (int k = 0; k < SteadyPictures; k++) plan.push_back(STEP_STEADY);
       endcase
       while (plan_head.size() < plan.size()) plan_head.push_back(1'b0);
@@ -543,6 +553,15 @@ module tb_rc;
         state.qp6 = Qp6W'(6 * pick(int'(cfg.qp_min) + 1, int'(cfg.qp_max) - 1) + plan_fraction);
         plan_fraction = (plan_fraction + 1) % 6;
       end
+      STEP_FULL_BUCKET: begin
+        state.prev_still = 1'b0;
+        state.bucket_level = 32'(pick(int'(cfg.rc_bucket_size >> 1) + 1, int'(cfg.rc_bucket_size)));
+      end
+      STEP_SHORT: begin
+        // two rows code fractions 1, 2, 4 and 5 a sixth or two below qp6
+        state.qp6 = Qp6W'(6 * pick(int'(cfg.qp_min) + 4, int'(cfg.qp_max) - 4) +
+                          (chance(50) ? pick(1, 2) : pick(4, 5)));
+      end
       default: ;
     endcase
     context_state[STREAM_MAIN] = state;
@@ -566,8 +585,14 @@ module tb_rc;
         cfg.qp_min = QpW'(int'(cfg.qp_max) > 2 ? int'(cfg.qp_max) - 2 : 0);
         cfg.qp_row_step = 3'(MaxRowStep);
       end
-      STEP_TABLE, STEP_ALL_SKIP, STEP_ALL_STILL, STEP_FULL: begin
+      STEP_TABLE, STEP_ALL_SKIP, STEP_ALL_STILL, STEP_FULL, STEP_FULL_BUCKET: begin
         cfg.scene_threshold = '0;
+      end
+      STEP_SHORT: begin
+        cfg.scene_threshold = '0;
+        stream_rows[STREAM_MAIN] = MinRows;
+        if (stream_cols[STREAM_MAIN] >= Distance)
+          stream_cols[STREAM_MAIN] = pick(MinCols, Distance - 1);
       end
       STEP_HOLD: begin
         cfg.scene_threshold = 16'(pick(50, 400));
@@ -668,7 +693,8 @@ module tb_rc;
     end
     scene_jump = step == STEP_HOLD || step == STEP_RANDOM && chance(5);
     aim_allowed = content != CONTENT_SKIP && content != CONTENT_STEADY &&
-        (step == STEP_RANDOM || step == STEP_RIGHT || step == STEP_FRACTION || step ==
+        (step == STEP_RANDOM || step == STEP_RIGHT || step == STEP_FRACTION ||
+         step == STEP_FULL_BUCKET || step == STEP_SHORT || step ==
          STEP_STEP_CLAMP || step == STEP_RANGE_CLAMP || step == STEP_LIMIT_CLAMP);
 
     // the way the picture ends
@@ -691,6 +717,7 @@ module tb_rc;
     if (step == STEP_ALL_STILL) begin
       still_percent = 100;
     end else if (step == STEP_ALL_SKIP || step == STEP_STEADY || step == STEP_HOLD ||
+                 step == STEP_FULL_BUCKET || step == STEP_SHORT ||
                  step == STEP_FULL || step == STEP_TABLE) begin
       still_percent = 0;
     end else begin
@@ -850,6 +877,8 @@ module tb_rc;
   // the picture end: expected state, and the write-back of the sequencer
   task automatic model_end();
     gv_stream_state_t s;
+    logic full_drain;
+    logic loop_ran;
     s = context_state[picture.stream];
     expected_state = s;
     expected_state.qp6 = Qp6W'(gv_rc_ref_result(ResQp6));
@@ -890,6 +919,12 @@ module tb_rc;
       wide_means++;
     end
     if (gv_rc_ref_info(InfoStillHeld) != 0) still_holds++;
+    if (picture.cfg.rc_enable && picture.pic_type == PIC_P) begin
+      full_drain = gv_rc_ref_info(InfoFullDrain) != 0;
+      loop_ran   = gv_rc_ref_info(InfoComplete) != 0 && gv_rc_ref_info(InfoHold) == 0;
+      if (full_drain && (s.bucket_level >> 3) > 32'(picture.cfg.rc_target >> 5)) full_drains++;
+      if (loop_ran && gv_rc_ref_info(InfoRound) > int'(picture.mb_rows)) short_loops++;
+    end
     if (picture.pic_type == PIC_P && picture.cfg.rc_enable && last_type[picture.stream] ==
         PIC_P_SKIP && previous_step == STEP_SKIP_ONLY && held_before_skip && s.scene_change &&
         gv_rc_ref_info(

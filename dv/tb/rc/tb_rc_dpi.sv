@@ -85,6 +85,8 @@ package tb_rc_dpi;
   localparam int InfoMean10 = 13;
   localparam int InfoSizeStep = 14;
   localparam int InfoStillHeld = 15;
+  localparam int InfoFullDrain = 16;
+  localparam int InfoRound = 17;
 
   // how a row QP became final
   localparam int RowOpen = 0;
