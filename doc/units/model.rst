@@ -780,7 +780,9 @@ an entry averaged with the table in use, the decision column of a 4-MB-wide
 picture, a skip-only picture, the picture loop from the coded mean with its
 size term and a mostly still picture that keeps the QP and drops the table,
 the picture of a scene change and the one after it, an early close, IDR
-pictures and the first picture of a stream, and rate control off.
+pictures and the first picture of a stream, rate control off, the target of
+a bucket over half full and the loop of a picture of two rows, whose plan
+leaves out a sixth of the fraction.
 It then checks the history rules on a 64x64 picture whose one changed MB is
 worked out by hand: the moving decision on both sides of the level
 threshold and of the cold threshold, with level 0 for the moving MB and the
@@ -1492,14 +1494,15 @@ to picture after the step, which it did in no run.
      - +13.4%
      - 2
 
-The 64x32 walk-through misses the total in all four runs: +7.23% and +6.69%
-with still detection off (scene detection on and off) and -23.58% and
--25.33% with the default settings, with no run of mean row offsets beyond
-1 QP. Under the default settings the pictures without the figure are mostly
-still and code in about 10 bytes, and the bucket holds only the bytes sent
-above the target, so what they leave is never spent. With still detection
-off the fractional QP falls from about 168 to 145 while the figure is out
-of the picture, and the pictures that it enters again run over the target.
+The 64x32 walk-through meets the total with still detection off (-0.08% and
+-0.72%, scene detection on and off) and misses it with the default settings
+(-27.85% and -29.65%), with no run of mean row offsets beyond 1 QP. Under
+the default settings the pictures without the figure are mostly still and
+code in about 10 bytes, and the bucket holds only the bytes sent above the
+target, so what they leave is never spent. With still detection off the
+fractional QP swings between about 148 and 172 in each cycle of twelve
+pictures after the first one, falling while the figure is out of the
+picture.
 
 In the other runs the totals lie within -0.2% and +3.7% and no slice
 exceeds its cap. At 640x480 every picture after the step lies within 15%
@@ -1530,11 +1533,18 @@ mostly still.
 
 The self-test with 500
 random pictures (10,000 residual MBs) finds no difference between the
-encoder model and the other references.
+encoder model and the other references, and the rate rules give the values
+worked out by hand.
 
 ``make porch-model`` at both sizes and ``make hist-model`` were run again
 on the rules of the fractional picture QP. Every run of the figure of the
 porch cases met its targets (156 runs at each size), and so did every run
 of ``make hist-model`` (162 runs). The porch figures, the ellipse, the
 walk-in figures and the table of the rate runs of ``make hist-model`` above
-are those of these runs.
+are those of these runs. Under the current rules, with the pull of a quarter
+above half the bucket and the rounding term of the picture loop, the six
+runs of ``make hist-model`` under rate control were repeated with the same
+driver options and code every picture as before. Only the target of the
+first P picture at noise 18 moves, because the IDR picture leaves the bucket
+over half full, and that picture is still. The other runs of both targets
+code without rate control.
