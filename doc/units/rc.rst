@@ -1115,23 +1115,45 @@ Synthesis
 ---------
 
 Synthesis of the unit alone for ASAP7 (RVT cells) at the slow corner and a
-1,667 ps clock, with the project's port budgets, gives 25,531 cells, 5,850 of
-them registers, and an area of 4,817 um\ :sup:`2`, four register file macros
-of the row table included, as the synthesis step of ``make pnr UNIT=gv_rc``
-reports them. The worst slack by ideal clocks is +130.0 ps, and the synthesis
-estimate of the layout meets the clock with 165.2 ps to spare. The layout
-(``make pnr UNIT=gv_rc``) has 30,762 standard cells beside the four macros, a
-worst setup slack of +139.4 ps at the slow corner and a worst hold slack of
-+8.6 ps at the fast corner, and the routed netlist is equal to the RTL
-(``make equiv UNIT=gv_rc``). The old unit, with its parallel ladders, took
-32,878 cells.
+1,667 ps clock, with the project's port budgets, and its layout give the
+results below, as ``make pnr UNIT=gv_rc`` reports them. The cells and the
+area of synthesis include the four register file macros of the row table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Result
+     - Value
+   * - Cells after synthesis
+     - 25,625, of them 5,897 registers
+   * - Area after synthesis
+     - 4,819 um\ :sup:`2`
+   * - Worst slack by ideal clocks
+     - +89.7 ps, from the integer picture QP of the plan to the offset of a
+       row write of the row table
+   * - Synthesis estimate of the layout
+     - +177.9 ps
+   * - Standard cells of the layout
+     - 33,026 beside the four macros
+   * - Worst setup slack, slow and fast corner
+     - +211.5 ps and +448.3 ps
+   * - Worst hold slack, slow and fast corner
+     - +48.5 ps and +17.0 ps
+   * - Router DRC violations and unrouted nets
+     - 0 and 0
+
+The routed netlist is equal to the RTL (``make equiv UNIT=gv_rc``). The old
+unit, with its parallel ladders, took 32,878 cells.
 
 In synthesis of the whole design the row QP lookup of the unit, which takes a
 row number through the planned QP and the slots of decided rows, missed the
 clock by 195 ps while the engine chose its lookup row from its state. The
 engine now registers the lookup row a state ahead, and the whole design then
-meets the clock (``make synth``), with the IDR target sum of the plan among
-its latest paths.
+met the clock (``make synth``), with the IDR target sum of the plan among its
+latest paths. The cap ``Dc`` and the rounding term ``max(R, 2c)`` were added
+after that run in registers of their own, away from that sum, and ``make
+synth`` has not been run on them.
 
 Verification
 ------------
