@@ -458,8 +458,8 @@ column names its test.
        the read DMA and every window read has returned its last beat
        (DR-27), so the DMA holds nothing of the window's, and hides the
        port from the window until the copy ends.
-     - Queue testbench (copies taking the port with window reads in flight,
-       assertions on the ownership, the flush and every copy beat), top case
+     - Queue testbench (closes with window reads in flight, assertions on
+       the ownership, the flush and every copy beat), top case
        ``close_abort`` (decoded frame against the reconstruction)
    * - DR-24
      - The submission floor of the ring was 2 bytes per coded MB plus 1024

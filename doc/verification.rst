@@ -206,8 +206,8 @@ file. A testbench that writes a file fails when it is given no folder.
        padded picture
    * - ``recq``
      - random commit, replay and flush sequences with early closes and
-       filler records, a stub deblocking reader, row buffer writes and the
-       order of the records handed on
+       filler records, closes with window reads in flight, a stub deblocking
+       reader, row buffer writes and the order of the records handed on
    * - ``intra``
      - IDR, P, skip-only and bypassed pictures of random, smooth, striped,
        flat, extreme, diagonal-edge, turning-stripe and level content,
@@ -254,7 +254,8 @@ preview stream of ``porch_rc``) is placed in a 1 MB slot instead, with the
 chroma plane 512 KB after the luma plane, because its chroma plane would
 otherwise overwrite the bottom of its own luma plane in memory. A case is
 chosen with ``+case=NAME``, or else by the seed modulo 1000, and the ``seeds``
-file lists one seed per case, three for ``backpressure``.
+file lists one seed per case, three for ``backpressure`` and two for
+``close_latency``.
 Pictures come from the testbench's own seeded generator (gradients, a
 value-noise texture, noise, squares and smooth ramps), or from the NumPy
 content generator in ``dv/tests/cases`` (uniform noise, flare, oriented
@@ -1650,7 +1651,7 @@ the existing cases that close a picture early (seeds 7, 19 to 22, 60 to 70,
 1102 and 2102, and ``make test`` runs ``close_latency`` on seeds 100 and 2100
 as well, whose draws abort running P pictures in different rounds. The
 closes of case 100 completed 1,278 to 2,846 cycles after the abort. The Verilator build without optimization
-took 140 to 150 seconds for cases 96 and 98 and under 40 for the other two
+took 140 to 150 seconds for cases 96 and 98 and under 40 for cases 97 and 99
 with three runs at once, and up to 430 seconds for cases 96 and 98 on a
 machine loaded five times over, inside the ten minutes a run is given, so
 none is marked ``sim-only``.

@@ -495,9 +495,11 @@ by the DMA adds one, and a beat with ``data_last`` that reaches the window
 subtracts one. The DMA marks the last beat of every request, also of one that
 it splits at a 4 KB boundary or that fails, so the count returns to 0 when
 every read has ended. A ``flush_done`` of the window clears the count, because
-the DMA has then dropped every beat of the window's reads. The DMA holds at
-most 19 reads of one client (``WindowReadsMax``), two in its request queue,
-one per burst in flight and one in its data register.
+the DMA has then dropped every beat of the window's reads. Every window
+request is at least 16 bursts long, so the DMA holds at most five of them:
+two in its request queue, one in its splitter, one in its tag entries and one
+whose last beat is in its data register. The checker bounds the count by
+``WindowReadsMax`` (19).
 
 A window request that the DMA has seen stays presented in ``PORT_WAIT`` until
 it is taken, because the DMA takes no withdrawn request. Newer requests are

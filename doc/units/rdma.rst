@@ -38,7 +38,8 @@ Ports
      - client 0, source pixels
    * - ``ref_rd``
      - ``gv_rd_if.dma``
-     - client 1, reference window
+     - client 1, reference window, and the reference copy of the
+       reconstruction queue after an early close
    * - ``roi_rd``
      - ``gv_rd_if.dma``
      - client 2, ROI mask

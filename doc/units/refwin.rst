@@ -234,6 +234,14 @@ the row index and sums them in pairs and then whole, with a register stage
 after each step, so a request is presented six cycles after the group starts. The request tag
 holds the chroma flag in bit 7 and the first slot in bits 3 to 0.
 
+The fill's client reaches the read DMA through the reconstruction queue,
+which copies the reference over the same client after an early close of a P
+or skip-only picture. The queue then holds a new fill request back until
+every read that the DMA has taken from the window has returned its last
+beat, and presents none while it copies. It never flushes the client, so
+every fill request that the DMA takes returns all of its beats (source, row
+and reconstruction buffers document, section Reference copy).
+
 At a read latency of 150 cycles a group in the middle of a picture (576 beats,
 144 bursts) takes about 1,100 cycles, and the window sustains about 270 cycles
 per MB with fast stages. S1 starts MB ``m`` as soon as column ``m + 4`` is
