@@ -336,7 +336,9 @@ that grows 1.4 times per QP, a row step of 2 and a range of 6 around the
 picture QP. The reviewer found the row decisions deterministic under slice
 cap replays, read-error fillers, early closes and interleaved streams, and no
 deadlock at 4 MBs wide. The dead band of DR-15 went away with the picture
-step it belonged to.
+step it belonged to, and the cap of 1/32 on the bucket's pull holds only
+while the bucket is at most half full or the last picture was mostly still
+(Rate control document, section Targets).
 
 .. list-table::
    :header-rows: 1

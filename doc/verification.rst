@@ -1071,7 +1071,8 @@ on the same content. They end 7.9% to 10.3% above 60 targets. Their first
 pictures climb from the job's QP over the target (the IDR picture of
 ``rate_detail_pan`` is 746 bytes against an IDR target of 240, and pictures 1
 and 2 are 186 and 237 bytes), and the bucket pays the excess back by at most
-a 32nd of the target a picture. Pictures of 8 and 18 MBs also swing beyond
+a quarter of the target a picture while it is more than half full, and by a
+32nd below that. Pictures of 8 and 18 MBs also swing beyond
 the band with their content, before the step as well as after it, and a
 skip-only picture of 10 or 11 bytes follows whenever the bucket passes its
 high mark. ``rate_detail_pan_large_qp37`` also moves its fractional QP up
@@ -1957,8 +1958,7 @@ the case that runs them, and the others are listed in :doc:`known_issues`.
   ``ref_read_error``, with the ring in ``ring_write_error`` and rate control
   in ``fault_rc`` and ``ring_error_rc``.
 - Rate: recovery within five pictures after an illumination step and total
-  size within 5% over 60 pictures: seeds 36 to 43 and 45 to 47 (Rate cases).
-- An abort next to the slice cap.
-
-- An abort next to the slice cap: ``abort_cap``. The ROI mask with the wake
-  event.
+  size within 5% over 60 pictures: seeds 36 to 43, 45 to 47 and 110 to 114
+  (Rate cases).
+- An abort next to the slice cap: ``abort_cap``.
+- The ROI mask with the wake event: ``porch_roi_wake``.

@@ -1312,7 +1312,13 @@ picture) has a 16x24 figure that crosses a still scene in nine of every
 twelve pictures and a step at picture 20. It runs once with still detection
 off and once with the default pre-analysis settings, and both are held to
 the 60-picture total alone, because its pictures without the figure cannot
-reach the 15% band. The moving texture and the static porch before the light
+reach the 15% band. The detailed pan of the top-level rate cases
+(``detail_pan`` of ``gen_cases.py``, noise 4, a light step at picture 20)
+runs at 64x32 with a target of 160 bytes and at 96x48 with 360 bytes, from a
+first QP of 30 and of 37, and at 96x48 from QP 30 with a slice cap of 800.
+These runs keep the default pre-analysis settings, take QP limits 0 to 51
+and a scene threshold of 1024 where scene detection is on, and are held to
+the band and the total. The moving texture and the static porch before the light
 switches on
 (``lavfi_texture_step`` and ``lavfi_porch_light_on``, both under noise 12)
 run with the default pre-analysis settings, and the runs with the light off,
@@ -1504,8 +1510,8 @@ fractional QP swings between about 148 and 172 in each cycle of twelve
 pictures after the first one, falling while the figure is out of the
 picture.
 
-In the other runs the totals lie within -0.2% and +3.7% and no slice
-exceeds its cap. At 640x480 every picture after the step lies within 15%
+In the other runs at 176x144 and 640x480 the totals lie within -0.2% and
++3.7% and no slice exceeds its cap. At 640x480 every picture after the step lies within 15%
 (worst -7.5%), and the
 mean row offset stays within 1 QP after at most two pictures, except in the
 fractal pan without scene detection, whose step picture takes ``qp6`` from

@@ -619,8 +619,8 @@ cannot pay back within 60 pictures. The pull of a quarter brings such a
 bucket below half in a few pictures. It takes pictures up to 25% below
 ``T``, outside the 15% band that pictures after an illumination step are
 held to, so it applies only above half the bucket, which none of the
-illumination steps of ``make rate-model`` reaches (at most 44% of the
-bucket). It does not apply after a mostly still picture either, because such a
+illumination steps of the 176x144 and 640x480 runs of ``make rate-model``
+reaches (at most 44% of the bucket). It does not apply after a mostly still picture either, because such a
 picture costs what its content needs whatever its target, and a lower
 target would only raise a QP that a still scene never lowers. A P picture
 that is complete and not skip-only asks for a skip-only picture next when
@@ -1146,14 +1146,14 @@ area of synthesis include the four register file macros of the row table.
 The routed netlist is equal to the RTL (``make equiv UNIT=gv_rc``). The old
 unit, with its parallel ladders, took 32,878 cells.
 
-In synthesis of the whole design the row QP lookup of the unit, which takes a
-row number through the planned QP and the slots of decided rows, missed the
-clock by 195 ps while the engine chose its lookup row from its state. The
-engine now registers the lookup row a state ahead, and the whole design then
-met the clock (``make synth``), with the IDR target sum of the plan among its
-latest paths. The cap ``Dc`` and the rounding term ``max(R, 2c)`` were added
-after that run in registers of their own, away from that sum, and ``make
-synth`` has not been run on them.
+The engine registers its lookup row a state ahead, because the row QP
+lookup, which takes a row number through the planned QP and the slots of
+decided rows, does not fit in the cycle behind the decode of the engine's
+state in synthesis of the whole design (195 ps short). The last
+run of ``make synth`` met the clock with the IDR target sum of the plan among
+its latest paths. That run predates the cap ``Dc`` and the rounding term
+``max(R, 2c)``, which the plan keeps in registers of their own, away from
+that sum.
 
 Verification
 ------------
