@@ -463,8 +463,10 @@ from the registered picture setup, one cycle after the ``pic`` handshake, to
 keep that input off their wide enables and resets. The addresses of row 1 are
 added from the registered setup in the cycle of the start, because an add
 from the ``pic`` input at the handshake missed the clock behind the input
-delay. Each histogram bin has its own incrementer, and the SAD
-sum adds in its low 20 bits and takes its upper bits plus one from a register,
+delay. The walk over the MBs of an early close is marked by a flag register
+of its own, which selects the MB coordinates of the ROI and history row
+readers, so their lookups start from a flop and not from a decode of the
+phase. Each histogram bin has its own incrementer, and the SAD sum adds in its low 20 bits and takes its upper bits plus one from a register,
 which lags a change by one cycle. After a carry or a clear the low bits hold
 less than one SAD, so the sum cannot carry again in that cycle.
 
