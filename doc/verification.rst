@@ -299,7 +299,7 @@ Every completion entry is checked as follows.
   and bit count of every committed MB, fillers of read errors included.
   After an abort the model gets CPL_MBS as the committed MB count. The
   testbench also sets the model's flag of an abort at a cap replay whenever
-  a slice starts at the first MB not committed, which every close now
+  a slice starts at the first MB not committed, which every close
   opens, so the flag changes only the model's list of writer decisions (a
   cap replay of that MB where the writer made one), never its bytes,
   reconstruction, map or completion. Ring exhaustion follows in the model
