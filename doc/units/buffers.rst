@@ -499,7 +499,8 @@ the DMA has then dropped every beat of the window's reads. Every window
 request is at least 16 bursts long, so the DMA holds at most five of them:
 two in its request queue, one in its splitter, one in its tag entries and one
 whose last beat is in its data register. The checker bounds the count by
-``WindowReadsMax`` (19).
+``WindowReadsMax`` (20), the most that the DMA can hold of a client whose
+requests are one burst long, and the count is 5 bits wide.
 
 A window request that the DMA has seen stays presented in ``PORT_WAIT`` until
 it is taken, because the DMA takes no withdrawn request. Newer requests are

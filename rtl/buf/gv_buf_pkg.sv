@@ -25,9 +25,10 @@ package gv_buf_pkg;
   // reference copy of an early close: two MB slots beside the ring
   localparam int unsigned CopySlots = 2;
 
-  // window reads that the read DMA can hold at once: its request queue, one
-  // request per burst in flight and the beat in its data register
-  localparam int unsigned WindowReadsMax = MaxReadsOutstanding + 3;
+  // reads of one client that the read DMA can hold at once: two in its
+  // request queue, one in its splitter, one per burst in flight and one whose
+  // last beat is in its data register
+  localparam int unsigned WindowReadsMax = MaxReadsOutstanding + 4;
   localparam int unsigned WindowReadsW = $clog2(WindowReadsMax + 1);
 
   typedef struct packed {

@@ -579,8 +579,8 @@ module gv_pre
   end
 
   // the map rows are looked up for the committed MB, or for the MB walked
-  // the walk flag is a register of its own, because the map lookup behind
-  // these selects is the longest path of the unit
+  // the walk flag is a register of its own, which keeps the phase decode off
+  // the map lookup behind these selects
   assign map_x = walk_q ? walk_x_q : commit_x_q;
   assign map_y = walk_q ? walk_y_q[MbYW-1:0] : commit_y_q;
   assign level_valid = (c_valid_q || walk_go) && pic_q.cfg.mmap_enable;
