@@ -155,6 +155,12 @@ so they are reported without failing it.
        ``rate_right_detail`` (seeds 36, 45, 47)
      - The RTL equals the model, and both miss the 15% band after the
        illumination step at 176x144 (section Targets).
+   * - Top cases ``rate_detail_pan``, ``rate_detail_pan_qp37``,
+       ``rate_detail_pan_large``, ``rate_detail_pan_large_qp37`` and
+       ``rate_detail_pan_cap`` (seeds 110 to 114)
+     - The RTL equals the model. The detailed pans at 64x32 and 96x48 miss
+       the 15% band after the light step, and three of them miss the
+       60-picture total (section Targets).
    * - Top case ``rate_porch_light_on`` (seed 43)
      - The RTL equals the model. The step picture, in which the light
        switches on over the still porch, is 1,354 bytes against a target of
@@ -208,36 +214,59 @@ Targets
        band (worst +26.8%), and with each entry averaged with the table in
        use and no row lowered while the picture is mostly still, 7 do (the
        figures above). The second is kept. Three picture-step controllers
-       before this design missed the band at 176x144 as well. In ``make rate``
-       the RTL equals the model in every picture of the 11 sequences. Seven
-       of the ten held to the band meet it (worst -12.3%,
-       ``rate_idr_period``), and the noise 4
-       pan misses it at picture 35 (+18.7%), with the same content under a
-       small bucket at picture 47 (+26.3%) and the right-half pan at picture
-       47 (+16.4%).
+       before this design missed the band at 176x144 as well. Missed by
+       every run of the detailed pan at 64x32 and 96x48 (up to +171.1% on
+       the model), whose pictures of 8 and 18 MBs swing with their content
+       before the light step as well as after it. In ``make rate`` the RTL
+       equals the model in every picture of the 16 sequences. Seven of the
+       ten 176x144 sequences held to the band meet it (worst -12.3%,
+       ``rate_idr_period``), and the noise 4 pan misses it at picture 35
+       (+18.7%), with the same content under a small bucket at picture 47
+       (+26.3%) and the right-half pan at picture 47 (+16.4%). The five
+       detailed pans miss it (+50.0% to +126.1%, seeds 110 to 114).
    * - No mean row offset beyond 1 QP for more than two pictures after the
        step (design review)
-     - Met in 39 of the 40 runs of ``make rate-model``. The fractal pan at
+     - Met in 49 of the 50 runs of ``make rate-model``. The fractal pan at
        640x480 without scene detection keeps it for three pictures (-2.6,
        -1.3 and -1.1), after its step picture took the fractional QP from
-       160 to 202 sixths. Met in all 11 sequences of ``make rate``, where
+       160 to 202 sixths. Met in all 16 sequences of ``make rate``, where
        ``rate_lavfi_pan`` and ``rate_vga_pan`` keep it for two pictures.
-   * - Total size within 5% of target over 60 pictures
-     - Met for sequences whose pictures need their target: every other run
-       of ``make rate-model`` (within +3.7%) and every 60-picture sequence
-       of ``make rate`` that is held to it (within +3.8%), in which the RTL
-       equals the model. Missed by a sequence with still pictures, the
-       64x32 walk-through of ``make rate-model`` (160 bytes a picture, a
-       figure that crosses a still scene with noise 4 in nine of every
-       twelve pictures, a light step at picture 20). Under the default
-       pre-analysis settings it ends 23.6% below its target with scene
-       detection and 25.3% below without it. A mostly still picture costs
+       The picture QP of the 96x48 detailed pans of ``make rate`` moves up
+       and down by more than 1 QP at pictures 43 and 57 (seeds 112 and
+       114), and that of five detailed pans of ``make rate-model`` once or
+       twice.
+     - Met by every 176x144 and 640x480 run of ``make rate-model`` (within
+       +3.7%) and every 176x144 sequence of ``make rate`` held to it (within
+       +3.8%), and by the 64x32 walk-through with still detection off
+       (-0.1% and -0.7%). Missed by the detailed pan, a fine texture panned
+       7 pixels right a picture and 1 down every fourth, with noise 4 and a
+       light step of +50 at picture 20 (64x32 at 160 bytes and 96x48 at 360
+       bytes a picture, a bucket of eight targets with a high mark of 80%,
+       QP limits 0 and 51, a row step of 1). In ``make rate`` it ends +5.9%
+       (64x32 from JOB_CTRL.QP 30 with scene detection), +6.7% (96x48 from
+       QP 30) and +5.5% (96x48 from QP 30 with a cap of 800), and meets the
+       total from QP 37 without scene detection (+4.1% at 64x32, +1.4% at
+       96x48). On the model its ten runs end +1.4% to +6.7%, eight of them
+       above 5%. The first pictures, coded while the fractional QP climbs
+       from the job's QP, and the pictures after the content grows fill the
+       bucket. The pull of a quarter of the target brings it below half,
+       where the pull of a 32nd leaves three to four targets in it at the
+       end, and the total is over by that much. The quarter pull and the
+       rounding term of the picture loop took these pans from +7.9% to
+       +10.3% to the figures above. A quarter pull from a lower level would
+       take pictures after an illumination step of the 176x144 sequences 25%
+       below their target, outside the band. Two other forms were measured on
+       the model, the rounding term as ``2c + R`` and that with a pull of a
+       16th at any level, and each made four runs that meet their targets
+       with the rules above miss them. Also missed by a sequence with still
+       pictures, the 64x32 walk-through of ``make rate-model`` (160 bytes a
+       picture, a figure that crosses a still scene with noise 4 in nine of
+       every twelve pictures, a light step at picture 20), which ends 27.9%
+       below its target with scene detection and 29.7% below without it
+       under the default pre-analysis settings. A mostly still picture costs
        only what its content needs, and the bucket holds only bytes sent
        above the target, so the bytes that still pictures leave are never
-       spent later. With still detection off the same content ends 7.2% and
-       6.7% above its target, because the picture QP falls while the figure
-       is out of the picture, the pictures that it enters again run over the
-       target, and the bucket lowers the target by at most a 32nd.
+       spent later.
    * - At most 900 cycles per MB on P pictures
      - Met, by the figures in the README (``make test-top``, cases
        ``throughput``, with the motion map and its history on, and
