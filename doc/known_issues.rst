@@ -181,21 +181,17 @@ Targets
      - State
    * - 1667 ps on the whole design (``make synth``)
      - Met by the last run of ``make synth`` on the current RTL, which aims
-       at 90% of the period, by +4.9 ps (the IDR target sum of rate
-       control's plan), with no negative path, while the synthesis estimate
-       of the layout meets the clock by +171 ps. The margin is thin and not
-       stable. Synthesis trades spare time for area, so a change in any unit
-       moves the worst paths of the others by up to about a hundred
-       picoseconds. The first run on the merged RTL of this version missed by
-       -29.4 ps in the increment of ``gv_cavlc``'s chunk write pointer
-       behind its full-chunk decision, a unit that had not changed, and the
-       pointer now loads a register that holds its successor. Earlier
-       versions missed in rate control's row QP lookup (-195.3 ps), the
-       item buffer of ``gv_cavlc`` (-123.6 ps) and the transform feed of
-       ``gv_s3`` (-213.6 ps). Paths within 25 ps in the current run lie in
-       rate control's plan (+4.9 ps and +16.7 ps), the repeat row of
-       ``gv_srcbuf``'s fetch (+16.6 ps) and the chunk write data of
-       ``gv_cavlc`` (+20.7 ps).
+       at 90% of the period, by +2.7 ps (a ladder comparison of rate
+       control's engine behind the decode of its state), with no negative
+       path, while the synthesis estimate of the layout meets the clock by
+       +215 ps. The margin is thin and not stable. Synthesis trades spare
+       time for area, so a change in any unit moves the worst paths of the
+       others by up to about a hundred picoseconds. In this version a change
+       of the reconstruction queue alone moved the ROI map lookup of
+       pre-analysis, which had not changed, to -33.9 ps, and pre-analysis
+       now keeps its walk phase in a register of its own for that path. The
+       next paths lie in the weights of rate control's engine (+34.5 ps)
+       and its sum of row QPs (+39.9 ps).
    * - Picture size within 15% of target within five pictures after an
        illumination step
      - Met on the model at 640x480 in all 16 held runs of ``make
