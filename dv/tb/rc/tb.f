@@ -9,3 +9,5 @@ dv/common/gv_tb_pkg.sv
 dv/tb/rc/tb_rc_dpi.sv
 dv/tb/rc/tb_rc.sv
 dv/model/gv_rc_ref.c
+dv/model/gv_enc_rc.c
+dv/model/test/gv_rc_rules_test.c

@@ -1694,6 +1694,8 @@ module tb_rc;
     foreach (last_type[s]) last_type[s] = PIC_NONE;
     foreach (complexity[s]) complexity[s] = 100.0;
     foreach (per_qp[s]) per_qp[s] = 1.26;
+    if (gv_rc_rules_test(seed) != 0)
+      report("the rate rules of a C model differ from the rules check");
     gv_rc_ref_reset();
     picture = '0;
     pic_if.pic = '0;

@@ -61,6 +61,10 @@ package tb_rc_dpi;
   import "DPI-C" function int gv_rc_ref_info(input int field);
   import "DPI-C" function int gv_rc_ref_result(input int field);
 
+  // the target and picture loop rules of both C models against a check of its own,
+  // which leaves the reference reset
+  import "DPI-C" function int gv_rc_rules_test(input int seed);
+
   // returned state
   localparam int ResQp6 = 0;
   localparam int ResBucketLevel = 1;
