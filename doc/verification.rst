@@ -151,7 +151,9 @@ file. A testbench that writes a file fails when it is given no folder.
        row offsets beyond 1, two steady sequences whose sizes at two
        neighbouring QPs lie on both sides of a band edge and whose picture QP
        must settle inside the dead band, early, immediate and missing picture
-       ends, rate control on and off, a reset in mid-picture
+       ends, rate control on and off, a reset in mid-picture, and before the
+       first picture the targets, bucket and picture loop of both C models
+       against a check of the rules written apart from them
    * - ``pre``
      - still and moving decisions at the threshold boundaries, by the MB and
        by the quadrant SAD at both scales, the histogram

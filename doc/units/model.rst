@@ -30,6 +30,10 @@ needs in its ``tb.f``.
      - self-test of all three against hand-computed values
    * - ``test/gv_cavlc_stream.c``
      - writes a decodable stream of random MBs coded by the writer
+   * - ``test/gv_rc_rules_test.c``
+     - the targets, bucket and picture loop of ``gv_enc_rc.c`` and of the
+       rate control reference ``gv_rc_ref.c`` against rules of its own, run
+       by ``tb_rc``
    * - ``gv_enc_model.c``
      - the encoder model: submission checks, picture setup, the MB loop
        with replays and early close, deblocking, stream state

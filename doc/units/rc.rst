@@ -1218,6 +1218,22 @@ keeps the stream contexts as the sequencer does, pulses ``pic_over`` up to 40
 cycles after each picture end, and drives ``state_ready`` at random, now and
 then low for up to 60 cycles.
 
+Before its first picture each seed also runs a check of the rules of Targets,
+Picture loop and Bucket that is written from this document apart from both C
+models (``dv/model/test/gv_rc_rules_test.c``). It compares the unit reference
+and the rate control of the encoder model (``gv_enc_rc.c``) with its own
+rules on every target below 40, bucket below 20 and level up to three above
+the bucket, and on random targets and buckets at the levels next to half the
+bucket and next to either cap. It compares ``max(R, 2c)`` and ``qm6`` for
+every row count from 1 to 128 and every fraction, the latter over every sum
+of row QPs that the row range allows, and the returned state of 1,200 random
+pictures of one stream. Each of these pictures is set up from the state that
+the rules returned for the picture before, so early closes, holds, skip-only
+and IDR pictures, changes of geometry and rate control off pass their level
+and ``prev_still`` on. A difference fails the seed, and so does a seed in
+which no picture loop ran under a pull of a quarter or under one that
+``prev_still`` held back.
+
 Each seed runs 320 pictures of both streams. About 50 of them form directed
 groups on the main stream, in a random order of the groups and with pictures
 of the preview stream between them.
