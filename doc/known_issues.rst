@@ -397,4 +397,12 @@ Weaknesses
        model, written by verification from the documents, checks them at the
        top level. The Intra4x4 reference of both testbenches was written by
        verification and is checked against a second implementation
-       (testbench ``i4ref``).
+       (testbench ``i4ref``). The rules of rate control in both the encoder
+       model and the unit reference of ``gv_rc`` are checked against a third
+       implementation written from the Rate control document
+       (``gv_rc_rules_test.c``, run by testbench ``rc``). It found one
+       difference, left out of its sweep: for a P picture without a valid
+       reference the encoder model returns ``n6`` as the stream's ``qp6``
+       where the document and the unit reference keep ``q6``. The top level
+       never codes such a picture, because a stream without a reference
+       always codes an IDR picture.

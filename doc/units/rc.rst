@@ -108,9 +108,9 @@ Targets
 
 The bucket holds the bytes sent above the P target and not yet paid back. A
 P picture aims at a target lowered by an eighth of the bucket level, so that
-the bucket drains over the following pictures. The pull ``Dc`` is at most a
-32nd of the target, or a quarter of it while the bucket is more than half
-full after a picture that was not mostly still (section Bucket). An IDR
+the bucket drains over the following pictures. That pull is capped by
+``Dc``, a 32nd of the target, or a quarter of it while the bucket is more
+than half full and ``s.prev_still`` is clear (section Bucket). An IDR
 picture has a target of its own, ``I / 4`` times the P target, and the
 bucket does not lower it:
 
@@ -589,7 +589,8 @@ scene became still.
 leaves out, that is ``R f`` less six times the number of rows planned at
 ``Qi + 1``. The rounding term is raised to ``2c`` where that is above ``R``,
 so that ``qm6`` equals ``q6`` for a picture whose rows all took their plan.
-This matters only for pictures of 2 to 5 and of 7 rows. A picture of two
+This matters only for pictures of 2 to 5 and of 7 rows, because a picture
+has at least two rows (the term is also raised for one row). A picture of two
 rows plans no row up for a fraction of 1 or 2 and one row for 3 to 5, and
 with the plain rounding the loop would fall back to those two steps and hold
 a picture up to about 20% over its target without moving.
@@ -608,7 +609,7 @@ fills. The bucket level becomes:
 
 IDR pictures enter the bucket against ``T`` like P pictures, so their excess
 over the P target is paid back by the P pictures that follow. Up to half the
-bucket, the pull of a 32nd of the target pays back at most about 1.8 targets
+bucket, the pull of a 32nd of the target pays back at most about 1.9 targets
 over 60 pictures, and less as the level falls, so the reset value of
 IDR_RATIO keeps the excess of an IDR picture at half a target, which leaves
 room for two IDR pictures and an illumination step within 5% of a
@@ -620,9 +621,14 @@ bucket below half in a few pictures. It takes pictures up to 25% below
 ``T``, outside the 15% band that pictures after an illumination step are
 held to, so it applies only above half the bucket, which none of the
 illumination steps of the 176x144 and 640x480 runs of ``make rate-model``
-reaches (at most 44% of the bucket). It does not apply after a mostly still picture either, because such a
-picture costs what its content needs whatever its target, and a lower
-target would only raise a QP that a still scene never lowers. A P picture
+reaches (at most 44% of the bucket). It does not apply while
+``s.prev_still`` is set either, because a mostly still picture costs what
+its content needs whatever its target, and a lower target would only raise
+a QP that a still scene never lowers. ``s.prev_still`` is kept by a
+skip-only picture, an early close, a held picture and a job refused for
+want of ring room, and cleared with rate control off and by an IDR picture
+that is not analysed, so the quarter pull follows the last analysed picture
+and not the last one coded. A P picture
 that is complete and not skip-only asks for a skip-only picture next when
 the level passes the high mark:
 
