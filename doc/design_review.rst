@@ -591,3 +591,202 @@ last beat is in its data register. A client of one-burst requests could reach
        which the same ``flush_done`` clears). Not exercised, because the
        window and the testbench's window model present no request while
        they flush
+
+Review of the bucket pull above half the bucket
+-----------------------------------------------
+
+The review took the requirements, the documents and the changed rules of
+rate control, in which the pull of the bucket on a P picture's target is
+capped at ``T >> 2`` while the level before the picture lies above ``B >> 1``
+and PREV_STILL is clear, and at ``T >> 5`` otherwise, and in which the
+picture loop rounds the coded mean with ``max(R, 2c)``. The cases were run on
+the encoder model with the settings of ``make rate-model`` (a bucket of eight
+targets, BUCKET_HIGH 80, QP 10 to 45 and a row step of 1, still detection off
+where a run is held to the band) or of the detailed pans of ``make rate``
+(Verification, section Rate cases). The model gives +1.40% to +6.73% for the
+totals of seeds 110 to 114, the range measured on the RTL for the change.
+
+The rounding term holds. Pictures have at least two rows, because the height
+is at least 32. For every ``R`` from 2 to 12 and 128 and every ``f``, ``c``
+equals ``R f`` less six times the rows planned one QP up, so a picture whose
+rows took their plan returns ``qm6 = q6`` exactly, and ``c`` raises the term
+above ``R`` only at 2 to 5 and 7 rows. Written as ``qm6 = floor(q6 + 6 (Kq -
+Kp) / R + (max(R, 2c) - 2c) / 2R)``, with ``Kp`` the planned sum, the last
+term lies between 0 and one half. Rows coded below their plan therefore never
+raise ``qm6`` above ``q6``, and rows coded above it never lower it. One row
+one QP up holds ``qm6`` at ``q6`` only from 7 rows on (at 7 rows for ``f`` of
+3 to 5), as the plain rounding does. Row 0 is always coded at ``Qi``, so
+``qm6`` never exceeds 306, and ``n6`` is clamped to ``6 Qmax``. ``R mod 6``
+by the factor 171 is exact for every ``R`` below 515.
+
+The cap itself holds at the edges. A bucket of 0 keeps the level at 0 and
+``Te = T``. A bucket of 1 selects the quarter at a level of 1, whose eighth
+is 0. For an odd bucket ``L > B >> 1`` is the same as a level above half, and
+with BUCKET_HIGH 50 it is the same condition as the high mark, so every P
+picture that leaves the level above half asks for a skip-only picture. The
+skip-only picture keeps PREV_STILL, and the picture after it sees a level
+lower by ``T`` less about 10 bytes. With three targets of 700 bytes, as in
+``rate_scene_skip``, that picture aims at about 569 bytes (-19%) only when
+the step left more than 1,740 bytes, which the step of that case does not. IDR
+pictures keep their own target, and the P picture after a forced or periodic
+IDR picture, or one after a change of geometry, takes the cap from the IDR
+picture's level and ``mostly_still``, which is clear for an IDR picture that
+is not analysed. A still picture sets PREV_STILL, and the
+moving picture after it keeps the cap of a 32nd whatever the level, while the
+still pictures drain the bucket by nearly ``T`` each. An early close returns
+the level with PREV_STILL unchanged, and RING_NO_ROOM returns no state.
+Two interleaved streams keep their own level, PREV_STILL and bucket size. No
+cap lets ``Te`` fall below ``0.75 T``.
+
+The faults are in the size and place of the cap. The pull of a 32nd pays back
+at most ``60 T / 32``, about 1.9 targets, over 60 pictures, and 5% of 60
+targets is 3 targets. The excess of a 60-picture total is the final level
+plus whatever the clamp at ``B`` dropped. The quarter stops at half the
+bucket, 4 targets in a bucket of eight, so a stream that falls to half at picture 12 ends at
+``4 T - 48 T / 32 = 2.5 T`` (+4.2%) even when every later picture meets its
+target exactly. That leaves half a target for everything else, one IDR
+excess at the reset IDR_RATIO or less than a single illumination step. The
+room that the Bucket section gives for two IDR pictures and a step is room in
+a sequence whose excess stays below about 4.9 targets (3 allowed and 1.9 paid
+back). A stream whose first pictures fill the bucket to its high mark (6.4
+targets) has spent it before its first step, and the quarter pays back only
+the part above half. Every fault below is open, and its last column names
+the test that must cover it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-30
+     - The 60-picture total still misses for streams that start below the
+       QP of their target, the case the quarter was made for. The porch
+       with the light step (``illumination_step``, 176x144, 700 bytes)
+       from a first QP of 24: the IDR picture is 2,823 bytes against 1,050
+       and leaves 2,123 bytes (38%), below half, so only the 32nd acts, and
+       the level is 2,078 at picture 29. The step picture (1,835 bytes)
+       takes it to 3,213, and the total ends at +5.80% with a final level
+       of 2,438 (3.5 targets). From QP 20 the quarter brings the level to
+       2,698 at picture 12, and the total ends at +7.27%. Seeds 110, 112
+       and 114 end at +5.90%, +6.73% and +5.53% with final levels of 3.5,
+       4.0 and 3.3 targets. Their pictures 3 to 59 average 1.15, 1.11 and
+       1.06 times their own target, more than a 32nd, so the level climbs
+       to half and the quarter holds it there (mean 4.0, 3.7 and 3.7
+       targets). Use case 4 asks for 5%.
+     - High
+     - Open. The pull must act below 3 targets, from a level set in
+       targets rather than in parts of the bucket (2 targets gives 3.3%),
+       and continuously (DR-32). A cap that stays within the band (DR-31)
+       also needs the picture loop to stop spending 6% to 15% over its own
+       target on pictures of 8 and 18 MBs, which no cap of the band pays
+       back.
+     - Model runs at the settings of ``make rate-model`` from first QPs 20
+       and 24 at 176x144, held to the total. Top-level rate cases 110, 112 and 114
+       (``make rate``)
+   * - DR-31
+     - The quarter aims pictures 25% below the target after an
+       illumination step. The Bucket section keeps it above half because no
+       step of the runs from QP 30 passes 44%, but a stream that starts
+       lower sits just below half when the step comes. The porch from QP 20
+       is at 2,388 bytes (43%) at picture 29, the step picture takes it to
+       3,523, and pictures 31 to 36 aim at 525 bytes instead of 679.
+       Pictures 35 and 36 are 535 and 506 bytes, within 4% of their own
+       target but 23.6% and 27.7% under the configured one. In seed 110
+       (64x32, 160 bytes, held to the band) the level lies above 640 at
+       pictures 26 to 31 and 52 to 55, and pictures 30, 31 and 54 are 129,
+       131 and 134 bytes against an aim of 120, outside 15% of 160.
+     - High
+     - Open. The larger cap must leave a picture that meets its aim inside
+       the band, so it can be at most ``T >> 3``. The Bucket section must
+       not rest the choice on the levels of particular runs.
+     - Model runs of the held 176x144 content from first QPs 20 and 24,
+       held to the band. Unit test of rate control with a level above half
+       at an illumination step and the pictures from the fifth after it
+       checked against 15% of ``T``
+   * - DR-32
+     - The cap is a step in the level. At 160 bytes and a bucket of 1,280,
+       a level of 640 gives a target of 155 and 641 a target of 120, so one
+       byte moves the target by 22% and ``d6`` of the same picture by 3
+       sixths. Content that spends over its target holds the level at half,
+       and the cap changes side 8, 10 and 6 times in seeds 110, 112 and
+       114. In seed 110 pictures 27 to 32 aim at 120 and take ``qp6`` from
+       221 up to 237 and back to 229, the level falls to 555, and pictures 33
+       to 38 aim at 155 and take it down to 213.
+     - Medium
+     - Open. A pull continuous in the level, for example a cap that grows
+       from ``T >> 5`` by an eighth of the level above the threshold up to
+       the larger cap, with no hysteresis to keep.
+     - Unit test of rate control with a level that crosses the threshold
+       by one byte each way on a steady sequence, ``qp6`` checked to
+       settle. Top-level rate case 110
+   * - DR-33
+     - Rows below ``k`` take their plan without the row step clamp, so the
+       rule that a ``Step`` of 0 codes every row at ``Qi`` is false for
+       pictures less than 7 MBs wide. At 64x32 (``k = 2``, two rows) with
+       ROW_STEP 0 and ``q6`` of 183 (``f = 3``), row 0 is coded at QP 30
+       and row 1 at 31.
+     - Low
+     - Open. The Row decisions section must say whether the row step
+       applies to planned rows. If it does, the plan of such rows and ``c``
+       both change.
+     - Unit test of rate control with ROW_STEP 0 on pictures 4 to 6 MBs
+       wide and a fraction of 3 to 5
+   * - DR-34
+     - The documents give figures of the rules before the change. The
+       Rate cases section of the verification document gives the detailed
+       pans at +7.9% to +10.3% with the old ``qp6`` lists, and the model's
+       runs of them at +7.9% to +10.5%, while the current rules give
+       +1.40% to +6.73% in seeds 110 to 114, and all five still miss the
+       band. The Targets section of :doc:`known_issues` says that every
+       60-picture case of ``make rate`` held to the total meets it (within
+       +3.8%), and gives the walk-through at -23.6% and -25.3% and, with
+       still detection off, +7.2% and +6.7% (missed), as the README does,
+       while the model's document gives -27.85%, -29.65%, -0.08% and
+       -0.72%. The failing seeds 110 to 114 are not among the failing tests
+       of :doc:`known_issues`, and the model's document gives no figures
+       for the detailed pan runs it describes.
+     - Low
+     - Open. The figures are taken again from ``make rate`` and ``make
+       rate-model`` on the current rules and stated once.
+     - ``make rate`` and ``make rate-model``
+   * - DR-35
+     - The documents leave open what PREV_STILL holds after a ring burst
+       fails twice before the last MB. Section Bus errors of
+       :doc:`interface` lists QP6, the stored size, BUCKET_LEVEL, the scene
+       flag and SKIP_NEXT, and not PREV_STILL, which now picks the cap of
+       the next P picture.
+     - Low
+     - Open. The interface states that PREV_STILL keeps its value, as the
+       sequencer's document has it.
+     - Top-level case ``ring_error_rc`` with PREV_STILL read back
+   * - DR-36
+     - The documents leave open how the bucket serves a link that changes.
+       The level is kept in bytes, is read only and is cleared only by a
+       reset or by RESET_STATE, which forces an IDR picture. After RC_TARGET is halved
+       from 700 to 350 with RC_BUCKET at 5,600, a level of 2,000 is 5.7 new
+       targets. The pull of a 32nd (10 bytes) pays back 600 bytes in 60
+       pictures, so 60 pictures at the new rate end at least 1,400 bytes
+       (6.7%) over. Because the level settles near half the bucket (DR-30),
+       the total also depends on RC_BUCKET, yet :doc:`interface` gives no
+       RC_BUCKET for which use case 4 holds.
+     - Low
+     - Open. The interface states the bucket sizes, in targets, for which
+       use case 4 is met, and what a change of RC_TARGET or RC_BUCKET does
+       to the level.
+     - Model run with RC_TARGET and RC_BUCKET changed in mid-sequence
+   * - DR-37
+     - Rate control off keeps the level and clears PREV_STILL. A stream at
+       700 bytes and a bucket of 5,600 has a level of 3,000 after a still
+       picture, which selects the 32nd, and is then coded for a while with
+       RC_EN clear. Its first P picture after RC_EN is set again aims at 525
+       bytes instead of 679, from a level that no picture since has
+       entered. The documents do not say whether that is intended.
+     - Low
+     - Open. The Rate control off section states the rule for the level
+       and PREV_STILL when rate control is set again.
+     - Unit test of rate control with rate control off and on around a
+       level above half
