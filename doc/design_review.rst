@@ -678,15 +678,14 @@ the test that must cover it.
        to half and the quarter holds it there (mean 4.0, 3.7 and 3.7
        targets). Use case 4 asks for 5%.
      - High
-     - Open. The pull must act below 3 targets, from a level set in
-       targets rather than in parts of the bucket (2 targets gives 3.3%),
-       and continuously (DR-32). A cap that stays within the band (DR-31)
-       also needs the picture loop to stop spending 6% to 15% over its own
-       target on pictures of 8 and 18 MBs, which no cap of the band pays
-       back.
-     - Model runs at the settings of ``make rate-model`` from first QPs 20
-       and 24 at 176x144, held to the total. Top-level rate cases 110, 112 and 114
-       (``make rate``)
+     - Open, listed in the known issues (Targets). The pull would have to
+       act below 3 targets, from a level set in targets rather than in
+       parts of the bucket, and continuously (DR-32), and the picture loop
+       would have to stop spending 6% to 15% over its own target on
+       pictures of 8 and 18 MBs, which no cap inside the band pays back.
+     - Runs ``porch_light_q20``, ``porch_light_q24`` and ``pan_noise4_q20``
+       of ``make rate-model`` (from first QPs 20 and 24 at 176x144) and top
+       cases 110, 112 and 114 (``make rate``), listed as missed
    * - DR-31
      - The quarter aims pictures 25% below the target after an
        illumination step. The Bucket section keeps it above half because no
@@ -700,9 +699,11 @@ the test that must cover it.
        pictures 26 to 31 and 52 to 55, and pictures 30, 31 and 54 are 129,
        131 and 134 bytes against an aim of 120, outside 15% of 160.
      - High
-     - Open. The larger cap must leave a picture that meets its aim inside
-       the band, so it can be at most ``T >> 3``. The Bucket section must
-       not rest the choice on the levels of particular runs.
+     - Open, listed in the known issues (Targets). A cap of ``T >> 3`` above
+       half the bucket was measured on the model and kept none of these
+       runs in the band (``porch_light_q20`` -17.7% and ``porch_light_q24``
+       -20.6% with scene detection), and it raised the totals of the
+       detailed pans by up to 2.9 points, so the cap stays at ``T >> 2``.
      - Model runs of the held 176x144 content from first QPs 20 and 24,
        held to the band. Unit test of rate control with a level above half
        at an illumination step and the pictures from the fifth after it
@@ -717,9 +718,10 @@ the test that must cover it.
        221 up to 237 and back to 229, the level falls to 555, and pictures 33
        to 38 aim at 155 and take it down to 213.
      - Medium
-     - Open. A pull continuous in the level, for example a cap that grows
-       from ``T >> 5`` by an eighth of the level above the threshold up to
-       the larger cap, with no hysteresis to keep.
+     - Open, listed in the known issues (Targets). A pull continuous in the
+       level, for example a cap that grows from ``T >> 5`` by an eighth of
+       the level above the threshold up to the larger cap, was not
+       built.
      - Unit test of rate control with a level that crosses the threshold
        by one byte each way on a steady sequence, ``qp6`` checked to
        settle. Top-level rate case 110
@@ -730,9 +732,9 @@ the test that must cover it.
        ROW_STEP 0 and ``q6`` of 183 (``f = 3``), row 0 is coded at QP 30
        and row 1 at 31.
      - Low
-     - Open. The Row decisions section must say whether the row step
-       applies to planned rows. If it does, the plan of such rows and ``c``
-       both change.
+     - The row decisions section says that the rows below ``k`` take their
+       plan without the row step clamp, and that a ``Step`` of 0 codes the
+       later rows at the QP of row ``k - 1``. The design is unchanged.
      - Unit test of rate control with ROW_STEP 0 on pictures 4 to 6 MBs
        wide and a fraction of 3 to 5
    * - DR-34

@@ -210,8 +210,13 @@ Targets
        band (worst +26.8%), and with each entry averaged with the table in
        use and no row lowered while the picture is mostly still, 7 do (the
        figures above). The second is kept. Three picture-step controllers
-       before this design missed the band at 176x144 as well. Missed by
-       every run of the detailed pan at 64x32 and 96x48 (up to +171.1% on
+       before this design missed the band at 176x144 as well. The runs
+       that start at JOB_CTRL.QP 20 or 24 instead of 30 fill more than half
+       the bucket at the step, and the quarter pull then aims the pictures
+       after it 25% below the target: the porch with the light switching on
+       from QP 20 with scene detection misses the band at -27.7%, and from
+       QP 24 without it at +16.3%, and the noise 4 pan from QP 20 at +26.3%
+       and +27.1%. Missed by every run of the detailed pan at 64x32 and 96x48 (up to +171.1% on
        the model), whose pictures of 8 and 18 MBs swing with their content
        before the light step as well as after it. In ``make rate`` the RTL
        equals the model in every picture of the 16 sequences. Seven of the
@@ -222,7 +227,7 @@ Targets
        detailed pans miss it (+50.0% to +126.1%, seeds 110 to 114).
    * - No mean row offset beyond 1 QP for more than two pictures after the
        step (design review)
-     - Met in 49 of the 50 runs of ``make rate-model``. The fractal pan at
+     - Met in 55 of the 56 runs of ``make rate-model``. The fractal pan at
        640x480 without scene detection keeps it for three pictures (-2.6,
        -1.3 and -1.1), after its step picture took the fractional QP from
        160 to 202 sixths. Met in all 16 sequences of ``make rate``, where
@@ -231,10 +236,14 @@ Targets
        and down by more than 1 QP at pictures 43 and 57 (seeds 112 and
        114), and that of five detailed pans of ``make rate-model`` once or
        twice.
-     - Met by every 176x144 and 640x480 run of ``make rate-model`` (within
-       +3.7%) and every 176x144 sequence of ``make rate`` held to it (within
-       +3.8%), and by the 64x32 walk-through with still detection off
-       (-0.1% and -0.7%). Missed by the detailed pan, a fine texture panned
+     - Met by every 176x144 and 640x480 run of ``make rate-model`` that
+       starts at JOB_CTRL.QP 30 (within +3.7%) and every 176x144 sequence
+       of ``make rate`` held to it (within +3.8%), and by the 64x32
+       walk-through with still detection off (-0.1% and -0.7%). Missed by
+       the runs of ``make rate-model`` that start lower, the porch with the
+       light switching on from QP 20 and 24 and the noise 4 pan from QP 20
+       (+5.4% to +7.4%), whose first pictures fill the bucket before the
+       step. Missed by the detailed pan, a fine texture panned
        7 pixels right a picture and 1 down every fourth, with noise 4 and a
        light step of +50 at picture 20 (64x32 at 160 bytes and 96x48 at 360
        bytes a picture, a bucket of eight targets with a high mark of 80%,
@@ -251,7 +260,10 @@ Targets
        rounding term of the picture loop took these pans from +7.9% to
        +10.3% to the figures above. A quarter pull from a lower level would
        take pictures after an illumination step of the 176x144 sequences 25%
-       below their target, outside the band. Two other forms were measured on
+       below their target, outside the band. A cap of an eighth above half
+       the bucket, measured on the model, raised the totals of the detailed
+       pans by up to 2.9 points and kept none of the runs from QP 20 or 24
+       in the band. Two other forms were measured on
        the model, the rounding term as ``2c + R`` and that with a pull of a
        16th at any level, and each made four runs that meet their targets
        with the rules above miss them. Also missed by a sequence with still
@@ -380,6 +392,18 @@ Weaknesses
      - The two banks of both streams' row tables (512 words of 32 bits)
        take four 128x64 register file macros at half their width, because
        the wrapper tiles by depth.
+   * - Bucket pull
+     - The cap of the bucket pull changes from a 32nd to a quarter of the
+       target when the level passes half the bucket, so one byte of level
+       moves the target of the next P picture by up to 22% of it. In the
+       detailed pans of ``make rate`` the cap changes 6 to 10 times, and
+       the fractional QP follows it (221 to 237 and back to 213 sixths in
+       seed 110). A pull that grows with the level was not built (design
+       review, DR-32). The documents do not state PREV_STILL after a
+       picture that ends in RING_ERROR, how the level should follow a change
+       of RC_TARGET (it is kept in bytes and only RESET_STATE clears it), or
+       whether the level kept while rate control is off should select the
+       quarter when it is turned on again (DR-35 to DR-37).
    * - ``gv_cavlc``
      - The coder falls below one coefficient per cycle on blocks with more
        than about ten levels (595 cycles for the slowest MB measured).

@@ -61,6 +61,9 @@ detail_pan_qp37 64x32 detail/detail_pan 160 0 20 0 product 37 0,51,1 1024
 detail_pan_qp30 96x48 detail/detail_pan 360 0 20 0 product 30 0,51,1 1024
 detail_pan_qp37 96x48 detail/detail_pan 360 0 20 0 product 37 0,51,1 1024
 detail_pan_cap 96x48 detail/detail_pan 360 800 20 0 product 30 0,51,1 1024
+porch_light_q20 176x144 noise4/illumination_step 700 0 30 0 held 20
+porch_light_q24 176x144 noise4/illumination_step 700 0 30 0 held 24
+pan_noise4_q20 176x144 noise4/pan_step 700 0 30 0 held 20
 RUNS
 
 # the settings of the top-level rate cases, with scene detection on and off

@@ -320,8 +320,10 @@ The QP of row ``n`` is then clamped three times, in this order:
    u    = min(max(u, q(n - 1) - Step), q(n - 1) + Step)
    q(n) = clip(u)
 
-Every row therefore differs from the row above by at most ``Step``, and a
-``Step`` of 0 codes every row at ``Qi``. Rows far from the picture QP are
+Every row from ``k`` on therefore differs from the row above by at most
+``Step``. The rows below ``k`` take ``p(r)`` without that clamp, so a
+``Step`` of 0 codes them at their plan (``Qi`` or ``Qi + 1``) and every later
+row at the QP of row ``k - 1``. Rows far from the picture QP are
 reached a ``Step`` per row, so a full-frame illumination step coded at a low
 porch QP is caught inside its own picture.
 
