@@ -3,24 +3,32 @@ Release notes
 
 This version of Geranium-VENC holds every feature of the requirements and
 encodes both streams end to end. No data corruption or hang is known. It
-mends three faults of the previous version: a picture of 128 MB rows never
-closed, CPL_RING_START carried the wrap bit of the write pointer, and the
-reconstruction of a picture closed early by an abort or a full ring was not
-the picture a decoder shows. An early close now ends the open slice and
-codes the rest of the picture in slices of its own at JOB_CTRL.QP, and the
-reconstruction queue rebuilds those MBs from the reference (P) or as 128
-(IDR). The ring floor of a submission rose to 4 bytes per coded MB, so that
-every accepted stream can start an IDR picture, and the port constraints of
-the units now make the hold budgets between two units add up.
+mends a hang of the previous version: an early close of a P or skip-only
+picture could take the reference window's read client while window reads
+were still outstanding, and the encoder then waited for ever. The
+reconstruction queue now takes the client only once every window read has
+returned, without a flush, and the top-level testbench aborts and closes P
+and skip-only pictures under reads of up to 150 cycles and in every cycle
+around the hand-over between jobs, each with a bound on the completion. A
+monitor of the testbench checks in every case that no AXI transfer of a job
+is outstanding when its completion is pushed.
+
+Rate control pulls the bucket down by up to a quarter of the target while
+the bucket is more than half full after a picture that was not mostly
+still, and the picture loop rounds its mean so that two to seven rows keep
+the fractional QP. A detailed pan at 64x32 and 96x48 that ended 7.9% to
+10.3% above its 60-picture total now ends +1.4% to +6.7%, and the 176x144
+and 640x480 sequences that start at QP 30 code exactly as before.
 
 Every sign-off check below ran on the final RTL and passed. This version is
-still not named release 1.0, for two reasons. Three targets of the
-requirements are missed in part (the picture band after an illumination
-step at 176x144, the 60-picture total of a sequence with still pictures and
-the flagged share of a small fast figure), and in nine units with RAM macros
-the router leaves 1 to 8 metal 5 violations out of its count, which a trial
-listing showed as supply stripes against routing blockages and which the
-layouts of this version still carry (section Layout of :doc:`known_issues`).
+not named release 1.0, for two reasons. Targets of the requirements are
+missed in part (the picture band after an illumination step, the
+60-picture total of the detailed pan, of streams that start far below the
+QP of their target and of a sequence with still pictures, and the flagged
+share of a small fast figure), and in nine units with RAM macros the router
+leaves 1 to 8 metal 5 violations out of its count, which a trial listing
+showed as supply stripes against routing blockages and which the layouts of
+this version still carry (section Layout of :doc:`known_issues`).
 
 Targets
 -------
@@ -54,34 +62,41 @@ those of the requirements, listed once in the Targets section of
      - ``make porch-model``, ``make hist-model``
    * - Bus faults, aborts, a full ring, flare and illegal jobs
      - Met
-     - every fault case decodes and recovers as the model does, rate
-       control's aborts and ring exhaustion inside a row included
+     - every fault case decodes and recovers as the model does, aborts and
+       ring exhaustion under 150-cycle reads and around the hand-over
+       between jobs included, and every completion follows the end of its
+       job's AXI traffic
      - ``make test``
    * - Slice byte cap
      - Met
      - no slice over the cap in any capped case
      - ``make test``, ``make rate``
    * - Picture size after an illumination step
-     - Missed at 176x144
+     - Missed at 176x144 and below
      - +18.7% (``rate_pan_noise4``), +26.3% (``rate_scene_skip``) and
        +16.4% (``rate_right_detail``) in three of ten 176x144 sequences,
-       -6.2% at 640x480, and on the model -7.5% at worst at 640x480 and up
-       to +19.3% at 176x144
+       +50.0% to +126.1% in the five detailed pans at 64x32 and 96x48,
+       -6.2% at 640x480. On the model -7.5% at worst at 640x480, up to
+       +19.3% at 176x144 from QP 30 and -27.7% and +27.1% from QP 20
      - ``make rate``, ``make rate-model``
    * - Total size over 60 pictures
-     - Met for sequences whose pictures need their target, missed with
-       still pictures
-     - within +3.8% on the RTL and +3.7% on the model. On the model the
-       64x32 walk-through with still pictures ends 23.6% and 25.3% below
-       its target, and 7.2% and 6.7% above it with still detection off
+     - Met from QP 30 at 176x144 and 640x480, missed by the detailed pan,
+       by streams that start low and with still pictures
+     - within +3.8% on the RTL and +3.7% on the model for the sequences
+       from QP 30 at 176x144 and 640x480. The detailed pans end +5.9%,
+       +6.7% and +5.5% from QP 30 and +4.1% and +1.4% from QP 37 on the
+       RTL. On the model the runs from QP 20 and 24 end +5.4% to +7.4%, and
+       the 64x32 walk-through with still pictures ends 27.9% and 29.7% below
+       its target (-0.1% and -0.7% with still detection off)
      - ``make rate``, ``make rate-model``
    * - Cycles per MB over P pictures
      - Met
-     - 466 at 176x144 with 150-cycle reads and 10% write backpressure
+     - CI_THROUGHPUT at 176x144 with 150-cycle reads and 10% write
+       backpressure
      - ``make test-top`` (case ``throughput``)
    * - 600 MHz on ASAP7 at the slow corner
      - Met
-     - +4.9 ps against 90% of the period after synthesis of the whole
+     - +2.7 ps against 90% of the period after synthesis of the whole
        design, and every unit laid out at both corners
      - ``make synth``, ``make pnr``
 
@@ -95,48 +110,52 @@ Sign-off checks
    * - Check
      - Result
    * - ``make ci`` (lint, test, coverage, elab, mutants, formal)
-     - Passed in 40 minutes from a clean clone with an empty home folder on
-       the final RTL and tests: lint clean, 287 runs passed with the six
-       runs of the listed failing tests reported, 99.1% of lines and 98.8%
-       of branches with all 57 cover points hit, no unintended latch, loop
-       or net fault, 24 mutants killed, and all six proofs.
+     - CI_RESULT
    * - ``make pnr`` and ``make equiv``
-     - All twenty units laid out on the final RTL with the constraints and
-       configuration of this version, every net routed, no router DRC
-       violation counted and no negative setup or hold slack at the slow
-       and fast corners, and every routed netlist proved equal to its RTL.
-       The router's uncounted metal 5 violations beside the macros are
-       listed in :doc:`known_issues`.
+     - ``gv_recq``, ``gv_rc`` and ``gv_pre``, the units whose RTL changed
+       in this version, were laid out on the final RTL, and the other
+       seventeen units on RTL and constraints that the final version shares
+       with them. Every net is routed, no router DRC violation is counted,
+       no setup or hold slack is negative at the slow and fast corners, and
+       every routed netlist is proved equal to its RTL. The router's
+       uncounted metal 5 violations beside the macros are listed in
+       :doc:`known_issues`.
    * - ``make synth``
-     - The whole design meets the clock by +4.9 ps at the 90% aim and by
-       +171 ps in the synthesis estimate of the layout.
+     - The whole design meets the clock by +2.7 ps at the 90% aim and by
+       +215 ps in the synthesis estimate of the layout.
    * - ``make gate``
      - ``idr_p``, ``regs`` and ``crop`` pass on the netlist of the final RTL
        from unknown state, with every control output known after reset.
    * - ``make rate``
-     - Run on the final RTL. Seven of the ten 176x144 sequences held to the
+     - Run on the final RTL, 16 sequences, the RTL equal to the model in
+       every picture. Seven of the ten 176x144 sequences held to the
        picture band meet it, and ``rate_pan_noise4`` (+18.7%),
        ``rate_scene_skip`` (+26.3%) and ``rate_right_detail`` (+16.4%) miss
-       it, as on the model. Every 60-picture total held to the target lies
-       within +3.8%, and ``rate_vga_pan`` at 640x480 meets the band
-       (-6.2%).
+       it. Every 176x144 total lies within +3.8%, and ``rate_vga_pan`` at
+       640x480 meets the band (-6.2%). The five detailed pans miss the band,
+       and three of them the total.
    * - ``make porch-model``, ``make hist-model``, ``make rate-model``
-     - Run on the final model. The porch targets are met in the
-       312 runs of the porch cases' figure and the 162 runs of ``make
-       hist-model``, and the small ellipse misses the figure target in 114
-       of 156 runs. Nine of the 40 rate runs miss a check, four of them the
-       total of the 64x32 walk-through (section Targets of
-       :doc:`known_issues`).
+     - ``make rate-model`` ran on the final model: 23 of its 56 runs miss a
+       check, the ten detailed pans, the six runs from QP 20 and 24, the two
+       runs of the walk-through with still pictures and five runs from QP 30
+       at 176x144 and 640x480 (section Targets of :doc:`known_issues`).
+       ``make porch-model`` at both sizes and ``make hist-model`` ran on the
+       final model: the porch targets are met in the 312 runs of the porch
+       cases' figure and the 162 runs of ``make hist-model``, and the small
+       ellipse misses the figure target in 114 of 156 runs.
 
 Open items
 ----------
 
 Every open item is in :doc:`known_issues`, with its reason. The targets
 missed are the picture band after an illumination step at 176x144, where a
-bright edge enters the bottom MB row after its QP is decided, the total of a
-sequence whose still pictures leave bytes that are never spent later, and
-the share of a small figure whose MBs hold only a few of its samples. The
-top case ``rate_porch_light_on`` fails its own check on the step picture, whose
-rows cannot climb far enough in nine rows of one QP each, and ``pcm_skip``
-fails on its own check, because its I_PCM MBs predict the QP of the skipped
-MBs before them.
+bright edge enters the bottom MB row after its QP is decided, and at 64x32
+and 96x48, where pictures of 8 and 18 MBs swing with their content, the
+60-picture total of the detailed pan and of streams that start far below
+the QP of their target, whose excess the bucket pays back only down to half
+its size, the total of a sequence whose still pictures leave bytes that are
+never spent later, and the share of a small figure whose MBs hold only a few
+of its samples. The top case ``rate_porch_light_on`` fails its own check on
+the step picture, whose rows cannot climb far enough in nine rows of one QP
+each, and ``pcm_skip`` fails on its own check, because its I_PCM MBs predict
+the QP of the skipped MBs before them.

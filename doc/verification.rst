@@ -938,8 +938,9 @@ runs it, beside the other fifteen.
 picture of every case matched the model, so the figures equal the model's.
 The worst picture and the total are taken against the configured target, and
 the run column gives the longest run of pictures after the step with a mean
-row offset beyond 1 QP. Only ``rate_detail_pan_large_qp37`` moved its
-fractional QP up and down by more than 1 QP in consecutive pictures.
+row offset beyond 1 QP. Only ``rate_detail_pan_large`` (at picture 57) and
+``rate_detail_pan_cap`` (at pictures 43 and 57) moved their fractional QP up
+and down by more than 1 QP in consecutive pictures.
 
 .. list-table::
    :header-rows: 1
@@ -1015,40 +1016,40 @@ fractional QP up and down by more than 1 QP in consecutive pictures.
      - 170 171 167 164 164 165 163 162 163 162 163 165 163 163 162 163 162
        164 164 163 164 162 163 166 165 163 163 163 163 163
    * - ``rate_detail_pan`` (step at picture 20)
-     - -93.75% (picture 30)
-     - +10.27%
+     - +75.00% (picture 44)
+     - +5.89%
      - 0
-     - 225 219 217 213 216 216 219 224 226 229 229s 232 223 228 230 228 229
-       222 223 225 224 223 216 213 213 213 211 214 219 225 217 221 221 224
-       224s 224 229 229s 231 231
+     - 216 217 217 216 217 217 221 224 230 235 236 237 229 228 228 221 227
+       216 213 220 215 214 218 212 220 216 222 224 225 226 217 223 227 234
+       235 239 232 233 234 229
    * - ``rate_detail_pan_qp37``
-     - +129.37% (picture 44)
-     - +9.29%
+     - +88.12% (picture 59)
+     - +4.14%
      - 0
-     - 226 216 214 210 213 214 215 218 224 227 226 227 230 230s 233 230 225
-       228 229 220 217 210 209 208 218 215 220 220s 228 228s 233 230 230 224
-       219 224 228 228s 233 223
+     - 222 214 212 211 214 214 217 221 224 219 226 230 233 229 227 229 229
+       229 229 226 221 220 217 223 220 225 224 223 227 230 230 227 224 224
+       229 222 219 215 212 221
    * - ``rate_detail_pan_large``
-     - +137.50% (picture 54)
-     - +9.69%
+     - +126.11% (picture 56)
+     - +6.72%
      - 0
-     - 216 216s 223 223s 228 228 223 214 209 205 200 196 194 192 192 189 195
-       199 203 200 206 210 201 199 196 192 189 187 193 196 195 201 193 191
-       204 200 208 202 212 212s
+     - 227 234 230 221 218 209 207 202 200 200 192 190 194 193 192 188 192
+       198 203 198 210 216 207 202 202 196 195 192 196 198 201 195 194 200
+       202 200 211 203 207 210
    * - ``rate_detail_pan_large_qp37``
-     - +112.22% (picture 54)
-     - +7.89%
+     - +50.00% (picture 48)
+     - +1.39%
      - 0
-     - 230 220 225 214 211 205 203 201 199 194 191 189 189 189 189 185 190
-       185 194 196 196 202 194 202 198 194 198 190 195 194 188 194 193 190
-       202 200 210 199 203 202
+     - 228 219 224 212 208 203 200 194 195 200 192 189 191 195 192 197 200
+       193 195 196 198 201 194 192 193 194 199 201 211 207 207 200 195 195
+       199 206 200 197 192 197
    * - ``rate_detail_pan_cap``
-     - +153.88% (picture 56)
-     - +10.34%
+     - +111.11% (picture 56)
+     - +5.52%
      - 0
-     - 230s 230 230s 232 218 212 209 204 202 197 197 192 192 200 194 195 198
-       193 201 201 201 207 200 200 195 191 194 194 195 198 190 187 190 192
-       193 189 205 205s 211 211
+     - 219 223 228 218 215 211 206 200 197 201 195 193 192 189 192 187 192
+       188 191 199 205 208 197 207 201 207 198 194 197 200 201 205 199 196
+       199 197 209 201 197 200
 
 In ``rate_porch_light_on`` the porch codes 11 bytes a picture at a fractional
 QP of 180, and its rows stay at their plan because the MBs counted at each
@@ -1068,22 +1069,24 @@ pass. ``rate_pan_noise4``, ``rate_scene_skip`` and ``rate_right_detail`` miss
 the picture band as the model does (see the rate figures in the encoder
 model's document). The runs used RC_IDR at 6.
 
-The five detailed pans miss both the total and the band, as the model does
-on the same content. They end 7.9% to 10.3% above 60 targets. Their first
-pictures climb from the job's QP over the target (the IDR picture of
-``rate_detail_pan`` is 746 bytes against an IDR target of 240, and pictures 1
-and 2 are 186 and 237 bytes), and the bucket pays the excess back by at most
-a quarter of the target a picture while it is more than half full, and by a
-32nd below that. Pictures of 8 and 18 MBs also swing beyond
-the band with their content, before the step as well as after it, and a
-skip-only picture of 10 or 11 bytes follows whenever the bucket passes its
-high mark. ``rate_detail_pan_large_qp37`` also moves its fractional QP up
-and down by more than 1 QP at pictures 43 and 57. In ``rate_detail_pan_cap``
-five pictures are coded in more than one slice, and no slice exceeds the cap
-of 800 bytes. ``make test`` reports the five cases as known failures. ``make
-rate-model`` runs the same content at both sizes from QP 30 and 37 with scene
-detection on and off. Its totals lie between +7.9% and +10.5%, and 8 to 14
-of pictures 5 to 19, before the step, lie outside the band.
+The five detailed pans miss the band, and three of them the total, as the
+model does on the same content. ``rate_detail_pan`` ends 5.9% above 60
+targets, ``rate_detail_pan_large`` 6.7% and ``rate_detail_pan_cap`` 5.5%,
+while ``rate_detail_pan_qp37`` (+4.1%) and ``rate_detail_pan_large_qp37``
+(+1.4%) meet the total. Their first pictures climb from the job's QP over
+the target (the IDR picture of ``rate_detail_pan`` is 746 bytes against an
+IDR target of 240, and pictures 1 and 2 are 186 and 237 bytes), and the
+bucket pays the excess back by at most a quarter of the target a picture
+while it is more than half full, and by a 32nd below that, so three to four
+targets stay in it at the end. Pictures of 8 and 18 MBs also swing beyond the
+band with their content, before the step as well as after it. No bucket
+passes its high mark, so no skip-only picture is coded. In
+``rate_detail_pan_cap`` the IDR picture and picture 1 are coded in more than
+one slice, and no slice exceeds the cap of 800 bytes. ``make test`` reports
+the five cases as known failures. ``make rate-model`` runs the same content
+at both sizes from QP 30 and 37 with scene detection on and off, and its
+totals lie between +1.4% and +6.7% (section Rate figures of the encoder
+model's document).
 
 Seed 44 (``rate_cap_rows``) measures no target. It codes five pictures of the
 porch with the light switched off from picture 2, at a target of 3,000 bytes

@@ -1322,7 +1322,9 @@ runs at 64x32 with a target of 160 bytes and at 96x48 with 360 bytes, from a
 first QP of 30 and of 37, and at 96x48 from QP 30 with a slice cap of 800.
 These runs keep the default pre-analysis settings, take QP limits 0 to 51
 and a scene threshold of 1024 where scene detection is on, and are held to
-the band and the total. The moving texture and the static porch before the light
+the band and the total. The porch with the light switching on and the noise
+4 pan at 176x144 also run from a first QP of 20, and the porch from 24,
+with the settings of their runs from 30. The moving texture and the static porch before the light
 switches on
 (``lavfi_texture_step`` and ``lavfi_porch_light_on``, both under noise 12)
 run with the default pre-analysis settings, and the runs with the light off,
@@ -1514,7 +1516,19 @@ fractional QP swings between about 148 and 172 in each cycle of twelve
 pictures after the first one, falling while the figure is out of the
 picture.
 
-In the other runs at 176x144 and 640x480 the totals lie within -0.2% and
+The detailed pan ends +5.90%, +4.60%, +6.73%, +5.48% and +5.53% above 60
+targets with scene detection and +5.58%, +4.15%, +6.72%, +1.40% and +5.98%
+without it (64x32 from QP 30 and 37, 96x48 from QP 30 and 37, and 96x48
+with the cap), so eight of its ten runs miss the total, and every run
+misses the band, with 16 to 25 of the pictures from the fifth after the step
+outside 15% (worst +171.1%). The runs from a first QP of 20 and 24 miss the
+total (+5.37% to +7.38%). Their IDR picture and first P pictures fill more
+than half the bucket before the step, the quarter pull then aims the
+pictures after the step 25% below the target, and the porch from QP 20 with
+scene detection (-27.7%), the porch from QP 24 without it (+16.3%) and both
+pans from QP 20 (+26.3% and +27.1%) miss the band.
+
+In the other runs at 176x144 and 640x480 from QP 30 the totals lie within -0.2% and
 +3.7% and no slice exceeds its cap. At 640x480 every picture after the step lies within 15%
 (worst -7.5%), and the
 mean row offset stays within 1 QP after at most two pictures, except in the
@@ -1552,9 +1566,10 @@ porch cases met its targets (156 runs at each size), and so did every run
 of ``make hist-model`` (162 runs). The porch figures, the ellipse, the
 walk-in figures and the table of the rate runs of ``make hist-model`` above
 are those of these runs. Under the current rules, with the pull of a quarter
-above half the bucket and the rounding term of the picture loop, the six
-runs of ``make hist-model`` under rate control were repeated with the same
-driver options and code every picture as before. Only the target of the
-first P picture at noise 18 moves, because the IDR picture leaves the bucket
-over half full, and that picture is still. The other runs of both targets
-code without rate control.
+above half the bucket and the rounding term of the picture loop, ``make
+porch-model`` at both sizes and ``make hist-model`` were run again and gave
+the same verdicts and figures (156 runs of the figure met at each size, 114
+of 156 ellipse runs below 95%, 162 runs of ``make hist-model`` met). Only
+the target of the first P picture at noise 18 of the runs under rate
+control moves, because the IDR picture leaves the bucket over half full,
+and that picture is still.

@@ -82,7 +82,7 @@ Every target runs from the repository root and writes only below `build/`.
 | `make porch-model` | The same figures on the encoder model at 640x480 (`PORCH_SIZE=176x144` for the size of the porch cases), three noise strengths and every QP, with the motion-map history, failing on a missed target. At 176x144 it also runs a 28x60 ellipse that moves 20 pixels a picture and gives its flagged share over every MB it touches and over those with at least 16 of its luma samples. Results are in `build/porch-model-SIZE/`. |
 | `make hist-model` | The porch and figure on the encoder model at 640x480 under rate control at 2,000 bytes a picture, and a figure that walks in and stands at the door at every QP, failing on a missed target. Results are in `build/hist-model/`. |
 | `make rate` | The rate cases of the top-level testbench (seeds 36 to 43, 45 to 47 and 110 to 114) in the simulator in parallel, with every picture's size against its target, fractional QP and mean row offset, the worst picture error from the fifth picture after the step, the error of the total over 60 pictures, the longest run of pictures with a mean row offset beyond 1 QP, and the step, skip-only and IDR pictures of the cases that hold them to a figure, failing on a missed target. Logs are in `build/rate/`. |
-| `make rate-model` | The same figures on the encoder model at 176x144 and 640x480, with scene detection on and off, also for a pan with an IDR period of 30 and a pan whose detail sits in the right half of each row, for a 64x32 figure that crosses a still scene (held to the 60-picture total alone), and for a detailed pan at 64x32 and 96x48 from QP 30 and 37, with the fractional QP of every picture after the step, the longest run of pictures with a mean row offset beyond 1 QP and the fractional QP around each IDR picture. Results are in `build/rate-model/`. |
+| `make rate-model` | The same figures on the encoder model at 176x144 and 640x480, with scene detection on and off, also from job QPs 20 and 24 for two 176x144 sequences, also for a pan with an IDR period of 30 and a pan whose detail sits in the right half of each row, for a 64x32 figure that crosses a still scene (held to the 60-picture total alone), and for a detailed pan at 64x32 and 96x48 from QP 30 and 37, with the fractional QP of every picture after the step, the longest run of pictures with a mean row offset beyond 1 QP and the fractional QP around each IDR picture. Results are in `build/rate-model/`. |
 | `make format`, `make format-check` | Verible formatting of the SystemVerilog in `rtl/` and `dv/`. |
 
 A run passes only when it exits with status 0 and prints exactly one line `TB_RESULT: PASS`. Runs that are known to fail are listed with their reasons in `dv/known_issues.txt`, and they are reported without failing `make test`. The summary ends with a line of the form `N passed, M failed`, where M counts only failures that are not listed.
@@ -111,6 +111,7 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | The same on the model, 18 runs at 640x480 and 18 at 176x144 | -7.5% at 640x480; +19.3% at 176x144 (missed in four runs); totals within +3.7% | `make rate-model` |
 | The same in the RTL for a detailed pan at 64x32 and 96x48 (a fine texture panned 7 pixels a picture, light step at picture 20), five sequences | worst picture +50.0% to +126.1% (band missed in all five); totals +5.9%, +6.7% and +5.5% from QP 30 (missed) and +4.1% and +1.4% from QP 37 | `make rate` (seeds 110 to 114) |
 | The same on the model, ten runs | totals +1.4% to +6.7% (eight above 5%), band missed in all ten | `make rate-model` |
+| The same on the model for the porch with the light switching on and the noise 4 pan at 176x144 from job QP 20 and 24, six runs | band missed in four (worst -27.7% and +27.1%); totals +5.4% to +7.4% (missed) | `make rate-model` |
 | Total over 60 pictures on the model for a 64x32 figure that crosses a still scene, scene detection on and off | -27.9% and -29.7% with the default pre-analysis settings (missed), -0.1% and -0.7% with still detection off | `make rate-model` |
 | Line coverage of the RTL | 99.1% | `make coverage` |
 | Branch coverage of the RTL | 98.8% | `make coverage` |
