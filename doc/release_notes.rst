@@ -91,7 +91,7 @@ those of the requirements, listed once in the Targets section of
      - ``make rate``, ``make rate-model``
    * - Cycles per MB over P pictures
      - Met
-     - CI_THROUGHPUT at 176x144 with 150-cycle reads and 10% write
+     - 466 at 176x144 with 150-cycle reads and 10% write
        backpressure
      - ``make test-top`` (case ``throughput``)
    * - 600 MHz on ASAP7 at the slow corner
