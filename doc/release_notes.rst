@@ -110,7 +110,13 @@ Sign-off checks
    * - Check
      - Result
    * - ``make ci`` (lint, test, coverage, elab, mutants, formal)
-     - CI_RESULT
+     - Passed in 17 minutes 34 seconds on a clean clone with an empty home
+       folder, on the final RTL and tests: lint clean, 295 runs passed and the
+       eleven runs of the listed failing tests reported, 99.0% of lines and
+       98.8% of branches with all 57 cover points hit, elaboration clean, 24
+       mutants killed (M006 and M012 waived; the four rows proved
+       equivalent by ``make mutants-equiv`` are not run by CI), and all six
+       proofs passed.
    * - ``make pnr`` and ``make equiv``
      - ``gv_recq``, ``gv_rc`` and ``gv_pre``, the units whose RTL changed
        in this version, were laid out on the final RTL, and the other

@@ -1768,12 +1768,13 @@ Results
    * - ``excluded.txt``
      - every excluded point with its reason
 
-The figures below were measured on every seed of every testbench. The
-testbench ``i4ref`` has no RTL and is not counted. ``common`` holds the FIFO,
+The figures below are those of ``make coverage`` in the ``.ci/run`` of the
+final RTL, over every Verilator run of every testbench. The testbench
+``i4ref`` has no RTL and is not counted, nor is the Verilator run of top case
+35, a listed failing test. ``common`` holds the FIFO,
 the RAM wrappers, the reset register and the Hadamard pipeline, and
-``gv_venc_top`` has no point of its own. Every covergroup bin is hit, and the
-one cover property missed is ``c_same_cycle`` of the neighbour store
-checker.
+``gv_venc_top`` has no point of its own. Every covergroup bin (30) and every
+cover property of the checkers (27) is hit.
 
 .. list-table::
    :header-rows: 1
@@ -1783,62 +1784,62 @@ checker.
      - Line points covered
      - Branch points covered
    * - ``bsw``
-     - 100.0% (157 of 157)
-     - 95.7% (225 of 235)
+     - 100.0% (165 of 165)
+     - 96.4% (242 of 251)
    * - ``buf``
-     - 98.7% (78 of 79)
-     - 100.0% (172 of 172)
+     - 97.0% (130 of 134)
+     - 99.6% (227 of 228)
    * - ``cavlc``
-     - 99.8% (578 of 579)
-     - 98.9% (188 of 190)
+     - 99.8% (599 of 600)
+     - 99.1% (222 of 224)
    * - ``common``
-     - 100.0% (21 of 21)
-     - 100.0% (32 of 32)
+     - 100.0% (38 of 38)
+     - 100.0% (52 of 52)
    * - ``dbf``
      - 100.0% (118 of 118)
      - 100.0% (178 of 178)
    * - ``fme``
-     - 96.4% (163 of 169)
-     - 97.7% (211 of 216)
+     - 96.5% (167 of 173)
+     - 97.7% (209 of 214)
    * - ``ime``
-     - 94.3% (83 of 88)
-     - 97.2% (105 of 108)
+     - 94.6% (88 of 93)
+     - 97.6% (123 of 126)
    * - ``intra``
-     - 100.0% (105 of 105)
+     - 100.0% (106 of 106)
      - 97.3% (177 of 182)
    * - ``issue``
      - 100.0% (43 of 43)
-     - 100.0% (100 of 100)
+     - 100.0% (102 of 102)
    * - ``pre``
-     - 100.0% (67 of 67)
-     - 100.0% (112 of 112)
+     - 100.0% (115 of 115)
+     - 100.0% (172 of 172)
    * - ``rc``
-     - 100.0% (127 of 127)
-     - 99.0% (95 of 96)
+     - 99.1% (335 of 338)
+     - 99.2% (363 of 366)
    * - ``rdma``
      - 100.0% (32 of 32)
      - 100.0% (50 of 50)
    * - ``refwin``
-     - 100.0% (68 of 68)
-     - 96.5% (110 of 114)
+     - 100.0% (70 of 70)
+     - 96.6% (114 of 118)
    * - ``regs``
-     - 100.0% (160 of 160)
+     - 100.0% (167 of 167)
      - 100.0% (98 of 98)
    * - ``s3``
-     - 98.1% (210 of 214)
-     - 99.7% (305 of 306)
+     - 98.2% (214 of 218)
+     - 99.4% (308 of 310)
    * - ``seq``
      - 100.0% (41 of 41)
-     - 98.7% (75 of 76)
+     - 98.8% (79 of 80)
    * - ``tq``
-     - 97.9% (137 of 140)
+     - 98.0% (148 of 151)
      - 100.0% (98 of 98)
    * - ``wdma``
-     - 100.0% (24 of 24)
-     - 100.0% (28 of 28)
+     - 100.0% (34 of 34)
+     - 100.0% (46 of 46)
    * - All RTL
-     - 99.1% (2,212 of 2,232)
-     - 98.7% (2,359 of 2,391)
+     - 99.0% (2,610 of 2,636)
+     - 98.8% (2,860 of 2,895)
 
 Proofs
 ------

@@ -113,7 +113,7 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | The same on the model, ten runs | totals +1.4% to +6.7% (eight above 5%), band missed in all ten | `make rate-model` |
 | The same on the model for the porch with the light switching on and the noise 4 pan at 176x144 from job QP 20 and 24, six runs | band missed in four (worst -27.7% and +27.1%); totals +5.4% to +7.4% (missed) | `make rate-model` |
 | Total over 60 pictures on the model for a 64x32 figure that crosses a still scene, scene detection on and off | -27.9% and -29.7% with the default pre-analysis settings (missed), -0.1% and -0.7% with still detection off | `make rate-model` |
-| Line coverage of the RTL | 99.1% | `make coverage` |
+| Line coverage of the RTL | 99.0% | `make coverage` |
 | Branch coverage of the RTL | 98.8% | `make coverage` |
 
 Every unit passes the layout at both corners with every net routed and no router DRC violation counted (`make pnr UNIT=...`), and the routed netlist of each is proved equal to its RTL by the equivalence checker (`make equiv UNIT=...`). The table below gives the figures of those runs, all twenty on the current RTL, configuration and constraints (the cells and registers after synthesis from their synthesis step). The constraints hold a unit's outputs until 175 ps and let its inputs change from 150 ps against the virtual clock of 200 ps, so that the hold budgets of two units add up with 25 ps for the skew between their clock roots (see the known issues document, section Layout).
