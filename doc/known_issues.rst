@@ -236,6 +236,7 @@ Targets
        and down by more than 1 QP at pictures 43 and 57 (seeds 112 and
        114), and that of five detailed pans of ``make rate-model`` once or
        twice.
+   * - Total size within 5% of target over 60 pictures
      - Met by every 176x144 and 640x480 run of ``make rate-model`` that
        starts at JOB_CTRL.QP 30 (within +3.7%) and every 176x144 sequence
        of ``make rate`` held to it (within +3.8%), and by the 64x32
