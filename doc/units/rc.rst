@@ -108,17 +108,14 @@ Targets
 
 The bucket holds the bytes sent above the P target and not yet paid back. A
 P picture aims at a target lowered by an eighth of the bucket level, so that
-the bucket drains over the following pictures. That pull is capped by
-``Dc``, a 32nd of the target, or a quarter of it while the bucket is more
-than half full and ``s.prev_still`` is clear (section Bucket). An IDR
-picture has a target of its own, ``I / 4`` times the P target, and the
-bucket does not lower it:
+the bucket drains over the following pictures. That pull is capped at a
+32nd of the target at every level (section Bucket). An IDR picture has a
+target of its own, ``I / 4`` times the P target, and the bucket does not
+lower it:
 
 .. code-block:: none
 
-   Dc = T >> 2      when s.bucket_level > B >> 1 and s.prev_still is clear
-      = T >> 5      otherwise
-   Te = T - min(s.bucket_level >> 3, Dc)
+   Te = T - min(s.bucket_level >> 3, T >> 5)
    Ti = (T * I) >> 2
    Tp = Ti for an IDR picture, Te for a P picture
 
@@ -610,28 +607,26 @@ fills. The bucket level becomes:
    Lb = min(max(s.bucket_level + Pb - T, 0), B)      (signed)
 
 IDR pictures enter the bucket against ``T`` like P pictures, so their excess
-over the P target is paid back by the P pictures that follow. Up to half the
-bucket, the pull of a 32nd of the target pays back at most about 1.9 targets
-over 60 pictures, and less as the level falls, so the reset value of
-IDR_RATIO keeps the excess of an IDR picture at half a target, which leaves
-room for two IDR pictures and an illumination step within 5% of a
-60-picture total. A stream whose first QP lies several QP below the QP that
-its target needs overshoots by more. Its IDR picture and first P pictures
-can fill a bucket of eight targets to near its high mark, which a 32nd
-cannot pay back within 60 pictures. The pull of a quarter brings such a
-bucket below half in a few pictures. It takes pictures up to 25% below
-``T``, outside the 15% band that pictures after an illumination step are
-held to, so it applies only above half the bucket, which none of the
-illumination steps of the 176x144 and 640x480 runs of ``make rate-model``
-reaches (at most 44% of the bucket). It does not apply while
-``s.prev_still`` is set either, because a mostly still picture costs what
-its content needs whatever its target, and a lower target would only raise
-a QP that a still scene never lowers. ``s.prev_still`` is kept by a
-skip-only picture, an early close, a held picture and a job refused for
-want of ring room, and cleared with rate control off and by an IDR picture
-that is not analysed, so the quarter pull follows the last analysed picture
-and not the last one coded. A P picture
-that is complete and not skip-only asks for a skip-only picture next when
+over the P target is paid back by the P pictures that follow. The pull of
+a 32nd of the target pays back at most about 1.9 targets over 60 pictures,
+so the reset value of IDR_RATIO keeps the excess of an IDR picture at half
+a target, which leaves room for two IDR pictures and an illumination step
+within 5% of a 60-picture total.
+
+The cap is kept at a 32nd at every level because the pictures from the
+fifth after an illumination step are held to 15% of ``T``. While the
+picture loop settles after a step, it lands pictures up to about 11% either
+side of their own target, so an aim lowered by more than a few percent
+takes some of them out of that band. A pull of a quarter above half the
+bucket took such pictures 30% to 38% below ``T``. A stream whose first QP
+lies several QP below the QP that its target needs overshoots by more than
+the pull can pay back. Its IDR picture and first P pictures fill a bucket of
+eight targets to its high mark, the clamp at ``B`` drops the rest, and the
+level stays near the high mark for the rest of a 60-picture sequence. Its
+total then ends above 5%, and the picture after an illumination step, or a
+later one, can pass the high mark and be followed by a skip-only picture.
+
+A P picture that is complete and not skip-only asks for a skip-only picture next when
 the level passes the high mark:
 
 .. code-block:: none
@@ -730,7 +725,9 @@ With ``cfg.rc_enable`` clear the picture QP is ``pic.qp`` without clipping
 and every row is coded with it. The state is still returned, as ``s`` with
 ``qp6`` set to ``6 * pic.qp``, ``bucket_level`` unchanged, and
 ``scene_change``, ``skip_next`` and ``prev_still`` cleared, so that a stream
-never stays skip-only after rate control is turned off. The row table is
+never stays skip-only after rate control is turned off. The first P picture
+after rate control is turned on again therefore aims at ``Te`` from the level
+kept, like any other. The row table is
 not written and not changed, apart from the clear at the setup of an IDR
 picture that is not analysed.
 
@@ -890,9 +887,7 @@ The weight of ``x`` sixths is found without a divider as ``(x + 90) * 57 >>
 6`` as ``q6 * 171 >> 10``, exact up to 306. The same multiplier forms the
 picture loop's products of ``Te`` at picture end. The plan of a picture is
 formed in the seven cycles after the setup handshake by its own small
-datapath, which adds ``T * I`` two bits of ``I`` a cycle. It registers the
-cap ``Dc`` in its first cycle, so the comparison of the bucket level with
-half the bucket lies ahead of the drain, and it forms ``max(R, 2c)`` for the
+datapath, which adds ``T * I`` two bits of ``I`` a cycle, and it forms ``max(R, 2c)`` for the
 picture loop from ``R mod 6``, found as ``R - 6 * (R * 171 >> 10)``.
 The picture loop walks ``(12 Kq + max(R, 2c)) div 2R`` by nine restoring steps and
 then issues the 36 products of its ladder. The bucket level, the high mark,
@@ -1134,20 +1129,20 @@ area of synthesis include the four register file macros of the row table.
    * - Result
      - Value
    * - Cells after synthesis
-     - 25,625, of them 5,897 registers
+     - 25,724, of them 5,872 registers
    * - Area after synthesis
-     - 4,819 um\ :sup:`2`
+     - 4,839 um\ :sup:`2`
    * - Worst slack by ideal clocks
-     - +89.7 ps, from the integer picture QP of the plan to the offset of a
-       row write of the row table
+     - +141.9 ps, from the QP limits to the offset of a row write of the
+       row table
    * - Synthesis estimate of the layout
-     - +177.9 ps
+     - +168 ps
    * - Standard cells of the layout
-     - 33,026 beside the four macros
+     - 33,083 beside the four macros
    * - Worst setup slack, slow and fast corner
-     - +211.5 ps and +448.3 ps
+     - +156.2 ps and +412.9 ps
    * - Worst hold slack, slow and fast corner
-     - +48.5 ps and +17.0 ps
+     - +54.5 ps and +19.3 ps
    * - Router DRC violations and unrouted nets
      - 0 and 0
 
@@ -1158,10 +1153,8 @@ The engine registers its lookup row a state ahead, because the row QP
 lookup, which takes a row number through the planned QP and the slots of
 decided rows, does not fit in the cycle behind the decode of the engine's
 state in synthesis of the whole design (195 ps short). The last
-run of ``make synth`` met the clock with the IDR target sum of the plan among
-its latest paths. That run predates the cap ``Dc`` and the rounding term
-``max(R, 2c)``, which the plan keeps in registers of their own, away from
-that sum.
+run of ``make synth`` met the clock by +37.5 ps with the IDR target sum of the
+plan as the latest path of the design.
 
 Verification
 ------------
@@ -1232,15 +1225,15 @@ models (``dv/model/test/gv_rc_rules_test.c``). It compares the unit reference
 and the rate control of the encoder model (``gv_enc_rc.c``) with its own
 rules on every target below 40, bucket below 20 and level up to three above
 the bucket, and on random targets and buckets at the levels next to half the
-bucket and next to either cap. It compares ``max(R, 2c)`` and ``qm6`` for
+bucket and next to the cap. It compares ``max(R, 2c)`` and ``qm6`` for
 every row count from 1 to 128 and every fraction, the latter over every sum
 of row QPs that the row range allows, and the returned state of 1,200 random
 pictures of one stream. Each of these pictures is set up from the state that
 the rules returned for the picture before, so early closes, holds, skip-only
 and IDR pictures, changes of geometry and rate control off pass their level
 and ``prev_still`` on. A difference fails the seed, and so does a seed in
-which no picture loop ran under a pull of a quarter or under one that
-``prev_still`` held back.
+which no picture loop ran under a capped pull above half the bucket, with
+``prev_still`` clear and with it set.
 
 Each seed runs 320 pictures of both streams. About 50 of them form directed
 groups on the main stream, in a random order of the groups and with pictures
@@ -1312,7 +1305,7 @@ down, budgets spent, each of the three clamps, rows kept up by still MBs,
 commits before and after their events, every fraction, pictures on the
 table, on the flat table and with floored rows, tables accepted and dropped,
 each directed sequence, holds, still pictures that keep ``qp6``, size steps
-both ways, pulls of a quarter that lower the target, loops whose rounding
+both ways, capped pulls with the bucket over half full, loops whose rounding
 term is raised to ``2c``, replays next to decision MBs, aimed values, early
 closes by fillers, reports without state and held, and the reset.
 

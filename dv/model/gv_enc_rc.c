@@ -92,9 +92,7 @@ void gv_enc_rc_start(gv_enc_rc_t *rc, gv_enc_rc_table_t *table, const gv_enc_par
 
   /* targets and units */
   long long target = prm->rc_target;
-  int full = !start->prev_still && start->bucket_level > prm->rc_bucket >> 1;
-  long long drain_cap = full ? target >> 2 : target >> 5;
-  rc->effective_target = target - min_ll(start->bucket_level >> 3, drain_cap);
+  rc->effective_target = target - min_ll(start->bucket_level >> 3, target >> 5);
   rc->target = rc->idr ? (target * prm->rc_idr_ratio) >> 2 : rc->effective_target;
   rc->unit = (int)max_ll(bit_length(8 * target) - 16, 0);
   rc->budget = (8 * rc->target) >> rc->unit;

@@ -260,9 +260,7 @@ void gv_rc_ref_start(int pic_type, int pic_qp, int stream, int mb_cols, int mb_r
   if (pic_type == GV_RC_PIC_IDR && !pic.analysed) tables[pic.stream].valid = 0;
 
   /* targets */
-  int full = !st.prev_still && st.bucket_level > (cfg.bucket_size >> 1);
-  pic.p_target = cfg.target - min64(st.bucket_level >> 3, cfg.target >> (full ? 2 : 5));
-  pic.info[GV_RC_INFO_FULL_DRAIN] = full;
+  pic.p_target = cfg.target - min64(st.bucket_level >> 3, cfg.target >> 5);
   pic.target = pic_type == GV_RC_PIC_IDR ? (cfg.target * cfg.idr_ratio) >> 2 : pic.p_target;
   pic.unit = max64(bit_length((uint64_t)(8 * cfg.target)) - 16, 0);
   pic.budget = (8 * pic.target) >> pic.unit;

@@ -37,7 +37,6 @@ enum {
   GV_RC_INFO_MEAN10,     /* mean of q(r) - p(r) in tenths, rounded half away from zero */
   GV_RC_INFO_SIZE_STEP,  /* d6 of the picture loop */
   GV_RC_INFO_STILL_HELD, /* a mostly still picture kept qp6 from falling */
-  GV_RC_INFO_FULL_DRAIN, /* over half full after a picture that was not mostly still: cap T / 4 */
   GV_RC_INFO_ROUND,      /* rounding term of qm6, max(R, 2c) */
   GV_RC_INFO_COUNT
 };

@@ -524,8 +524,6 @@ module gv_rc
       .target       (target),
       .idr_ratio    (idr_ratio),
       .bucket_level (start_state.bucket_level),
-      .prev_still   (start_state.prev_still),
-      .bucket_size  (bucket_size),
       .mb_rows      (mb_rows),
       .state_qp6    (start_state.qp6),
       .plan_done    (plan_done),

@@ -31,7 +31,6 @@ package gv_rc_pkg;
   localparam int unsigned UnitBitsTop = 16;
   localparam int unsigned DrainShift = 3;
   localparam int unsigned DrainCapShift = 5;
-  localparam int unsigned DrainFullCapShift = 2;
 
   // the decision MB lies DecideLead MBs before the first MB of its row
   localparam int unsigned DecideLead = 7;

@@ -13,8 +13,6 @@ module gv_rc_plan
     input  logic [     TargetW-1:0] target,
     input  logic [   IdrRatioW-1:0] idr_ratio,
     input  logic [BucketLevelW-1:0] bucket_level,
-    input  logic                    prev_still,
-    input  logic [     BucketW-1:0] bucket_size,
     input  logic [     MbRowsW-1:0] mb_rows,
     input  logic [        Qp6W-1:0] state_qp6,
     output logic                    plan_done,
@@ -67,7 +65,6 @@ module gv_rc_plan
   logic        [     IdrSumW-1:0] ratio_addend;
   logic        [BucketLevelW-1:0] bucket_level_q;
   logic        [        Qp6W-1:0] state_qp6_q;
-  logic        [     TargetW-1:0] drain_cap;
   logic        [     TargetW-1:0] drain;
   logic        [     MbRowsW-1:0] rows_q;
   logic        [     MbRowsW-1:0] rows_sixes;
@@ -114,13 +111,6 @@ module gv_rc_plan
       bucket_level_q <= bucket_level;
       state_qp6_q <= state_qp6;
       rows_q <= mb_rows;
-      // a bucket over half full drains by up to a quarter of the target,
-      // unless the last picture was mostly still
-      if (!prev_still && bucket_level > BucketLevelW'(bucket_size >> 1)) begin
-        drain_cap <= target >> DrainFullCapShift;
-      end else begin
-        drain_cap <= target >> DrainCapShift;
-      end
     end
   end
 
@@ -161,8 +151,8 @@ module gv_rc_plan
   always_ff @(posedge clk) begin
     unique case (state)
       PL_LOAD: begin
-        if ((bucket_level_q >> DrainShift) > BucketLevelW'(drain_cap)) begin
-          drain <= drain_cap;
+        if ((bucket_level_q >> DrainShift) > BucketLevelW'(target_q >> DrainCapShift)) begin
+          drain <= target_q >> DrainCapShift;
         end else begin
           drain <= TargetW'(bucket_level_q >> DrainShift);
         end

@@ -521,10 +521,10 @@ static int check_rate_rules(void) {
   start.skip_next = 0;
   start.prev_still = 0;
 
-  /* a bucket over half full lowers the target by up to a quarter: 1000 - min(300, 250) */
+  /* a bucket over half full lowers the target by a 32nd at most: 1000 - min(300, 31) */
   start.bucket_level = 2400;
   gv_enc_rc_start(&rc, &table, &prm, &start, GV_MODEL_PIC_P, 1);
-  errors += rc.effective_target != 750 || rc.budget != 6000;
+  errors += rc.effective_target != 969 || rc.budget != 7752;
   start.bucket_level = 1240;
 
   /* two rows at 30 plan no row at 31 for qp6 181, and the loop takes the sixth back: mean

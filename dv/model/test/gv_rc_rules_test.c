@@ -32,11 +32,11 @@ static int printed;
 static long checks;
 
 /* how far the stimulus reached */
-static long quarter_pulls;
+static long capped_pulls;
 static long raised_rounding;
 static long loop_pictures;
 static long pulled_loops;
-static long blocked_pulls;
+static long still_pulls;
 static long holds;
 
 static uint64_t next_random(void) {
@@ -91,16 +91,14 @@ static int bit_length(uint64_t value) {
   return length;
 }
 
-static int quarter_pull(int64_t bucket, int64_t level, int prev_still) {
-  return level > (bucket >> 1) && !prev_still;
+/* the pull is capped at a 32nd of the target at every level, whatever the bucket size and
+   prev_still */
+static int capped_pull(int64_t target, int64_t bucket, int64_t level) {
+  return level > (bucket >> 1) && (level >> 3) > (target >> 5);
 }
 
-static int64_t pull_cap(int64_t target, int64_t bucket, int64_t level, int prev_still) {
-  return quarter_pull(bucket, level, prev_still) ? target >> 2 : target >> 5;
-}
-
-static int64_t effective_target(int64_t target, int64_t bucket, int64_t level, int prev_still) {
-  return target - min64(level >> 3, pull_cap(target, bucket, level, prev_still));
+static int64_t effective_target(int64_t target, int64_t level) {
+  return target - min64(level >> 3, target >> 5);
 }
 
 static int64_t idr_target(int64_t target, int64_t ratio) { return (target * ratio) >> 2; }
@@ -238,7 +236,7 @@ static report_t expected_report(const picture_t *p, int64_t qp_sum) {
       report.skip_next = p->bucket_high != 0 && 100 * report.level > p->bucket_high * p->bucket;
     if (!hold) report.prev_still = mostly_still;
     if (p->pic_type == GV_RC_PIC_P && !hold) {
-      int64_t target = effective_target(p->target, p->bucket, p->level, p->prev_still);
+      int64_t target = effective_target(p->target, p->level);
       int64_t next = coded_mean(qp_sum, p->rows, q6 % 6) + size_step(p->bytes, target);
       next = min64(max64(next, 6 * p->qp_min), 6 * p->qp_max);
       if (mostly_still) next = max64(next, q6);
@@ -297,7 +295,7 @@ static void describe(const picture_t *p, char *text, size_t size) {
 static void check_targets(const picture_t *p) {
   gv_enc_params_t prm;
   gv_model_state_t start;
-  int64_t te = effective_target(p->target, p->bucket, p->level, p->prev_still);
+  int64_t te = effective_target(p->target, p->level);
   int64_t tp = p->pic_type == GV_RC_PIC_IDR ? idr_target(p->target, p->ratio) : te;
   int unit = unit_of(p->target);
   int64_t budget = (8 * tp) >> unit;
@@ -308,8 +306,7 @@ static void check_targets(const picture_t *p) {
   reference_setup(p);
   int64_t reference_tp = (uint32_t)gv_rc_ref_info(GV_RC_INFO_TARGET);
   checks++;
-  quarter_pulls +=
-      quarter_pull(p->bucket, p->level, p->prev_still) && (p->target >> 2) != (p->target >> 5);
+  capped_pulls += capped_pull(p->target, p->bucket, p->level);
 
   if (p->pic_type != GV_RC_PIC_IDR && model_rc.effective_target != te) {
     describe(p, text, sizeof(text));
@@ -425,7 +422,7 @@ static void sweep_loop(void) {
       result.complete = 1;
       result.analysed = 1;
       result.counted = rows * p->cols;
-      result.bytes = effective_target(p->target, p->bucket, p->level, p->prev_still);
+      result.bytes = effective_target(p->target, p->level);
       p->bytes = result.bytes;
       p->committed = rows * p->cols;
       for (int64_t sum = (qi - 6) * rows; sum <= (qi + 7) * rows; sum++) {
@@ -474,7 +471,7 @@ static void draw_bits(picture_t *p, int64_t total) {
 
 /* a size next to a step of the size ladder, or anywhere up to four targets */
 static int64_t draw_bytes(const picture_t *p) {
-  int64_t te = effective_target(p->target, p->bucket, p->level, p->prev_still);
+  int64_t te = effective_target(p->target, p->level);
   int i = (int)random_below(LOOP_STEPS);
   switch (random_below(4)) {
     case 0: return max64((size_raise[i] * te + 255) / 256 - random_below(2), 0);
@@ -556,15 +553,14 @@ static void run_picture(picture_t *p) {
   holds += p->rc_enable && gv_rc_ref_info(GV_RC_INFO_HOLD);
   if (p->rc_enable && p->pic_type == GV_RC_PIC_P && result.complete &&
       !gv_rc_ref_info(GV_RC_INFO_HOLD)) {
-    int cap_acts = (p->level >> 3) > (p->target >> 5) && (p->target >> 2) != (p->target >> 5);
-    int over_half = p->level > (p->bucket >> 1);
+    int cap_acts = capped_pull(p->target, p->bucket, p->level);
     loop_pictures++;
-    pulled_loops += cap_acts && over_half && !p->prev_still;
-    blocked_pulls += cap_acts && over_half && p->prev_still;
+    pulled_loops += cap_acts && !p->prev_still;
+    still_pulls += cap_acts && p->prev_still;
   }
 
   describe(p, text, sizeof(text));
-  int64_t te = effective_target(p->target, p->bucket, p->level, p->prev_still);
+  int64_t te = effective_target(p->target, p->level);
   int64_t reference_te = (uint32_t)gv_rc_ref_info(GV_RC_INFO_TARGET);
   if (p->rc_enable && p->pic_type == GV_RC_PIC_P &&
       (model_rc.effective_target != te || reference_te != te))
@@ -663,11 +659,11 @@ int gv_rc_rules_test(int seed) {
   failures = 0;
   printed = 0;
   checks = 0;
-  quarter_pulls = 0;
+  capped_pulls = 0;
   raised_rounding = 0;
   loop_pictures = 0;
   pulled_loops = 0;
-  blocked_pulls = 0;
+  still_pulls = 0;
   holds = 0;
   memset(&model_table, 0, sizeof(model_table));
   gv_rc_ref_reset();
@@ -677,14 +673,15 @@ int gv_rc_rules_test(int seed) {
   sweep_pictures();
 
   gv_rc_ref_reset();
-  if (!quarter_pulls || !raised_rounding || !pulled_loops || !blocked_pulls || !holds)
-    fail("cover", "quarter pulls %ld, raised rounding terms %ld, picture loops under a quarter "
-         "pull %ld and under a pull held by prev_still %ld, holds %ld, every one must be reached",
-         quarter_pulls, raised_rounding, pulled_loops, blocked_pulls, holds);
-  printf("rc rules: %ld checks, %ld quarter pulls, %ld raised rounding terms, %ld picture loops, "
-         "%ld of them under a quarter pull and %ld under a pull held by prev_still, %ld holds, "
-         "%d disagreements\n",
-         checks, quarter_pulls, raised_rounding, loop_pictures, pulled_loops, blocked_pulls, holds,
+  if (!capped_pulls || !raised_rounding || !pulled_loops || !still_pulls || !holds)
+    fail("cover", "capped pulls above half the bucket %ld, raised rounding terms %ld, picture "
+         "loops under a capped pull above half %ld and with prev_still set %ld, holds %ld, every "
+         "one must be reached",
+         capped_pulls, raised_rounding, pulled_loops, still_pulls, holds);
+  printf("rc rules: %ld checks, %ld capped pulls above half the bucket, %ld raised rounding "
+         "terms, %ld picture loops, %ld of them under a capped pull above half and %ld with "
+         "prev_still set, %ld holds, %d disagreements\n",
+         checks, capped_pulls, raised_rounding, loop_pictures, pulled_loops, still_pulls, holds,
          failures);
   return failures;
 }

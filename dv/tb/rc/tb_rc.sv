@@ -266,7 +266,7 @@ module tb_rc;
   int unsigned aimed_marks = 0;
   int unsigned resets = 0;
   int unsigned steady_checked = 0;
-  int unsigned full_drains = 0;
+  int unsigned capped_full_pulls = 0;
   int unsigned short_loops = 0;
 
   // steady content: bits of an MB at the phase's QP, and the picture sizes
@@ -346,7 +346,7 @@ module tb_rc;
     check_cover("foreign events", foreign_events);
     check_cover("resets", resets);
     check_cover("steady phases", steady_checked);
-    check_cover("drains of a full bucket", full_drains);
+    check_cover("capped pulls over half full", capped_full_pulls);
     check_cover("short loops rounded up", short_loops);
     gv_tb_pkg::end_run(errors);
   endtask
@@ -877,7 +877,7 @@ module tb_rc;
   // the picture end: expected state, and the write-back of the sequencer
   task automatic model_end();
     gv_stream_state_t s;
-    logic full_drain;
+    logic full_bucket;
     logic loop_ran;
     s = context_state[picture.stream];
     expected_state = s;
@@ -920,9 +920,10 @@ module tb_rc;
     end
     if (gv_rc_ref_info(InfoStillHeld) != 0) still_holds++;
     if (picture.cfg.rc_enable && picture.pic_type == PIC_P) begin
-      full_drain = gv_rc_ref_info(InfoFullDrain) != 0;
-      loop_ran   = gv_rc_ref_info(InfoComplete) != 0 && gv_rc_ref_info(InfoHold) == 0;
-      if (full_drain && (s.bucket_level >> 3) > 32'(picture.cfg.rc_target >> 5)) full_drains++;
+      full_bucket = s.bucket_level > 32'(picture.cfg.rc_bucket_size >> 1);
+      loop_ran = gv_rc_ref_info(InfoComplete) != 0 && gv_rc_ref_info(InfoHold) == 0;
+      if (full_bucket && (s.bucket_level >> 3) > 32'(picture.cfg.rc_target >> 5))
+        capped_full_pulls++;
       if (loop_ran && gv_rc_ref_info(InfoRound) > int'(picture.mb_rows)) short_loops++;
     end
     if (picture.pic_type == PIC_P && picture.cfg.rc_enable && last_type[picture.stream] ==

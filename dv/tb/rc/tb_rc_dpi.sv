@@ -89,8 +89,7 @@ package tb_rc_dpi;
   localparam int InfoMean10 = 13;
   localparam int InfoSizeStep = 14;
   localparam int InfoStillHeld = 15;
-  localparam int InfoFullDrain = 16;
-  localparam int InfoRound = 17;
+  localparam int InfoRound = 16;
 
   // how a row QP became final
   localparam int RowOpen = 0;
