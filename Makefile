@@ -271,7 +271,7 @@ hist-model:
 # sizes from 64x32 to 640x480
 
 # the 640x480 case first, because it takes longest
-RATE_SEEDS := 41 $(filter-out 41 44,$(shell seq 36 47)) $(shell seq 110 114)
+RATE_SEEDS := 41 $(filter-out 41 44,$(shell seq 36 47)) $(shell seq 110 115)
 RATE_JOBS ?= 4
 
 rate:

@@ -16,7 +16,7 @@ module tb_top_rate;
   localparam int FirstSeed = 36;
   localparam int Cases = 12;
   localparam int DetailSeed = 110;
-  localparam int DetailCases = 5;
+  localparam int DetailCases = 6;
   localparam int Pictures = 60;
   localparam int VgaPictures = 24;
   localparam longint unsigned VgaRunCycles = 20_000_000;
@@ -69,6 +69,15 @@ module tb_top_rate;
   localparam int DetailSceneThreshold = 1024;
   localparam int DetailCap = 800;
 
+  // the detailed pan from QP 20 at 8 bytes a MB, whose IDR picture fills the bucket, still more
+  // than half full when the light steps up at picture 8. Content seed 6 keeps pictures 13 to 17
+  // in the band under a pull of a 32nd of the target, so a miss there comes from the bucket.
+  localparam int LowStartPictures = 18;
+  localparam int LowStartStep = 8;
+  localparam int unsigned LowStartTarget = 792;
+  localparam int LowStartQp = 20;
+  localparam int LowStartContentSeed = 6;
+
   // one sequence: content, size, target, step picture and settings
   typedef struct {
     string command;
@@ -94,6 +103,8 @@ module tb_top_rate;
     bit step_checked;
     bit skip_expected;
     bit cap_expected;
+    bit full_before_step;
+    bit each_in_band;
   } scenario_t;
 
   // what the model reports of one picture, with its error against its own target and against
@@ -124,6 +135,7 @@ module tb_top_rate;
         2: return "rate_detail_pan_large";
         3: return "rate_detail_pan_large_qp37";
         4: return "rate_detail_pan_cap";
+        5: return "rate_low_start_step";
         default: return "unknown";
       endcase
     case (index - FirstSeed)
@@ -178,6 +190,8 @@ module tb_top_rate;
     scenario.step_checked = 1'b0;
     scenario.skip_expected = 1'b0;
     scenario.cap_expected = 1'b0;
+    scenario.full_before_step = 1'b0;
+    scenario.each_in_band = 1'b0;
     return scenario;
   endfunction
 
@@ -284,6 +298,20 @@ module tb_top_rate;
       scenario = detail_pan(folder, 96, 48, 360, 30, DetailSceneThreshold);
       scenario.slice_cap = DetailCap;
       scenario.cap_expected = 1'b1;
+    end else if (name == "rate_low_start_step") begin
+      scenario =
+          numpy(folder, "detail_pan", 176, 144, 4, LowStartTarget, LowStartPictures, LowStartStep);
+      scenario.command = $sformatf("%s --seed %0d", scenario.command, LowStartContentSeed);
+      scenario.first_qp = LowStartQp;
+      scenario.qp_min = 0;
+      scenario.qp_max = 51;
+      scenario.scene_threshold = 0;
+      scenario.mmap = 1'b1;
+      scenario.product_settings = 1'b1;
+      // every miss of the band is reported, so the check of the worst picture alone is off
+      scenario.held_to_band = 1'b0;
+      scenario.full_before_step = 1'b1;
+      scenario.each_in_band = 1'b1;
     end else if (name == "rate_cap_rows") begin
       scenario = numpy(folder, "illumination_off", 176, 144, 4, CapRowsTarget, CapRowsPictures);
       scenario.slice_cap = CapRowsCap;
@@ -443,6 +471,17 @@ module tb_top_rate;
           longest_end = k;
         end
       end
+      if (k == scenario.step_at - 1 && scenario.full_before_step) begin
+        $display("tb_top: rate %s: bucket %0d before the step picture, half of the bucket %0d",
+                 name, level, cfg.rc_bucket >> 1);
+        if (level <= cfg.rc_bucket >> 1)
+          fail($sformatf(
+               "%s: the bucket holds %0d bytes before the step picture, not more than half of %0d, so the case misses its condition",
+               name,
+               level,
+               cfg.rc_bucket
+               ));
+      end
       if (k == scenario.step_at && scenario.step_checked && 100 * level >
           scenario.bucket_high * cfg.rc_bucket)
         fail($sformatf(
@@ -555,9 +594,28 @@ module tb_top_rate;
            name,
            scenario.slice_cap
            ));
+    if (scenario.each_in_band) check_band(name, scenario, coded);
     if (scenario.step_checked) check_step(name, scenario, coded, skip_after);
     if (scenario.skip_expected) check_skip(name, scenario, coded, skip_after);
     if (scenario.idr_period != 0) report_idr(name, coded);
+  endtask
+
+  // every picture from the fifth after the step on, each miss on its own
+  task automatic check_band(input string name, input scenario_t scenario, input picture_t coded[$]);
+    int low = (scenario.target * (100 - PictureBand) + 99) / 100;
+    int high = scenario.target * (100 + PictureBand) / 100;
+    for (int k = scenario.step_at + Settle; k < scenario.pictures; k++)
+      if (coded[k].bytes < low || coded[k].bytes > high)
+        fail($sformatf(
+             "%s: picture %0d is %0d bytes, outside the band of %0d to %0d bytes (%0d%% around the target of %0d)",
+             name,
+             k,
+             coded[k].bytes,
+             low,
+             high,
+             PictureBand,
+             scenario.target
+             ));
   endtask
 
   // the light switching on over a still porch is caught inside its own picture; the porch codes
