@@ -24,9 +24,14 @@ for size in 176x144 640x480; do
 done
 python3 dv/tests/cases/gen_cases.py "$out/walk" --size 64x32 --frames $frames \
   --case walk_through --sigma 4 --step-at 20 > /dev/null
+# the detailed pan in three textures
 for size in 64x32 96x48; do
   python3 dv/tests/cases/gen_cases.py "$out/detail" --size $size --frames $frames \
     --case detail_pan --sigma 4 --step-at 20 > /dev/null
+  for texture in 2 3; do
+    python3 dv/tests/cases/gen_cases.py "$out/detail$texture" --size $size --frames $frames \
+      --case detail_pan --sigma 4 --step-at 20 --seed $texture > /dev/null
+  done
 done
 
 # name, size, content, target in bytes, slice cap, picture of the step, IDR period, and the
@@ -61,6 +66,10 @@ detail_pan_qp37 64x32 detail/detail_pan 160 0 20 0 product 37 0,51,1 1024
 detail_pan_qp30 96x48 detail/detail_pan 360 0 20 0 product 30 0,51,1 1024
 detail_pan_qp37 96x48 detail/detail_pan 360 0 20 0 product 37 0,51,1 1024
 detail_pan_cap 96x48 detail/detail_pan 360 800 20 0 product 30 0,51,1 1024
+detail_pan_texture2 64x32 detail2/detail_pan 160 0 20 0 product 30 0,51,1 1024
+detail_pan_texture3 64x32 detail3/detail_pan 160 0 20 0 product 30 0,51,1 1024
+detail_pan_texture2 96x48 detail2/detail_pan 360 0 20 0 product 30 0,51,1 1024
+detail_pan_texture3 96x48 detail3/detail_pan 360 0 20 0 product 30 0,51,1 1024
 porch_light_q20 176x144 noise4/illumination_step 700 0 30 0 held 20
 porch_light_q24 176x144 noise4/illumination_step 700 0 30 0 held 24
 pan_noise4_q20 176x144 noise4/pan_step 700 0 30 0 held 20
