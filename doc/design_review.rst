@@ -650,8 +650,10 @@ room that the Bucket section gives for two IDR pictures and a step is room in
 a sequence whose excess stays below about 4.9 targets (3 allowed and 1.9 paid
 back). A stream whose first pictures fill the bucket to its high mark (6.4
 targets) has spent it before its first step, and the quarter pays back only
-the part above half. Every fault below is open, and its last column names
-the test that must cover it.
+the part above half. The quarter was then removed, and the pull is capped
+at ``T >> 5`` at every level. That fixes DR-31, DR-32 and DR-37 and leaves
+DR-30 open with larger misses. The Fix column gives the state of each row,
+and its last column names the test that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -678,11 +680,13 @@ the test that must cover it.
        to half and the quarter holds it there (mean 4.0, 3.7 and 3.7
        targets). Use case 4 asks for 5%.
      - High
-     - Open, listed in the known issues (Targets). The pull would have to
-       act below 3 targets, from a level set in targets rather than in
-       parts of the bucket, and continuously (DR-32), and the picture loop
-       would have to stop spending 6% to 15% over its own target on
-       pictures of 8 and 18 MBs, which no cap inside the band pays back.
+     - Open, listed in the known issues (Targets). The quarter was
+       removed to hold the band (DR-31), so the pull is a 32nd at every
+       level and these totals are missed by more (``porch_light_q20``
+       +10.0% and +11.6%, seeds 110, 112 and 114 at +10.1%, +9.4% and
+       +10.3%). Caps set in targets, caps continuous in the level and strong
+       pulls only after an IDR picture were measured on the model, and none
+       met these totals with the band kept.
      - Runs ``porch_light_q20``, ``porch_light_q24`` and ``pan_noise4_q20``
        of ``make rate-model`` (from first QPs 20 and 24 at 176x144) and top
        cases 110, 112 and 114 (``make rate``), listed as missed
@@ -699,15 +703,18 @@ the test that must cover it.
        pictures 26 to 31 and 52 to 55, and pictures 30, 31 and 54 are 129,
        131 and 134 bytes against an aim of 120, outside 15% of 160.
      - High
-     - Open, listed in the known issues (Targets). A cap of ``T >> 3`` above
-       half the bucket was measured on the model and kept none of these
-       runs in the band (``porch_light_q20`` -17.7% and ``porch_light_q24``
-       -20.6% with scene detection), and it raised the totals of the
-       detailed pans by up to 2.9 points, so the cap stays at ``T >> 2``.
-     - Model runs of the held 176x144 content from first QPs 20 and 24,
-       held to the band. Unit test of rate control with a level above half
-       at an illumination step and the pictures from the fifth after it
-       checked against 15% of ``T``
+     - Fixed. The pull is capped at ``T >> 5`` at every level, whatever
+       PREV_STILL holds (Rate control document, sections Targets and
+       Bucket). ``porch_light_q20`` keeps the band (+14.1% and -8.9%). The
+       skip-only pictures that the high mark brings after a step in streams
+       that start far below their QP are listed in the known issues
+       (Targets).
+     - Top case ``rate_low_start_step`` (seed 115, ``make rate``), the
+       detailed pan at 176x144 from QP 20 with the level above half the
+       bucket at the step and pictures 13 to 17 checked against 15% of
+       ``T``, which fails on the quarter (five pictures 16% to 30% low) and
+       passes now (worst +8.7%). The full-bucket group of the rate control
+       testbench and its rules check, which fail on the quarter
    * - DR-32
      - The cap is a step in the level. At 160 bytes and a bucket of 1,280,
        a level of 640 gives a target of 155 and 641 a target of 120, so one
@@ -718,13 +725,10 @@ the test that must cover it.
        221 up to 237 and back to 229, the level falls to 555, and pictures 33
        to 38 aim at 155 and take it down to 213.
      - Medium
-     - Open, listed in the known issues (Targets). A pull continuous in the
-       level, for example a cap that grows from ``T >> 5`` by an eighth of
-       the level above the threshold up to the larger cap, was not
-       built.
-     - Unit test of rate control with a level that crosses the threshold
-       by one byte each way on a steady sequence, ``qp6`` checked to
-       settle. Top-level rate case 110
+     - Fixed by the cap of ``T >> 5`` at every level (DR-31), which has no
+       threshold. ``Te`` moves by at most one byte for one byte of level.
+     - The rules check of the rate control testbench, at levels next to
+       half the bucket and next to the cap. Top-level rate case 110
    * - DR-33
      - Rows below ``k`` take their plan without the row step clamp, so the
        rule that a ``Step`` of 0 codes every row at ``Qi`` is false for
@@ -752,15 +756,16 @@ the test that must cover it.
        of :doc:`known_issues`, and the model's document gives no figures
        for the detailed pan runs it describes.
      - Low
-     - Open. The figures are taken again from ``make rate`` and ``make
-       rate-model`` on the current rules and stated once.
+     - Fixed. The figures were taken again from ``make rate`` and ``make
+       rate-model`` on the rules of the cap of a 32nd, the detailed pans
+       are among the failing tests of :doc:`known_issues`, and the model's
+       document gives the figures of every detailed pan run.
      - ``make rate`` and ``make rate-model``
    * - DR-35
      - The documents leave open what PREV_STILL holds after a ring burst
        fails twice before the last MB. Section Bus errors of
        :doc:`interface` lists QP6, the stored size, BUCKET_LEVEL, the scene
-       flag and SKIP_NEXT, and not PREV_STILL, which now picks the cap of
-       the next P picture.
+       flag and SKIP_NEXT, and not PREV_STILL.
      - Low
      - Open. The interface states that PREV_STILL keeps its value, as the
        sequencer's document has it.
@@ -788,7 +793,10 @@ the test that must cover it.
        bytes instead of 679, from a level that no picture since has
        entered. The documents do not say whether that is intended.
      - Low
-     - Open. The Rate control off section states the rule for the level
-       and PREV_STILL when rate control is set again.
-     - Unit test of rate control with rate control off and on around a
-       level above half
+     - Fixed by the cap of ``T >> 5`` at every level (DR-31). The picture
+       aims at 679 bytes, as after any other picture, and the Rate control
+       off section states that the level is kept and that the next P
+       picture aims from it.
+     - The rules check of the rate control testbench, whose random pictures
+       turn rate control off and on with their level and PREV_STILL passed
+       on

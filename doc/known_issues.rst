@@ -88,7 +88,13 @@ Tests and checks not yet in place
        keeps the strips clear of the supply stripes removed them in trial
        layouts, but it is not in this version, because the layouts given
        here were run without it, and no extraction check for shorts was
-       run on them.
+       run on them. At the fast corner the timer reports that the kit's
+       fast library has no matching timing group for the A to Y arc of its
+       XOR2 and XNOR2 cells and passes that arc by. What this leaves out of
+       the hold figures of the fast corner was not examined. ``make pnr``
+       takes ``BUILD`` as a path below the repository, and an absolute path
+       makes the flow look for the unit's netlist below the repository and
+       stop before layout.
    * - Equivalence and gate level
      - ``make equiv`` proved the routed netlist of each of the twenty
        units equal to its RTL, with registers matched by the checker rather
@@ -181,17 +187,16 @@ Targets
      - State
    * - 1667 ps on the whole design (``make synth``)
      - Met by the last run of ``make synth`` on the current RTL, which aims
-       at 90% of the period, by +2.7 ps (a ladder comparison of rate
-       control's engine behind the decode of its state), with no negative
-       path, while the synthesis estimate of the layout meets the clock by
-       +215 ps. The margin is thin and not stable. Synthesis trades spare
-       time for area, so a change in any unit moves the worst paths of the
-       others by up to about a hundred picoseconds. In this version a change
-       of the reconstruction queue alone moved the ROI map lookup of
-       pre-analysis, which had not changed, to -33.9 ps, and pre-analysis
-       now keeps its walk phase in a register of its own for that path. The
-       next paths lie in the weights of rate control's engine (+34.5 ps)
-       and its sum of row QPs (+39.9 ps).
+       at 90% of the period, by +37.5 ps (the IDR target sum of rate
+       control's picture plan), with no negative path, while the synthesis
+       estimate of the layout meets the clock by +199 ps. The margin is thin
+       and not stable. Synthesis trades spare time for area, so a change in
+       any unit moves the worst paths of the others by up to about a hundred
+       picoseconds. A change of the reconstruction queue alone once moved
+       the ROI map lookup of pre-analysis, which had not changed, to
+       -33.9 ps, and pre-analysis keeps its walk phase in a register of its
+       own for that path. The next paths lie in the weights of rate
+       control's engine (+39.5 ps and +40.1 ps).
    * - Picture size within 15% of target within five pictures after an
        illumination step
      - Met on the model at 640x480 in all 16 held runs of ``make
@@ -210,64 +215,81 @@ Targets
        band (worst +26.8%), and with each entry averaged with the table in
        use and no row lowered while the picture is mostly still, 7 do (the
        figures above). The second is kept. Three picture-step controllers
-       before this design missed the band at 176x144 as well. The runs
-       that start at JOB_CTRL.QP 20 or 24 instead of 30 fill more than half
-       the bucket at the step, and the quarter pull then aims the pictures
-       after it 25% below the target: the porch with the light switching on
-       from QP 20 with scene detection misses the band at -27.7%, and from
-       QP 24 without it at +16.3%, and the noise 4 pan from QP 20 at +26.3%
-       and +27.1%. Missed by every run of the detailed pan at 64x32 and 96x48 (up to +171.1% on
-       the model), whose pictures of 8 and 18 MBs swing with their content
-       before the light step as well as after it. In ``make rate`` the RTL
-       equals the model in every picture of the 16 sequences. Seven of the
+       before this design missed the band at 176x144 as well. The bucket
+       lowers the aim of a P picture by a 32nd of the target at most. That
+       pull can still move a picture that the picture loop lands near the
+       edge of the band across it, and no smaller pull that still pays
+       anything back avoids this. The bucket also takes pictures out of the
+       band by its high mark in streams whose first QP lies far below the
+       QP of their target. Their IDR picture and first P pictures fill the
+       bucket to its high mark, the pull of a 32nd leaves the level near it,
+       and a step then brings skip-only pictures from the fifth picture
+       after it. ``rate_low_start_step`` meets the band with the texture of
+       its seed, and other textures of the same settings can miss it this
+       way. The
+       runs of ``make rate-model`` that start at JOB_CTRL.QP 20 and 24 keep
+       the band in two of six runs. The porch with the light switching on
+       from QP 20 meets it (worst +14.1% and -8.9%), from QP 24 it misses at
+       +15.1% with scene detection and -16.6% without it, and the noise 4
+       pan from QP 20 misses at +20.6% and -16.7%. The detailed pan at 64x32
+       and 96x48 misses the band in every run (up to +191.9% on the model),
+       because its pictures of 8 and 18 MBs swing with their content before
+       the light step as well as after it, and the runs from QP 30 also
+       code skip-only pictures after the step. In ``make rate`` the RTL
+       equals the model in every picture of the 17 sequences. Seven of the
        ten 176x144 sequences held to the band meet it (worst -12.3%,
        ``rate_idr_period``), and the noise 4 pan misses it at picture 35
        (+18.7%), with the same content under a small bucket at picture 47
-       (+26.3%) and the right-half pan at picture 47 (+16.4%). The five
-       detailed pans miss it (+50.0% to +126.1%, seeds 110 to 114).
+       (+26.3%) and the right-half pan at picture 47 (+16.4%).
+       ``rate_low_start_step``, the detailed pan at 176x144 from QP 20 with
+       the level above half the bucket at the step, meets it from the fifth
+       picture after the step (worst +8.7%). The five detailed pans miss it
+       (+50.0% to +191.9%, and skip-only pictures after the step in seeds
+       110, 112 and 114).
    * - No mean row offset beyond 1 QP for more than two pictures after the
        step (design review)
-     - Met in 55 of the 56 runs of ``make rate-model``. The fractal pan at
+     - Met in 63 of the 64 runs of ``make rate-model``. The fractal pan at
        640x480 without scene detection keeps it for three pictures (-2.6,
        -1.3 and -1.1), after its step picture took the fractional QP from
-       160 to 202 sixths. Met in all 16 sequences of ``make rate``, where
+       160 to 202 sixths. Met in all 17 sequences of ``make rate``, where
        ``rate_lavfi_pan`` and ``rate_vga_pan`` keep it for two pictures.
-       The picture QP of the 96x48 detailed pans of ``make rate`` moves up
-       and down by more than 1 QP at pictures 43 and 57 (seeds 112 and
-       114), and that of five detailed pans of ``make rate-model`` once or
-       twice.
+       The picture QP of the 96x48 detailed pan with a cap of 800 in ``make
+       rate`` moves up and down by more than 1 QP at picture 57 (seed 114),
+       and that of nine detailed pans of ``make rate-model`` one to four
+       times.
    * - Total size within 5% of target over 60 pictures
      - Met by every 176x144 and 640x480 run of ``make rate-model`` that
        starts at JOB_CTRL.QP 30 (within +3.7%) and every 176x144 sequence
        of ``make rate`` held to it (within +3.8%), and by the 64x32
        walk-through with still detection off (-0.1% and -0.7%). Missed by
-       the runs of ``make rate-model`` that start lower, the porch with the
-       light switching on from QP 20 and 24 and the noise 4 pan from QP 20
-       (+5.4% to +7.4%), whose first pictures fill the bucket before the
-       step. Missed by the detailed pan, a fine texture panned
-       7 pixels right a picture and 1 down every fourth, with noise 4 and a
-       light step of +50 at picture 20 (64x32 at 160 bytes and 96x48 at 360
-       bytes a picture, a bucket of eight targets with a high mark of 80%,
-       QP limits 0 and 51, a row step of 1). In ``make rate`` it ends +5.9%
-       (64x32 from JOB_CTRL.QP 30 with scene detection), +6.7% (96x48 from
-       QP 30) and +5.5% (96x48 from QP 30 with a cap of 800), and meets the
-       total from QP 37 without scene detection (+4.1% at 64x32, +1.4% at
-       96x48). On the model its ten runs end +1.4% to +6.7%, eight of them
-       above 5%. The first pictures, coded while the fractional QP climbs
-       from the job's QP, and the pictures after the content grows fill the
-       bucket. The pull of a quarter of the target brings it below half,
-       where the pull of a 32nd leaves three to four targets in it at the
-       end, and the total is over by that much. The quarter pull and the
-       rounding term of the picture loop took these pans from +7.9% to
-       +10.3% to the figures above. A quarter pull from a lower level would
-       take pictures after an illumination step of the 176x144 sequences 25%
-       below their target, outside the band. A cap of an eighth above half
-       the bucket, measured on the model, raised the totals of the detailed
-       pans by up to 2.9 points and kept none of the runs from QP 20 or 24
-       in the band. Two other forms were measured on
-       the model, the rounding term as ``2c + R`` and that with a pull of a
-       16th at any level, and each made four runs that meet their targets
-       with the rules above miss them. Also missed by a sequence with still
+       streams whose first QP lies far below the QP of their target. Their
+       IDR picture and first P pictures, coded while the fractional QP
+       climbs from the job's QP, overshoot by more than the bucket holds.
+       The clamp at the bucket size drops the rest, and the pull of a 32nd
+       of the target pays back at most about 1.9 targets over 60 pictures,
+       so the total ends above 5%. The runs of ``make rate-model`` from
+       JOB_CTRL.QP 20 and 24 end +6.2% to +11.6% (the porch with the light
+       switching on from QP 20 at +10.0% and +11.6%, from QP 24 at +6.2% and
+       +7.0%, the noise 4 pan from QP 20 at +10.0% and +10.8%). Missed by
+       the detailed pan, a fine texture panned 7 pixels right a picture and
+       1 down every fourth, with noise 4 and a light step of +50 at picture
+       20 (64x32 at 160 bytes and 96x48 at 360 bytes a picture, a bucket of
+       eight targets with a high mark of 80%, QP limits 0 and 51, a row step
+       of 1), whose first pictures climb from QP 30 over the target and whose
+       small pictures spend over their own target. In ``make rate`` it ends
+       +10.1% (64x32 from JOB_CTRL.QP 30 with scene detection), +9.4%
+       (96x48 from QP 30) and +10.3% (96x48 from QP 30 with a cap of 800),
+       and meets the total from QP 37 without scene detection (+4.1% at
+       64x32, +1.4% at 96x48). On the model its runs from QP 30 end +7.9% to
+       +10.3% in three textures (14 runs, scene detection on and off), and
+       its runs from QP 37 end +1.4% to +7.9%, two of four within 5%. Larger
+       pulls were measured on the model: a quarter of the target above half
+       the bucket, an eighth above three quarters, a 16th at every level,
+       caps that grow with the level and strong pulls only in the first
+       pictures after an IDR picture. Each either took pictures after an
+       illumination step out of the band or left these totals above 5%, so
+       the 32nd is kept and these totals are listed as missed. Also missed
+       by a sequence with still
        pictures, the 64x32 walk-through of ``make rate-model`` (160 bytes a
        picture, a figure that crosses a still scene with noise 4 in nine of
        every twelve pictures, a light step at picture 20), which ends 27.9%
@@ -394,17 +416,14 @@ Weaknesses
        take four 128x64 register file macros at half their width, because
        the wrapper tiles by depth.
    * - Bucket pull
-     - The cap of the bucket pull changes from a 32nd to a quarter of the
-       target when the level passes half the bucket, so one byte of level
-       moves the target of the next P picture by up to 22% of it. In the
-       detailed pans of ``make rate`` the cap changes 6 to 10 times, and
-       the fractional QP follows it (221 to 237 and back to 213 sixths in
-       seed 110). A pull that grows with the level was not built (design
-       review, DR-32). The documents do not state PREV_STILL after a
-       picture that ends in RING_ERROR, how the level should follow a change
-       of RC_TARGET (it is kept in bytes and only RESET_STATE clears it), or
-       whether the level kept while rate control is off should select the
-       quarter when it is turned on again (DR-35 to DR-37).
+     - The pull is capped at a 32nd of the target at every level, so a
+       stream whose first pictures fill the bucket keeps its level near the
+       high mark for the rest of a 60-picture sequence, and an illumination
+       step can then bring skip-only pictures after the fifth picture
+       (section Targets). The documents do not state PREV_STILL after a
+       picture that ends in RING_ERROR, or how the level should follow a
+       change of RC_TARGET, because it is kept in bytes and only RESET_STATE
+       clears it (design review, DR-35 and DR-36).
    * - ``gv_cavlc``
      - The coder falls below one coefficient per cycle on blocks with more
        than about ten levels (595 cycles for the slowest MB measured).

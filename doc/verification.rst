@@ -737,21 +737,22 @@ MBs as P_Skip with no false motion and flag 100.0% of the figure.
 Rate cases
 ~~~~~~~~~~
 
-Seeds 36 to 43, 45 to 47 and 110 to 114 of ``tb_top_rate`` measure the rate
-use case of the requirements and the rate rows of the design review in the RTL, and
-``make rate`` runs them in parallel in the simulator, each in its own folder
-below ``build/rate``, prints their figures and fails when one misses its
-target. Each case encodes 60 pictures on the main stream with rate control
-on. Only picture 0 is IDR, except in ``rate_idr_period``. Every picture is
+Seeds 36 to 43, 45 to 47 and 110 to 115 of ``tb_top_rate`` measure the rate
+use case of the requirements and the rate rows of the design review in the
+RTL, and ``make rate`` runs them in parallel in the simulator, each in its
+own folder below ``build/rate``, prints their figures and fails when one
+misses its target. Each case encodes 60 pictures on the main stream with
+rate control on, except ``rate_vga_pan`` (24) and ``rate_low_start_step``
+(18). Only picture 0 is IDR, except in ``rate_idr_period``. Every picture is
 compared with the model as in every other case, its slices are checked
 against the cap, and ffmpeg decodes the stream. The settings are those of
 the rate figures in the encoder model's document: a first QP of 30, a bucket
 of eight targets, BUCKET_HIGH 80, SCENE_THRESHOLD 2000, QP 10 to 45 with a
-row step of 1 and RC_IDR at its reset value, except in seeds 110 to 114
-(below). The cases that measure the band
-set PRE_GAIN.STILL_GAIN and PRE_STILL_OFFSET to 0, so that no MB is forced to
-P_Skip as still, because a still MB costs the same at every QP. Seeds 42, 43 and 110 to 114 keep the default
-pre-analysis settings of the product.
+row step of 1 and RC_IDR at its reset value, except in seeds 110 to 115
+(below). The cases that measure the band set PRE_GAIN.STILL_GAIN and
+PRE_STILL_OFFSET to 0, so that no MB is forced to P_Skip as still, because a
+still MB costs the same at every QP. Seeds 42, 43 and 110 to 115 keep the
+default pre-analysis settings of the product.
 
 .. list-table::
    :header-rows: 1
@@ -867,13 +868,21 @@ pre-analysis settings of the product.
      - 96x48
      - 360
      - 800
+   * - 115
+     - ``rate_low_start_step``
+     - ``detail_pan`` with generator seed 6, 18 pictures, first QP 20,
+       SCENE_THRESHOLD 0
+     - 176x144
+     - 792
+     - none
 
 The step comes at picture 30, at picture 20 in ``rate_porch_light_on`` and
-seeds 110 to 114, at
+seeds 110 to 114, at picture 8 of 18 in ``rate_low_start_step``, at
 picture 40 in ``rate_idr_period`` and at picture 12 of 24 in
 ``rate_vga_pan``, because a 640x480 picture takes about 450,000 cycles. The
-requirement's total is taken over 60 pictures, so ``rate_vga_pan`` prints
-its total over 24 pictures without a verdict.
+requirement's total is taken over 60 pictures, so ``rate_vga_pan`` and
+``rate_low_start_step`` print their totals over 24 and 18 pictures without a
+verdict.
 
 For every picture a case prints its type, its size against its own target
 (the effective target of a P picture or the IDR target, as the model forms
@@ -907,6 +916,11 @@ when no skip-only picture follows the step, when that picture moves the
 fractional QP, or when the picture after it lies more than 15% from
 RC_TARGET. ``rate_idr_period`` prints the fractional QP before and after each
 IDR picture, and it fails when an IDR picture after the first moves it.
+``rate_low_start_step`` prints BUCKET_LEVEL before the step picture and
+fails when it is not above half the bucket, because the case would then not
+test its condition. It also fails on every picture from the fifth after the
+step on (pictures 13 to 17) that lies more than 15% from RC_TARGET, each
+reported on its own.
 
 Seeds 110 to 114 measure the 60-picture total on a pan whose pictures all
 need their target. Their content (``detail_pan``) is a near-white random
@@ -927,20 +941,31 @@ also fails when no picture is coded in more than one slice, because its cap
 would then not be tested. A 64x32 case takes about 330,000 cycles and a
 96x48 case about 700,000.
 
-A 176x144 case takes about 3.6 million cycles, which the simulator runs in four
-to fifteen minutes on a shared machine, so CI runs them in the simulator
-alone. ``rate_vga_pan`` takes about 16.7 million cycles and 15 to 30 minutes
-in the simulator, more than
-a CI run is given, so it is not in the seeds file, and only ``make rate``
-runs it, beside the other fifteen.
+Seed 115 (``rate_low_start_step``) runs the same pan at 176x144, made with
+generator seed 6, from a first QP of 20 at a target of 792 bytes (8 bytes a
+MB), with a bucket of 6,336 bytes, BUCKET_HIGH 80, QP 0 to 51 with a row
+step of 1, scene detection off and the default pre-analysis settings. It
+codes 18 pictures and the light steps up at picture 8. A first QP this far
+below the QP of the target fills the bucket with the IDR picture, and the
+level is still above half the bucket when the light steps up, so the case
+checks that the pull of the bucket keeps the pictures after a step in the
+band while the bucket is more than half full. With this texture the model
+keeps pictures 13 to 17 in the band, so a miss there comes from the bucket
+and not from the content. The case takes about 920,000 cycles.
+
+A 176x144 case takes about 3.6 million cycles, about a minute in the
+simulator, which a Verilator build without optimization does not finish in
+the time a run is given, so CI runs them in the simulator alone.
+``rate_vga_pan`` takes about 16.7 million cycles and about four minutes in
+the simulator. It is kept out of the seeds file to hold the time of CI, and
+only ``make rate`` runs it, beside the other sixteen.
 
 ``make rate`` on the current RTL and model gave the figures below, and every
 picture of every case matched the model, so the figures equal the model's.
 The worst picture and the total are taken against the configured target, and
 the run column gives the longest run of pictures after the step with a mean
-row offset beyond 1 QP. Only ``rate_detail_pan_large`` (at picture 57) and
-``rate_detail_pan_cap`` (at pictures 43 and 57) moved their fractional QP up
-and down by more than 1 QP in consecutive pictures.
+row offset beyond 1 QP. Only ``rate_detail_pan_cap`` (at picture 57) moved
+its fractional QP up and down by more than 1 QP in consecutive pictures.
 
 .. list-table::
    :header-rows: 1
@@ -1016,12 +1041,12 @@ and down by more than 1 QP in consecutive pictures.
      - 170 171 167 164 164 165 163 162 163 162 163 165 163 163 162 163 162
        164 164 163 164 162 163 166 165 163 163 163 163 163
    * - ``rate_detail_pan`` (step at picture 20)
-     - +75.00% (picture 44)
-     - +5.89%
+     - -93.75% (picture 27)
+     - +10.07%
      - 0
-     - 216 217 217 216 217 217 221 224 230 235 236 237 229 228 228 221 227
-       216 213 220 215 214 218 212 220 216 222 224 225 226 217 223 227 234
-       235 239 232 233 234 229
+     - 223 218 217 212 215 216 224 224s 232 232s 234 232 233 231 230 232 223
+       220 222 216 220 223 226 223 221 221 226 229 232 222 218 217 214 220
+       228 229 232 232 232 233
    * - ``rate_detail_pan_qp37``
      - +88.12% (picture 59)
      - +4.14%
@@ -1030,12 +1055,12 @@ and down by more than 1 QP in consecutive pictures.
        229 229 226 221 220 217 223 220 225 224 223 227 230 230 227 224 224
        229 222 219 215 212 221
    * - ``rate_detail_pan_large``
-     - +126.11% (picture 56)
-     - +6.72%
+     - +191.94% (picture 56)
+     - +9.43%
      - 0
-     - 227 234 230 221 218 209 207 202 200 200 192 190 194 193 192 188 192
-       198 203 198 210 216 207 202 202 196 195 192 196 198 201 195 194 200
-       202 200 211 203 207 210
+     - 225 225s 228 214 211 206 203 203 203 197 194 189 192 188 190 187 197
+       192 199 198 203 193 191 197 193 190 186 183 192 194 194 187 185 188
+       193 197 213 213s 227 227s
    * - ``rate_detail_pan_large_qp37``
      - +50.00% (picture 48)
      - +1.39%
@@ -1044,49 +1069,76 @@ and down by more than 1 QP in consecutive pictures.
        193 195 196 198 201 194 192 193 194 199 201 211 207 207 200 195 195
        199 206 200 197 192 197
    * - ``rate_detail_pan_cap``
-     - +111.11% (picture 56)
-     - +5.52%
+     - +103.61% (picture 38)
+     - +10.31%
      - 0
-     - 219 223 228 218 215 211 206 200 197 201 195 193 192 189 192 187 192
-       188 191 199 205 208 197 207 201 207 198 194 197 200 201 205 199 196
-       199 197 209 201 197 200
+     - 230s 230 219 214 209 206 203 201 200 194 191 188 188 188 188 187 193
+       189 203 207 215 211 222 222s 222 218 211 206 208 208 209 212 203 200
+       203 203 213 200 198 206
+   * - ``rate_low_start_step`` (176x144, 18 pictures, step at picture 8)
+     - +8.71% (picture 13)
+     - +100.36% (not held over 18 pictures)
+     - 2
+     - 248 248s 244 244s 235 230 226 224 222 220
 
-In ``rate_porch_light_on`` the porch codes 11 bytes a picture at a fractional
-QP of 180, and its rows stay at their plan because the MBs counted at each
-decision are mostly still. The step picture is 1,354 bytes against a target of
-700 (+93.4%) with a mean row offset of +3.9, leaves the bucket at 654 of
-5,600 bytes, and is followed by a picture of 11 bytes and no skip-only
-picture, so the case fails on the step picture alone. In ``rate_scene_skip``
-the step picture (1,500 bytes) takes the bucket past its high mark, picture 31
-is skip-only and leaves the fractional QP at 168, and picture 32 is 710 bytes
-(+1.4%), as the design review asks. The case fails on the band
-at picture 47, as ``rate_pan_noise4`` does on the same content. In
-``rate_idr_period`` the IDR picture 30 is 1,515 bytes against an IDR target
-of 1,050 and leaves the fractional QP at 168, as it found it, and the total
-lies within 5%. ``rate_pan_noise8``, ``rate_lavfi_pan``, ``rate_porch_light``,
-``rate_light_off``, ``rate_vga_pan``, ``rate_texture`` and ``rate_idr_period``
-pass. ``rate_pan_noise4``, ``rate_scene_skip`` and ``rate_right_detail`` miss
-the picture band as the model does (see the rate figures in the encoder
-model's document). The runs used RC_IDR at 6.
+In ``rate_porch_light_on`` the porch codes 11 bytes a picture at a
+fractional QP of 180, and its rows stay at their plan because the MBs
+counted at each decision are mostly still. The step picture is 1,354 bytes
+against a target of 700 (+93.4%) with a mean row offset of +3.9, leaves the
+bucket at 654 of 5,600 bytes, and is followed by a picture of 11 bytes and
+no skip-only picture, so the case fails on the step picture alone. In
+``rate_scene_skip`` the step picture (1,500 bytes) takes the bucket past its
+high mark, picture 31 is skip-only and leaves the fractional QP at 168, and
+picture 32 is 710 bytes (+1.4%), as the design review asks. The case fails
+on the band at picture 47, as ``rate_pan_noise4`` does on the same content.
+In ``rate_idr_period`` the IDR picture 30 is 1,515 bytes against an IDR
+target of 1,050 and leaves the fractional QP at 168, as it found it, and the
+total lies within 5%. ``rate_pan_noise8``, ``rate_lavfi_pan``,
+``rate_porch_light``, ``rate_light_off``, ``rate_vga_pan``,
+``rate_texture``, ``rate_idr_period`` and ``rate_low_start_step`` pass.
+``rate_pan_noise4``, ``rate_scene_skip`` and ``rate_right_detail`` miss the
+picture band as the model does (see the rate figures in the encoder model's
+document). The runs used RC_IDR at 6.
+
+In ``rate_low_start_step`` the IDR picture is 13,252 bytes at QP 20 against
+an IDR target of 1,188 and fills the bucket (6,336 bytes), picture 1 is
+4,446 bytes at QP 20, and skip-only pictures 2, 4 and 6 follow.
+BUCKET_LEVEL is 4,698 bytes before the step, above half the bucket (3,168).
+The step picture is 2,470 bytes and fills the bucket again, and pictures 9
+and 11 are skip-only. Pictures 13 to 17 are 861, 751, 766, 764 and 754 bytes
+(worst +8.71% at picture 13), all within the band, while the fractional QP
+falls from 235 to 220 and the bucket holds about 4,500 bytes. The longest
+run of mean row offsets beyond 1 QP is two pictures (12 and 13).
 
 The five detailed pans miss the band, and three of them the total, as the
-model does on the same content. ``rate_detail_pan`` ends 5.9% above 60
-targets, ``rate_detail_pan_large`` 6.7% and ``rate_detail_pan_cap`` 5.5%,
-while ``rate_detail_pan_qp37`` (+4.1%) and ``rate_detail_pan_large_qp37``
-(+1.4%) meet the total. Their first pictures climb from the job's QP over
-the target (the IDR picture of ``rate_detail_pan`` is 746 bytes against an
-IDR target of 240, and pictures 1 and 2 are 186 and 237 bytes), and the
-bucket pays the excess back by at most a quarter of the target a picture
-while it is more than half full, and by a 32nd below that, so three to four
-targets stay in it at the end. Pictures of 8 and 18 MBs also swing beyond the
-band with their content, before the step as well as after it. No bucket
-passes its high mark, so no skip-only picture is coded. In
-``rate_detail_pan_cap`` the IDR picture and picture 1 are coded in more than
-one slice, and no slice exceeds the cap of 800 bytes. ``make test`` reports
-the five cases as known failures. ``make rate-model`` runs the same content
-at both sizes from QP 30 and 37 with scene detection on and off, and its
-totals lie between +1.4% and +6.7% (section Rate figures of the encoder
-model's document).
+model does on the same content. ``rate_detail_pan`` ends 10.07% above 60
+targets, ``rate_detail_pan_large`` 9.43% and ``rate_detail_pan_cap`` 10.31%,
+while ``rate_detail_pan_qp37`` (+4.14%) and ``rate_detail_pan_large_qp37``
+(+1.39%) meet the total. The pans from QP 30 climb over the target in their
+first pictures (the IDR picture of ``rate_detail_pan`` is 746 bytes against
+an IDR target of 240, and pictures 1 and 2 are 186 and 237 bytes against
+155). The bucket pays the excess back by at most a 32nd of the target a
+picture (5 bytes at 64x32 and 11 at 96x48), so the level rises to the high
+mark and stays near it, and every picture that takes it past the mark is
+followed by a skip-only picture of 10 or 11 bytes. ``rate_detail_pan`` codes
+skip-only pictures 8, 10, 12, 14, 16, 27 and 29 and ends with 967 of 1,280
+bytes in the bucket, ``rate_detail_pan_large`` codes pictures 21, 57 and 59
+and ends with 2,037 of 2,880, and ``rate_detail_pan_cap`` codes pictures 14,
+16, 18, 20 and 43 and ends with 2,229 of 2,880. The worst picture of
+``rate_detail_pan`` is skip-only picture 27 (-93.75%). The pans from QP 37
+overshoot less. Their buckets empty by picture 3 (64x32) and by picture 8
+(96x48), they code no skip-only picture, and they end with 448 and 424 bytes
+in the bucket. In every detailed pan the pictures of 8 and 18 MBs also swing
+beyond the band with their content, before the step as well as after it, up
+to +191.94% (picture 56 of ``rate_detail_pan_large``, 1,051 bytes against
+360). ``rate_detail_pan_cap`` also fails on its fractional QP, which moves
+up by 10 sixths at picture 56 and down by 13 at picture 57. Its IDR picture
+is coded in three slices and pictures 1 and 13 in two, and no slice exceeds
+the cap of 800 bytes. ``make test`` reports the five cases as known
+failures. ``make rate-model`` runs the same content at both sizes from QP 30
+and 37, and in two more textures from QP 30, with scene detection on and
+off, and its totals lie between +1.40% and +10.32% (section Rate figures of
+the encoder model's document).
 
 Seed 44 (``rate_cap_rows``) measures no target. It codes five pictures of the
 porch with the light switched off from picture 2, at a target of 3,000 bytes
@@ -1964,7 +2016,7 @@ the case that runs them, and the others are listed in :doc:`known_issues`.
   ``ref_read_error``, with the ring in ``ring_write_error`` and rate control
   in ``fault_rc`` and ``ring_error_rc``.
 - Rate: recovery within five pictures after an illumination step and total
-  size within 5% over 60 pictures: seeds 36 to 43, 45 to 47 and 110 to 114
+  size within 5% over 60 pictures: seeds 36 to 43, 45 to 47 and 110 to 115
   (Rate cases).
 - An abort next to the slice cap: ``abort_cap``.
 - The ROI mask with the wake event: ``porch_roi_wake``.

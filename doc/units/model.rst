@@ -1298,14 +1298,14 @@ pictures, and the target of 100,000 bytes drives the QP to its minimum.
      - 30
      - ring space 705 and 1,300 bytes, a forced IDR picture
 
-The rate targets of the requirements were measured on the model with
-``make rate-model``, which runs ``scripts/rate_model.sh`` on the sequences of
-the top-level rate cases at 176x144 and 640x480, with scene detection at
-2000 and off: 60 pictures with the step at picture 30, a first QP of 30, a
-bucket of eight targets, BUCKET_HIGH 80, the reset value of IDR_RATIO (6)
-and QP limits 10 to 45 with a row step of 1. The NumPy pans were made with
-noise of 4 and 8 luma levels, and the porch is the NumPy scene with noise 4,
-1.5 times brighter from the step on (``illumination_step``) or before it
+The rate targets of the requirements were measured on the model with ``make
+rate-model``, which runs ``scripts/rate_model.sh`` on the sequences of the
+top-level rate cases at 176x144 and 640x480, with scene detection at 2000
+and off: 60 pictures with the step at picture 30, a first QP of 30, a bucket
+of eight targets, BUCKET_HIGH 80, the reset value of IDR_RATIO (6) and QP
+limits 10 to 45 with a row step of 1. The NumPy pans were made with noise of
+4 and 8 luma levels, and the porch is the NumPy scene with noise 4, 1.5
+times brighter from the step on (``illumination_step``) or before it
 (``illumination_off``). ``right_detail`` is the noise 4 pan in the right
 half of every row over smooth shading in the left half, so the decision
 column of 176x144 (column 4) ends where the detail begins. The pan with an
@@ -1320,15 +1320,18 @@ reach the 15% band. The detailed pan of the top-level rate cases
 (``detail_pan`` of ``gen_cases.py``, noise 4, a light step at picture 20)
 runs at 64x32 with a target of 160 bytes and at 96x48 with 360 bytes, from a
 first QP of 30 and of 37, and at 96x48 from QP 30 with a slice cap of 800.
-These runs keep the default pre-analysis settings, take QP limits 0 to 51
-and a scene threshold of 1024 where scene detection is on, and are held to
-the band and the total. The porch with the light switching on and the noise
-4 pan at 176x144 also run from a first QP of 20, and the porch from 24,
-with the settings of their runs from 30. The moving texture and the static porch before the light
-switches on
-(``lavfi_texture_step`` and ``lavfi_porch_light_on``, both under noise 12)
-run with the default pre-analysis settings, and the runs with the light off,
-the texture and the porch have a slice cap. One run reads as below.
+It also runs at both sizes from QP 30 in two more textures, made with
+generator seeds 2 and 3 (``detail_pan_texture2`` and
+``detail_pan_texture3``) instead of the default seed 1. These runs keep the
+default pre-analysis settings, take QP limits 0 to 51 and a scene threshold
+of 1024 where scene detection is on, and are held to the band and the total.
+The porch with the light switching on and the noise 4 pan at 176x144 also
+run from a first QP of 20, and the porch from 24, with the settings of their
+runs from 30. The moving texture and the static porch before the light
+switches on (``lavfi_texture_step`` and ``lavfi_porch_light_on``, both under
+noise 12) run with the default pre-analysis settings, and the runs with the
+light off, the texture and the porch have a slice cap. One run reads as
+below.
 
 .. code-block:: sh
 
@@ -1339,14 +1342,16 @@ the texture and the porch have a slice cap. One run reads as below.
        --rc 16000,128000,80,2000 --qp-limits 10,45,1 --pre 0,48,0,1024 \
        --rate-check 30
 
-The table gives the error of the total over the 60 pictures, the worst
-error of a picture from the fifth after the step on (with the number of
-pictures outside 15% when there are any), both against the target, and the
-longest run of pictures after the step whose mean row offset lies beyond 1
-QP, with scene detection on and off. The script also lists ``qp6`` of every
-picture from the step on, ``qp6`` before and after each IDR picture after the
-first, and whether ``qp6`` swings up and down by more than 1 QP from picture
-to picture after the step, which it did in no run.
+The table gives the error of the total over the 60 pictures, the worst error
+of a picture from the fifth after the step on (with the number of pictures
+outside 15% when there are any), both against the target, and the longest
+run of pictures after the step whose mean row offset lies beyond 1 QP, with
+scene detection on and off. The script also lists ``qp6`` of every picture
+from the step on, ``qp6`` before and after each IDR picture after the first,
+and whether ``qp6`` swings up and down by more than 1 QP from picture to
+picture after the step, which it did only in nine runs of the detailed pan,
+one to four times each. The detailed pan and the runs from QP 20 and 24 are
+listed last, under their first QP.
 
 .. list-table::
    :header-rows: 1
@@ -1505,6 +1510,114 @@ to picture after the step, which it did in no run.
      - +0.30%
      - +13.4%
      - 2
+   * - ``detail_pan``, QP 30
+     - 64x32
+     - 160
+     - +10.07%
+     - -93.8% (23)
+     - 0
+     - +8.84%
+     - -93.8% (25)
+     - 0
+   * - ``detail_pan``, QP 37
+     - 64x32
+     - 160
+     - +7.94%
+     - +78.1% (21)
+     - 0
+     - +4.15%
+     - +88.1% (25)
+     - 0
+   * - ``detail_pan``, QP 30
+     - 96x48
+     - 360
+     - +9.43%
+     - +191.9% (18)
+     - 0
+     - +10.13%
+     - +115.3% (21)
+     - 0
+   * - ``detail_pan``, QP 37
+     - 96x48
+     - 360
+     - +5.48%
+     - +117.5% (19)
+     - 0
+     - +1.40%
+     - +50.0% (16)
+     - 0
+   * - ``detail_pan``, QP 30, cap 800
+     - 96x48
+     - 360
+     - +10.32%
+     - +103.6% (18)
+     - 0
+     - +9.44%
+     - +76.7% (19)
+     - 0
+   * - ``detail_pan``, texture 2, QP 30
+     - 64x32
+     - 160
+     - +8.82%
+     - +145.6% (28)
+     - 0
+     - +9.70%
+     - +170.0% (23)
+     - 0
+   * - ``detail_pan``, texture 3, QP 30
+     - 64x32
+     - 160
+     - +9.09%
+     - +108.1% (30)
+     - 0
+     - +10.03%
+     - +100.6% (27)
+     - 0
+   * - ``detail_pan``, texture 2, QP 30
+     - 96x48
+     - 360
+     - +9.70%
+     - -96.9% (21)
+     - 0
+     - +9.46%
+     - -96.9% (20)
+     - 0
+   * - ``detail_pan``, texture 3, QP 30
+     - 96x48
+     - 360
+     - +7.94%
+     - -96.9% (22)
+     - 0
+     - +8.64%
+     - -96.9% (20)
+     - 0
+   * - ``illumination_step``, QP 20
+     - 176x144
+     - 700
+     - +11.61%
+     - +14.1%
+     - 0
+     - +10.04%
+     - -8.9%
+     - 2
+   * - ``illumination_step``, QP 24
+     - 176x144
+     - 700
+     - +7.02%
+     - +15.1% (1)
+     - 0
+     - +6.20%
+     - -16.6% (1)
+     - 2
+   * - ``pan_step``, noise 4, QP 20
+     - 176x144
+     - 700
+     - +10.83%
+     - +20.6% (3)
+     - 0
+     - +10.00%
+     - -16.7% (1)
+     - 2
 
 The 64x32 walk-through meets the total with still detection off (-0.08% and
 -0.72%, scene detection on and off) and misses it with the default settings
@@ -1516,17 +1629,41 @@ fractional QP swings between about 148 and 172 in each cycle of twelve
 pictures after the first one, falling while the figure is out of the
 picture.
 
-The detailed pan ends +5.90%, +4.60%, +6.73%, +5.48% and +5.53% above 60
-targets with scene detection and +5.58%, +4.15%, +6.72%, +1.40% and +5.98%
-without it (64x32 from QP 30 and 37, 96x48 from QP 30 and 37, and 96x48
-with the cap), so eight of its ten runs miss the total, and every run
-misses the band, with 16 to 25 of the pictures from the fifth after the step
-outside 15% (worst +171.1%). The runs from a first QP of 20 and 24 miss the
-total (+5.37% to +7.38%). Their IDR picture and first P pictures fill more
-than half the bucket before the step, the quarter pull then aims the
-pictures after the step 25% below the target, and the porch from QP 20 with
-scene detection (-27.7%), the porch from QP 24 without it (+16.3%) and both
-pans from QP 20 (+26.3% and +27.1%) miss the band.
+The bucket lowers the aim of a P picture by an eighth of its level and by at
+most a 32nd of the target at every level (Rate control, section Bucket),
+which is 5 bytes at a target of 160, 11 at 360 and 21 at 700. A stream that
+starts several QP below the QP of its target therefore keeps most of its
+early excess in the bucket for the whole sequence.
+
+The detailed pan misses the total in 16 of its 18 runs, from +5.48% to
++10.32%, and meets it only from QP 37 without scene detection (+4.15% at
+64x32 and +1.40% at 96x48). Every run misses the band, with 16 to 30 of the
+pictures from the fifth after the step outside 15% (worst +191.9%). The runs
+from QP 30, in all three textures, climb over the target in their first
+pictures by more than the pull of a 32nd can pay back, so the level stays
+high and passes the high mark in every run. They code two to nine skip-only
+pictures each and end with 60% to 77% of the bucket, and a skip-only picture
+(10 or 11 bytes, -93.8% and -96.9%) is the worst picture of the run from QP
+30 at 64x32 and of both other textures at 96x48. The runs from QP 37 code no
+skip-only picture, and their pictures of 8 and 18 MBs still swing beyond the
+band with their content, before the light step as well as after it, like
+those of every other run of the pan.
+
+The runs from a first QP of 20 and 24 miss the total, from +6.20% to
++11.61%. At QP 20 the IDR picture (4,887 bytes for the porch and 4,757 for
+the pan) and picture 1 (2,889 bytes) fill the bucket to its size of 5,600
+bytes, and pictures 2 and 4 are skip-only. The level stays between about
+3,400 and 5,000 bytes up to the last picture, the step picture takes it past
+the high mark (4,938 and 5,012 bytes), and picture 31 is skip-only. At QP 24
+the IDR picture is 2,823 bytes, the level stays between about 2,100 and
+3,300 bytes, and no skip-only picture is coded. With the aim lowered by 21
+bytes, the porch from QP 20 meets the band (worst +14.1% with scene
+detection and -8.9% without it). The porch from QP 24 misses it in one
+picture, picture 49 at +15.1% with scene detection and picture 35 at -16.6%
+without it, like the run from QP 30 without scene detection. The pan from QP
+20 misses it at pictures 35 (+15.7%), 36 (-15.3%) and 47 (+20.6%) with scene
+detection and at picture 36 (-16.7%) without it, pictures that the runs from
+QP 30 also miss.
 
 In the other runs at 176x144 and 640x480 from QP 30 the totals lie within -0.2% and
 +3.7% and no slice exceeds its cap. At 640x480 every picture after the step lies within 15%
@@ -1565,11 +1702,12 @@ on the rules of the fractional picture QP. Every run of the figure of the
 porch cases met its targets (156 runs at each size), and so did every run
 of ``make hist-model`` (162 runs). The porch figures, the ellipse, the
 walk-in figures and the table of the rate runs of ``make hist-model`` above
-are those of these runs. Under the current rules, with the pull of a quarter
-above half the bucket and the rounding term of the picture loop, ``make
-porch-model`` at both sizes and ``make hist-model`` were run again and gave
-the same verdicts and figures (156 runs of the figure met at each size, 114
-of 156 ellipse runs below 95%, 162 runs of ``make hist-model`` met). Only
-the target of the first P picture at noise 18 of the runs under rate
-control moves, because the IDR picture leaves the bucket over half full,
-and that picture is still.
+are those of these runs. Under the current rules, with the pull of the
+bucket capped at a 32nd of the target at every level and the rounding term
+of the picture loop, ``make porch-model`` at both sizes and ``make
+hist-model`` were run again and gave the same verdicts and the figures
+above (156 runs of the figure met at each size, 114 of 156 ellipse runs
+below 95%, 162 runs of ``make hist-model`` met). In the runs of ``make
+hist-model`` under rate control the first P picture aims at 1,938 bytes, a
+32nd below the target, because every IDR picture leaves at least 1,004
+bytes in the bucket.

@@ -615,11 +615,9 @@ within 5% of a 60-picture total.
 
 The cap is kept at a 32nd at every level because the pictures from the
 fifth after an illumination step are held to 15% of ``T``. While the
-picture loop settles after a step, it lands pictures up to about 11% either
+picture loop settles after a step, pictures land several percent either
 side of their own target, so an aim lowered by more than a few percent
-takes some of them out of that band. A pull of a quarter above half the
-bucket took such pictures 30% to 38% below ``T``. A stream whose first QP
-lies several QP below the QP that its target needs overshoots by more than
+takes some of them out of that band. A stream whose first QP lies several QP below the QP that its target needs overshoots by more than
 the pull can pay back. Its IDR picture and first P pictures fill a bucket of
 eight targets to its high mark, the clamp at ``B`` drops the rest, and the
 level stays near the high mark for the rest of a 60-picture sequence. Its

@@ -81,8 +81,8 @@ Every target runs from the repository root and writes only below `build/`.
 | `make porch` | The pre-analysis cases of the top-level testbench (seeds 48 to 59) in the simulator, with their P_Skip, false motion and moving figure shares. Logs are in `build/porch/`. |
 | `make porch-model` | The same figures on the encoder model at 640x480 (`PORCH_SIZE=176x144` for the size of the porch cases), three noise strengths and every QP, with the motion-map history, failing on a missed target. At 176x144 it also runs a 28x60 ellipse that moves 20 pixels a picture and gives its flagged share over every MB it touches and over those with at least 16 of its luma samples. Results are in `build/porch-model-SIZE/`. |
 | `make hist-model` | The porch and figure on the encoder model at 640x480 under rate control at 2,000 bytes a picture, and a figure that walks in and stands at the door at every QP, failing on a missed target. Results are in `build/hist-model/`. |
-| `make rate` | The rate cases of the top-level testbench (seeds 36 to 43, 45 to 47 and 110 to 114) in the simulator in parallel, with every picture's size against its target, fractional QP and mean row offset, the worst picture error from the fifth picture after the step, the error of the total over 60 pictures, the longest run of pictures with a mean row offset beyond 1 QP, and the step, skip-only and IDR pictures of the cases that hold them to a figure, failing on a missed target. Logs are in `build/rate/`. |
-| `make rate-model` | The same figures on the encoder model at 176x144 and 640x480, with scene detection on and off, also from job QPs 20 and 24 for two 176x144 sequences, also for a pan with an IDR period of 30 and a pan whose detail sits in the right half of each row, for a 64x32 figure that crosses a still scene (held to the 60-picture total alone), and for a detailed pan at 64x32 and 96x48 from QP 30 and 37, with the fractional QP of every picture after the step, the longest run of pictures with a mean row offset beyond 1 QP and the fractional QP around each IDR picture. Results are in `build/rate-model/`. |
+| `make rate` | The rate cases of the top-level testbench (seeds 36 to 43, 45 to 47 and 110 to 115) in the simulator in parallel, with every picture's size against its target, fractional QP and mean row offset, the worst picture error from the fifth picture after the step, the error of the total over 60 pictures, the longest run of pictures with a mean row offset beyond 1 QP, and the step, skip-only and IDR pictures of the cases that hold them to a figure, failing on a missed target. Logs are in `build/rate/`. |
+| `make rate-model` | The same figures on the encoder model at 176x144 and 640x480, with scene detection on and off, also from job QPs 20 and 24 for two 176x144 sequences, also for a pan with an IDR period of 30 and a pan whose detail sits in the right half of each row, for a 64x32 figure that crosses a still scene (held to the 60-picture total alone), and for a detailed pan at 64x32 and 96x48 from QP 30 and 37, and from QP 30 in two more textures, with the fractional QP of every picture after the step, the longest run of pictures with a mean row offset beyond 1 QP and the fractional QP around each IDR picture. Results are in `build/rate-model/`. |
 | `make format`, `make format-check` | Verible formatting of the SystemVerilog in `rtl/` and `dv/`. |
 
 A run passes only when it exits with status 0 and prints exactly one line `TB_RESULT: PASS`. Runs that are known to fail are listed with their reasons in `dv/known_issues.txt`, and they are reported without failing `make test`. The summary ends with a line of the form `N passed, M failed`, where M counts only failures that are not listed.
@@ -95,9 +95,9 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 
 | Result | Value | Measured by |
 |---|---|---|
-| Cells after synthesis | 435,226 (100,542 registers) | `make synth` |
-| Area after synthesis, macros included | 103,925 um² | `make synth` |
-| Worst setup slack after synthesis, against the 90% aim | +2.7 ps (in `gv_rc`, a ladder comparison of its engine), and +215 ps in the synthesis estimate of the layout | `make synth` |
+| Cells after synthesis | 434,930 (100,516 registers) | `make synth` |
+| Area after synthesis, macros included | 103,955 um² | `make synth` |
+| Worst setup slack after synthesis, against the 90% aim | +37.5 ps (in `gv_rc`, the IDR target sum of its picture plan), and +199 ps in the synthesis estimate of the layout | `make synth` |
 | Total negative slack after synthesis | 0 ps | `make synth` |
 | Cycles per MB over P pictures, 176x144, 150-cycle reads, 10% write backpressure, motion map with history on, with the row QP interlock (which adds none in the three throughput cases) | 466 | `make test-top` (case `throughput`) |
 | The same with a slice cap and the motion map off | 550 | `make test-top` (case `throughput_cap`) |
@@ -109,9 +109,10 @@ The synthesis figures are for the whole design in `gv_venc_top`, for ASAP7 with 
 | Worst picture after an illumination step and total over 60 pictures, against the target, 176x144 in the RTL, nine sequences held to them | +26.3% (missed on three sequences, met on six) and within +3.8% | `make rate` |
 | The same in the RTL at 640x480 (`rate_vga_pan`, 24 pictures, step at picture 12) | -6.23%, equal to the model in every picture (24 pictures, so no 60-picture total) | `make rate` (seed 41) |
 | The same on the model, 18 runs at 640x480 and 18 at 176x144 | -7.5% at 640x480; +19.3% at 176x144 (missed in four runs); totals within +3.7% | `make rate-model` |
-| The same in the RTL for a detailed pan at 64x32 and 96x48 (a fine texture panned 7 pixels a picture, light step at picture 20), five sequences | worst picture +50.0% to +126.1% (band missed in all five); totals +5.9%, +6.7% and +5.5% from QP 30 (missed) and +4.1% and +1.4% from QP 37 | `make rate` (seeds 110 to 114) |
-| The same on the model, ten runs | totals +1.4% to +6.7% (eight above 5%), band missed in all ten | `make rate-model` |
-| The same on the model for the porch with the light switching on and the noise 4 pan at 176x144 from job QP 20 and 24, six runs | band missed in four (worst -27.7% and +27.1%); totals +5.4% to +7.4% (missed) | `make rate-model` |
+| The same in the RTL for a detailed pan at 64x32 and 96x48 (a fine texture panned 7 pixels a picture, light step at picture 20), five sequences | worst picture +50.0% to +191.9% (band missed in all five, with skip-only pictures after the step in three); totals +10.1%, +9.4% and +10.3% from QP 30 (missed) and +4.1% and +1.4% from QP 37 | `make rate` (seeds 110 to 114) |
+| The same on the model, 18 runs in three textures | totals +7.9% to +10.3% from QP 30 (14 runs, missed) and +1.4% to +7.9% from QP 37 (two of four above 5%), band missed in all 18 | `make rate-model` |
+| The same on the model for the porch with the light switching on and the noise 4 pan at 176x144 from job QP 20 and 24, six runs | band missed in four (worst +20.6% and -16.7%); totals +6.2% to +11.6% (missed) | `make rate-model` |
+| The detailed pan in the RTL at 176x144 from job QP 20, 18 pictures, with the bucket over half full at the step (picture 8): worst picture from the fifth after the step | +8.7% (met) | `make rate` (seed 115) |
 | Total over 60 pictures on the model for a 64x32 figure that crosses a still scene, scene detection on and off | -27.9% and -29.7% with the default pre-analysis settings (missed), -0.1% and -0.7% with still detection off | `make rate-model` |
 | Line coverage of the RTL | 99.0% | `make coverage` |
 | Branch coverage of the RTL | 98.8% | `make coverage` |
@@ -131,7 +132,7 @@ Every unit passes the layout at both corners with every net routed and no router
 | `gv_recq` | 16,544 | 4,190 | 24,139 | 8 | 2,847 | +291.5 | +16.1 |
 | `gv_seq` | 8,207 | 1,399 | 24,326 | 0 | 2,169 | +229.4 | +23.5 |
 | `gv_cavlc` | 19,170 | 4,784 | 25,187 | 4 | 3,209 | +450.4 | +12.3 |
-| `gv_rc` | 25,625 | 5,897 | 33,026 | 4 | 4,179 | +211.5 | +17.0 |
+| `gv_rc` | 25,724 | 5,872 | 33,083 | 4 | 4,202 | +156.2 | +19.3 |
 | `gv_regs` | 24,854 | 6,674 | 34,172 | 0 | 4,428 | +408.8 | +20.1 |
 | `gv_intra` | 29,748 | 7,496 | 36,246 | 0 | 4,939 | +348.1 | +20.8 |
 | `gv_pre` | 33,652 | 7,981 | 42,259 | 0 | 5,526 | +384.8 | +15.5 |
