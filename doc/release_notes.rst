@@ -7,9 +7,10 @@ control caps the pull of the bucket on the target of a P picture at a 32nd
 of the target at every level. The previous version pulled by up to a
 quarter while the bucket was more than half full, and a stream that started
 far below the QP of its target then coded the pictures after an
-illumination step 30% to 38% below the target. The new top-level case
+illumination step up to 30% below the target. The new top-level case
 ``rate_low_start_step`` holds such a stream to the 15% band from the fifth
-picture after the step and meets it (worst +8.7%). The cost is in the
+picture after the step, which the previous version missed on all five
+pictures, and meets it (worst +8.7%). The cost is in the
 60-picture totals of the streams whose first pictures fill the bucket. The
 detailed pans from QP 30 end +9.4% to +10.3% in the RTL (they ended +5.5% to
 +6.7%), and such streams keep the level near the high mark, so a later step
@@ -108,8 +109,8 @@ Sign-off checks
    * - Check
      - Result
    * - ``make ci`` (lint, test, coverage, elab, mutants, formal)
-     - Passed in 17 minutes 34 seconds on a clean clone with an empty home
-       folder, on the final RTL and tests: lint clean, 295 runs passed and the
+     - Passed in 18 minutes 2 seconds on a clean clone with an empty home
+       folder, on the final RTL and tests: lint clean, 296 runs passed and the
        eleven runs of the listed failing tests reported, 99.0% of lines and
        98.8% of branches with all 57 cover points hit, elaboration clean, 24
        mutants killed (M006 and M012 waived; the four rows proved

@@ -1867,7 +1867,7 @@ cover property of the checkers (27) is hit.
      - 100.0% (172 of 172)
    * - ``rc``
      - 99.1% (335 of 338)
-     - 99.2% (363 of 366)
+     - 99.2% (361 of 364)
    * - ``rdma``
      - 100.0% (32 of 32)
      - 100.0% (50 of 50)
@@ -1891,7 +1891,7 @@ cover property of the checkers (27) is hit.
      - 100.0% (46 of 46)
    * - All RTL
      - 99.0% (2,610 of 2,636)
-     - 98.8% (2,860 of 2,895)
+     - 98.8% (2,858 of 2,893)
 
 Proofs
 ------
